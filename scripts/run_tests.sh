@@ -1,0 +1,47 @@
+#!/usr/bin/env bash
+# usage: run_tests.sh TESTBENCH_DIR [TEST_NAME]
+# Builds TESTBENCH_DIR/sources.f with Verilator and runs each line of TESTBENCH_DIR/tests.txt
+# ("name +plusargs ..."). A test passes on exit code 0 with a "TEST PASSED" line.
+set -u
+dir=${1:?testbench dir}
+only=${2:-}
+root=$(cd "$(dirname "$0")/.." && pwd)
+name=$(basename "$dir")
+build=${BUILD_DIR:-$root/build}/$name
+top=tb_$name
+mkdir -p "$build"
+cd "$root"
+verilator --binary --timing --assert -j "${JOBS:-2}" \
+  -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique \
+  -CFLAGS "-O1" -LDFLAGS "-lz" \
+  --Mdir "$build/obj" --top-module "$top" -o "$top" \
+  -f "$dir/sources.f" ${VFLAGS:-} > "$build/build.log" 2>&1 || {
+  tail -40 "$build/build.log"
+  echo "FAIL $name: build"
+  exit 1
+}
+fail=0
+count=0
+while read -r test args; do
+  case "$test" in ""|\#*) continue ;; esac
+  [ -n "$only" ] && [ "$test" != "$only" ] && continue
+  count=$((count + 1))
+  log="$build/$test.log"
+  # shellcheck disable=SC2086
+  timeout "${TEST_TIMEOUT:-900}" "$build/obj/$top" +verilator+seed+1 +verilator+rand+reset+2 \
+    +test=$test $args > "$log" 2>&1
+  rc=$?
+  if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log"; then
+    echo "PASS $name/$test"
+  else
+    echo "FAIL $name/$test (exit $rc, log $log)"
+    tail -20 "$log"
+    fail=1
+  fi
+done < "$dir/tests.txt"
+if [ $count -eq 0 ]; then
+  echo "FAIL $name: no test ran"
+  exit 1
+fi
+exit $fail
