@@ -1,0 +1,588 @@
+Aconcagua-SUL interface specification
+=====================================
+
+Aconcagua-SUL connects one accelerator to the HBM of another through a switch. Loads,
+stores and AXI5 atomics that the local network on chip issues on the AXI4 subordinate port
+are cut into remote requests of at most 256 bytes, packed into 256-byte flits and sent to
+the peer over a four-lane PCS. Requests that arrive from the peer are executed on local
+memory through the AXI4 manager port, and their responses return on a separate virtual
+channel. A data link layer protects every flit with a CRC-32 and a sequence number and
+replays lost flits. A power manager can narrow the link from x4 to x2, x1 or idle without
+losing sequence, replay or credit state.
+
+Two variants are built from one source. The endpoint (``acg_link_endpoint``) has every
+port described here. The completer-only variant (``acg_link_completer``) has no AXI
+subordinate port and sends responses only.
+
+This chapter states what is visible at the ports. The link-layer protocol is specified in
+the chapter *Link layer protocol* and the registers in the chapter *Registers*.
+
+Clock and reset
+---------------
+
+Every port is synchronous to ``i_clk`` (450 MHz). ``i_rst_n`` is a synchronous active-low
+reset. While ``i_rst_n`` is low every ready and valid output is held low, so no port accepts
+or offers a transfer, ``o_pcs_req`` and ``o_irq`` are low, and the flit transmitter sends
+nothing. The cycle in which ``i_rst_n`` is first seen high at a rising edge is the first
+cycle after reset; an AXI or APB access presented in that cycle is accepted normally.
+
+A reset clears every transaction, credit, sequence number and register. The peer sees the
+link fall silent and then receive initialization flits with an unknown epoch, which it
+treats as a peer reset (see *Link layer protocol*). Responses owed to the reset node are
+discarded by the peer, and every request the peer had outstanding to the reset node
+completes with SLVERR.
+
+Ports
+-----
+
+``ID_W`` (1 to 8, default 8) is the subordinate ID width. Addresses are 48 bits and data
+1024 bits (128 bytes) on both AXI ports.
+
+.. list-table:: Clock, reset, interrupt
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - synchronous active-low reset
+   * - ``o_irq``
+     - out
+     - 1
+     - level interrupt, ``IRQ_STATUS & IRQ_ENABLE`` not zero
+
+.. list-table:: AXI4 subordinate (endpoint only)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_s_aw{valid,id,addr,len,size,burst,atop}``, ``o_s_awready``
+     - in/out
+     - 1, ID_W, 48, 8, 3, 2, 6
+     - write address; ``awatop`` selects an AXI5 atomic
+   * - ``i_s_aw{lock,cache,prot}``
+     - in
+     - 1, 4, 3
+     - accepted and ignored
+   * - ``i_s_w{valid,data,strb,last}``, ``o_s_wready``
+     - in/out
+     - 1, 1024, 128, 1
+     - write data
+   * - ``o_s_b{valid,id,resp}``, ``i_s_bready``
+     - out/in
+     - 1, ID_W, 2
+     - write response
+   * - ``i_s_ar{valid,id,addr,len,size,burst}``, ``o_s_arready``
+     - in/out
+     - 1, ID_W, 48, 8, 3, 2
+     - read address
+   * - ``i_s_ar{lock,cache,prot}``
+     - in
+     - 1, 4, 3
+     - accepted and ignored
+   * - ``o_s_r{valid,id,data,resp,last}``, ``i_s_rready``
+     - out/in
+     - 1, ID_W, 1024, 2, 1
+     - read data
+
+.. list-table:: AXI4 manager (local memory)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``o_m_aw{valid,id,addr,len,size,burst,lock,cache,prot}``, ``i_m_awready``
+     - out/in
+     - 1, 8, 48, 8, 3, 2, 1, 4, 3
+     - ``awsize`` is always 7, ``awburst`` INCR, ``awcache`` 4'b0011, ``awprot`` 0
+   * - ``o_m_w{valid,data,strb,last}``, ``i_m_wready``
+     - out/in
+     - 1, 1024, 128, 1
+     -
+   * - ``i_m_b{valid,id,resp}``, ``o_m_bready``
+     - in/out
+     - 1, 8, 2
+     -
+   * - ``o_m_ar{valid,id,addr,len,size,burst,lock,cache,prot}``, ``i_m_arready``
+     - out/in
+     - 1, 8, 48, 8, 3, 2, 1, 4, 3
+     - ``arsize`` is always 7, ``arburst`` INCR
+   * - ``i_m_r{valid,id,data,resp,last}``, ``o_m_rready``
+     - in/out
+     - 1, 8, 1024, 2, 1
+     -
+
+.. list-table:: Flit interface, PCS lane control, APB
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``o_tx_valid``, ``i_tx_ready``
+     - out/in
+     - 1, 1
+     - transmit beat handshake; the PCS paces ``i_tx_ready`` by lane mask
+   * - ``o_tx_data``, ``o_tx_last``
+     - out
+     - 1024, 1
+     - transmit beat; ``o_tx_last`` marks beat 1 of a flit
+   * - ``i_rx_valid``, ``i_rx_data``, ``i_rx_last``
+     - in
+     - 1, 1024, 1
+     - receive beat, never backpressured; ``i_rx_last`` marks beat 1
+   * - ``i_rx_fec_err``
+     - in
+     - 1
+     - uncorrectable FEC error on this beat; its flit is discarded
+   * - ``o_pcs_lane_mask``, ``o_pcs_req``, ``i_pcs_ack``
+     - out/out/in
+     - 4, 1, 1
+     - four-phase lane handshake; the mask is stable while ``o_pcs_req`` is high
+   * - ``i_apb_{psel,penable,pwrite,paddr,pwdata,pstrb,pprot}``
+     - in
+     - 1, 1, 1, 12, 32, 4, 3
+     - APB4; ``pprot`` is ignored
+   * - ``o_apb_{prdata,pready,pslverr}``
+     - out
+     - 32, 1, 1
+     - zero wait states; PSLVERR for an unmapped address
+
+The two beats of a flit are always offered in consecutive ``o_tx_valid`` handshakes, beat
+0 first. The receiver expects ``i_rx_last`` low on beat 0 and high on beat 1.
+
+PCS lane handshake
+~~~~~~~~~~~~~~~~~~
+
+After ``CTRL.LINK_EN`` is set, the block raises ``o_pcs_req`` with ``o_pcs_lane_mask =
+4'b1111``, waits for ``i_pcs_ack`` high, lowers ``o_pcs_req`` and waits for ``i_pcs_ack``
+low. The lanes are then trained at x4 and link initialization starts. The PCS keeps
+``i_tx_ready`` low while lanes are training, raises it every cycle at x4, one cycle in two
+at x2 (mask 4'b0011) and one cycle in four at x1 (mask 4'b0001). A lane-count change is
+trained jointly, so the PCS acknowledges both sides only after both have requested the
+same mask. Idle (mask 4'b0000) and the return from idle to 4'b0001 are acknowledged per side.
+
+Outbound requests
+-----------------
+
+Accepted bursts
+~~~~~~~~~~~~~~~
+
+The subordinate accepts INCR, WRAP and FIXED bursts of any legal length and size up to 128
+bytes, narrow transfers and unaligned INCR start addresses, and AXI5 atomics. Every burst
+is looked up in the window table (see *Registers*) by address bits 47 to 12. Window
+entries are 4 KB aligned, so a legal burst never crosses a window. The lowest enabled
+matching entry gives the destination node. A burst that hits no window completes locally
+with DECERR and sends nothing on the link: a read returns ``arlen + 1`` beats with
+DECERR and zero data, and a write returns one B with DECERR after its WLAST beat has been
+accepted.
+
+Each burst is cut into pieces. A piece is a contiguous increasing byte range within one
+256-byte aligned block. INCR bursts are cut at 256-byte boundaries, WRAP bursts at 256-byte
+boundaries and at the wrap boundary, and FIXED bursts into one piece per beat. Every piece
+takes its own tag, becomes one remote request and gets one remote response. A read piece,
+and an atomic that returns data, also reserves one 256-byte response granule, so the
+response always has space when it arrives. When tags, granules or request-queue space run
+out, the piece waits and the AR or AW channel stalls behind it.
+
+A write piece takes its tag only after all of its W beats have been accepted. A write
+response can therefore never be produced before WLAST. Write data keeps its position in the
+256-byte block; a piece carries the 16-byte chunks that its range touches. When a strobe
+inside the range is zero, a 256-bit byte mask is sent ahead of the data, and only the bytes
+with strobes set are written at the destination. Strobes outside the beat's active byte
+lanes are ignored.
+
+Responses
+~~~~~~~~~
+
+R beats of a burst are returned in order with RLAST on the last beat. Each R beat carries the
+whole 128-byte word that contains the beat's address, so a narrow beat finds its bytes on
+their natural lanes. A read piece whose remote status is OKAY returns data; with SLVERR or
+DECERR its beats carry zero data and that status, and other pieces of the same burst keep
+their own status. One B is returned per write burst, carrying the worst status of its pieces
+(DECERR above SLVERR above OKAY).
+
+Atomics
+~~~~~~~
+
+``awatop`` selects AtomicStore (``01xxxx``), AtomicLoad (``10xxxx``), AtomicSwap
+(``110000``) and AtomicCompare (``110001``). Bits 2 to 0 of a store or load select ADD, CLR,
+EOR, SET, SMAX, SMIN, UMAX or UMIN, and bit 3 selects big-endian arithmetic. The supported
+sizes are those of AXI5: 1, 2, 4 or 8 bytes for store, load and swap, and an outbound size of
+2, 4, 8, 16 or 32 bytes for compare, where the compare value sits in the half of the
+window addressed by ``awaddr`` and the swap value in the other half. An atomic must be a
+single beat (``awlen = 0``) of INCR type with ``awaddr`` aligned to the operand size. An
+atomic that breaks these rules completes locally with SLVERR after its W beat and is not
+sent. AtomicStore returns one B. AtomicLoad, AtomicSwap and AtomicCompare return one B and
+one R beat holding the original value at its natural position (for compare, the addressed
+half).
+
+Inbound requests
+----------------
+
+A request from the peer is checked, buffered in a per-source queue and issued to local
+memory. Requests addressed to another node (destination field not equal to
+``CTRL.NODE_ID``) are answered with DECERR and do not reach local memory. A request that
+cannot be parsed is answered with SLVERR. Both are counted.
+
+Each source node has an admission limit (``ADMIT_LIMIT``). A request is issued only while
+its source has fewer requests in flight to local memory than its limit; zero stops the
+source. A source that waits never delays another source's requests.
+
+Local memory transactions use the following IDs and shapes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Local transaction
+   * - read
+     - ARID 0x00, one or two 128-byte beats covering the chunks of the range
+   * - write
+     - AWID 0x40 + source node, one or two 128-byte beats; WSTRB from the byte mask, or
+       the bytes of the range when no mask was sent
+   * - atomic
+     - exclusive read and exclusive write (ARLOCK, AWLOCK) with ID 0x80 + pool index (0 to 7),
+       one beat each
+
+All normal reads share one ID, so local memory returns them in order and does not
+interleave their beats. Beats of different IDs may interleave freely. Responses are sent in
+the order local memory completes them, with local memory's status; a response that carries
+data uses the worst status of its beats.
+
+Atomics are executed by the completer as an exclusive read, the operation, and an
+exclusive write. If the exclusive write is answered OKAY after an EXOKAY read, the
+reservation was lost and the sequence is retried, up to ``ATOMIC_RETRY_LIMIT`` times,
+after which the atomic answers SLVERR. If the exclusive read is answered OKAY, local memory
+has no exclusive support. The write is then issued as a normal write and never retried,
+because a retry would apply the operation twice, and the operation is atomic only against
+other traffic through this completer.
+
+Ordering and conflicts
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - reads with one AXI ID on the subordinate
+     - R bursts return in AR order
+   * - writes with one AXI ID on the subordinate
+     - B responses return in AW order
+   * - a read and a write with one AXI ID
+     - no order between them (AXI rule)
+   * - requests with different AXI IDs
+     - order free
+   * - writes from one node to one address (or to any addresses)
+     - executed at the destination's local memory in the order their AW was accepted at the
+       source
+   * - a read sent after a write to the same 256-byte block from the same source node
+     - the read is issued after the write has completed at local memory and returns the
+       written data
+   * - a read and a write to the same block from different source nodes
+     - order free; the read returns the old or the new data
+   * - an atomic and a write to the same 256-byte block from the same source node
+     - executed in the order the completer received them
+   * - an atomic and a write to the same block from different source nodes
+     - order free; the result equals one of the two orders, because a request waits for an
+       earlier atomic to the same block and an atomic waits for an earlier write or atomic
+   * - an atomic and a read to the same block
+     - the read waits for an earlier atomic; an atomic waits for no read
+   * - requests from different source nodes to one block, otherwise
+     - served in the order the completer takes them, which is free
+   * - a write whose B the manager has received, then a read to the same address
+     - the read returns the written data or newer data
+
+Requests from one node are sent in the order they enter the request queue, and the link
+delivers them in that order.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Result
+   * - address hits no enabled window
+     - DECERR at once, nothing sent, counted
+   * - atomic with an illegal length, size, burst or alignment
+     - SLVERR at once, nothing sent
+   * - request addressed to another node
+     - DECERR response from the completer, counted
+   * - request that cannot be parsed
+     - SLVERR response, counted
+   * - local memory answers SLVERR or DECERR
+     - passed on in the response, with no data
+   * - no response before ``TAG_TIMEOUT``
+     - SLVERR in its place in AXI order; the tag's generation changes
+   * - response for a timed-out tag (late response)
+     - dropped before it reaches the data buffer, counted; its credits are returned
+   * - flit with a CRC error or the FEC flag
+     - discarded and counted; recovered by replay (see *Link layer protocol*)
+   * - flit contents that break the slot rules with a good CRC
+     - the transaction is dropped and counted
+   * - link down or peer reset
+     - every outstanding request to the peer completes with SLVERR exactly once
+
+Flit format
+-----------
+
+A flit is 256 bytes in two 1024-bit beats. Byte ``i`` of a beat is bits ``[8i+7:8i]``;
+beat 0 holds flit bytes 0 to 127 and beat 1 bytes 128 to 255. The flit is divided into
+sixteen 16-byte slots. Slot 0 (beat 0 bits 127 to 0) is the link header and slot 15
+(beat 1 bits 1023 to 896) is the trailer. Slots 1 to 7 and 8 to 14 carry payload, seven per
+beat.
+
+The CRC is the IEEE 802.3 CRC-32 computed as zlib ``crc32`` (reflected, initial value
+0xFFFFFFFF, final inversion) over flit bytes 0 to 251, and is stored in bytes 252 to 255
+(trailer bits 127 to 96) with its least significant byte at byte 252.
+
+Link header (slot 0)
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 1:0
+     - kind
+     - 0 payload, 1 control, 2 init
+   * - 13:2
+     - seq
+     - sequence number of a payload flit
+   * - 25:14
+     - ack
+     - cumulative ack: last sequence number committed by the sender
+   * - 27:26
+     - nak
+     - nak count
+   * - 39:28
+     - credit[0]
+     - request header credits (cumulative return; grant in an init flit)
+   * - 51:40
+     - credit[1]
+     - request data granules
+   * - 63:52
+     - credit[2]
+     - response headers
+   * - 75:64
+     - credit[3]
+     - response data granules
+   * - 83:76
+     - epoch
+     - sender's link epoch
+   * - 91:84
+     - peer_epoch
+     - last epoch the sender received from the receiver
+   * - 93:92
+     - pm.target
+     - advertised width (0 idle, 1 x1, 2 x2, 3 x4)
+   * - 94
+     - pm.agree
+     - agreement to the peer's target
+   * - 95
+     - pm.quiesced
+     - sender has stopped payload flits
+   * - 99:96
+     - pm.mask
+     - lane mask the sender has requested or will request
+   * - 101:100
+     - pm.id
+     - width-change sequence count
+   * - 107:102
+     - node
+     - sender's node ID
+   * - 121:108
+     - slot_map
+     - kinds of payload slots 1 to 7, two bits each, slot 1 in bits 109:108
+   * - 127:122
+     -
+     - zero
+
+Trailer (slot 15)
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 13:0
+     - slot_map
+     - kinds of payload slots 8 to 14, slot 8 in bits 1:0
+   * - 95:14
+     -
+     - zero
+   * - 127:96
+     - crc
+     - CRC-32 of bytes 0 to 251
+
+A slot kind is 0 (empty), 1 (header) or 2 (data). Kind 3 is malformed.
+
+Payload slots
+~~~~~~~~~~~~~
+
+The payload slots of a flit carry a stream of whole transactions. A transaction is its
+header slot followed immediately by its mask slots and its data slots, which may continue
+into the next beat and the next payload flit. The next transaction starts only after the
+last slot of the previous one. Data slots belong to the last header before them. At most
+one request header and one response header start in any beat. Empty slots may only follow
+the last slot of a transaction.
+
+The slot order of a transaction is the header, then mask slot 0 and mask slot 1 when
+``has_mask`` is set, then chunks ``first_chunk`` to ``last_chunk`` when ``has_data`` is set.
+Chunk ``c`` is bytes ``16c`` to ``16c+15`` of the 256-byte block. Mask slot ``k`` holds the
+byte strobes of block bytes ``128k`` to ``128k+127``, bit ``i`` for byte ``128k+i``.
+
+Transaction header
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 0
+     - vc
+     - 0 request, 1 response
+   * - 4:1
+     - opcode
+     - see below
+   * - 10:5
+     - src
+     - node that sent the transaction
+   * - 16:11
+     - dst
+     - node that must execute or receive it
+   * - 25:17
+     - tag
+     - requester's tag
+   * - 28:26
+     - gen
+     - tag generation
+   * - 76:29
+     - addr
+     - byte address of the first byte (atomics: ``awaddr``)
+   * - 84:77
+     - len_m1
+     - bytes in the range minus one
+   * - 88:85
+     - first_chunk
+     - first data chunk carried
+   * - 92:89
+     - last_chunk
+     - last data chunk carried
+   * - 93
+     - has_data
+     - data chunks follow
+   * - 94
+     - has_mask
+     - two mask slots follow the header
+   * - 97:95
+     - size
+     - atomic size (log2 of outbound bytes)
+   * - 103:98
+     - atop
+     - AXI5 atomic operation
+   * - 105:104
+     - resp
+     - response status (OKAY, EXOKAY, SLVERR, DECERR)
+   * - 127:106
+     -
+     - zero
+
+.. list-table:: Opcodes
+   :header-rows: 1
+
+   * - Value
+     - Opcode
+     - Channel
+     - Data
+   * - 0x0
+     - read
+     - request
+     - none
+   * - 0x1
+     - write
+     - request
+     - mask when strobes are partial, then chunks of the range
+   * - 0x2
+     - AtomicStore
+     - request
+     - chunks of the operand window
+   * - 0x3
+     - AtomicLoad
+     - request
+     - chunks of the operand window
+   * - 0x4
+     - AtomicSwap
+     - request
+     - chunks of the operand window
+   * - 0x5
+     - AtomicCompare
+     - request
+     - chunks of the compare and swap window
+   * - 0x8
+     - read response
+     - response
+     - chunks of the range when the status is OKAY
+   * - 0x9
+     - write response (also AtomicStore)
+     - response
+     - none
+   * - 0xA
+     - atomic response
+     - response
+     - chunks of the operand window when the status is OKAY or EXOKAY
+
+A response echoes the request's tag, generation, address, length and chunk range, with
+``src`` and ``dst`` exchanged.
+
+Credits
+-------
+
+Each side grants its peer four credit pools in its init flits: request headers (header
+buffer entries, default 128), request data (256-byte write-data granules, default 128),
+response headers (default 512) and response data (response granules, default 256). The
+grants are taken from the ``GRANT_*`` registers. A request takes one request-header credit
+and, when it carries data, one request-data credit; a response takes one response-header
+credit and, when it carries data, one response-data credit. A transaction is sent only when
+every credit it needs is available, so it is never cut by a lack of credit.
+
+Credits are returned as four cumulative 12-bit counters in every link header, counted from
+link initialization and wrapping at 4096. The completer returns a request-header credit
+when the request is issued to local memory and a request-data credit when its data has been
+read out. The reorder unit returns a response-header credit when it takes the header and a
+response-data credit when the granule is freed. Because every field is cumulative, a
+lost or corrupted flit loses no credit; the next good flit carries the total.
+
+The available credit of a pool is the grant plus the credits returned minus those used. It
+never falls below zero and never exceeds the grant.
+
+Latency and bandwidth
+---------------------
+
+With the link idle at x4, a read address accepted on the subordinate leaves as the first beat
+of a flit within 12 cycles, and a response flit's first beat at ``i_rx_data`` leads to
+RVALID within 10 cycles. 256-byte reads sustain at least 90% of the x4 payload capacity with
+a 1 µs round trip. The measured figures are in the README.
+
+.. include:: link_layer.rst
+
+.. include:: registers.rst
