@@ -1,0 +1,1105 @@
+`timescale 1ns / 1ps
+
+module tb_ore;
+
+  import acg_pkg::*;
+
+  localparam int unsigned BLOCK_BITS = BLOCK_BYTES * 8;
+
+  typedef struct {
+    logic [AXI_ID_MAX_W-1:0] id;
+    logic [ADDR_W-1:0]       addr;
+    logic [AXI_LEN_W-1:0]    len;
+    logic [AXI_SIZE_W-1:0]   size;
+    logic [AXI_BURST_W-1:0]  burst;
+    logic [AXI_ATOP_W-1:0]   atop;
+  } areq_t;
+
+  typedef struct {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic                  last;
+  } wbeat_t;
+
+  typedef struct {
+    alloc_t                 alloc;
+    logic                   check_dst;
+    txn_hdr_t               hdr;
+    logic [BLOCK_BITS-1:0]  data;
+    logic [BLOCK_BYTES-1:0] data_check;
+    logic [BLOCK_BYTES-1:0] mask;
+    int unsigned            burst_number;
+  } exp_t;
+
+  typedef struct {
+    logic [TAG_W-1:0] tag;
+    logic [GEN_W-1:0] gen;
+    longint           ready_at;
+  } tag_entry_t;
+
+  logic                           clk;
+  logic                           rst_n;
+
+  logic                           s_awvalid;
+  logic                           s_awready;
+  areq_t                          aw_cur;
+  logic                           s_wvalid;
+  logic                           s_wready;
+  wbeat_t                         w_cur;
+  logic                           s_arvalid;
+  logic                           s_arready;
+  areq_t                          ar_cur;
+  logic       [       NODE_W-1:0] node_id;
+  window_t    [  NUM_WINDOWS-1:0] windows;
+  logic                           tag_valid;
+  logic       [        TAG_W-1:0] tag;
+  logic       [        GEN_W-1:0] tag_gen;
+  logic                           granule_valid;
+  logic       [ROB_GRANULE_W-1:0] granule;
+  logic                           alloc_valid;
+  alloc_t                         alloc;
+  logic                           req_valid;
+  logic                           req_ready;
+  txn_t                           req_txn;
+  logic                           link_reset;
+  logic                           decerr;
+
+  // test knobs
+  string                          test;
+  int                             n_bursts;
+  int                             read_pct;
+  int                             atomic_pct;
+  int                             miss_pct;
+  int                             wrap_pct;
+  int                             fixed_pct;
+  int                             narrow_pct;
+  int                             unaligned_pct;
+  int                             partial_pct;
+  int                             long_pct;
+  int                             bad_atomic_pct;
+  int                             valid_pct;
+  int                             wvalid_pct;
+  int                             ready_pct;
+  int                             tag_pool;
+  int                             granule_pool;
+  int                             return_max;
+  int                             reset_every;
+  int                             link_reset_pct;
+  int                             max_cycles;
+
+  // scoreboard state
+  areq_t                          ar_q              [$];
+  areq_t                          aw_q              [$];
+  wbeat_t                         w_q               [$];
+  exp_t                           rd_exp            [$];
+  exp_t                           wr_exp            [$];
+  tag_entry_t                     tag_free          [$];
+  tag_entry_t                     tag_busy          [$];
+  tag_entry_t                     gran_free         [$];
+  tag_entry_t                     gran_busy         [$];
+  longint                         cycle;
+  int                             errors;
+  int                             generated;
+  int                             burst_count;
+  int                             allocs;
+  int                             pushes;
+  int                             local_decerr;
+  int                             decerr_pulses;
+  int                             resets_done;
+  longint                         first_push_cycle;
+  longint                         last_push_cycle;
+  longint                         first_w_cycle;
+  longint                         last_w_cycle;
+  int                             w_beats;
+  longint                         ar_fire_cycle;
+  longint                         ar_push_cycle;
+  bit                             in_reset_prev;
+  int                             max_beats;
+  int                             hits;
+  int                             overlap_hits;
+  int                             full_block_pieces;
+  int                             hole_pieces;
+  int                             first_cycle_fires;
+  int                             first_wait;
+  bit                             offer_after_reset;
+
+  acg_ore u_dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_s_awvalid    (s_awvalid),
+      .o_s_awready    (s_awready),
+      .i_s_awid       (aw_cur.id),
+      .i_s_awaddr     (aw_cur.addr),
+      .i_s_awlen      (aw_cur.len),
+      .i_s_awsize     (aw_cur.size),
+      .i_s_awburst    (aw_cur.burst),
+      .i_s_awatop     (aw_cur.atop),
+      .i_s_wvalid     (s_wvalid),
+      .o_s_wready     (s_wready),
+      .i_s_wdata      (w_cur.data),
+      .i_s_wstrb      (w_cur.strb),
+      .i_s_wlast      (w_cur.last),
+      .i_s_arvalid    (s_arvalid),
+      .o_s_arready    (s_arready),
+      .i_s_arid       (ar_cur.id),
+      .i_s_araddr     (ar_cur.addr),
+      .i_s_arlen      (ar_cur.len),
+      .i_s_arsize     (ar_cur.size),
+      .i_s_arburst    (ar_cur.burst),
+      .i_node_id      (node_id),
+      .i_windows      (windows),
+      .i_tag_valid    (tag_valid),
+      .i_tag          (tag),
+      .i_tag_gen      (tag_gen),
+      .i_granule_valid(granule_valid),
+      .i_granule      (granule),
+      .o_alloc_valid  (alloc_valid),
+      .o_alloc        (alloc),
+      .o_req_valid    (req_valid),
+      .i_req_ready    (req_ready),
+      .o_req_txn      (req_txn),
+      .i_link_reset   (link_reset),
+      .o_decerr       (decerr)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  function automatic int urange(input int low, input int high);
+    return low + int'($urandom % (high - low + 1));
+  endfunction
+
+  function automatic bit chance(input int pct);
+    return int'($urandom % 100) < pct;
+  endfunction
+
+  function automatic logic [AXI_DATA_W-1:0] random_beat();
+    logic [AXI_DATA_W-1:0] value;
+    for (int word = 0; word < AXI_DATA_W / 32; word++) value[32*word+:32] = $urandom;
+    return value;
+  endfunction
+
+  // window table and its reference lookup
+  task automatic setup_windows();
+    for (int window = 0; window < NUM_WINDOWS; window++) begin
+      int unsigned page_bits;
+      logic [ADDR_W-WINDOW_LSB-1:0] mask;
+      page_bits = $urandom % 24;
+      mask      = {(ADDR_W - WINDOW_LSB) {1'b1}} << page_bits;
+      if (chance(20)) mask = mask & {$urandom, $urandom};
+      mask[ADDR_W-WINDOW_LSB-1]                 = 1'b1;
+      windows[window].mask                      = mask;
+      windows[window].base                      = {$urandom, $urandom} & mask;
+      windows[window].base[ADDR_W-WINDOW_LSB-1] = 1'b0;
+      windows[window].dst                       = NODE_W'($urandom);
+      windows[window].enable                    = chance(80);
+      // overlap an earlier window so that the lowest index must win
+      if (window > 0 && chance(40)) begin
+        windows[window].base = windows[urange(0, window-1)].base & mask;
+      end
+    end
+    windows[0].enable = 1'b1;
+  endtask
+
+  function automatic bit lookup(input logic [ADDR_W-1:0] addr, output logic [NODE_W-1:0] dst);
+    dst  = '0;
+    hits = 0;
+    for (int window = 0; window < NUM_WINDOWS; window++) begin
+      if (windows[window].enable &&
+          ((addr[ADDR_W-1:WINDOW_LSB] & windows[window].mask) ==
+           (windows[window].base & windows[window].mask))) begin
+        hits++;
+      end
+    end
+    if (hits > 1) overlap_hits++;
+    for (int window = 0; window < NUM_WINDOWS; window++) begin
+      if (windows[window].enable &&
+          ((addr[ADDR_W-1:WINDOW_LSB] & windows[window].mask) ==
+           (windows[window].base & windows[window].mask))) begin
+        dst = windows[window].dst;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] random_addr(input bit miss);
+    logic [ADDR_W-1:0] addr;
+    int window;
+    addr = {$urandom, $urandom};
+    if (miss) begin
+      addr[ADDR_W-1] = 1'b1;
+    end else begin
+      do window = urange(0, NUM_WINDOWS - 1); while (!windows[window].enable);
+      addr[ADDR_W-1:WINDOW_LSB] = (windows[window].base & windows[window].mask) |
+          (addr[ADDR_W-1:WINDOW_LSB] & ~windows[window].mask);
+    end
+    return addr;
+  endfunction
+
+  // reference splitter: walks the burst beat by beat as the AXI address rules give it
+  task automatic model_burst(input bit is_write, input areq_t request, ref wbeat_t beats[$],
+                             input logic [NODE_W-1:0] dst);
+    longint unsigned bytes;
+    longint unsigned count;
+    longint unsigned aligned;
+    longint unsigned bound;
+    longint unsigned beat_al;
+    longint unsigned low;
+    longint unsigned high;
+    longint unsigned prev_high;
+    bit wrap;
+    bit fixed;
+    bit open;
+    exp_t piece;
+    int unsigned piece_beats;
+    logic [ADDR_W-1:0] first;
+    logic [ADDR_W-1:0] last;
+
+    bytes = 64'd1 << request.size;
+    count = longint'(request.len) + 1;
+    aligned = request.addr & ~(bytes - 1);
+    wrap = (request.burst == BURST_WRAP) &&
+        (request.len == 1 || request.len == 3 || request.len == 7 || request.len == 15);
+    fixed = (request.burst == BURST_FIXED);
+    bound = (request.addr / (bytes * count)) * (bytes * count);
+    beat_al = aligned;
+    open = 1'b0;
+    prev_high = 0;
+    piece_beats = 0;
+    first = '0;
+    last = '0;
+    piece = '{default: '0};
+    for (longint unsigned n = 0; n < count; n++) begin
+      if (n > 0 && !fixed) begin
+        beat_al += bytes;
+        if (wrap && beat_al == bound + bytes * count) beat_al = bound;
+      end
+      low  = (n == 0 || fixed) ? request.addr : beat_al;
+      high = beat_al + bytes - 1;
+      if (!open || fixed || (low >> 8) != (prev_high >> 8) || low != prev_high + 1) begin
+        if (open) finish_piece(is_write, request, dst, first, last, piece_beats, 1'b0, piece);
+        open             = 1'b1;
+        first            = low;
+        piece_beats      = 0;
+        piece.data       = '0;
+        piece.mask       = '0;
+        piece.data_check = '0;
+      end
+      last = high;
+      piece_beats++;
+      if (is_write) begin
+        for (longint unsigned byte_addr = low; byte_addr <= high; byte_addr++) begin
+          int unsigned lane;
+          int unsigned block_byte;
+          lane                        = int'(byte_addr % AXI_STRB_W);
+          block_byte                  = int'(byte_addr % BLOCK_BYTES);
+          piece.data[8*block_byte+:8] = beats[n].data[8*lane+:8];
+          piece.mask[block_byte]      = beats[n].strb[lane];
+        end
+      end
+      prev_high = high;
+    end
+    finish_piece(is_write, request, dst, first, last, piece_beats, 1'b1, piece);
+  endtask
+
+  task automatic finish_piece(input bit is_write, input areq_t request,
+                              input logic [NODE_W-1:0] dst, input logic [ADDR_W-1:0] first,
+                              input logic [ADDR_W-1:0] last, input int unsigned piece_beats,
+                              input bit last_piece, input exp_t piece_in);
+    exp_t piece;
+    int unsigned first_ofs;
+    int unsigned last_ofs;
+    bit hole;
+    piece     = piece_in;
+    first_ofs = int'(first % BLOCK_BYTES);
+    last_ofs  = int'(last % BLOCK_BYTES);
+    if (last_ofs < first_ofs || (last >> 8) != (first >> 8)) begin
+      $error("model piece leaves its block: %h..%h", first, last);
+      errors++;
+    end
+    hole             = 1'b0;
+    piece.data_check = '0;
+    for (int unsigned block_byte = first_ofs; block_byte <= last_ofs; block_byte++) begin
+      if (!piece.mask[block_byte]) hole = 1'b1;
+      piece.data_check[block_byte] = piece.mask[block_byte];
+    end
+    piece.alloc               = '0;
+    piece.alloc.id            = request.id;
+    piece.alloc.on_r          = !is_write;
+    piece.alloc.on_b          = is_write;
+    piece.alloc.needs_granule = !is_write;
+    piece.alloc.last_piece    = last_piece;
+    piece.alloc.start         = first[BLOCK_OFS_W-1:0];
+    piece.alloc.size          = request.size;
+    piece.alloc.beats         = is_write ? '0 : BEATS_W'(piece_beats);
+    piece.alloc.dst           = dst;
+    piece.check_dst           = 1'b1;
+    piece.hdr                 = '0;
+    piece.hdr.vc              = VC_REQ;
+    piece.hdr.opcode          = is_write ? OP_WRITE : OP_READ;
+    piece.hdr.dst             = dst;
+    piece.hdr.addr            = first;
+    piece.hdr.len_m1          = BLOCK_OFS_W'(last_ofs - first_ofs);
+    piece.hdr.first_chunk     = CHUNK_W'(first_ofs / SLOT_BYTES);
+    piece.hdr.last_chunk      = CHUNK_W'(last_ofs / SLOT_BYTES);
+    piece.hdr.has_data        = is_write;
+    piece.hdr.has_mask        = is_write && hole;
+    piece.hdr.size            = request.size;
+    piece.burst_number        = burst_count;
+    if (is_write) wr_exp.push_back(piece);
+    else rd_exp.push_back(piece);
+  endtask
+
+  // one local answer for the whole burst
+  task automatic model_local(input bit is_write, input areq_t request, input bit miss,
+                             input logic [NODE_W-1:0] dst);
+    exp_t piece;
+    bit   returns_data;
+    piece                     = '{default: '0};
+    returns_data              = !is_write || request.atop[5];
+    piece.alloc.id            = request.id;
+    piece.alloc.on_r          = returns_data;
+    piece.alloc.on_b          = is_write;
+    piece.alloc.needs_granule = 1'b0;
+    piece.alloc.local_err     = 1'b1;
+    piece.alloc.local_resp    = miss ? RESP_DECERR : RESP_SLVERR;
+    piece.alloc.last_piece    = 1'b1;
+    piece.alloc.start         = request.addr[BLOCK_OFS_W-1:0];
+    piece.alloc.size          = request.size;
+    piece.alloc.beats         = returns_data ? BEATS_W'(request.len) + 1 : '0;
+    piece.alloc.dst           = miss ? '0 : dst;
+    piece.check_dst           = !miss;
+    piece.burst_number        = burst_count;
+    if (miss) local_decerr++;
+    if (is_write) wr_exp.push_back(piece);
+    else rd_exp.push_back(piece);
+  endtask
+
+  // reference atomic rules
+  function automatic bit atomic_legal(input areq_t request, output opcode_e opcode);
+    int unsigned bytes;
+    int unsigned align;
+    bit legal;
+    bytes  = 1 << request.size;
+    align  = bytes;
+    legal  = 1'b1;
+    opcode = OP_ATOMIC_STORE;
+    case (request.atop[5:4])
+      2'b01: begin
+        opcode = OP_ATOMIC_STORE;
+        legal  = bytes <= 8;
+      end
+      2'b10: begin
+        opcode = OP_ATOMIC_LOAD;
+        legal  = bytes <= 8;
+      end
+      2'b11: begin
+        if (request.atop == 6'b110000) begin
+          opcode = OP_ATOMIC_SWAP;
+          legal  = bytes <= 8;
+        end else begin
+          opcode = OP_ATOMIC_COMPARE;
+          legal  = (request.atop == 6'b110001) && bytes >= 2 && bytes <= 32;
+          align  = bytes / 2;
+        end
+      end
+      default: legal = 1'b0;
+    endcase
+    if (request.len != 0 || request.burst != BURST_INCR) legal = 1'b0;
+    if (request.addr % align != 0) legal = 1'b0;
+    return legal;
+  endfunction
+
+  task automatic model_atomic(input areq_t request, ref wbeat_t beats[$],
+                              input logic [NODE_W-1:0] dst);
+    exp_t piece;
+    opcode_e opcode;
+    int unsigned bytes;
+    int unsigned first_ofs;
+    void'(atomic_legal(request, opcode));
+    bytes     = 1 << request.size;
+    first_ofs = int'(request.addr % BLOCK_BYTES) & ~(bytes - 1);
+    piece     = '{default: '0};
+    for (int unsigned offset = 0; offset < bytes; offset++) begin
+      int unsigned block_byte;
+      block_byte                   = first_ofs + offset;
+      piece.data[8*block_byte+:8]  = beats[0].data[8*(block_byte%AXI_STRB_W)+:8];
+      piece.data_check[block_byte] = 1'b1;
+    end
+    piece.alloc.id            = request.id;
+    piece.alloc.on_r          = request.atop[5];
+    piece.alloc.on_b          = 1'b1;
+    piece.alloc.needs_granule = request.atop[5];
+    piece.alloc.last_piece    = 1'b1;
+    piece.alloc.start         = request.addr[BLOCK_OFS_W-1:0];
+    piece.alloc.size          = request.size;
+    piece.alloc.beats         = request.atop[5] ? BEATS_W'(1) : '0;
+    piece.alloc.dst           = dst;
+    piece.check_dst           = 1'b1;
+    piece.hdr.vc              = VC_REQ;
+    piece.hdr.opcode          = opcode;
+    piece.hdr.dst             = dst;
+    piece.hdr.addr            = request.addr;
+    piece.hdr.len_m1          = BLOCK_OFS_W'(bytes - 1);
+    piece.hdr.first_chunk     = CHUNK_W'(first_ofs / SLOT_BYTES);
+    piece.hdr.last_chunk      = CHUNK_W'((first_ofs + bytes - 1) / SLOT_BYTES);
+    piece.hdr.has_data        = 1'b1;
+    piece.hdr.size            = request.size;
+    piece.hdr.atop            = request.atop;
+    piece.burst_number        = burst_count;
+    wr_exp.push_back(piece);
+  endtask
+
+  // random bursts
+  function automatic logic [AXI_LEN_W-1:0] clip_to_page(input areq_t request);
+    longint unsigned bytes;
+    longint unsigned room;
+    longint unsigned max_beats;
+    bytes     = 64'd1 << request.size;
+    room      = 4096 - ((request.addr & ~(bytes - 1)) % 4096);
+    max_beats = room / bytes;
+    if (longint'(request.len) + 1 > max_beats) return AXI_LEN_W'(max_beats - 1);
+    return request.len;
+  endfunction
+
+  function automatic areq_t random_request(input bit is_write);
+    areq_t request;
+    int mode;
+    request.id   = AXI_ID_MAX_W'($urandom);
+    request.atop = '0;
+    request.size = chance(narrow_pct) ? AXI_SIZE_W'(urange(0, 6)) : 3'd7;
+    request.addr = random_addr(chance(miss_pct));
+    mode         = urange(0, 99);
+    if (mode < wrap_pct) begin
+      request.burst = BURST_WRAP;
+      if (chance(90)) begin
+        case (urange(
+            0, 3
+        ))
+          0: request.len = 8'd1;
+          1: request.len = 8'd3;
+          2: request.len = 8'd7;
+          default: request.len = 8'd15;
+        endcase
+        request.addr = request.addr & ~((64'd1 << request.size) - 1);
+      end else begin
+        request.len = AXI_LEN_W'(urange(0, 20));
+        request.len = clip_to_page(request);
+      end
+    end else if (mode < wrap_pct + fixed_pct) begin
+      request.burst = BURST_FIXED;
+      request.len   = AXI_LEN_W'(urange(0, 15));
+      if (!chance(unaligned_pct)) request.addr = request.addr & ~((64'd1 << request.size) - 1);
+    end else begin
+      request.burst = BURST_INCR;
+      if (chance(long_pct)) request.len = AXI_LEN_W'($urandom);
+      else if (chance(50)) request.len = AXI_LEN_W'(urange(0, 3));
+      else request.len = AXI_LEN_W'(urange(0, 31));
+      if (!chance(unaligned_pct)) request.addr = request.addr & ~((64'd1 << request.size) - 1);
+      request.len = clip_to_page(request);
+    end
+    return request;
+  endfunction
+
+  function automatic areq_t random_atomic();
+    areq_t request;
+    int kind;
+    int bytes;
+    request.id    = AXI_ID_MAX_W'($urandom);
+    request.addr  = random_addr(chance(miss_pct));
+    request.len   = '0;
+    request.burst = BURST_INCR;
+    kind          = urange(0, 3);
+    case (kind)
+      0: request.atop = {2'b01, 4'($urandom)};
+      1: request.atop = {2'b10, 4'($urandom)};
+      2: request.atop = 6'b110000;
+      default: request.atop = 6'b110001;
+    endcase
+    request.size = (kind == 3) ? AXI_SIZE_W'(urange(1, 5)) : AXI_SIZE_W'(urange(0, 3));
+    bytes        = 1 << request.size;
+    request.addr = request.addr & ~ADDR_W'(bytes - 1);
+    if (kind == 3 && chance(50)) request.addr = request.addr + ADDR_W'(bytes / 2);
+    if (chance(bad_atomic_pct)) begin
+      case (urange(
+          0, 5
+      ))
+        0: request.len = AXI_LEN_W'(urange(1, 3));
+        1: request.size = (kind == 3) ? AXI_SIZE_W'(urange(6, 7)) : AXI_SIZE_W'(urange(4, 7));
+        2: request.addr = request.addr | ADDR_W'(1);
+        3: request.burst = chance(50) ? BURST_WRAP : BURST_FIXED;
+        4: request.atop = {2'b11, 4'(urange(2, 15))};
+        default: request.atop = {2'b00, 4'(urange(1, 15))};
+      endcase
+      if (kind == 3 && request.size == 3'd0) request.size = 3'd1;
+    end
+    return request;
+  endfunction
+
+  task automatic generate_burst(input bit is_write);
+    bit atomic;
+    atomic = is_write && chance(atomic_pct);
+    queue_burst(is_write, atomic ? random_atomic() : random_request(is_write));
+  endtask
+
+  task automatic queue_burst(input bit is_write, input areq_t request);
+    wbeat_t beats[$];
+    logic [NODE_W-1:0] dst;
+    bit hit;
+    bit atomic;
+    opcode_e opcode;
+    atomic = is_write && (request.atop != '0);
+    hit    = lookup(request.addr, dst);
+    if (is_write) begin
+      for (int n = 0; n <= int'(request.len); n++) begin
+        wbeat_t beat;
+        beat.data = random_beat();
+        if (chance(partial_pct)) begin
+          beat.strb = {$urandom, $urandom, $urandom, $urandom};
+          if (chance(50)) beat.strb = beat.strb | {$urandom, $urandom, $urandom, $urandom};
+        end else begin
+          beat.strb = '1;
+        end
+        beat.last = (n == int'(request.len));
+        beats.push_back(beat);
+        w_q.push_back(beat);
+      end
+      aw_q.push_back(request);
+    end else begin
+      ar_q.push_back(request);
+    end
+    if (!hit) model_local(is_write, request, 1'b1, dst);
+    else if (atomic && !atomic_legal(request, opcode)) model_local(1'b1, request, 1'b0, dst);
+    else if (atomic) model_atomic(request, beats, dst);
+    else model_burst(is_write, request, beats, dst);
+    burst_count++;
+    generated++;
+  endtask
+
+  // resource pools as the reorder unit shows them
+  task automatic fill_pools();
+    tag_free.delete();
+    tag_busy.delete();
+    gran_free.delete();
+    gran_busy.delete();
+    for (int entry = 0; entry < tag_pool; entry++) begin
+      tag_free.push_back('{tag: TAG_W'(entry), gen: GEN_W'($urandom), ready_at: 0});
+    end
+    for (int entry = 0; entry < granule_pool; entry++) begin
+      gran_free.push_back('{tag: TAG_W'(entry), gen: '0, ready_at: 0});
+    end
+  endtask
+
+  task automatic release_pools();
+    for (int entry = tag_busy.size() - 1; entry >= 0; entry--) begin
+      if (tag_busy[entry].ready_at <= cycle) begin
+        tag_entry_t freed;
+        freed     = tag_busy[entry];
+        freed.gen = freed.gen + 1'b1;
+        tag_free.push_back(freed);
+        tag_busy.delete(entry);
+      end
+    end
+    for (int entry = gran_busy.size() - 1; entry >= 0; entry--) begin
+      if (gran_busy[entry].ready_at <= cycle) begin
+        gran_free.push_back(gran_busy[entry]);
+        gran_busy.delete(entry);
+      end
+    end
+  endtask
+
+  // monitor and checks at the clock edge
+  task automatic check_alloc();
+    exp_t expected;
+    txn_hdr_t header;
+    alloc_t got;
+    bit pushed;
+    pushed = req_valid && req_ready;
+    if (!alloc_valid) begin
+      if (pushed) begin
+        $error("push without allocation at cycle %0d", cycle);
+        errors++;
+      end
+      return;
+    end
+    allocs++;
+    got = alloc;
+    if (int'(got.beats) > max_beats) max_beats = int'(got.beats);
+    if (int'(got.beats) == BLOCK_BYTES) full_block_pieces++;
+    if (req_valid && req_txn.hdr.has_mask) hole_pieces++;
+    if (!tag_valid || tag_free.size() == 0 || tag != tag_free[0].tag) begin
+      $error("allocation without a tag at cycle %0d", cycle);
+      errors++;
+    end
+    if (got.needs_granule && (!granule_valid || gran_free.size() == 0)) begin
+      $error("allocation without a granule at cycle %0d", cycle);
+      errors++;
+    end
+    if (got.on_b) begin
+      if (wr_exp.size() == 0) begin
+        $error("unexpected write allocation %p", got);
+        errors++;
+        return;
+      end
+      expected = wr_exp.pop_front();
+    end else begin
+      if (rd_exp.size() == 0) begin
+        $error("unexpected read allocation %p", got);
+        errors++;
+        return;
+      end
+      expected = rd_exp.pop_front();
+    end
+    if (!expected.check_dst) got.dst = expected.alloc.dst;
+    if (got !== expected.alloc) begin
+      $error("alloc mismatch (burst %0d) at cycle %0d\n  got      %p\n  expected %p",
+             expected.burst_number, cycle, got, expected.alloc);
+      errors++;
+    end
+    if (expected.alloc.local_err) begin
+      if (pushed || req_valid) begin
+        $error("local answer pushed to the queue at cycle %0d", cycle);
+        errors++;
+      end
+    end else if (!pushed) begin
+      $error("remote allocation without push at cycle %0d", cycle);
+      errors++;
+    end else begin
+      pushes++;
+      if (first_push_cycle < 0) first_push_cycle = cycle;
+      last_push_cycle = cycle;
+      if (ar_push_cycle < 0 && !got.on_b) ar_push_cycle = cycle;
+      header     = expected.hdr;
+      header.src = node_id;
+      header.tag = tag_free[0].tag;
+      header.gen = tag_free[0].gen;
+      if (req_txn.hdr !== header) begin
+        $error("header mismatch (burst %0d) at cycle %0d\n  got      %p\n  expected %p",
+               expected.burst_number, cycle, req_txn.hdr, header);
+        errors++;
+      end
+      if (header.has_data) begin
+        logic [BLOCK_BITS-1:0] flat_data;
+        flat_data = req_txn.data;
+        for (int block_byte = 0; block_byte < BLOCK_BYTES; block_byte++) begin
+          if (expected.data_check[block_byte] &&
+              flat_data[8*block_byte+:8] !== expected.data[8*block_byte+:8]) begin
+            $error("data byte %0d mismatch (burst %0d): got %h expected %h", block_byte,
+                   expected.burst_number, flat_data[8*block_byte+:8],
+                   expected.data[8*block_byte+:8]);
+            errors++;
+            break;
+          end
+        end
+      end
+      if (header.has_mask && req_txn.mask !== expected.mask) begin
+        $error("mask mismatch (burst %0d)\n  got      %h\n  expected %h", expected.burst_number,
+               req_txn.mask, expected.mask);
+        errors++;
+      end
+    end
+    begin
+      tag_entry_t used;
+      used          = tag_free.pop_front();
+      used.ready_at = cycle + urange(1, return_max);
+      tag_busy.push_back(used);
+    end
+    if (got.needs_granule) begin
+      tag_entry_t used;
+      used          = gran_free.pop_front();
+      used.ready_at = cycle + urange(1, return_max);
+      gran_busy.push_back(used);
+    end
+  endtask
+
+  bit ar_fire;
+  bit aw_fire;
+  bit w_fire;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    ar_fire = s_arvalid && s_arready;
+    aw_fire = s_awvalid && s_awready;
+    w_fire  = s_wvalid && s_wready;
+    if (!rst_n) begin
+      if (in_reset_prev && (s_arready || s_awready || s_wready)) begin
+        $error("ready asserted in reset at cycle %0d", cycle);
+        errors++;
+      end
+      in_reset_prev = 1'b1;
+    end else begin
+      // the burst offered in the first cycle out of reset must be taken within three cycles
+      if (in_reset_prev && offer_after_reset) begin
+        offer_after_reset = 1'b0;
+        first_wait        = 3;
+        if (!s_arvalid && !s_awvalid) begin
+          $error("no burst offered in the first cycle after reset");
+          errors++;
+        end
+      end else if (first_wait > 0) begin
+        if (ar_fire || aw_fire) begin
+          first_cycle_fires++;
+          first_wait        = 0;
+          offer_after_reset = 1'b0;
+        end else if (--first_wait == 0) begin
+          $error("burst offered in the first cycle after reset was not taken");
+          errors++;
+        end
+      end
+      in_reset_prev = 1'b0;
+      if (ar_fire && ar_fire_cycle < 0) ar_fire_cycle = cycle;
+      if (w_fire) begin
+        if (first_w_cycle < 0) first_w_cycle = cycle;
+        last_w_cycle = cycle;
+        w_beats++;
+      end
+      if (decerr) decerr_pulses++;
+      check_alloc();
+    end
+  end
+
+  // drivers, after the edge
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      s_arvalid = 1'b0;
+      s_awvalid = 1'b0;
+      s_wvalid  = 1'b0;
+    end else begin
+      if (ar_fire) void'(ar_q.pop_front());
+      if (aw_fire) void'(aw_q.pop_front());
+      if (w_fire) void'(w_q.pop_front());
+      if (!s_arvalid || ar_fire) begin
+        s_arvalid = (ar_q.size() != 0) && (offer_after_reset || chance(valid_pct));
+      end
+      if (s_arvalid) ar_cur = ar_q[0];
+      if (!s_awvalid || aw_fire) begin
+        s_awvalid = (aw_q.size() != 0) && (offer_after_reset || chance(valid_pct));
+      end
+      if (s_awvalid) aw_cur = aw_q[0];
+      if (!s_wvalid || w_fire) s_wvalid = (w_q.size() != 0) && chance(wvalid_pct);
+      if (s_wvalid) w_cur = w_q[0];
+    end
+    ar_fire = 1'b0;
+    aw_fire = 1'b0;
+    w_fire  = 1'b0;
+    release_pools();
+    tag_valid     = tag_free.size() != 0;
+    tag           = tag_valid ? tag_free[0].tag : TAG_W'($urandom);
+    tag_gen       = tag_valid ? tag_free[0].gen : GEN_W'($urandom);
+    granule_valid = gran_free.size() != 0;
+    granule       = granule_valid ? ROB_GRANULE_W'(gran_free[0].tag) : ROB_GRANULE_W'($urandom);
+    req_ready     = chance(ready_pct);
+    link_reset    = chance(link_reset_pct);
+  end
+
+  task automatic apply_reset(input int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    ar_q.delete();
+    aw_q.delete();
+    w_q.delete();
+    rd_exp.delete();
+    wr_exp.delete();
+    fill_pools();
+    resets_done++;
+  endtask
+
+  // keep the channels supplied
+  task automatic run_traffic(input int count);
+    int next_reset;
+    next_reset = (reset_every > 0) ? urange(reset_every / 2, reset_every) : -1;
+    while (generated < count) begin
+      @(negedge clk);
+      if (next_reset == 0) begin
+        apply_reset(urange(1, 6));
+        // release between edges so that the first burst is offered in the first cycle
+        @(posedge clk);
+        #0.5;
+        generate_burst(chance(50));
+        offer_after_reset = 1'b1;
+        rst_n             = 1'b1;
+        next_reset        = urange(reset_every / 2, reset_every);
+      end else if (next_reset > 0) begin
+        next_reset--;
+      end
+      if (ar_q.size() < 4 && chance(read_pct)) generate_burst(1'b0);
+      if (aw_q.size() < 4 && chance(100 - read_pct)) generate_burst(1'b1);
+    end
+    wait_drain();
+  endtask
+
+  task automatic wait_drain();
+    while (ar_q.size() != 0 || aw_q.size() != 0 || w_q.size() != 0 || rd_exp.size() != 0 ||
+           wr_exp.size() != 0) begin
+      @(negedge clk);
+    end
+    repeat (20) @(negedge clk);
+  endtask
+
+  // directed checks
+  task automatic latency_test();
+    areq_t request;
+    logic [NODE_W-1:0] dst;
+    request = '{
+        id: 8'h5A,
+        addr: random_addr(1'b0),
+        len: 8'd1,
+        size: 3'd7,
+        burst: BURST_INCR,
+        atop: '0
+    };
+    request.addr[7:0] = '0;
+    request.addr[11:8] = 4'h0;
+    void'(lookup(request.addr, dst));
+    repeat (10) @(negedge clk);
+    ar_fire_cycle = -1;
+    ar_push_cycle = -1;
+    ar_q.push_back(request);
+    model_burst(1'b0, request, w_q, dst);
+    burst_count++;
+    wait_drain();
+    $display("AR accepted to request push: %0d cycles", ar_push_cycle - ar_fire_cycle);
+    if (ar_push_cycle - ar_fire_cycle > 4 || ar_push_cycle < 0) begin
+      $error("AR to push latency %0d exceeds 4 cycles", ar_push_cycle - ar_fire_cycle);
+      errors++;
+    end
+  endtask
+
+  task automatic stream_test(input bit is_write, input int count, input int beats_per_piece);
+    longint push_span;
+    longint limit;
+    for (int n = 0; n < count; n++) begin
+      areq_t request;
+      logic [NODE_W-1:0] dst;
+      wbeat_t beats[$];
+      request = '{
+          id: AXI_ID_MAX_W'(n),
+          addr: random_addr(1'b0),
+          len: AXI_LEN_W'(beats_per_piece - 1),
+          size: 3'd7,
+          burst: BURST_INCR,
+          atop: '0
+      };
+      request.addr[7:0] = '0;
+      void'(lookup(request.addr, dst));
+      if (is_write) begin
+        for (int beat = 0; beat < beats_per_piece; beat++) begin
+          wbeat_t item;
+          item.data = random_beat();
+          item.strb = '1;
+          item.last = (beat == beats_per_piece - 1);
+          beats.push_back(item);
+          w_q.push_back(item);
+        end
+        aw_q.push_back(request);
+      end else begin
+        ar_q.push_back(request);
+      end
+      model_burst(is_write, request, beats, dst);
+      burst_count++;
+    end
+    first_push_cycle = -1;
+    first_w_cycle    = -1;
+    w_beats          = 0;
+    wait_drain();
+    push_span = last_push_cycle - first_push_cycle + 1;
+    limit     = is_write ? count * beats_per_piece : count;
+    $display("%s stream: %0d pieces of %0d beats pushed in %0d cycles",
+             is_write ? "write" : "read", count, beats_per_piece, push_span);
+    if (push_span > limit) begin
+      $error("%s stream slower than one beat per cycle: %0d pieces in %0d cycles",
+             is_write ? "write" : "read", count, push_span);
+      errors++;
+    end
+    if (is_write) begin
+      $display("W beats: %0d accepted in %0d cycles", w_beats, last_w_cycle - first_w_cycle + 1);
+      if (last_w_cycle - first_w_cycle + 1 != w_beats) begin
+        $error("W channel below one beat per cycle");
+        errors++;
+      end
+    end
+  endtask
+
+  // hand-picked bursts at the splitting limits, each sent as a read and as a write
+  task automatic corner_test();
+    areq_t list[$];
+    areq_t request;
+    logic [ADDR_W-1:0] base;
+    base       = random_addr(1'b0);
+    base[11:0] = '0;
+    list.push_back('{id: 8'd1, addr: base, len: 8'd255, size: 3'd0, burst: BURST_INCR,
+                   atop: '0});
+    list.push_back('{id: 8'd2, addr: base | 48'h080, len: 8'd255, size: 3'd0,
+                   burst: BURST_INCR, atop: '0});
+    list.push_back('{id: 8'd3, addr: base, len: 8'd31, size: 3'd7, burst: BURST_INCR, atop: '0
+                   });
+    list.push_back('{id: 8'd4, addr: base | 48'hF0F, len: 8'd0, size: 3'd7, burst: BURST_INCR,
+                   atop: '0});
+    list.push_back('{id: 8'd5, addr: base | 48'h3FF, len: 8'd1, size: 3'd1, burst: BURST_INCR,
+                   atop: '0});
+    list.push_back('{id: 8'd6, addr: base | 48'h780, len: 8'd15, size: 3'd7, burst: BURST_WRAP,
+                   atop: '0});
+    list.push_back('{id: 8'd7, addr: base | 48'h900, len: 8'd15, size: 3'd7, burst: BURST_WRAP,
+                   atop: '0});
+    list.push_back('{id: 8'd8, addr: base | 48'h170, len: 8'd15, size: 3'd4, burst: BURST_WRAP,
+                   atop: '0});
+    list.push_back('{id: 8'd9, addr: base | 48'h03B, len: 8'd1, size: 3'd0, burst: BURST_WRAP,
+                   atop: '0});
+    list.push_back('{id: 8'd10, addr: base | 48'h0C0, len: 8'd3, size: 3'd6, burst: BURST_WRAP,
+                   atop: '0});
+    list.push_back('{id: 8'd11, addr: base | 48'h0C1, len: 8'd15, size: 3'd7,
+                   burst: BURST_FIXED, atop: '0});
+    list.push_back('{id: 8'd12, addr: base | 48'h100, len: 8'd2, size: 3'd5, burst: BURST_WRAP,
+                   atop: '0});
+    list.push_back('{id: 8'd13, addr: base | 48'h1F3, len: 8'd6, size: 3'd2, burst: 2'b11,
+                   atop: '0});
+    list.push_back('{id: 8'd14, addr: base | 48'hFFF, len: 8'd0, size: 3'd0, burst: BURST_INCR,
+                   atop: '0});
+    list.push_back('{id: 8'd15, addr: base | 48'h0FF, len: 8'd1, size: 3'd0, burst: BURST_INCR,
+                   atop: '0});
+    // unaligned wrap starts follow the same address rules
+    list.push_back('{id: 8'd16, addr: base | 48'h20D, len: 8'd3, size: 3'd2, burst: BURST_WRAP,
+                   atop: '0});
+    list.push_back('{id: 8'd17, addr: base | 48'h5C5, len: 8'd7, size: 3'd6, burst: BURST_WRAP,
+                   atop: '0});
+    list.push_back('{id: 8'd18, addr: base | 48'h6F9, len: 8'd15, size: 3'd4,
+                   burst: BURST_WRAP, atop: '0});
+    foreach (list[entry]) begin
+      queue_burst(1'b0, list[entry]);
+      queue_burst(1'b1, list[entry]);
+    end
+    // every atomic kind at its smallest and largest size
+    for (int kind = 0; kind < 4; kind++) begin
+      for (int size = 0; size <= 5; size++) begin
+        request = '{
+            id: AXI_ID_MAX_W'(8'h40 + 8 * kind + size),
+            addr: base | 48'h3E0,
+            len: '0,
+            size: AXI_SIZE_W'(size),
+            burst: BURST_INCR,
+            atop: '0
+        };
+        case (kind)
+          0: request.atop = 6'b010000;
+          1: request.atop = 6'b101000;
+          2: request.atop = 6'b110000;
+          default: request.atop = 6'b110001;
+        endcase
+        queue_burst(1'b1, request);
+        if (kind == 3 && size >= 1) begin
+          request.addr = request.addr + ADDR_W'((1 << size) / 2);
+          queue_burst(1'b1, request);
+        end
+      end
+    end
+    wait_drain();
+    if (full_block_pieces != 1) begin
+      $error("expected exactly one read piece of 256 beats, saw %0d", full_block_pieces);
+      errors++;
+    end
+  endtask
+
+  task automatic get_knobs();
+    if (!$value$plusargs("test=%s", test)) test = "random";
+    if (!$value$plusargs("bursts=%d", n_bursts)) n_bursts = 2000;
+    if (!$value$plusargs("read_pct=%d", read_pct)) read_pct = 50;
+    if (!$value$plusargs("atomic_pct=%d", atomic_pct)) atomic_pct = 10;
+    if (!$value$plusargs("miss_pct=%d", miss_pct)) miss_pct = 10;
+    if (!$value$plusargs("wrap_pct=%d", wrap_pct)) wrap_pct = 20;
+    if (!$value$plusargs("fixed_pct=%d", fixed_pct)) fixed_pct = 10;
+    if (!$value$plusargs("narrow_pct=%d", narrow_pct)) narrow_pct = 60;
+    if (!$value$plusargs("unaligned_pct=%d", unaligned_pct)) unaligned_pct = 30;
+    if (!$value$plusargs("partial_pct=%d", partial_pct)) partial_pct = 30;
+    if (!$value$plusargs("long_pct=%d", long_pct)) long_pct = 10;
+    if (!$value$plusargs("bad_atomic_pct=%d", bad_atomic_pct)) bad_atomic_pct = 25;
+    if (!$value$plusargs("valid_pct=%d", valid_pct)) valid_pct = 70;
+    if (!$value$plusargs("wvalid_pct=%d", wvalid_pct)) wvalid_pct = 70;
+    if (!$value$plusargs("ready_pct=%d", ready_pct)) ready_pct = 70;
+    if (!$value$plusargs("tags=%d", tag_pool)) tag_pool = 16;
+    if (!$value$plusargs("granules=%d", granule_pool)) granule_pool = 8;
+    if (!$value$plusargs("return_max=%d", return_max)) return_max = 40;
+    if (!$value$plusargs("reset_every=%d", reset_every)) reset_every = 0;
+    if (!$value$plusargs("link_reset_pct=%d", link_reset_pct)) link_reset_pct = 0;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;
+  endtask
+
+  // cycle watchdog
+  initial begin
+    wait (max_cycles > 0);
+    while (cycle < max_cycles) @(posedge clk);
+    $fatal(1, "watchdog: test %s still running after %0d cycles (read %0d, write %0d left)", test,
+           max_cycles, rd_exp.size(), wr_exp.size());
+  end
+
+  initial begin
+    cycle             = 0;
+    errors            = 0;
+    generated         = 0;
+    burst_count       = 0;
+    allocs            = 0;
+    pushes            = 0;
+    local_decerr      = 0;
+    decerr_pulses     = 0;
+    resets_done       = 0;
+    first_push_cycle  = -1;
+    last_push_cycle   = -1;
+    first_w_cycle     = -1;
+    last_w_cycle      = -1;
+    w_beats           = 0;
+    ar_fire_cycle     = -1;
+    ar_push_cycle     = -1;
+    in_reset_prev     = 1'b0;
+    max_beats         = 0;
+    overlap_hits      = 0;
+    full_block_pieces = 0;
+    hole_pieces       = 0;
+    first_cycle_fires = 0;
+    first_wait        = 0;
+    max_cycles        = 0;
+    get_knobs();
+    node_id = NODE_W'($urandom);
+    setup_windows();
+    fill_pools();
+    rst_n      = 1'b0;
+    s_arvalid  = 1'b0;
+    s_awvalid  = 1'b0;
+    s_wvalid   = 1'b0;
+    link_reset = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+
+    case (test)
+      "latency": latency_test();
+      "corners": corner_test();
+      "read_stream": stream_test(1'b0, n_bursts, 2);
+      "write_stream": stream_test(1'b1, n_bursts, 2);
+      "write_stream_short": stream_test(1'b1, n_bursts, 1);
+      default: run_traffic(n_bursts);
+    endcase
+
+    if (decerr_pulses != local_decerr && resets_done == 0) begin
+      $error("o_decerr pulsed %0d times for %0d window misses", decerr_pulses, local_decerr);
+      errors++;
+    end
+    if (rd_exp.size() != 0 || wr_exp.size() != 0) begin
+      $error("pieces never allocated: read %0d, write %0d", rd_exp.size(), wr_exp.size());
+      errors++;
+    end
+    if (resets_done != 0 && first_cycle_fires != resets_done) begin
+      $error("%0d of %0d bursts offered right after reset were taken", first_cycle_fires,
+             resets_done);
+      errors++;
+    end
+    $display("test %s: %0d bursts, %0d allocations, %0d pushes, %0d misses, %0d resets, %0d cycles",
+             test, burst_count, allocs, pushes, local_decerr, resets_done, cycle);
+    $display("largest piece %0d R beats, %0d pieces of 256 beats, %0d masked writes", max_beats,
+             full_block_pieces, hole_pieces);
+    $display("%0d bursts hit more than one window", overlap_hits);
+    if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

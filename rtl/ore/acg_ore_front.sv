@@ -1,0 +1,313 @@
+module acg_ore_front
+  import acg_pkg::*;
+  import acg_ore_pkg::*;
+#(
+    parameter bit IS_WRITE = 1'b0
+) (
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_valid,
+    output logic                      o_ready,
+    input  areq_t                     i_req,
+    input  window_t [NUM_WINDOWS-1:0] i_windows,
+    output logic                      o_piece_valid,
+    input  logic                      i_piece_ready,
+    output piece_t                    o_piece
+);
+
+  localparam int unsigned PAGE_W = ADDR_W - WINDOW_LSB;
+  localparam int unsigned WRAP_W = 11;
+  localparam logic [AXI_SIZE_W-1:0] MAX_PLAIN_ATOMIC_SIZE = 3'd3;
+  localparam logic [AXI_SIZE_W-1:0] MAX_COMPARE_SIZE = 3'd5;
+
+  // fixed for the whole burst
+  typedef struct packed {
+    logic [AXI_ID_MAX_W-1:0] id;
+    logic [AXI_SIZE_W-1:0]   size;
+    logic [AXI_ATOP_W-1:0]   atop;
+    logic                    is_fixed;
+    logic                    is_wrap;
+    logic                    wrap_small;
+    logic                    is_atomic;
+    logic [OPCODE_W-1:0]     opcode;
+    logic [WRAP_W-1:0]       wrap_mask;
+    logic [BLOCK_OFS_W-1:0]  region_mask;
+    logic [BEATS_W-1:0]      region_beats;
+    logic [BLOCK_OFS_W-1:0]  burst_last_ofs;
+  } burst_t;
+
+  typedef struct packed {
+    burst_t               burst;
+    logic [ADDR_W-1:0]    addr;
+    logic [AXI_LEN_W-1:0] len;
+    logic                 atomic_err;
+  } decode_t;
+
+  logic                      accept_r;
+  logic                      skid_ready;
+  logic                      skid_valid;
+  areq_t                     skid_req;
+
+  burst_t                    burst_info;
+  logic                      atomic_err;
+  logic    [BLOCK_OFS_W-1:0] size_mask;
+  logic    [BLOCK_OFS_W-1:0] len_shift;
+  logic    [BLOCK_OFS_W-1:0] end_sum;
+  logic    [BLOCK_OFS_W-1:0] align_mask;
+  logic                      atomic_known;
+  logic                      atomic_size_ok;
+  logic    [NUM_WINDOWS-1:0] hit;
+
+  logic                      s1_valid_r;
+  logic                      s1_ready;
+  decode_t                   s1_decode_r;
+  logic    [NUM_WINDOWS-1:0] s1_hit_r;
+  logic    [NUM_WINDOWS-1:0] s1_hit_lowest;
+  logic    [     NODE_W-1:0] s1_dst;
+
+  logic                      burst_valid_r;
+  logic                      burst_load;
+  burst_t                    burst_r;
+  logic    [     ADDR_W-1:0] cur_r;
+  logic    [    BEATS_W-1:0] rem_r;
+  logic    [     NODE_W-1:0] dst_r;
+  logic                      local_r;
+  logic    [ AXI_RESP_W-1:0] local_resp_r;
+
+  logic    [BLOCK_OFS_W-1:0] cur_size_mask;
+  logic    [BLOCK_OFS_W-1:0] index;
+  logic    [    BEATS_W-1:0] to_bound;
+  logic                      last;
+  logic    [    BEATS_W-1:0] piece_beats;
+  logic    [     ADDR_W-1:0] cur_nxt;
+  piece_t                    piece;
+
+  logic                      piece_valid_r;
+  logic                      piece_load;
+  piece_t                    piece_r;
+
+  // port opens one cycle after reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) accept_r <= 1'b0;
+    else accept_r <= 1'b1;
+  end
+
+  assign o_ready = skid_ready && accept_r;
+
+  acg_skid #(
+      .WIDTH($bits(areq_t))
+  ) u_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_valid && accept_r),
+      .o_ready(skid_ready),
+      .i_data (i_req),
+      .o_valid(skid_valid),
+      .i_ready(s1_ready),
+      .o_data (skid_req)
+  );
+
+  // burst decode
+  always_comb begin
+    size_mask = ~(8'hFF << skid_req.size);
+    len_shift = skid_req.len << skid_req.size;
+    end_sum = (skid_req.addr[BLOCK_OFS_W-1:0] | size_mask) + len_shift;
+
+    burst_info.id = skid_req.id;
+    burst_info.size = skid_req.size;
+    burst_info.atop = skid_req.atop;
+    burst_info.is_fixed = (skid_req.burst == BURST_FIXED);
+    burst_info.is_wrap = (skid_req.burst == BURST_WRAP) &&
+        ((skid_req.len == 8'd1) || (skid_req.len == 8'd3) || (skid_req.len == 8'd7) ||
+         (skid_req.len == 8'd15));
+    burst_info.wrap_mask = (WRAP_W'(skid_req.len[3:0]) << skid_req.size) | WRAP_W'(size_mask);
+    burst_info.wrap_small = burst_info.is_wrap &&
+        (burst_info.wrap_mask[WRAP_W-1:BLOCK_OFS_W] == '0);
+    burst_info.region_mask = burst_info.wrap_small ? burst_info.wrap_mask[BLOCK_OFS_W-1:0] : '1;
+    burst_info.region_beats = burst_info.wrap_small ? BEATS_W'(skid_req.len) + 1'b1 :
+        BEATS_W'(BLOCK_BYTES) >> skid_req.size;
+    if (burst_info.is_fixed) begin
+      burst_info.burst_last_ofs = skid_req.addr[BLOCK_OFS_W-1:0] | size_mask;
+    end else if (burst_info.is_wrap) begin
+      burst_info.burst_last_ofs = (end_sum & burst_info.wrap_mask[BLOCK_OFS_W-1:0]) |
+          (skid_req.addr[BLOCK_OFS_W-1:0] & ~burst_info.wrap_mask[BLOCK_OFS_W-1:0]);
+    end else begin
+      burst_info.burst_last_ofs = end_sum;
+    end
+
+    // atomic legality
+    atomic_known      = 1'b1;
+    atomic_size_ok    = (skid_req.size <= MAX_PLAIN_ATOMIC_SIZE);
+    align_mask        = size_mask;
+    burst_info.opcode = IS_WRITE ? OP_WRITE : OP_READ;
+    unique case (atop_kind_e'(skid_req.atop[5:4]))
+      ATOP_STORE: begin
+        burst_info.opcode = OP_ATOMIC_STORE;
+      end
+      ATOP_LOAD: begin
+        burst_info.opcode = OP_ATOMIC_LOAD;
+      end
+      ATOP_OTHER: begin
+        if (skid_req.atop == ATOP_SWAP) begin
+          burst_info.opcode = OP_ATOMIC_SWAP;
+        end else begin
+          burst_info.opcode = OP_ATOMIC_COMPARE;
+          atomic_known      = (skid_req.atop == ATOP_COMPARE);
+          atomic_size_ok    = (skid_req.size != '0) && (skid_req.size <= MAX_COMPARE_SIZE);
+          align_mask        = size_mask >> 1;
+        end
+      end
+      default: begin
+        atomic_known = 1'b0;
+      end
+    endcase
+    burst_info.is_atomic = (skid_req.atop != '0);
+    atomic_err = burst_info.is_atomic &&
+        (!atomic_known || !atomic_size_ok || (skid_req.len != '0) ||
+         (skid_req.burst != BURST_INCR) ||
+         ((skid_req.addr[BLOCK_OFS_W-1:0] & align_mask) != '0));
+  end
+
+  // window compare
+  always_comb begin
+    for (int window = 0; window < NUM_WINDOWS; window++) begin
+      hit[window] = i_windows[window].enable &&
+          (((skid_req.addr[ADDR_W-1:WINDOW_LSB] ^ i_windows[window].base) &
+            i_windows[window].mask) == PAGE_W'(0));
+    end
+  end
+
+  // stage 1
+  assign s1_ready = !s1_valid_r || burst_load;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) s1_valid_r <= 1'b0;
+    else if (s1_ready) s1_valid_r <= skid_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (skid_valid && s1_ready) begin
+      s1_decode_r <= '{
+          burst: burst_info,
+          addr: skid_req.addr,
+          len: skid_req.len,
+          atomic_err: atomic_err
+      };
+      s1_hit_r <= hit;
+    end
+  end
+
+  // stage 2, lowest hit
+  assign s1_hit_lowest = s1_hit_r & (~s1_hit_r + 1'b1);
+
+  always_comb begin
+    s1_dst = '0;
+    for (int window = 0; window < NUM_WINDOWS; window++) begin
+      s1_dst |= s1_hit_lowest[window] ? i_windows[window].dst : '0;
+    end
+  end
+
+  assign burst_load = s1_valid_r && (!burst_valid_r || (piece_load && last));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) burst_valid_r <= 1'b0;
+    else if (burst_load) burst_valid_r <= 1'b1;
+    else if (piece_load && last) burst_valid_r <= 1'b0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (burst_load) begin
+      burst_r      <= s1_decode_r.burst;
+      cur_r        <= s1_decode_r.addr;
+      rem_r        <= BEATS_W'(s1_decode_r.len) + 1'b1;
+      dst_r        <= s1_dst;
+      local_r      <= (s1_hit_r == '0) || s1_decode_r.atomic_err;
+      local_resp_r <= (s1_hit_r == '0) ? RESP_DECERR : RESP_SLVERR;
+    end else if (piece_load) begin
+      cur_r <= cur_nxt;
+      rem_r <= rem_r - to_bound;
+    end
+  end
+
+  // splitter
+  always_comb begin
+    cur_size_mask = ~(8'hFF << burst_r.size);
+    index         = (cur_r[BLOCK_OFS_W-1:0] & burst_r.region_mask) >> burst_r.size;
+    to_bound      = burst_r.is_fixed ? BEATS_W'(1) : burst_r.region_beats - BEATS_W'(index);
+    last          = burst_r.is_atomic || local_r || (rem_r <= to_bound);
+    piece_beats   = last ? rem_r : to_bound;
+
+    if (burst_r.is_fixed) begin
+      cur_nxt = cur_r;
+    end else if (burst_r.wrap_small) begin
+      cur_nxt = {
+        cur_r[ADDR_W-1:BLOCK_OFS_W], cur_r[BLOCK_OFS_W-1:0] & ~burst_r.wrap_mask[BLOCK_OFS_W-1:0]
+      };
+    end else if (burst_r.is_wrap) begin
+      cur_nxt = {
+        cur_r[ADDR_W-1:WRAP_W],
+        (cur_r[WRAP_W-1:BLOCK_OFS_W] & ~burst_r.wrap_mask[WRAP_W-1:BLOCK_OFS_W]) |
+            ((cur_r[WRAP_W-1:BLOCK_OFS_W] + 1'b1) & burst_r.wrap_mask[WRAP_W-1:BLOCK_OFS_W]),
+        BLOCK_OFS_W'(0)
+      };
+    end else begin
+      cur_nxt = {cur_r[ADDR_W-1:BLOCK_OFS_W] + 1'b1, BLOCK_OFS_W'(0)};
+    end
+
+    piece.id         = burst_r.id;
+    piece.opcode     = burst_r.opcode;
+    piece.local_err  = local_r;
+    piece.local_resp = local_resp_r;
+    piece.dst        = dst_r;
+    piece.addr       = cur_r;
+    if (burst_r.is_atomic) begin
+      piece.first_ofs = cur_r[BLOCK_OFS_W-1:0] & ~cur_size_mask;
+      piece.last_ofs  = cur_r[BLOCK_OFS_W-1:0] | cur_size_mask;
+    end else begin
+      piece.first_ofs = cur_r[BLOCK_OFS_W-1:0];
+      piece.last_ofs = (last || burst_r.is_fixed) ? burst_r.burst_last_ofs :
+          (cur_r[BLOCK_OFS_W-1:0] | burst_r.region_mask);
+    end
+    piece.len_m1     = piece.last_ofs - piece.first_ofs;
+    piece.size       = burst_r.size;
+    piece.atop       = burst_r.atop;
+    piece.on_r       = IS_WRITE ? burst_r.atop[5] : 1'b1;
+    piece.on_b       = IS_WRITE;
+    piece.beats      = piece.on_r ? piece_beats : '0;
+    piece.wbeats     = IS_WRITE ? piece_beats : '0;
+    piece.last_piece = last;
+  end
+
+  // piece register
+  assign piece_load = burst_valid_r && (!piece_valid_r || i_piece_ready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) piece_valid_r <= 1'b0;
+    else if (!piece_valid_r || i_piece_ready) piece_valid_r <= burst_valid_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (piece_load) piece_r <= piece;
+  end
+
+  assign o_piece_valid = piece_valid_r;
+  assign o_piece       = piece_r;
+
+`ifndef SYNTHESIS
+  // verible-verilog-format off
+  a_piece_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_piece_valid && !i_piece_ready |=> o_piece_valid && $stable(
+      o_piece
+  ));
+  a_rem_nonzero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) burst_valid_r |-> rem_r != '0);
+  a_piece_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      burst_valid_r |-> piece_beats != '0 && piece_beats <= rem_r);
+  a_closed_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_ready);
+  // verible-verilog-format on
+`endif
+
+endmodule
