@@ -1,0 +1,269 @@
+module acg_rxu
+  import acg_pkg::*;
+(
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_rx_valid,
+    input  pay_beat_t                  i_rx,
+    output logic                       o_req_hdr_valid,
+    output txn_hdr_t                   o_req_hdr,
+    output slot_info_vec_t             o_req_info,
+    output logic                       o_rsp_hdr_valid,
+    output txn_hdr_t                   o_rsp_hdr,
+    output slot_info_vec_t             o_rsp_info,
+    output logic           [PAY_W-1:0] o_slots,
+    input  logic                       i_credit_req_hdr,
+    input  logic                       i_credit_req_data,
+    input  logic                       i_credit_rsp_hdr,
+    input  logic                       i_credit_rsp_data,
+    output credit_vec_t                o_credit_cum,
+    input  logic                       i_link_reset,
+    output logic                       o_malformed
+);
+
+  localparam int unsigned NUM_VC = 2;
+  localparam int unsigned TXN_SLOTS = 1 + MASK_SLOTS + BLOCK_CHUNKS;
+  localparam int unsigned LEN_W = $clog2(TXN_SLOTS + 1);
+  localparam int unsigned INDEX_W = LEN_W + 1;
+  localparam int unsigned NMASK_W = $clog2(MASK_SLOTS + 1);
+
+  typedef logic [LEN_W-1:0] len_t;
+  typedef logic [INDEX_W-1:0] index_t;
+
+  // transaction that owns the following data slots
+  typedef struct packed {
+    logic               live;
+    logic               vc;
+    logic [NMASK_W-1:0] nmask;
+    logic [CHUNK_W-1:0] first;
+    len_t               len;
+    index_t             base;
+  } owner_t;
+
+  function automatic len_t txn_len(input logic has_mask, input logic has_data,
+                                   input logic [CHUNK_W-1:0] first_chunk,
+                                   input logic [CHUNK_W-1:0] last_chunk);
+    len_t len;
+    len = LEN_W'(1);
+    if (has_mask) len = len + LEN_W'(MASK_SLOTS);
+    if (has_data) len = len + LEN_W'(last_chunk - first_chunk) + LEN_W'(1);
+    return len;
+  endfunction
+
+  function automatic logic header_ok(input logic vc, input logic [OPCODE_W-1:0] opcode,
+                                     input logic has_data, input logic [CHUNK_W-1:0] first_chunk,
+                                     input logic [CHUNK_W-1:0] last_chunk);
+    logic opcode_ok;
+    if (vc == VC_REQ) begin
+      opcode_ok = (opcode <= OP_ATOMIC_COMPARE);
+    end else begin
+      opcode_ok = (opcode == OP_READ_RESP) || (opcode == OP_WRITE_RESP) ||
+          (opcode == OP_ATOMIC_RESP);
+    end
+    return opcode_ok && (!has_data || (last_chunk >= first_chunk));
+  endfunction
+
+  owner_t                         carry_r;
+  owner_t                         carry_nxt;
+  txn_hdr_t       [PAY_SLOTS-1:0] slot_hdr;
+  slot_kind_e     [PAY_SLOTS-1:0] slot_kind_in;
+  logic           [PAY_SLOTS-1:0] slot_hdr_ok;
+  len_t           [PAY_SLOTS-1:0] slot_len;
+  logic           [PAY_SLOTS-1:0] hdr_take;
+  logic           [   NUM_VC-1:0] hdr_any;
+  txn_hdr_t       [   NUM_VC-1:0] hdr_sel;
+  slot_info_vec_t [   NUM_VC-1:0] info_nxt;
+  logic                           malformed;
+
+  // header decode, every slot in parallel
+  for (genvar slot = 0; slot < PAY_SLOTS; slot++) begin : g_decode
+    assign slot_kind_in[slot] = slot_kind_e'(slot_kind(i_rx.map, slot));
+    assign slot_hdr[slot] = txn_hdr_t'(pay_slot(i_rx.slots, slot));
+    assign slot_hdr_ok[slot] = header_ok(
+        slot_hdr[slot].vc,
+        slot_hdr[slot].opcode,
+        slot_hdr[slot].has_data,
+        slot_hdr[slot].first_chunk,
+        slot_hdr[slot].last_chunk
+    );
+    assign slot_len[slot] = txn_len(
+        slot_hdr[slot].has_mask,
+        slot_hdr[slot].has_data,
+        slot_hdr[slot].first_chunk,
+        slot_hdr[slot].last_chunk
+    );
+  end
+
+  // slot indices come from a base, so no count ripples along the beat
+  always_comb begin
+    owner_t              owner;
+    logic                broken;
+    logic                is_new;
+    logic   [NUM_VC-1:0] seen;
+    index_t              index;
+    logic                open;
+    logic                done;
+
+    owner     = carry_r;
+    broken    = 1'b0;
+    is_new    = 1'b0;
+    seen      = '0;
+    malformed = 1'b0;
+    hdr_take  = '0;
+    info_nxt  = '0;
+
+    for (int unsigned slot = 0; slot < PAY_SLOTS; slot++) begin
+      index = owner.base + INDEX_W'(slot);
+      open  = owner.live && !broken && (index < INDEX_W'(owner.len));
+      done  = owner.live && !broken && !(index < INDEX_W'(owner.len));
+      unique case (slot_kind_in[slot])
+        SLOT_HEADER: begin
+          // a bad header, a second one of its channel or one that cuts the open
+          // transaction short is dropped with its slots
+          hdr_take[slot]          = slot_hdr_ok[slot] && !seen[slot_hdr[slot].vc] && !open;
+          malformed               = malformed || !hdr_take[slot];
+          seen[slot_hdr[slot].vc] = 1'b1;
+          owner.live              = hdr_take[slot];
+          owner.vc                = slot_hdr[slot].vc;
+          owner.nmask             = slot_hdr[slot].has_mask ? NMASK_W'(MASK_SLOTS) : '0;
+          owner.first             = slot_hdr[slot].first_chunk;
+          owner.len               = slot_len[slot];
+          owner.base              = INDEX_W'(0) - INDEX_W'(slot);
+          broken                  = 1'b0;
+          is_new                  = 1'b1;
+        end
+        SLOT_DATA: begin
+          if (open) begin
+            info_nxt[owner.vc][slot].valid = 1'b1;
+            info_nxt[owner.vc][slot].is_new = is_new;
+            info_nxt[owner.vc][slot].is_mask = (index <= INDEX_W'(owner.nmask));
+            info_nxt[owner.vc][slot].chunk   = (index <= INDEX_W'(owner.nmask)) ?
+                CHUNK_W'(index - INDEX_W'(1)) :
+                owner.first + CHUNK_W'(index - INDEX_W'(1) - INDEX_W'(owner.nmask));
+            info_nxt[owner.vc][slot].last = (index == INDEX_W'(owner.len) - INDEX_W'(1));
+          end
+          malformed = malformed || done;
+        end
+        SLOT_EMPTY: begin
+          if (open) begin
+            malformed = 1'b1;
+            broken    = 1'b1;
+          end
+        end
+        default: begin
+          malformed = 1'b1;
+          broken    = 1'b1;
+        end
+      endcase
+    end
+
+    // state for the next beat
+    index          = owner.base + INDEX_W'(PAY_SLOTS);
+    carry_nxt      = owner;
+    carry_nxt.base = index;
+    if (!owner.live || broken) begin
+      carry_nxt.live = 1'b0;
+    end else if (!(index < INDEX_W'(owner.len))) begin
+      carry_nxt.len  = '0;
+      carry_nxt.base = '0;
+    end
+  end
+
+  // at most one header per channel survives
+  always_comb begin
+    hdr_any = '0;
+    hdr_sel = '0;
+    for (int unsigned slot = 0; slot < PAY_SLOTS; slot++) begin
+      if (hdr_take[slot]) begin
+        hdr_any[slot_hdr[slot].vc] = 1'b1;
+        hdr_sel[slot_hdr[slot].vc] = hdr_sel[slot_hdr[slot].vc] | slot_hdr[slot];
+      end
+    end
+  end
+
+  // registered outputs
+  logic                             beat_in;
+  logic           [     NUM_VC-1:0] hdr_valid_r;
+  txn_hdr_t       [     NUM_VC-1:0] hdr_r;
+  slot_info_vec_t [     NUM_VC-1:0] info_r;
+  logic           [      PAY_W-1:0] slots_r;
+  logic                             malformed_r;
+  credit_vec_t                      credit_cum_r;
+  logic           [NUM_CREDITS-1:0] credit_pulse;
+
+  assign beat_in = i_rx_valid && !i_link_reset;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      carry_r     <= '{live: 1'b1, default: '0};
+      hdr_valid_r <= '0;
+      info_r      <= '0;
+      malformed_r <= 1'b0;
+    end else if (i_link_reset) begin
+      carry_r     <= '{live: 1'b1, default: '0};
+      hdr_valid_r <= '0;
+      info_r      <= '0;
+      malformed_r <= 1'b0;
+    end else begin
+      if (beat_in) carry_r <= carry_nxt;
+      hdr_valid_r <= beat_in ? hdr_any : '0;
+      info_r      <= beat_in ? info_nxt : '0;
+      malformed_r <= beat_in && malformed;
+    end
+  end
+
+  for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_hdr
+    always_ff @(posedge i_clk) begin
+      if (beat_in && hdr_any[vc]) hdr_r[vc] <= hdr_sel[vc];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (beat_in) slots_r <= i_rx.slots;
+  end
+
+  // credit returns
+  assign credit_pulse[CR_REQ_HDR]  = i_credit_req_hdr;
+  assign credit_pulse[CR_REQ_DATA] = i_credit_req_data;
+  assign credit_pulse[CR_RSP_HDR]  = i_credit_rsp_hdr;
+  assign credit_pulse[CR_RSP_DATA] = i_credit_rsp_data;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_link_reset) begin
+      credit_cum_r <= '0;
+    end else begin
+      for (int unsigned pool = 0; pool < NUM_CREDITS; pool++) begin
+        credit_cum_r[pool] <= credit_cum_r[pool] + CREDIT_W'(credit_pulse[pool]);
+      end
+    end
+  end
+
+  assign o_req_hdr_valid = hdr_valid_r[VC_REQ];
+  assign o_req_hdr       = hdr_r[VC_REQ];
+  assign o_req_info      = info_r[VC_REQ];
+  assign o_rsp_hdr_valid = hdr_valid_r[VC_RSP];
+  assign o_rsp_hdr       = hdr_r[VC_RSP];
+  assign o_rsp_info      = info_r[VC_RSP];
+  assign o_slots         = slots_r;
+  assign o_credit_cum    = credit_cum_r;
+  assign o_malformed     = malformed_r;
+
+`ifndef SYNTHESIS
+  logic [PAY_SLOTS-1:0] both_channels;
+  for (genvar slot = 0; slot < PAY_SLOTS; slot++) begin : g_check
+    assign both_channels[slot] = info_r[VC_REQ][slot].valid && info_r[VC_RSP][slot].valid;
+  end
+
+  a_one_channel_per_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) both_channels == '0);
+  a_carry_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      carry_r.live |-> carry_r.base < INDEX_W'(carry_r.len) ||
+      (carry_r.len == '0 && carry_r.base == '0));
+  a_info_needs_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
+      beat_in
+  ) |-> info_r == '0 && hdr_valid_r == '0 && !malformed_r);
+`endif
+
+endmodule

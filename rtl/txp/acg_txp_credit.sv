@@ -1,0 +1,69 @@
+module acg_txp_credit
+  import acg_pkg::*;
+(
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_clear,
+    input  logic                          i_init,
+    input  credit_vec_t                   i_grant,
+    input  logic                          i_update,
+    input  credit_vec_t                   i_cum,
+    input  logic        [NUM_CREDITS-1:0] i_take,
+    output logic        [NUM_CREDITS-1:0] o_avail
+);
+
+  credit_vec_t                   avail_r;
+  credit_vec_t                   avail_nxt;
+  credit_vec_t                   seen_r;
+  credit_vec_t                   grant_r;
+  logic        [NUM_CREDITS-1:0] nonzero_r;
+  logic        [   CREDIT_W-1:0] returned;
+
+  // available = grant + returned - consumed, kept as one running count
+  always_comb begin
+    for (int unsigned pool = 0; pool < NUM_CREDITS; pool++) begin
+      returned        = i_update ? (i_cum[pool] - seen_r[pool]) : '0;
+      avail_nxt[pool] = avail_r[pool] + returned - CREDIT_W'(i_take[pool]);
+      if (i_init) avail_nxt[pool] = i_grant[pool];
+      if (i_clear) avail_nxt[pool] = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      avail_r   <= '0;
+      seen_r    <= '0;
+      grant_r   <= '0;
+      nonzero_r <= '0;
+    end else begin
+      avail_r <= avail_nxt;
+      for (int unsigned pool = 0; pool < NUM_CREDITS; pool++) begin
+        nonzero_r[pool] <= (avail_nxt[pool] != '0);
+      end
+      if (i_clear || i_init) begin
+        seen_r <= '0;
+      end else if (i_update) begin
+        seen_r <= i_cum;
+      end
+      if (i_clear) begin
+        grant_r <= '0;
+      end else if (i_init) begin
+        grant_r <= i_grant;
+      end
+    end
+  end
+
+  assign o_avail = nonzero_r;
+
+`ifndef SYNTHESIS
+  for (genvar pool = 0; pool < NUM_CREDITS; pool++) begin : g_check
+    a_no_underflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take[pool] |-> avail_r[pool] != '0);
+    a_within_grant :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) avail_r[pool] <= grant_r[pool]);
+    a_take_not_init :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take[pool] |-> !i_init && !i_clear);
+  end
+`endif
+
+endmodule
