@@ -1,0 +1,102 @@
+#!/usr/bin/env bash
+# usage: mutants.sh draw UNIT COUNT TEST   add COUNT rows for rtl/UNIT (once per unit)
+#        mutants.sh run [ID...]            run the rows of enabled units
+# The table holds deliberate test bugs. Each row is applied to a copy of the tree, never to
+# the product, and run against the test named in the row; the test must fail.
+set -u
+root=$(cd "$(dirname "$0")/.." && pwd)
+table=$root/dv/mutants/mutants.tsv
+enabled=$root/dv/mutants/enabled.txt
+cd "$root"
+
+draw() {
+  local unit=$1 count=$2 test=$3
+  [ -f "$table" ] || printf 'id\tunit\tfile\tline\tclass\told\tnew\ttest\n' > "$table"
+  if cut -f2 "$table" | grep -qx "$unit"; then
+    echo "rows for $unit exist; later draws only add rows for new units" >&2
+    exit 2
+  fi
+  local next half
+  next=$(($(tail -n +2 "$table" | wc -l) + 1))
+  half=$(((count + 1) / 2))
+  {
+    scripts/mutant_lines.py "$unit" | awk -F'\t' '$3 == "control"' |
+      shuf -n "$half" --random-source=<(yes "acg-$unit-control")
+    scripts/mutant_lines.py "$unit" | awk -F'\t' '$3 == "data"' |
+      shuf -n $((count - half)) --random-source=<(yes "acg-$unit-data")
+  } | while IFS=$'\t' read -r file line class old new; do
+    printf '%d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next" "$unit" "$file" "$line" "$class" \
+      "$old" "$new" "$test" >> "$table"
+    next=$((next + 1))
+  done
+}
+
+apply() {
+  local dir=$1 file=$2 line=$3 old=$4 new=$5
+  python3 - "$dir/$file" "$line" "$old" "$new" <<'PY'
+import sys
+path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+text = open(path).read().split('\n')
+if text[line - 1] != old:
+    sys.exit(3)
+text[line - 1] = new
+open(path, 'w').write('\n'.join(text))
+PY
+}
+
+run_one() {
+  local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
+  local work
+  work=$(mktemp -d /tmp/acg_mutant_$id.XXXX)
+  cp -r rtl dv scripts "$work"/
+  if ! apply "$work" "$file" "$line" "$old" "$new"; then
+    echo "GONE $id $file:$line (line changed; remove the row)"
+    rm -rf "$work"
+    return 2
+  fi
+  local tb=${test%% *} name=${test#* }
+  local out
+  out=$(cd "$work" && BUILD_DIR="$work/build" JOBS=1 TEST_TIMEOUT=600 scripts/run_tests.sh "$tb" "$name" 2>&1)
+  local rc=$?
+  local result
+  if echo "$out" | grep -q "FAIL .*: build"; then
+    result="NOBUILD"
+  elif echo "$out" | grep -q "exit 124"; then
+    result="TIMEOUT"
+  elif [ $rc -ne 0 ]; then
+    result="KILLED"
+  else
+    result="SURVIVED"
+  fi
+  echo "$result $id $unit $file:$line '$old' -> '$new' ($test)"
+  rm -rf "$work"
+  [ "$result" = KILLED ]
+}
+
+run() {
+  [ -f "$table" ] || { echo "no mutant table"; exit 1; }
+  local ids=" $* " rows=0
+  local out
+  out=$(mktemp -d /tmp/acg_mutants.XXXX)
+  while IFS=$'\t' read -r id unit file line class old new test; do
+    [ "$id" = id ] && continue
+    grep -qx "$unit" "$enabled" || continue
+    [ "$ids" != "  " ] && [[ "$ids" != *" $id "* ]] && continue
+    rows=$((rows + 1))
+    run_one "$id" "$unit" "$file" "$line" "$old" "$new" "$test" > "$out/$id" &
+    while [ "$(jobs -rp | wc -l)" -ge "${JOBS:-2}" ]; do wait -n; done
+  done < "$table"
+  wait
+  cat "$out"/* 2>/dev/null
+  local killed
+  killed=$(cat "$out"/* 2>/dev/null | grep -c '^KILLED')
+  echo "mutants: $rows run, $killed killed, $((rows - killed)) not killed"
+  rm -rf "$out"
+  [ "$rows" -gt 0 ] && [ "$killed" -eq "$rows" ]
+}
+
+case "${1:-}" in
+  draw) shift; draw "$@" ;;
+  run) shift; run "$@" ;;
+  *) echo "usage: $0 draw UNIT COUNT 'TESTBENCH_DIR TEST' | run [ID...]"; exit 2 ;;
+esac
