@@ -68,7 +68,7 @@ module acg_fifo #(
 
 `ifndef SYNTHESIS
   a_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= DEPTH);
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && !o_ready |-> !push);
   a_stable_data :

@@ -1,0 +1,106 @@
+module acg_rob_bdrain
+  import acg_pkg::*;
+  import acg_rob_pkg::*;
+#(
+    parameter int unsigned OUT_DEPTH = 4,
+    parameter int unsigned RELEASE_DEPTH = 4,
+    localparam int unsigned ID_W = AXI_ID_MAX_W,
+    localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1),
+    localparam int unsigned RELEASE_COUNT_W = $clog2(RELEASE_DEPTH + 1)
+) (
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_ready_valid,
+    input  logic [          TAG_W-1:0] i_ready_tag,
+    output logic                       o_pick,
+    output logic                       o_retire_valid,
+    output logic [           ID_W-1:0] o_retire_id,
+    output logic [          TAG_W-1:0] o_retire_tag,
+    output logic [          TAG_W-1:0] o_lookup_tag,
+    input  logic [     AXI_RESP_W-1:0] i_lookup_resp,
+    input  logic                       i_lookup_last_piece,
+    input  logic [           ID_W-1:0] i_lookup_id,
+    input  logic [RELEASE_COUNT_W-1:0] i_release_count,
+    output logic                       o_s_bvalid,
+    output logic [           ID_W-1:0] o_s_bid,
+    output logic [     AXI_RESP_W-1:0] o_s_bresp,
+    input  logic                       i_s_bready
+);
+
+  typedef struct packed {
+    logic [ID_W-1:0]       id;
+    logic [AXI_RESP_W-1:0] resp;
+  } b_rsp_t;
+
+  logic fetch_valid_r;
+  logic [TAG_W-1:0] fetch_tag_r;
+  logic [NUM_IDS-1:0][AXI_RESP_W-1:0] worst_r;
+  logic [NUM_IDS-1:0] worst_valid_r;
+  logic [AXI_RESP_W-1:0] burst_resp;
+  logic [OUT_COUNT_W-1:0] out_count;
+  logic out_ready;
+  logic send;
+  b_rsp_t b_in;
+  b_rsp_t b_head;
+
+  assign o_pick = i_ready_valid &&
+      ((32'(out_count) + 32'(fetch_valid_r)) < OUT_DEPTH) &&
+      ((32'(i_release_count) + 32'(fetch_valid_r)) < RELEASE_DEPTH);
+  assign o_lookup_tag = fetch_tag_r;
+  assign o_retire_valid = fetch_valid_r;
+  assign o_retire_id = i_lookup_id;
+  assign o_retire_tag = fetch_tag_r;
+
+  // worst status over the pieces of a burst
+  assign burst_resp = worst_valid_r[i_lookup_id] ? worse_resp(
+      worst_r[i_lookup_id], i_lookup_resp
+  ) : i_lookup_resp;
+  assign send = fetch_valid_r && i_lookup_last_piece;
+  assign b_in.id = i_lookup_id;
+  assign b_in.resp = burst_resp;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_valid_r <= 1'b0;
+      worst_valid_r <= '0;
+    end else begin
+      fetch_valid_r <= o_pick;
+      if (fetch_valid_r) worst_valid_r[i_lookup_id] <= !i_lookup_last_piece;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_pick) fetch_tag_r <= i_ready_tag;
+    if (fetch_valid_r) worst_r[i_lookup_id] <= burst_resp;
+  end
+
+  acg_fifo #(
+      .WIDTH($bits(b_rsp_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
+      .i_valid(send),
+      .o_ready(out_ready),
+      .i_data (b_in),
+      .o_valid(o_s_bvalid),
+      .i_ready(i_s_bready),
+      .o_data (b_head),
+      .o_count(out_count)
+  );
+
+  assign o_s_bid   = b_head.id;
+  assign o_s_bresp = b_head.resp;
+
+`ifndef SYNTHESIS
+  a_out_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) send |-> out_ready);
+  a_b_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_s_bvalid && !i_s_bready |=> o_s_bvalid && $stable(
+      {o_s_bid, o_s_bresp}
+  ));
+`endif
+
+endmodule

@@ -1,0 +1,171 @@
+module acg_rob_list
+  import acg_pkg::*;
+  import acg_rob_pkg::*;
+#(
+    localparam int unsigned EVENTS = 2,
+    localparam int unsigned ID_W   = AXI_ID_MAX_W
+) (
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_append_valid,
+    input  logic [  ID_W-1:0]            i_append_id,
+    input  logic [ TAG_W-1:0]            i_append_tag,
+    input  logic                         i_append_done,
+    input  logic [EVENTS-1:0]            i_event_valid,
+    input  logic [EVENTS-1:0][ ID_W-1:0] i_event_id,
+    input  logic [EVENTS-1:0][TAG_W-1:0] i_event_tag,
+    output logic                         o_ready_valid,
+    output logic [ TAG_W-1:0]            o_ready_tag,
+    input  logic                         i_pick,
+    input  logic                         i_retire_valid,
+    input  logic [  ID_W-1:0]            i_retire_id,
+    input  logic [ TAG_W-1:0]            i_retire_tag,
+    output logic [ TAG_W-1:0]            o_next_tag,
+    input  logic                         i_next_sendable
+);
+
+  localparam int unsigned PORT_CLAIM = 0;
+  localparam int unsigned PORT_FAIL = 1;
+  localparam int unsigned PORT_RETIRE = 2;
+  localparam int unsigned PORT_APPEND = 3;
+  localparam int unsigned PORTS = 4;
+
+  logic [NUM_IDS-1:0][TAG_W-1:0] head_r;
+  logic [NUM_IDS-1:0][TAG_W-1:0] tail_r;
+  logic [NUM_IDS-1:0] nonempty_r;
+  logic [NUM_IDS-1:0] queued_r;
+  logic [TAG_W-1:0] next_rdata;
+  logic forward_valid_r;
+  logic [TAG_W-1:0] forward_tag_r;
+  logic retire_pending_r;
+  logic [TAG_W-1:0] picked_tag_r;
+  logic [TAG_W-1:0] next_known;
+  logic next_valid;
+  logic retire_last;
+  logic same_id;
+  logic append_linked;
+  logic [PORTS-1:0] push;
+  logic [PORTS-1:0][TAG_W-1:0] push_tag;
+
+  assign append_linked = i_append_valid && nonempty_r[i_append_id];
+  assign next_known    = forward_valid_r ? forward_tag_r : next_rdata;
+  assign retire_last   = (tail_r[i_retire_id] == i_retire_tag);
+  assign same_id       = i_append_valid && i_retire_valid && (i_append_id == i_retire_id);
+  assign next_valid    = i_retire_valid && (!retire_last || same_id);
+  assign o_next_tag    = retire_last ? i_append_tag : next_known;
+
+  // ready checks
+  always_comb begin
+    push     = '0;
+    push_tag = '0;
+    for (int unsigned event_idx = 0; event_idx < EVENTS; event_idx++) begin
+      push[event_idx] = i_event_valid[event_idx] && nonempty_r[i_event_id[event_idx]] &&
+          (head_r[i_event_id[event_idx]] == i_event_tag[event_idx]) &&
+          !queued_r[i_event_id[event_idx]];
+      push_tag[event_idx] = i_event_tag[event_idx];
+    end
+    push[PORT_RETIRE]     = next_valid && i_next_sendable;
+    push_tag[PORT_RETIRE] = o_next_tag;
+    push[PORT_APPEND]     = i_append_valid && !nonempty_r[i_append_id] && i_append_done;
+    push_tag[PORT_APPEND] = i_append_tag;
+  end
+
+  // head, tail and queued state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      nonempty_r <= '0;
+      queued_r   <= '0;
+    end else begin
+      for (int unsigned event_idx = 0; event_idx < EVENTS; event_idx++) begin
+        if (push[event_idx]) queued_r[i_event_id[event_idx]] <= 1'b1;
+      end
+      if (i_retire_valid) begin
+        queued_r[i_retire_id] <= push[PORT_RETIRE];
+        if (!next_valid) nonempty_r[i_retire_id] <= 1'b0;
+      end
+      if (i_append_valid) begin
+        nonempty_r[i_append_id] <= 1'b1;
+        if (push[PORT_APPEND]) queued_r[i_append_id] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_retire_valid && next_valid) head_r[i_retire_id] <= o_next_tag;
+    if (i_append_valid) begin
+      tail_r[i_append_id] <= i_append_tag;
+      if (!nonempty_r[i_append_id]) head_r[i_append_id] <= i_append_tag;
+    end
+  end
+
+  // a link written in the pick cycle is missed by the RAM read
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      forward_valid_r  <= 1'b0;
+      retire_pending_r <= 1'b0;
+    end else begin
+      forward_valid_r  <= i_pick && append_linked && (tail_r[i_append_id] == o_ready_tag);
+      retire_pending_r <= i_pick;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_pick) begin
+      forward_tag_r <= i_append_tag;
+      picked_tag_r  <= o_ready_tag;
+    end
+  end
+
+  acg_ram_1r1w #(
+      .DEPTH(NUM_TAGS),
+      .WIDTH(TAG_W)
+  ) u_next (
+      .i_clk  (i_clk),
+      .i_ren  (i_pick),
+      .i_raddr(o_ready_tag),
+      .o_rdata(next_rdata),
+      .i_wen  (append_linked),
+      .i_waddr(tail_r[i_append_id]),
+      .i_wdata(i_append_tag)
+  );
+
+  acg_rob_ready_queue #(
+      .DEPTH(NUM_IDS),
+      .PORTS(PORTS),
+      .WIDTH(TAG_W)
+  ) u_queue (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (push),
+      .i_push_data(push_tag),
+      .o_valid    (o_ready_valid),
+      .o_data     (o_ready_tag),
+      .i_pop      (i_pick)
+  );
+
+`ifndef SYNTHESIS
+  a_retire_after_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire_valid == retire_pending_r);
+  a_retire_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_retire_valid |-> nonempty_r[i_retire_id] && queued_r[i_retire_id] &&
+      (head_r[i_retire_id] == i_retire_tag) && (picked_tag_r == i_retire_tag));
+  a_no_duplicate_claim :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      push[PORT_CLAIM] |-> !queued_r[i_event_id[PORT_CLAIM]]);
+  a_no_duplicate_fail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      push[PORT_FAIL] |-> !queued_r[i_event_id[PORT_FAIL]]);
+  a_no_duplicate_append :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      push[PORT_APPEND] |-> !queued_r[i_append_id]);
+  a_distinct_ids :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(push[PORT_CLAIM] && push[PORT_FAIL] &&
+        (i_event_id[PORT_CLAIM] == i_event_id[PORT_FAIL])));
+  c_retire_meets_claim :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      next_valid && i_event_valid[PORT_CLAIM] && (i_event_tag[PORT_CLAIM] == o_next_tag));
+`endif
+
+endmodule

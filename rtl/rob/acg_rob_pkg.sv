@@ -1,0 +1,50 @@
+package acg_rob_pkg;
+
+  import acg_pkg::*;
+
+  localparam int unsigned LANES_PER_WORD = BEAT_W / SLOT_W;
+  localparam int unsigned WORDS_PER_GRANULE = 2;
+  localparam int unsigned NUM_IDS = 1 << AXI_ID_MAX_W;
+  localparam int unsigned STAMP_W = 16;
+  localparam int unsigned TICK_W = 8;
+
+  typedef enum logic [1:0] {
+    TAG_FREE    = 2'd0,
+    TAG_WAITING = 2'd1,
+    TAG_FILLING = 2'd2,
+    TAG_DONE    = 2'd3
+  } tag_state_e;
+
+  // static fields of a piece, written once at allocation
+  typedef struct packed {
+    logic [AXI_ID_MAX_W-1:0]  id;
+    logic                     has_granule;
+    logic [ROB_GRANULE_W-1:0] granule;
+    logic                     last_piece;
+    logic [BLOCK_OFS_W-1:0]   start;
+    logic [AXI_SIZE_W-1:0]    size;
+    logic [BEATS_W-1:0]       beats;
+  } piece_t;
+
+  localparam int unsigned PIECE_W = $bits(piece_t);
+
+  // one word write into a granule
+  typedef struct packed {
+    logic [ROB_GRANULE_W-1:0]  granule;
+    logic [LANES_PER_WORD-1:0] mask;
+    logic [BEAT_W-1:0]         data;
+  } word_write_t;
+
+  // free tag and its next generation
+  typedef struct packed {
+    logic [GEN_W-1:0] gen;
+    logic [TAG_W-1:0] tag;
+  } tag_entry_t;
+
+  function automatic logic [AXI_RESP_W-1:0] worse_resp(input logic [AXI_RESP_W-1:0] a,
+                                                       input logic [AXI_RESP_W-1:0] b);
+    if (a[1] || b[1]) return (a > b) ? a : b;
+    return a & b;
+  endfunction
+
+endpackage

@@ -1,0 +1,69 @@
+module acg_rob_ready_queue #(
+    parameter  int unsigned DEPTH   = 256,
+    parameter  int unsigned PORTS   = 4,
+    parameter  int unsigned WIDTH   = 9,
+    localparam int unsigned PTR_W   = $clog2(DEPTH),
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+) (
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic [PORTS-1:0]            i_push,
+    input  logic [PORTS-1:0][WIDTH-1:0] i_push_data,
+    output logic                        o_valid,
+    output logic [WIDTH-1:0]            o_data,
+    input  logic                        i_pop
+);
+
+  logic [DEPTH-1:0][WIDTH-1:0] store_r;
+  logic [PTR_W-1:0] rd_ptr_r;
+  logic [PTR_W-1:0] wr_ptr_r;
+  logic [COUNT_W-1:0] count_r;
+  logic [PORTS-1:0] store_push;
+  logic [PORTS-1:0][PTR_W-1:0] push_addr;
+  logic [COUNT_W-1:0] pushes;
+  logic stored_pop;
+  logic bypass;
+
+  // port 0 passes straight to the output when the queue is empty
+  assign bypass     = (count_r == '0) && i_push[0];
+  assign o_valid    = (count_r != '0) || i_push[0];
+  assign o_data     = (count_r != '0) ? store_r[rd_ptr_r] : i_push_data[0];
+  assign stored_pop = i_pop && (count_r != '0);
+
+  always_comb begin
+    store_push = i_push;
+    if (bypass && i_pop) store_push[0] = 1'b0;
+    pushes = '0;
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      push_addr[port] = wr_ptr_r + PTR_W'(pushes);
+      pushes          = pushes + COUNT_W'(store_push[port]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_ptr_r <= '0;
+      wr_ptr_r <= '0;
+      count_r  <= '0;
+    end else begin
+      if (stored_pop) rd_ptr_r <= rd_ptr_r + 1'b1;
+      wr_ptr_r <= wr_ptr_r + PTR_W'(pushes);
+      count_r  <= count_r + pushes - COUNT_W'(stored_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      if (store_push[port]) store_r[push_addr[port]] <= i_push_data[port];
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(count_r) + 32'(pushes) - 32'(stored_pop) <= DEPTH);
+  a_pop_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_valid);
+`endif
+
+endmodule
