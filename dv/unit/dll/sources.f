@@ -1,0 +1,12 @@
++incdir+dv/common
+rtl/pkg/acg_pkg.sv
+rtl/common/acg_fifo.sv
+rtl/common/acg_ram_sp.sv
+rtl/dll/acg_dll_crc.sv
+rtl/dll/acg_dll_init.sv
+rtl/dll/acg_dll_rx.sv
+rtl/dll/acg_dll_replay.sv
+rtl/dll/acg_dll_tx.sv
+rtl/dll/acg_dll.sv
+dv/unit/dll/tb_dll.sv
+dv/common/acg_crc_dpi.c

@@ -1,0 +1,792 @@
+module tb_dll;
+  import acg_pkg::*;
+  `include "acg_crc_dpi.svh"
+
+  localparam int unsigned SIDES = 2;
+  localparam int unsigned HALF = 1 << (SEQ_W - 1);
+
+  typedef struct {
+    pay_beat_t  beat;
+    logic [7:0] epoch;
+    longint     cycle;
+  } sent_t;
+
+  typedef struct {
+    longint            due;
+    logic [BEAT_W-1:0] data;
+    logic              last;
+    logic              fec;
+  } wire_t;
+
+  logic                      clk = 1'b0;
+  longint                    cycle = 0;
+  int                        errors = 0;
+
+  // test settings
+  string                     test_name;
+  int                        max_cycles;
+  int                        traffic_cycles;
+  int                        delay;
+  int                        load             [SIDES];
+  int                        pace;
+  int                        flip_ppm;
+  int                        drop_ppm;
+  int                        fec_ppm;
+  int                        reset_at;
+  int                        reset_len;
+  int                        hold_ppm;
+  int                        min_rate;
+  int                        latency_mode;
+  int                        lanes_delay;
+  int                        seed;
+  int                        err_side;
+  int                        blackout_at;
+  int                        blackout_len;
+  int                        cfg_timeout;
+  int                        cfg_limit;
+  int                        cfg_ack_delay;
+  int                        cfg_interval;
+  int                        duplicates_seen  [SIDES];
+  logic                      rst_prev         [SIDES];
+  int                        expect_dups;
+  int                        expect_down;
+  int                        dup_ppm;
+  int                        dup_init;
+  int                        reset_side;
+  int                        busy_until;
+  logic                      store_busy       [SIDES];
+  int                        duplicated_total;
+  wire_t                     last_beat0       [SIDES];
+  int                        link_downs       [SIDES];
+
+  // per-side signals
+  logic                      rst_n            [SIDES];
+  logic                      pay_valid        [SIDES];
+  logic                      pay_ready        [SIDES];
+  pay_beat_t                 pay              [SIDES];
+  logic                      tx_valid         [SIDES];
+  logic                      tx_ready         [SIDES];
+  logic        [ BEAT_W-1:0] tx_data          [SIDES];
+  logic                      tx_last          [SIDES];
+  logic                      rx_valid         [SIDES];
+  logic        [ BEAT_W-1:0] rx_data          [SIDES];
+  logic                      rx_last          [SIDES];
+  logic                      rx_fec           [SIDES];
+  logic                      out_valid        [SIDES];
+  pay_beat_t                 out_beat         [SIDES];
+  credit_vec_t               credit_cum       [SIDES];
+  logic                      credit_init      [SIDES];
+  credit_vec_t               credit_grant     [SIDES];
+  logic                      credit_update    [SIDES];
+  credit_vec_t               credit_peer      [SIDES];
+  logic                      link_up          [SIDES];
+  logic                      link_reset       [SIDES];
+  logic        [EPOCH_W-1:0] epoch            [SIDES];
+  logic                      lanes_up         [SIDES];
+  logic                      pay_hold         [SIDES];
+  logic                      pay_stopped      [SIDES];
+  pm_fields_t                pm_tx            [SIDES];
+  logic                      pm_rx_valid      [SIDES];
+  pm_fields_t                pm_rx            [SIDES];
+  logic                      tx_quiet         [SIDES];
+  csr_cfg_t                  cfg              [SIDES];
+  csr_event_t                events           [SIDES];
+
+  // models
+  sent_t                     accepted         [SIDES]          [$];
+  pay_beat_t                 tx_pending       [SIDES]          [$];
+  logic        [        7:0] tx_pending_epoch [SIDES]          [$];
+  longint                    tx_accept_cycle  [SIDES]          [$];
+  wire_t                     channel          [SIDES]          [$];
+  pay_beat_t                 history0         [logic   [20:0]];
+  pay_beat_t                 history1         [logic   [20:0]];
+  int                        fresh_next       [logic   [ 8:0]];
+  longint                    rx_flit_cycle    [SIDES]          [$];
+  logic        [ BEAT_W-1:0] tx_beat0         [SIDES];
+  logic                      tx_have0         [SIDES];
+  longint                    tx_beat0_cycle   [SIDES];
+  logic                      out_second       [SIDES];
+  logic                      drop_flit        [SIDES];
+  int                        flip_beat        [SIDES];
+  int                        flip_bit         [SIDES];
+  logic                      fec_flit         [SIDES];
+  int unsigned               serial           [SIDES];
+  credit_vec_t               last_peer        [SIDES];
+  credit_vec_t               credit_model     [SIDES];
+  credit_vec_t               credit_hist      [SIDES]          [$];
+  logic                      sources_on;
+  logic                      credits_on;
+
+  // statistics
+  int                        delivered        [SIDES];
+  int                        empty_beats      [SIDES];
+  int                        fresh_flits      [SIDES];
+  int                        replay_flits     [SIDES];
+  int                        control_flits    [SIDES];
+  int                        init_flits       [SIDES];
+  int                        crc_seen         [SIDES];
+  int                        replays          [SIDES];
+  int                        resets_seen      [SIDES];
+  int                        up_count         [SIDES];
+  int                        window_accepts   [SIDES];
+  int                        window_cycles;
+  int                        max_tx_latency;
+  int                        max_rx_latency;
+  int                        dropped_total;
+  int                        flipped_total;
+
+  always #1 clk = ~clk;
+
+  for (genvar s = 0; s < SIDES; s++) begin : g_side
+    acg_dll u_dll (
+        .i_clk          (clk),
+        .i_rst_n        (rst_n[s]),
+        .i_pay_valid    (pay_valid[s]),
+        .o_pay_ready    (pay_ready[s]),
+        .i_pay          (pay[s]),
+        .o_tx_valid     (tx_valid[s]),
+        .i_tx_ready     (tx_ready[s]),
+        .o_tx_data      (tx_data[s]),
+        .o_tx_last      (tx_last[s]),
+        .i_rx_valid     (rx_valid[s]),
+        .i_rx_data      (rx_data[s]),
+        .i_rx_last      (rx_last[s]),
+        .i_rx_fec_err   (rx_fec[s]),
+        .o_rx_valid     (out_valid[s]),
+        .o_rx           (out_beat[s]),
+        .i_credit_cum   (credit_cum[s]),
+        .o_credit_init  (credit_init[s]),
+        .o_credit_grant (credit_grant[s]),
+        .o_credit_update(credit_update[s]),
+        .o_credit_cum   (credit_peer[s]),
+        .o_link_up      (link_up[s]),
+        .o_link_reset   (link_reset[s]),
+        .o_epoch        (epoch[s]),
+        .i_lanes_up     (lanes_up[s]),
+        .i_pay_hold     (pay_hold[s]),
+        .o_pay_stopped  (pay_stopped[s]),
+        .i_pm_tx        (pm_tx[s]),
+        .o_pm_rx_valid  (pm_rx_valid[s]),
+        .o_pm_rx        (pm_rx[s]),
+        .o_tx_quiet     (tx_quiet[s]),
+        .i_store_busy   (store_busy[s]),
+        .i_cfg          (cfg[s]),
+        .o_events       (events[s])
+    );
+  end
+
+  function automatic int chance(input int ppm);
+    return ($urandom_range(999_999) < ppm) ? 1 : 0;
+  endfunction
+
+  function automatic pay_beat_t make_beat(input int side, input int unsigned number);
+    pay_beat_t beat;
+    for (int w = 0; w < PAY_W / 32; w++) beat.slots[w*32+:32] = $urandom;
+    beat.slots[31:0]  = number;
+    beat.slots[39:32] = 8'(side + 1);
+    beat.map          = SLOT_MAP_W'($urandom);
+    return beat;
+  endfunction
+
+  function automatic logic [20:0] hist_key(input int side, input logic [7:0] ep,
+                                           input logic [SEQ_W-1:0] seq);
+    return {1'(side), ep, seq};
+  endfunction
+
+  function automatic logic [8:0] session_key(input int side, input logic [7:0] ep);
+    return {1'(side), ep};
+  endfunction
+
+  task automatic fail(input string text);
+    errors++;
+    $error("[%0d] %s", cycle, text);
+  endtask
+
+  // pcs pacing
+  function automatic logic ready_pattern(input int side);
+    case (pace)
+      1: return (((cycle + side) % 4) == 0);
+      2: return chance(600_000) != 0;
+      3: return (((cycle + side) % 2) == 0);
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  task automatic reset_side_models(input int side);
+    credit_model[side] = '0;
+    serial[side]       = serial[side] + 1000;
+  endtask
+
+  // transmitted flit check
+  task automatic check_tx_flit(input int s, input logic [BEAT_W-1:0] beat0,
+                               input logic [BEAT_W-1:0] beat1, input longint beat0_cycle);
+    link_hdr_t hdr;
+    link_trl_t trl;
+    pay_beat_t first;
+    pay_beat_t second;
+    logic [31:0] expect_crc;
+    logic [20:0] key;
+    logic [8:0] own_key;
+    logic [8:0] peer_key;
+    int p;
+    p          = 1 - s;
+    hdr        = link_hdr_t'(beat0[SLOT_W-1:0]);
+    trl        = link_trl_t'(beat1[BEAT_W-1-:SLOT_W]);
+    expect_crc = acg_zlib_crc32({beat1[8*(FLIT_BYTES-BEAT_BYTES-4)-1:0], beat0});
+    if (trl.crc !== expect_crc)
+      fail($sformatf("side %0d crc %h expected %h", s, trl.crc, expect_crc));
+    if (hdr.node !== cfg[s].node_id) fail($sformatf("side %0d node field %0d", s, hdr.node));
+    if (hdr.rsvd !== '0 || trl.rsvd !== '0) fail($sformatf("side %0d reserved bits set", s));
+    first.map    = hdr.slot_map;
+    first.slots  = beat0[BEAT_W-1:SLOT_W];
+    second.map   = trl.slot_map;
+    second.slots = beat1[PAY_W-1:0];
+    case (hdr.kind)
+      FLIT_INIT: begin
+        init_flits[s]++;
+        if (hdr.credit !== cfg[s].grant) fail($sformatf("side %0d init grants", s));
+        if (hdr.seq !== '0) fail($sformatf("side %0d init seq", s));
+        if (first !== '0 || second !== '0) fail($sformatf("side %0d init flit with payload", s));
+      end
+      FLIT_CONTROL: begin
+        control_flits[s]++;
+        check_credit_field(s, hdr);
+        if (hdr.epoch == '0 || hdr.peer_epoch == '0) fail($sformatf("side %0d control epochs", s));
+        if (first !== '0 || second !== '0) fail($sformatf("side %0d control flit with payload", s));
+      end
+      FLIT_PAYLOAD: begin
+        check_credit_field(s, hdr);
+        if (hdr.epoch == '0 || hdr.peer_epoch == '0) fail($sformatf("side %0d payload epochs", s));
+        key     = hist_key(s, hdr.epoch, hdr.seq);
+        own_key = session_key(s, hdr.epoch);
+        if (!fresh_next.exists(own_key)) fresh_next[own_key] = 0;
+        // beats queued but never framed when a session closed are dropped
+        while (tx_pending[s].size() != 0 && tx_pending_epoch[s][0] != hdr.epoch) begin
+          begin
+            void'(tx_pending[s].pop_front());
+            void'(tx_pending_epoch[s].pop_front());
+          end
+          void'(tx_accept_cycle[s].pop_front());
+        end
+        if (tx_pending[s].size() != 0 && first === tx_pending[s][0]) begin
+          // fresh flit
+          begin
+            void'(tx_pending[s].pop_front());
+            void'(tx_pending_epoch[s].pop_front());
+          end
+          if (latency_mode != 0) begin
+            longint acc;
+            acc = tx_accept_cycle[s].pop_front();
+            if (int'(beat0_cycle - acc) > max_tx_latency) max_tx_latency = int'(beat0_cycle - acc);
+          end else begin
+            void'(tx_accept_cycle[s].pop_front());
+          end
+          if (int'(hdr.seq) != (fresh_next[own_key] % (1 << SEQ_W))) begin
+            fail($sformatf(
+                 "side %0d fresh seq %0d expected %0d",
+                 s,
+                 hdr.seq,
+                 fresh_next[own_key] % (1 << SEQ_W)
+                 ));
+          end
+          fresh_next[own_key] = fresh_next[own_key] + 1;
+          if (tx_pending[s].size() != 0 && second === tx_pending[s][0]) begin
+            begin
+              void'(tx_pending[s].pop_front());
+              void'(tx_pending_epoch[s].pop_front());
+            end
+            void'(tx_accept_cycle[s].pop_front());
+          end else if (second !== '0) begin
+            fail($sformatf(
+                 "side %0d beat 1 of seq %0d is neither the next beat nor empty", s, hdr.seq));
+          end
+          history0[key] = first;
+          history1[key] = second;
+          fresh_flits[s]++;
+        end else begin
+          // replayed flit
+          replay_flits[s]++;
+          if (!history0.exists(key)) begin
+            fail(
+                $sformatf(
+                "side %0d payload seq %0d epoch %0d matches no accepted beat", s, hdr.seq, hdr.epoch
+                ));
+          end else if (history0[key] !== first || history1[key] !== second) begin
+            fail($sformatf("side %0d replay of seq %0d differs from the original", s, hdr.seq));
+          end
+        end
+      end
+      default: fail($sformatf("side %0d flit kind %0d", s, hdr.kind));
+    endcase
+    // ack never ahead of what the peer has sent
+    if (hdr.kind != FLIT_INIT) begin
+      int sent;
+      peer_key = session_key(p, hdr.peer_epoch);
+      sent     = fresh_next.exists(peer_key) ? fresh_next[peer_key] : 0;
+      if (((sent - (int'(hdr.ack) + 1)) & ((1 << SEQ_W) - 1)) >= HALF) begin
+        fail($sformatf("side %0d ack %0d ahead of %0d flits sent by the peer", s, hdr.ack, sent));
+      end
+    end
+  endtask
+
+  // the credit field must be a value presented at i_credit_cum in the recent past
+  task automatic check_credit_field(input int s, input link_hdr_t hdr);
+    int hit;
+    if (hdr.epoch != epoch[s]) return;
+    hit = 0;
+    foreach (credit_hist[s][i]) if (credit_hist[s][i] === hdr.credit) hit = 1;
+    if (hit == 0) fail($sformatf("side %0d credit field %h was never presented", s, hdr.credit));
+  endtask
+
+  // committed beat check: in order, once, losses only across a session change
+  task automatic check_rx_beat(input int s, input pay_beat_t beat);
+    int p;
+    int found;
+    p = 1 - s;
+    if (beat === '0) begin
+      empty_beats[s]++;
+      return;
+    end
+    found = -1;
+    foreach (accepted[p][i]) begin
+      if (accepted[p][i].beat === beat) begin
+        found = i;
+        break;
+      end
+    end
+    if (found < 0) begin
+      fail($sformatf("side %0d delivered a beat that was never sent or was already delivered", s));
+      return;
+    end
+    for (int i = 0; i < found; i++) begin
+      if (accepted[p][i].epoch == accepted[p][found].epoch) begin
+        fail(
+            $sformatf(
+            "side %0d lost or reordered beat %0d of the session", s, accepted[p][i].beat.slots[31:0]
+            ));
+        break;
+      end
+    end
+    for (int i = 0; i <= found; i++) void'(accepted[p].pop_front());
+    delivered[s]++;
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "default";
+    if (!$value$plusargs("cycles=%d", traffic_cycles)) traffic_cycles = 20000;
+    if (!$value$plusargs("delay=%d", delay)) delay = 20;
+    if (!$value$plusargs("load_a=%d", load[0])) load[0] = 100;
+    if (!$value$plusargs("load_b=%d", load[1])) load[1] = 100;
+    if (!$value$plusargs("pace=%d", pace)) pace = 0;
+    if (!$value$plusargs("flip_ppm=%d", flip_ppm)) flip_ppm = 0;
+    if (!$value$plusargs("drop_ppm=%d", drop_ppm)) drop_ppm = 0;
+    if (!$value$plusargs("fec_ppm=%d", fec_ppm)) fec_ppm = 0;
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
+    if (!$value$plusargs("reset_len=%d", reset_len)) reset_len = 16;
+    if (!$value$plusargs("hold_ppm=%d", hold_ppm)) hold_ppm = 0;
+    if (!$value$plusargs("min_rate=%d", min_rate)) min_rate = 0;
+    if (!$value$plusargs("latency=%d", latency_mode)) latency_mode = 0;
+    if (!$value$plusargs("lanes_delay=%d", lanes_delay)) lanes_delay = 0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("err_side=%d", err_side)) err_side = 2;
+    if (!$value$plusargs("expect_dups=%d", expect_dups)) expect_dups = 0;
+    if (!$value$plusargs("expect_down=%d", expect_down)) expect_down = 0;
+    if (!$value$plusargs("dup_ppm=%d", dup_ppm)) dup_ppm = 0;
+    if (!$value$plusargs("dup_init=%d", dup_init)) dup_init = 0;
+    if (!$value$plusargs("reset_side=%d", reset_side)) reset_side = 1;
+    if (!$value$plusargs("busy_until=%d", busy_until)) busy_until = 0;
+    duplicated_total = 0;
+    if (!$value$plusargs("blackout_at=%d", blackout_at)) blackout_at = 0;
+    if (!$value$plusargs("blackout_len=%d", blackout_len)) blackout_len = 0;
+    max_cycles = traffic_cycles + 40000;
+    void'($urandom(seed));
+  end
+
+  // configuration
+  initial begin
+    if (!$value$plusargs("replay_timeout=%d", cfg_timeout)) cfg_timeout = 1024;
+    if (!$value$plusargs("replay_limit=%d", cfg_limit)) cfg_limit = 16;
+    if (!$value$plusargs("ack_delay=%d", cfg_ack_delay)) cfg_ack_delay = 16;
+    if (!$value$plusargs("ctrl_interval=%d", cfg_interval)) cfg_interval = 64;
+    for (int s = 0; s < SIDES; s++) begin
+      duplicates_seen[s]        = 0;
+      link_downs[s]             = 0;
+      cfg[s]                    = '0;
+      cfg[s].node_id            = NODE_W'(5 + 7 * s);
+      cfg[s].link_enable        = 1'b1;
+      cfg[s].grant[CR_REQ_HDR]  = GRANT_REQ_HDR + CREDIT_W'(s);
+      cfg[s].grant[CR_REQ_DATA] = GRANT_REQ_DATA;
+      cfg[s].grant[CR_RSP_HDR]  = GRANT_RSP_HDR - CREDIT_W'(s);
+      cfg[s].grant[CR_RSP_DATA] = GRANT_RSP_DATA;
+      cfg[s].replay_timeout     = 16'(cfg_timeout);
+      cfg[s].replay_limit       = 8'(cfg_limit);
+      cfg[s].ack_delay          = 8'(cfg_ack_delay);
+      cfg[s].ctrl_interval      = 8'(cfg_interval);
+      pm_tx[s]                  = '0;
+      pm_tx[s].target           = WIDTH_X4;
+      pm_tx[s].mask             = 4'b1111;
+      pay_valid[s]              = 1'b0;
+      pay[s]                    = '0;
+      tx_ready[s]               = 1'b0;
+      rx_valid[s]               = 1'b0;
+      rx_data[s]                = '0;
+      rx_last[s]                = 1'b0;
+      rx_fec[s]                 = 1'b0;
+      credit_cum[s]             = '0;
+      credit_model[s]           = '0;
+      lanes_up[s]               = 1'b0;
+      pay_hold[s]               = 1'b0;
+      rst_n[s]                  = 1'b0;
+      store_busy[s]             = 1'b0;
+      tx_have0[s]               = 1'b0;
+      out_second[s]             = 1'b0;
+      serial[s]                 = 1;
+      last_peer[s]              = '0;
+      delivered[s]              = 0;
+      empty_beats[s]            = 0;
+      fresh_flits[s]            = 0;
+      replay_flits[s]           = 0;
+      control_flits[s]          = 0;
+      init_flits[s]             = 0;
+      crc_seen[s]               = 0;
+      replays[s]                = 0;
+      resets_seen[s]            = 0;
+      up_count[s]               = 0;
+      window_accepts[s]         = 0;
+      drop_flit[s]              = 1'b0;
+      flip_beat[s]              = -1;
+      flip_bit[s]               = 0;
+      fec_flit[s]               = 1'b0;
+    end
+    window_cycles  = 0;
+    max_tx_latency = 0;
+    max_rx_latency = 0;
+    dropped_total  = 0;
+    flipped_total  = 0;
+    sources_on     = 1'b0;
+    credits_on     = 1'b0;
+  end
+
+  // main loop
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+
+    // reset sequence
+    for (int s = 0; s < SIDES; s++) begin
+      if (cycle == 4) rst_n[s] <= 1'b1;
+      if (cycle == 4 + lanes_delay) lanes_up[s] <= 1'b1;
+    end
+    if (reset_at != 0 && cycle == reset_at) begin
+      rst_n[reset_side] <= 1'b0;
+      reset_side_models(reset_side);
+    end
+    if (reset_at != 0 && cycle == reset_at + reset_len) rst_n[reset_side] <= 1'b1;
+
+    for (int s = 0; s < SIDES; s++) begin
+      int p;
+      p = 1 - s;
+
+      credit_hist[s].push_back(credit_cum[s]);
+      if (credit_hist[s].size() > 64) void'(credit_hist[s].pop_front());
+
+      // transmit side: channel entry and flit check
+      if (rst_n[s] && tx_valid[s] && tx_ready[s]) begin
+        wire_t item;
+        if (!tx_last[s]) begin
+          if (tx_have0[s]) fail($sformatf("side %0d two beat 0 in a row", s));
+          tx_have0[s]       = 1'b1;
+          tx_beat0[s]       = tx_data[s];
+          tx_beat0_cycle[s] = cycle;
+          drop_flit[s]      = chance(drop_ppm) != 0;
+          flip_beat[s]      = chance(flip_ppm) != 0 ? int'($urandom_range(1)) : -1;
+          flip_bit[s]       = int'($urandom_range(BEAT_W - 1));
+          fec_flit[s]       = chance(fec_ppm) != 0;
+          if (err_side != 2 && err_side != s) begin
+            drop_flit[s] = 1'b0;
+            flip_beat[s] = -1;
+            fec_flit[s]  = 1'b0;
+          end
+          if (blackout_len != 0 && cycle >= blackout_at && cycle < blackout_at + blackout_len &&
+              (err_side == 2 || err_side == s)) begin
+            drop_flit[s] = 1'b1;
+          end
+          if (drop_flit[s]) dropped_total++;
+          if (flip_beat[s] >= 0 || fec_flit[s]) flipped_total++;
+        end else begin
+          if (!tx_have0[s]) fail($sformatf("side %0d beat 1 without beat 0", s));
+          tx_have0[s] = 1'b0;
+          check_tx_flit(s, tx_beat0[s], tx_data[s], tx_beat0_cycle[s]);
+        end
+        if (!drop_flit[s]) begin
+          item.due  = cycle + delay;
+          item.data = tx_data[s];
+          item.last = tx_last[s];
+          item.fec  = fec_flit[s] && tx_last[s];
+          if (flip_beat[s] == int'(tx_last[s])) item.data[flip_bit[s]] = ~item.data[flip_bit[s]];
+          channel[s].push_back(item);
+          // the channel may deliver a whole flit twice
+          if (!tx_last[s]) begin
+            last_beat0[s] = item;
+          end else if (chance(
+                  dup_ppm
+              ) != 0 || (dup_init != 0 && last_beat0[s].data[1:0] == FLIT_INIT)) begin
+            channel[s].push_back(last_beat0[s]);
+            channel[s].push_back(item);
+            duplicated_total++;
+          end
+        end
+      end
+      if (!rst_n[s]) tx_have0[s] = 1'b0;
+
+      // channel delivery to the peer
+      if (channel[s].size() != 0 && channel[s][0].due <= cycle) begin
+        wire_t item;
+        link_hdr_t seen;
+        item = channel[s].pop_front();
+        seen = link_hdr_t'(item.data[SLOT_W-1:0]);
+        rx_valid[p] <= 1'b1;
+        rx_data[p]  <= item.data;
+        rx_last[p]  <= item.last;
+        rx_fec[p]   <= item.fec;
+        if (!item.last && seen.kind == FLIT_PAYLOAD) begin
+          rx_flit_cycle[p].push_back(cycle + 1);
+        end
+      end else begin
+        rx_valid[p] <= 1'b0;
+        rx_data[p]  <= {BEAT_W{1'bx}};
+        rx_last[p]  <= 1'bx;
+        rx_fec[p]   <= 1'bx;
+      end
+
+      tx_ready[s]   <= ready_pattern(s);
+      store_busy[s] <= (s == 1) && (cycle < busy_until);
+
+      // source of payload beats
+      if (rst_n[s] && pay_valid[s] && pay_ready[s]) begin
+        sent_t entry;
+        if (pay_hold[s] && pay_stopped[s]) fail($sformatf("side %0d took a beat while stopped", s));
+        entry.beat  = pay[s];
+        entry.epoch = epoch[s];
+        entry.cycle = cycle;
+        accepted[s].push_back(entry);
+        tx_pending[s].push_back(pay[s]);
+        tx_pending_epoch[s].push_back(epoch[s]);
+        tx_accept_cycle[s].push_back(cycle);
+        serial[s]++;
+        if (sources_on && window_cycles > 0) window_accepts[s]++;
+        pay_valid[s] <= 1'b0;
+      end
+      begin
+        logic taken;
+        logic offer;
+        taken = rst_n[s] && pay_valid[s] && pay_ready[s];
+        if (pay_valid[s] && !taken) begin
+          // the packer may keep filling a beat it offers
+          if (chance(100_000) != 0) pay[s] <= make_beat(s, serial[s]);
+        end else begin
+          if (latency_mode != 0) offer = sources_on && (s == 0) && ((cycle % 200) == 0);
+          else offer = sources_on && ($urandom_range(99) < load[s]);
+          pay_valid[s] <= offer;
+          if (offer) pay[s] <= make_beat(s, serial[s]);
+        end
+      end
+
+      // payload hold from the power manager
+      if (hold_ppm != 0 && chance(hold_ppm) != 0) pay_hold[s] <= !pay_hold[s];
+      if (!sources_on) pay_hold[s] <= 1'b0;
+      if (pay_hold[s] && pay_stopped[s] && pay_ready[s])
+        fail($sformatf("side %0d ready while stopped", s));
+
+      // own credit returns
+      if (credits_on && chance(125_000) != 0) begin
+        int ch;
+        ch                  = int'($urandom_range(NUM_CREDITS - 1));
+        credit_model[s][ch] = credit_model[s][ch] + 1'b1;
+      end
+      if ((rst_n[s] && link_reset[s]) || !rst_n[s]) credit_model[s] = '0;
+      credit_cum[s] <= credit_model[s];
+
+      // committed beats
+      if (rst_n[s] && out_valid[s]) begin
+        if (!out_second[s] && latency_mode != 0 && rx_flit_cycle[s].size() != 0) begin
+          longint arrived;
+          arrived = rx_flit_cycle[s].pop_front();
+          if (int'(cycle - arrived) > max_rx_latency) max_rx_latency = int'(cycle - arrived);
+        end
+        out_second[s] = !out_second[s];
+        check_rx_beat(s, out_beat[s]);
+      end else if (rst_n[s] && out_second[s]) begin
+        fail($sformatf("side %0d beat 1 did not follow beat 0", s));
+        out_second[s] = 1'b0;
+      end
+
+      // peer fields
+      if (rst_n[s] && credit_init[s]) begin
+        up_count[s]++;
+        if (credit_grant[s] !== cfg[p].grant) fail($sformatf("side %0d grant mismatch", s));
+        last_peer[s] = '0;
+      end
+      if (rst_n[s] && credit_update[s]) begin
+        for (int ch = 0; ch < NUM_CREDITS; ch++) begin
+          if (((credit_peer[s][ch] - last_peer[s][ch]) & 12'h800) != 0) begin
+            fail($sformatf(
+                 "side %0d credit %0d went back from %0d to %0d",
+                 s,
+                 ch,
+                 last_peer[s][ch],
+                 credit_peer[s][ch]
+                 ));
+          end
+        end
+        last_peer[s] = credit_peer[s];
+      end
+      if (rst_n[s] && link_reset[s]) begin
+        resets_seen[s]++;
+        // beats of the closed session that were never committed are lost
+        rx_flit_cycle[s].delete();
+      end
+      if (rst_n[s] && events[s].crc_error) crc_seen[s]++;
+      if (rst_n[s] && events[s].replay) replays[s]++;
+      if (rst_n[s] && (s == 0 ? g_side[0].u_dll.u_rx.ack_force_r : g_side[1].u_dll.u_rx.ack_force_r))
+        duplicates_seen[s]++;
+      if (rst_n[s] && events[s].link_down) link_downs[s]++;
+
+      // nothing is taken or offered while the link or the block is down
+      if (cycle > 2 && !rst_n[s] && !rst_prev[s] && (pay_ready[s] || tx_valid[s] || out_valid[s]))
+      begin
+        fail($sformatf("side %0d active while in reset", s));
+      end
+      if (rst_n[s] && pay_ready[s] && !link_up[s])
+        fail($sformatf("side %0d ready while link down", s));
+      if (!rst_n[s]) begin
+        out_second[s] = 1'b0;
+        rx_flit_cycle[s].delete();
+        tx_pending[s].delete();
+        tx_pending_epoch[s].delete();
+        tx_accept_cycle[s].delete();
+      end
+    end
+    if (sources_on && link_up[0] && link_up[1]) window_cycles++;
+    for (int s = 0; s < SIDES; s++) rst_prev[s] = rst_n[s];
+  end
+
+  // test sequence
+  initial begin
+    int s_up;
+    longint start;
+    wait (cycle == 8);
+    // link up from random state
+    start = cycle;
+    while (!(link_up[0] && link_up[1]) && cycle < start + 5000) @(posedge clk);
+    if (busy_until != 0 && cycle < busy_until) fail("link came up while old granules were held");
+    if (!(link_up[0] && link_up[1])) begin
+      fail("link did not come up");
+    end else begin
+      $display("link up after %0d cycles", cycle - start);
+    end
+    sources_on = 1'b1;
+    credits_on = 1'b1;
+    repeat (traffic_cycles) @(posedge clk);
+    credits_on = 1'b0;
+    sources_on = 1'b0;
+
+    // drain
+    start      = cycle;
+    while (cycle < start + 20000) begin
+      @(posedge clk);
+      if (tx_quiet[0] && tx_quiet[1] && channel[0].size() == 0 && channel[1].size() == 0 &&
+          cycle > start + 400 && link_up[0] && link_up[1] && !pay_valid[0] && !pay_valid[1])
+        break;
+    end
+    begin
+      int flits_before;
+      flits_before = fresh_flits[0] + fresh_flits[1] + replay_flits[0] + replay_flits[1] +
+          control_flits[0] + control_flits[1] + init_flits[0] + init_flits[1];
+      repeat (300) @(posedge clk);
+      if (!(tx_quiet[0] && tx_quiet[1])) fail("link did not drain to quiet");
+      if (fresh_flits[0] + fresh_flits[1] + replay_flits[0] + replay_flits[1] +
+          control_flits[0] + control_flits[1] + init_flits[0] + init_flits[1] != flits_before)
+        fail("flits keep flowing on a quiet link");
+    end
+    finish_checks();
+  end
+
+  task automatic finish_checks();
+    for (int s = 0; s < SIDES; s++) begin
+      int p;
+      p = 1 - s;
+      foreach (accepted[s][i]) begin
+        if (accepted[s][i].epoch == epoch[s]) begin
+          fail($sformatf(
+               "side %0d beat %0d was accepted and never delivered",
+               s,
+               accepted[s][i].beat.slots[31:0]
+               ));
+          break;
+        end
+      end
+      foreach (tx_pending_epoch[s][i]) begin
+        if (tx_pending_epoch[s][i] == epoch[s]) begin
+          fail($sformatf("side %0d accepted beats never sent", s));
+          break;
+        end
+      end
+      if (credit_peer[s] !== credit_cum[p]) begin
+        fail($sformatf(
+             "side %0d peer credits %h, peer returned %h", s, credit_peer[s], credit_cum[p]));
+      end
+      if (pm_rx[s] !== pm_tx[p]) fail($sformatf("side %0d pm fields not forwarded", s));
+      if (delivered[s] == 0 && (latency_mode != 0 ? p == 0 : load[p] != 0)) begin
+        fail($sformatf("side %0d received nothing", s));
+      end
+      if (up_count[s] != ((reset_at != 0 || expect_down != 0) ? 2 : 1)) begin
+        fail($sformatf("side %0d came up %0d times", s, up_count[s]));
+      end
+      $display(
+          "side %0d: delivered %0d beats (%0d empty), fresh %0d, replayed %0d, control %0d, init %0d, crc errors %0d, replays %0d, link resets %0d, up %0d",
+          s, delivered[s], empty_beats[s], fresh_flits[s], replay_flits[s], control_flits[s],
+          init_flits[s], crc_seen[s], replays[s], resets_seen[s], up_count[s]);
+      if (window_cycles > 0) begin
+        $display("side %0d: accepted %0d beats in %0d cycles (%0d%%)", s, window_accepts[s],
+                 window_cycles, 100 * window_accepts[s] / window_cycles);
+        if (min_rate != 0 && load[s] == 100 && 100 * window_accepts[s] < min_rate * window_cycles) begin
+          fail($sformatf(
+               "side %0d accepted %0d%% of cycles, below %0d%%",
+               s,
+               100 * window_accepts[s] / window_cycles,
+               min_rate
+               ));
+        end
+      end
+    end
+    $display("channel: %0d flits dropped, %0d corrupted, %0d duplicated", dropped_total,
+             flipped_total, duplicated_total);
+    if (latency_mode != 0) begin
+      $display("latency: packer beat to o_tx_valid %0d cycles, i_rx_valid to o_rx_valid %0d cycles",
+               max_tx_latency, max_rx_latency);
+      if (max_tx_latency > 4) fail("transmit latency above 4 cycles");
+      if (max_rx_latency > 4) fail("receive latency above 4 cycles");
+      if (max_tx_latency == 0 || max_rx_latency == 0) fail("latency not measured");
+    end
+    $display("duplicates dropped: %0d %0d, link downs: %0d %0d", duplicates_seen[0],
+             duplicates_seen[1], link_downs[0], link_downs[1]);
+    if (expect_down != 0 && link_downs[0] + link_downs[1] == 0)
+      fail("blackout did not take the link down");
+    if (expect_down == 0 && link_downs[0] + link_downs[1] != 0) fail("link went down");
+    if (expect_dups != 0 && duplicates_seen[0] + duplicates_seen[1] == 0)
+      fail("no duplicate was dropped");
+    if ((flip_ppm != 0 || drop_ppm != 0 || fec_ppm != 0) && replays[0] + replays[1] == 0) begin
+      fail("errors were injected but nothing was replayed");
+    end
+    if (reset_at != 0 && resets_seen[1-reset_side] == 0) fail("peer reset not seen");
+    if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  endtask
+
+  // watchdog
+  always @(posedge clk) begin
+    if (cycle > max_cycles) $fatal(1, "TEST FAILED: watchdog at cycle %0d", cycle);
+  end
+
+endmodule

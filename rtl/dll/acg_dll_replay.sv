@@ -1,0 +1,261 @@
+module acg_dll_replay
+  import acg_pkg::*;
+(
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic                  i_flush,
+    input  logic                  i_link_up,
+    input  logic                  i_lanes_up,
+    input  logic      [     15:0] i_replay_timeout,
+    input  logic      [LANES-1:0] i_lane_mask,
+    input  logic      [      7:0] i_replay_limit,
+    // fresh flits
+    input  logic                  i_write,
+    input  logic                  i_write_last,
+    input  pay_beat_t             i_write_data,
+    output logic      [SEQ_W-1:0] o_next_seq,
+    output logic                  o_full,
+    output logic                  o_empty,
+    // peer ack and nak
+    input  logic                  i_peer_valid,
+    input  logic      [SEQ_W-1:0] i_peer_ack,
+    input  logic      [NAK_W-1:0] i_peer_nak,
+    // replay beats
+    input  logic                  i_boundary,
+    output logic                  o_busy,
+    output logic                  o_running,
+    output logic                  o_word_valid,
+    output pay_beat_t             o_word,
+    output logic      [SEQ_W-1:0] o_word_seq,
+    input  logic                  i_word_pop,
+    input  logic                  i_word_last,
+    // events
+    output logic                  o_replay,
+    output logic                  o_link_down
+);
+
+  localparam int unsigned FLIT_IDX_W = $clog2(REPLAY_FLITS);
+  localparam int unsigned WORD_IDX_W = $clog2(REPLAY_WORDS);
+  localparam int unsigned COUNT_W = $clog2(REPLAY_WORDS + 1);
+  localparam int unsigned FIFO_DEPTH = 2;
+
+  logic      [     SEQ_W-1:0] next_seq_r;
+  logic      [     SEQ_W-1:0] ack_seq_r;
+  logic      [FLIT_IDX_W-1:0] head_r;
+  logic      [FLIT_IDX_W-1:0] tail_r;
+  logic      [     SEQ_W-1:0] unacked;
+  logic      [  FLIT_IDX_W:0] count_r;
+  logic      [  FLIT_IDX_W:0] count_nxt;
+
+  logic                       ack_check_r;
+  logic                       nak_change_r;
+  logic      [     SEQ_W-1:0] ack_value_r;
+  logic      [     SEQ_W-1:0] ack_delta_r;
+  logic                       ack_apply;
+  logic      [  FLIT_IDX_W:0] tail_sum;
+  logic                       progress;
+
+  logic      [     NAK_W-1:0] peer_nak_r;
+  logic                       pending_r;
+  logic                       active_r;
+  logic                       start;
+  logic                       trigger;
+  logic      [WORD_IDX_W-1:0] read_word_r;
+  logic      [   COUNT_W-1:0] issue_left_r;
+  logic      [   COUNT_W-1:0] pop_left_r;
+  logic      [     SEQ_W-1:0] word_seq_r;
+  logic                       issue;
+  logic                       issued_r;
+  logic      [           1:0] fifo_count;
+  logic                       fifo_ready;
+  logic      [          17:0] timer_r;
+  logic      [          17:0] timer_limit;
+  logic                       timer_run;
+  logic                       timeout;
+  logic      [           7:0] attempts_r;
+  logic                       give_up;
+
+  logic                       ram_en;
+  logic      [WORD_IDX_W-1:0] ram_addr;
+  pay_beat_t                  ram_rdata;
+
+  // occupancy is counted so that full and empty come from a register
+  assign unacked    = SEQ_W'(count_r);
+  assign o_next_seq = next_seq_r;
+  assign o_full     = (count_r == (FLIT_IDX_W + 1)'(REPLAY_FLITS));
+  assign o_empty    = (count_r == '0);
+  assign o_busy     = pending_r || active_r;
+  assign o_running  = active_r && !pending_r;
+
+  // fresh flit numbering
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      next_seq_r <= '0;
+      head_r     <= '0;
+    end else if (i_write && i_write_last) begin
+      next_seq_r <= next_seq_r + 1'b1;
+      head_r     <= (head_r == FLIT_IDX_W'(REPLAY_FLITS - 1)) ? '0 : head_r + 1'b1;
+    end
+  end
+
+  // ack check, then release
+  assign ack_apply = ack_check_r && (ack_delta_r != '0) && (ack_delta_r <= unacked);
+  assign tail_sum = {1'b0, tail_r} + ack_delta_r[FLIT_IDX_W:0];
+  assign progress = ack_apply;
+  assign count_nxt = count_r + (FLIT_IDX_W + 1)'(i_write && i_write_last) -
+      (ack_apply ? ack_delta_r[FLIT_IDX_W:0] : '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      ack_check_r  <= 1'b0;
+      nak_change_r <= 1'b0;
+      ack_seq_r    <= '0;
+      tail_r       <= '0;
+      count_r      <= '0;
+    end else begin
+      count_r      <= count_nxt;
+      ack_check_r  <= i_peer_valid;
+      nak_change_r <= i_peer_valid && (i_peer_nak != peer_nak_r);
+      if (ack_apply) begin
+        ack_seq_r <= ack_value_r;
+        tail_r <= (tail_sum >= (FLIT_IDX_W + 1)'(REPLAY_FLITS)) ?
+            FLIT_IDX_W'(tail_sum - (FLIT_IDX_W + 1)'(REPLAY_FLITS)) : FLIT_IDX_W'(tail_sum);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_peer_valid) begin
+      ack_value_r <= i_peer_ack + 1'b1;
+      ack_delta_r <= i_peer_ack + 1'b1 - ack_seq_r;
+    end
+  end
+
+  // replay triggers, a nak after its own ack
+  always_comb begin
+    timer_limit = {2'b00, i_replay_timeout};
+    if (i_lane_mask == 4'b0011) timer_limit = {1'b0, i_replay_timeout, 1'b0};
+    else if (i_lane_mask == 4'b0001) timer_limit = {i_replay_timeout, 2'b00};
+  end
+
+  assign timer_run = i_link_up && i_lanes_up && !o_empty && !o_busy;
+  assign timeout   = timer_run && (i_replay_timeout != '0) && (timer_r >= timer_limit);
+  assign trigger   = timeout || nak_change_r;
+  assign start     = pending_r && i_boundary && !i_write;
+  assign give_up   = trigger && (i_replay_limit != '0) && (attempts_r >= i_replay_limit);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      peer_nak_r <= '0;
+      timer_r    <= '0;
+      attempts_r <= '0;
+    end else begin
+      if (i_peer_valid) peer_nak_r <= i_peer_nak;
+      if (!timer_run || progress || timeout) timer_r <= '0;
+      else timer_r <= timer_r + 1'b1;
+      if (progress) attempts_r <= '0;
+      else if (start && (attempts_r != '1)) attempts_r <= attempts_r + 1'b1;
+    end
+  end
+
+  // read engine
+  assign issue = active_r && !start && (issue_left_r != '0) && !i_write &&
+      ((fifo_count + 2'(issued_r)) < 2'(FIFO_DEPTH));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      pending_r    <= 1'b0;
+      active_r     <= 1'b0;
+      issue_left_r <= '0;
+      pop_left_r   <= '0;
+      issued_r     <= 1'b0;
+    end else begin
+      issued_r <= issue;
+      if (trigger && !give_up && !o_empty) pending_r <= 1'b1;
+      else if (start) pending_r <= 1'b0;
+      if (start) begin
+        active_r     <= !o_empty;
+        issue_left_r <= COUNT_W'({unacked, 1'b0});
+        pop_left_r   <= COUNT_W'({unacked, 1'b0});
+      end else begin
+        if (issue) issue_left_r <= issue_left_r - 1'b1;
+        if (i_word_pop) pop_left_r <= pop_left_r - 1'b1;
+        if (i_word_pop && (pop_left_r == COUNT_W'(1'b1))) active_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start) begin
+      read_word_r <= {tail_r, 1'b0};
+      word_seq_r  <= ack_seq_r;
+    end else begin
+      if (issue) begin
+        read_word_r <= (read_word_r == WORD_IDX_W'(REPLAY_WORDS - 1)) ? '0 : read_word_r + 1'b1;
+      end
+      if (i_word_pop && i_word_last) word_seq_r <= word_seq_r + 1'b1;
+    end
+  end
+
+  assign o_word_seq  = word_seq_r;
+  assign o_replay    = start && !o_empty;
+  assign o_link_down = give_up;
+
+  // payload store, fresh writes and replay reads never share a cycle
+  assign ram_en      = i_write || issue;
+  assign ram_addr    = i_write ? {head_r, i_write_last} : read_word_r;
+
+  acg_ram_sp #(
+      .DEPTH (REPLAY_WORDS),
+      .WIDTH (REPLAY_WORD_W),
+      .GROUPS(1)
+  ) u_store (
+      .i_clk  (i_clk),
+      .i_en   (ram_en),
+      .i_we   (i_write),
+      .i_wmask(1'b1),
+      .i_addr (ram_addr),
+      .i_wdata(i_write_data),
+      .o_rdata(ram_rdata)
+  );
+
+  acg_fifo #(
+      .WIDTH($bits(pay_beat_t)),
+      .DEPTH(FIFO_DEPTH)
+  ) u_read_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_flush || start),
+      .i_valid(issued_r),
+      .o_ready(fifo_ready),
+      .i_data (ram_rdata),
+      .o_valid(o_word_valid),
+      .i_ready(i_word_pop),
+      .o_data (o_word),
+      .o_count(fifo_count)
+  );
+
+`ifndef SYNTHESIS
+  a_occupancy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= (FLIT_IDX_W + 1)'(REPLAY_FLITS));
+  a_count_matches_seq :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) unacked == next_seq_r - ack_seq_r);
+  a_no_write_when_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_write && !i_write_last |-> !o_full && !o_busy);
+  logic [FLIT_IDX_W:0] pointer_span;
+  assign pointer_span = (head_r >= tail_r) ? (FLIT_IDX_W + 1)'(head_r - tail_r) :
+      (FLIT_IDX_W + 1)'(head_r) + (FLIT_IDX_W + 1)'(REPLAY_FLITS) - (FLIT_IDX_W + 1)'(tail_r);
+  a_pointers_match_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      (pointer_span == count_r) || ((pointer_span == '0) && o_full));
+  a_pop_has_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_word_pop |-> o_word_valid);
+  a_ack_not_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      ack_check_r |-> ack_delta_r <= unacked);
+  a_no_fifo_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issued_r |-> fifo_ready);
+`endif
+
+endmodule

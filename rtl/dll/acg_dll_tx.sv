@@ -1,0 +1,388 @@
+module acg_dll_tx
+  import acg_pkg::*;
+(
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic        [ NODE_W-1:0] i_node_id,
+    input  credit_vec_t               i_grant,
+    input  logic        [        7:0] i_ack_delay,
+    input  logic        [        7:0] i_ctrl_interval,
+    input  logic                      i_flush,
+    input  logic                      i_lanes_up,
+    // packer
+    input  logic                      i_pay_valid,
+    output logic                      o_pay_ready,
+    input  pay_beat_t                 i_pay,
+    input  logic                      i_pay_hold,
+    output logic                      o_pay_stopped,
+    // pcs
+    output logic                      o_tx_valid,
+    input  logic                      i_tx_ready,
+    output logic        [ BEAT_W-1:0] o_tx_data,
+    output logic                      o_tx_last,
+    // header sources
+    input  logic                      i_link_up,
+    input  logic        [EPOCH_W-1:0] i_epoch,
+    input  logic        [EPOCH_W-1:0] i_peer_epoch,
+    input  logic                      i_init_req,
+    input  logic                      i_answer,
+    output logic                      o_init_sent,
+    input  logic        [  SEQ_W-1:0] i_ack,
+    input  logic        [  NAK_W-1:0] i_nak_count,
+    input  logic                      i_ack_force,
+    input  logic                      i_nak_wait,
+    input  credit_vec_t               i_credit_cum,
+    input  pm_fields_t                i_pm_tx,
+    // replay store
+    output logic                      o_store_write,
+    output logic                      o_store_last,
+    output pay_beat_t                 o_store_data,
+    input  logic        [  SEQ_W-1:0] i_next_seq,
+    input  logic                      i_store_full,
+    input  logic                      i_store_empty,
+    input  logic                      i_replay_busy,
+    input  logic                      i_replay_running,
+    input  logic                      i_replay_valid,
+    input  pay_beat_t                 i_replay_word,
+    input  logic        [  SEQ_W-1:0] i_replay_seq,
+    output logic                      o_replay_pop,
+    output logic                      o_boundary,
+    // status
+    output logic                      o_tx_quiet,
+    output logic                      o_ev_payload,
+    output logic                      o_ev_control,
+    output logic                      o_ev_init
+);
+
+  typedef enum logic [1:0] {
+    SRC_FRESH  = 2'd0,
+    SRC_REPLAY = 2'd1,
+    SRC_EMPTY  = 2'd2
+  } source_e;
+
+  // packer beats
+  logic                     pay_room;
+  logic                     queued_valid;
+  logic                     queued_pop;
+  pay_beat_t                queued;
+  logic        [       1:0] queued_count;
+
+  // flit framing
+  logic                     in_flit_r;
+  source_e                  source_r;
+  logic                     a_free;
+  logic                     b_free;
+  logic                     out_free;
+  logic                     start_ok;
+  logic                     fresh_ok;
+  logic                     init_go;
+  logic                     replay_go;
+  logic                     fresh_go;
+  logic                     control_go;
+  logic                     first_load;
+  logic                     second_load;
+  logic                     a_load;
+  logic                     stamp;
+  flit_kind_e               stamp_kind;
+  pay_beat_t                load_word;
+  link_hdr_t                header;
+  link_trl_t                trailer;
+  logic        [BEAT_W-1:0] load_beat;
+
+  // pipeline
+  logic                     a_valid_r;
+  logic                     a_last_r;
+  logic        [BEAT_W-1:0] a_beat_r;
+  logic                     b_valid_r;
+  logic                     b_last_r;
+  logic        [BEAT_W-1:0] b_beat_r;
+  logic        [ CRC_W-1:0] b_rem_r;
+  logic        [ CRC_W-1:0] rem0_r;
+  logic                     out_valid_r;
+  logic                     out_last_r;
+  logic        [BEAT_W-1:0] out_beat_r;
+  logic                     b_load;
+  logic                     out_load;
+  logic        [ CRC_W-1:0] a_rem;
+  logic        [ CRC_W-1:0] flit_crc;
+  logic        [BEAT_W-1:0] out_beat_nxt;
+
+  // ack, credit and repeat scheduling
+  logic        [ SEQ_W-1:0] ack_sent_r;
+  logic        [ NAK_W-1:0] nak_sent_r;
+  credit_vec_t              credit_sent_r;
+  pm_fields_t               pm_sent_r;
+  logic                     force_r;
+  logic                     answer_r;
+  logic        [       7:0] owe_timer_r;
+  logic        [       7:0] idle_timer_r;
+  logic                     owe_late;
+  logic                     owe_now;
+  logic                     owed;
+  logic                     control_due;
+  logic                     repeat_due;
+  logic                     handshake;
+  logic        [ LANES-1:0] target_mask;
+  logic                     pay_stopped_r;
+  logic                     in_flit_nxt;
+  source_e                  source_nxt;
+
+  // packer beats are queued so that ready does not wait on the pcs
+  assign o_pay_ready = pay_room && i_link_up && !i_pay_hold;
+
+  acg_fifo #(
+      .WIDTH($bits(pay_beat_t)),
+      .DEPTH(2)
+  ) u_pay_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
+      .i_valid(i_pay_valid && o_pay_ready),
+      .o_ready(pay_room),
+      .i_data (i_pay),
+      .o_valid(queued_valid),
+      .i_ready(queued_pop),
+      .o_data (queued),
+      .o_count(queued_count)
+  );
+
+  assign out_free = !out_valid_r || i_tx_ready;
+  assign b_free = !b_valid_r || out_free;
+  assign a_free = !a_valid_r || b_free;
+
+  // flit start choice
+  // init and control flits do not wait for trained lanes, so that a side just out of reset can
+  // be heard, and the pcs paces them with ready
+  assign start_ok = a_free && !in_flit_r;
+  assign init_go = start_ok && i_init_req;
+  assign fresh_ok = start_ok && i_lanes_up && !i_init_req && i_link_up && !i_flush &&
+      !i_replay_busy && !i_store_full && !i_pay_hold;
+  assign replay_go = start_ok && i_lanes_up && !i_init_req && i_link_up && !i_flush &&
+      !i_pay_hold && i_replay_running && i_replay_valid;
+  assign fresh_go = fresh_ok && queued_valid;
+  assign control_go = start_ok && !i_init_req && i_link_up && !i_flush && control_due &&
+      !fresh_go && !replay_go;
+  assign first_load = init_go || replay_go || fresh_go || control_go;
+  assign second_load = in_flit_r && a_free && ((source_r != SRC_REPLAY) || i_replay_valid);
+  assign a_load = first_load || second_load;
+  assign stamp = first_load;
+
+  assign queued_pop = fresh_go || (second_load && (source_r == SRC_FRESH) && queued_valid &&
+      !i_flush);
+  assign o_replay_pop = (replay_go || (second_load && (source_r == SRC_REPLAY)));
+  assign o_boundary = !in_flit_r;
+
+  always_comb begin
+    stamp_kind = FLIT_PAYLOAD;
+    if (init_go) stamp_kind = FLIT_INIT;
+    else if (control_go) stamp_kind = FLIT_CONTROL;
+  end
+
+  always_comb begin
+    load_word = '0;
+    if (replay_go || (in_flit_r && (source_r == SRC_REPLAY))) load_word = i_replay_word;
+    else if (fresh_go || (in_flit_r && (source_r == SRC_FRESH) && queued_valid && !i_flush)) begin
+      load_word = queued;
+    end
+  end
+
+  // header and trailer
+  always_comb begin
+    header            = '0;
+    header.kind       = stamp_kind;
+    header.seq        = replay_go ? i_replay_seq : i_next_seq;
+    header.ack        = i_ack;
+    header.nak        = i_nak_count;
+    header.credit     = i_credit_cum;
+    header.epoch      = i_epoch;
+    header.peer_epoch = i_peer_epoch;
+    header.pm         = i_pm_tx;
+    header.node       = i_node_id;
+    header.slot_map   = load_word.map;
+    if (init_go) begin
+      header.seq    = '0;
+      header.ack    = '0;
+      header.nak    = '0;
+      header.credit = i_grant;
+    end
+    trailer          = '0;
+    trailer.slot_map = load_word.map;
+  end
+
+  assign load_beat = in_flit_r ? {trailer, load_word.slots} : {load_word.slots, header};
+
+  always_comb begin
+    in_flit_nxt = in_flit_r;
+    source_nxt  = source_r;
+    if (first_load) begin
+      in_flit_nxt = 1'b1;
+      source_nxt  = SRC_EMPTY;
+      if (fresh_go) source_nxt = SRC_FRESH;
+      else if (replay_go) source_nxt = SRC_REPLAY;
+    end else if (second_load) begin
+      in_flit_nxt = 1'b0;
+    end
+    if (i_flush && (source_nxt != SRC_EMPTY)) source_nxt = SRC_EMPTY;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_flit_r     <= 1'b0;
+      source_r      <= SRC_EMPTY;
+      pay_stopped_r <= 1'b0;
+    end else begin
+      in_flit_r     <= in_flit_nxt;
+      source_r      <= source_nxt;
+      pay_stopped_r <= i_pay_hold && !(in_flit_nxt && (source_nxt != SRC_EMPTY));
+    end
+  end
+
+  assign o_pay_stopped = pay_stopped_r;
+
+  // replay store write, fresh beats only
+  assign o_store_write = fresh_go || (second_load && (source_r == SRC_FRESH) && !i_flush);
+  assign o_store_last  = in_flit_r;
+  assign o_store_data  = load_word;
+
+  // pipeline advance
+  assign b_load        = a_valid_r && b_free;
+  assign out_load      = b_valid_r && out_free;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      a_valid_r   <= 1'b0;
+      b_valid_r   <= 1'b0;
+      out_valid_r <= 1'b0;
+    end else begin
+      if (a_free) a_valid_r <= a_load;
+      if (b_free) b_valid_r <= a_valid_r;
+      if (out_free) out_valid_r <= b_valid_r;
+    end
+  end
+
+  // stage a: framed beat
+  always_ff @(posedge i_clk) begin
+    if (a_load) begin
+      a_beat_r <= load_beat;
+      a_last_r <= in_flit_r;
+    end
+  end
+
+  // stage b: partial remainder of each beat
+  always_ff @(posedge i_clk) begin
+    if (b_load) begin
+      b_beat_r <= a_beat_r;
+      b_last_r <= a_last_r;
+      b_rem_r  <= a_rem;
+    end
+  end
+
+  // stage out: crc into the trailer of beat 1
+  always_ff @(posedge i_clk) begin
+    if (out_load && !b_last_r) rem0_r <= b_rem_r;
+  end
+
+  always_comb begin
+    out_beat_nxt = b_beat_r;
+    if (b_last_r) out_beat_nxt[BEAT_W-1-:CRC_W] = flit_crc;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (out_load) begin
+      out_beat_r <= out_beat_nxt;
+      out_last_r <= b_last_r;
+    end
+  end
+
+  acg_dll_crc u_crc (
+      .i_beat(a_beat_r),
+      .i_last(a_last_r),
+      .o_rem (a_rem),
+      .i_rem0(rem0_r),
+      .i_rem1(b_rem_r),
+      .o_crc (flit_crc)
+  );
+
+  assign o_tx_valid = out_valid_r;
+  assign o_tx_data  = out_beat_r;
+  assign o_tx_last  = out_last_r;
+
+  // a width change is open while the target differs from the lanes in use or is being trained
+  always_comb begin
+    case (width_e'(i_pm_tx.target))
+      WIDTH_X4: target_mask = 4'b1111;
+      WIDTH_X2: target_mask = 4'b0011;
+      WIDTH_X1: target_mask = 4'b0001;
+      WIDTH_IDLE: target_mask = 4'b0000;
+      default: target_mask = 4'b0000;
+    endcase
+  end
+
+  assign handshake   = i_pm_tx.quiesced || (target_mask != i_pm_tx.mask);
+
+  // owed fields
+  assign owe_late    = (i_ack != ack_sent_r) || (i_credit_cum != credit_sent_r) || force_r;
+  assign owe_now     = (i_nak_count != nak_sent_r) || (i_pm_tx != pm_sent_r) || answer_r;
+  assign owed        = owe_late || owe_now;
+  assign control_due = (owe_late && (owe_timer_r >= i_ack_delay)) || owe_now || repeat_due;
+  assign repeat_due  = (i_nak_wait || handshake) && (idle_timer_r >= i_ctrl_interval);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      ack_sent_r    <= '1;
+      nak_sent_r    <= '0;
+      credit_sent_r <= '0;
+      pm_sent_r     <= '0;
+      force_r       <= 1'b0;
+      answer_r      <= 1'b0;
+      owe_timer_r   <= '0;
+      idle_timer_r  <= '0;
+    end else begin
+      if (stamp && !init_go) begin
+        ack_sent_r    <= header.ack;
+        nak_sent_r    <= header.nak;
+        credit_sent_r <= header.credit;
+        pm_sent_r     <= header.pm;
+      end
+      if (stamp && !init_go) force_r <= 1'b0;
+      else if (i_ack_force) force_r <= 1'b1;
+      if (stamp && !init_go) answer_r <= 1'b0;
+      else if (i_answer) answer_r <= 1'b1;
+      if ((stamp && !init_go) || !owed) owe_timer_r <= '0;
+      else if (owe_timer_r != '1) owe_timer_r <= owe_timer_r + 1'b1;
+      if (stamp) idle_timer_r <= '0;
+      else if (idle_timer_r != '1) idle_timer_r <= idle_timer_r + 1'b1;
+    end
+  end
+
+  assign o_init_sent = init_go;
+  assign o_tx_quiet = i_store_empty && !owed && !force_r && !i_replay_busy && !i_nak_wait &&
+      (queued_count == '0) && !a_valid_r && !b_valid_r && !out_valid_r && !in_flit_r;
+  assign o_ev_payload = fresh_go || replay_go;
+  assign o_ev_control = control_go;
+  assign o_ev_init = init_go;
+
+`ifndef SYNTHESIS
+  logic [BEAT_W:0] tx_word;
+  assign tx_word = {o_tx_last, o_tx_data};
+  a_tx_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_tx_valid && !i_tx_ready |=> o_tx_valid && (tx_word == $past(
+      tx_word
+  )));
+  logic expect_last_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) expect_last_r <= 1'b0;
+    else if (o_tx_valid && i_tx_ready) expect_last_r <= !o_tx_last;
+  end
+  a_beat1_follows_beat0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tx_valid |-> o_tx_last == expect_last_r);
+  logic [3:0] starts;
+  assign starts = {init_go, replay_go, fresh_go, control_go};
+  a_single_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(starts));
+  a_store_not_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fresh_go |-> !i_store_full);
+`endif
+
+endmodule
