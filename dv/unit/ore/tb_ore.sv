@@ -29,6 +29,7 @@ module tb_ore;
     logic [BLOCK_BYTES-1:0] data_check;
     logic [BLOCK_BYTES-1:0] mask;
     int unsigned            burst_number;
+    longint                 w_need;
   } exp_t;
 
   typedef struct {
@@ -122,6 +123,13 @@ module tb_ore;
   int                             first_cycle_fires;
   int                             first_wait;
   bit                             offer_after_reset;
+  longint                         w_queued;
+  longint                         w_accepted;
+  longint                         w_held;
+  longint                         write_need;
+  bit                             write_expected;
+  int                             w_budget;
+  bit                             stall_watch;
 
   acg_ore u_dut (
       .i_clk          (clk),
@@ -278,6 +286,7 @@ module tb_ore;
       low  = (n == 0 || fixed) ? request.addr : beat_al;
       high = beat_al + bytes - 1;
       if (!open || fixed || (low >> 8) != (prev_high >> 8) || low != prev_high + 1) begin
+        piece.w_need = is_write ? w_queued - longint'(count) + longint'(n) : 0;
         if (open) finish_piece(is_write, request, dst, first, last, piece_beats, 1'b0, piece);
         open             = 1'b1;
         first            = low;
@@ -300,6 +309,7 @@ module tb_ore;
       end
       prev_high = high;
     end
+    piece.w_need = is_write ? w_queued : 0;
     finish_piece(is_write, request, dst, first, last, piece_beats, 1'b1, piece);
   endtask
 
@@ -371,6 +381,7 @@ module tb_ore;
     piece.alloc.dst           = miss ? '0 : dst;
     piece.check_dst           = !miss;
     piece.burst_number        = burst_count;
+    piece.w_need              = is_write ? w_queued : 0;
     if (miss) local_decerr++;
     if (is_write) wr_exp.push_back(piece);
     else rd_exp.push_back(piece);
@@ -448,6 +459,7 @@ module tb_ore;
     piece.hdr.size            = request.size;
     piece.hdr.atop            = request.atop;
     piece.burst_number        = burst_count;
+    piece.w_need              = w_queued;
     wr_exp.push_back(piece);
   endtask
 
@@ -564,6 +576,7 @@ module tb_ore;
         beat.last = (n == int'(request.len));
         beats.push_back(beat);
         w_q.push_back(beat);
+        w_queued++;
       end
       aw_q.push_back(request);
     end else begin
@@ -753,8 +766,19 @@ module tb_ore;
         if (first_w_cycle < 0) first_w_cycle = cycle;
         last_w_cycle = cycle;
         w_beats++;
+        w_accepted++;
       end
       if (decerr) decerr_pulses++;
+      if (stall_watch) begin
+        if (alloc_valid || req_valid) begin
+          $error("allocation or push while W is withheld at cycle %0d", cycle);
+          errors++;
+        end
+        if (!tag_valid || !granule_valid) begin
+          $error("tag or granule pool empty during the W stall at cycle %0d", cycle);
+          errors++;
+        end
+      end
       check_alloc();
     end
   end
@@ -768,7 +792,10 @@ module tb_ore;
     end else begin
       if (ar_fire) void'(ar_q.pop_front());
       if (aw_fire) void'(aw_q.pop_front());
-      if (w_fire) void'(w_q.pop_front());
+      if (w_fire) begin
+        void'(w_q.pop_front());
+        if (w_budget > 0) w_budget--;
+      end
       if (!s_arvalid || ar_fire) begin
         s_arvalid = (ar_q.size() != 0) && (offer_after_reset || chance(valid_pct));
       end
@@ -777,7 +804,9 @@ module tb_ore;
         s_awvalid = (aw_q.size() != 0) && (offer_after_reset || chance(valid_pct));
       end
       if (s_awvalid) aw_cur = aw_q[0];
-      if (!s_wvalid || w_fire) s_wvalid = (w_q.size() != 0) && chance(wvalid_pct);
+      if (!s_wvalid || w_fire) begin
+        s_wvalid = (w_q.size() != 0) && (w_budget != 0) && chance(wvalid_pct);
+      end
       if (s_wvalid) w_cur = w_q[0];
     end
     ar_fire = 1'b0;
@@ -803,6 +832,8 @@ module tb_ore;
     rd_exp.delete();
     wr_exp.delete();
     fill_pools();
+    w_queued   = 0;
+    w_accepted = 0;
     resets_done++;
   endtask
 
@@ -892,6 +923,7 @@ module tb_ore;
           item.last = (beat == beats_per_piece - 1);
           beats.push_back(item);
           w_q.push_back(item);
+          w_queued++;
         end
         aw_q.push_back(request);
       end else begin
@@ -1001,6 +1033,140 @@ module tb_ore;
     end
   endtask
 
+  // writes whose W data is withheld
+  task automatic queue_write(input areq_t request, input int strobe_pct);
+    int saved_pct;
+    saved_pct   = partial_pct;
+    partial_pct = strobe_pct;
+    queue_burst(1'b1, request);
+    partial_pct = saved_pct;
+  endtask
+
+  task automatic hold_w(input int cycles);
+    stall_watch = 1'b1;
+    repeat (cycles) @(negedge clk);
+    stall_watch = 1'b0;
+  endtask
+
+  // pieces allocated so far must be exactly those whose last beat has been taken
+  task automatic check_write_pieces(input longint needs[$], input string label);
+    int ready;
+    int done;
+    ready = 0;
+    foreach (needs[piece]) if (needs[piece] <= w_accepted) ready++;
+    done = needs.size() - wr_exp.size();
+    if (done != ready) begin
+      $error("%s: %0d write pieces allocated after %0d W beats, expected %0d", label, done,
+             w_accepted, ready);
+      errors++;
+    end
+  endtask
+
+  task automatic w_stall_test();
+    localparam int STALL_CYCLES = 4000;
+    localparam int GAP_CYCLES = 1000;
+    localparam int AW_WAIT_CYCLES = 2000;
+    areq_t request;
+    longint needs[$];
+    longint total;
+    int waited;
+
+    // full block, two blocks, partial strobes, atomic store, window miss
+    w_budget = 0;
+    request = '{
+        id: 8'h21,
+        addr: random_addr(1'b0),
+        len: 8'd1,
+        size: 3'd7,
+        burst: BURST_INCR,
+        atop: '0
+    };
+    request.addr[7:0] = '0;
+    queue_write(request, 0);
+    request.id        = 8'h22;
+    request.addr      = random_addr(1'b0);
+    request.addr[8:0] = '0;
+    request.len       = 8'd3;
+    queue_write(request, 0);
+    request.id        = 8'h23;
+    request.addr      = random_addr(1'b0);
+    request.addr[7:0] = '0;
+    request.len       = 8'd1;
+    queue_write(request, 100);
+    request.id   = 8'h24;
+    request.addr = random_addr(1'b0) & ~ADDR_W'(7);
+    request.len  = '0;
+    request.size = 3'd3;
+    request.atop = 6'b010000;
+    queue_write(request, 0);
+    request.id         = 8'h25;
+    request.addr       = random_addr(1'b1);
+    request.addr[11:0] = '0;
+    request.len        = 8'd2;
+    request.size       = 3'd7;
+    request.atop       = '0;
+    queue_write(request, 0);
+    foreach (wr_exp[piece]) needs.push_back(wr_exp[piece].w_need);
+    total = w_queued;
+
+    hold_w(STALL_CYCLES);
+    $display("W withheld for %0d cycles: %0d of 5 AW accepted, %0d write pieces waiting",
+             STALL_CYCLES, 5 - aw_q.size(), wr_exp.size());
+    check_write_pieces(needs, "stall");
+
+    // one beat at a time, each followed by a long gap
+    while (w_accepted < total) begin
+      w_budget = 1;
+      while (w_budget != 0) @(negedge clk);
+      repeat (GAP_CYCLES) @(negedge clk);
+      check_write_pieces(needs, "gap");
+    end
+    wait_drain();
+
+    // late W beats while a later AW waits behind them
+    needs.delete();
+    w_budget = 0;
+    request = '{
+        id: 8'h31,
+        addr: random_addr(1'b0),
+        len: 8'd3,
+        size: 3'd7,
+        burst: BURST_INCR,
+        atop: '0
+    };
+    request.addr[8:0] = '0;
+    queue_write(request, 0);
+    total             = w_queued;
+    request.id        = 8'h32;
+    request.addr      = random_addr(1'b0);
+    request.addr[7:0] = '0;
+    request.len       = 8'd1;
+    queue_write(request, 0);
+    foreach (wr_exp[piece]) needs.push_back(wr_exp[piece].w_need);
+    waited      = 0;
+    stall_watch = 1'b1;
+    while (aw_q.size() != 0 && waited < AW_WAIT_CYCLES) begin
+      @(negedge clk);
+      waited++;
+    end
+    stall_watch = 1'b0;
+    if (aw_q.size() != 0) begin
+      $error("second AW not accepted within %0d cycles while W is withheld", AW_WAIT_CYCLES);
+      errors++;
+    end
+    hold_w(STALL_CYCLES);
+    check_write_pieces(needs, "second AW in");
+
+    // the first burst's beats only
+    w_budget = int'(total - w_accepted);
+    while (w_budget != 0) @(negedge clk);
+    repeat (GAP_CYCLES) @(negedge clk);
+    check_write_pieces(needs, "first burst's W");
+    w_budget = -1;
+    wait_drain();
+    check_write_pieces(needs, "end");
+  endtask
+
   task automatic get_knobs();
     if (!$value$plusargs("test=%s", test)) test = "random";
     if (!$value$plusargs("bursts=%d", n_bursts)) n_bursts = 2000;
@@ -1058,6 +1224,13 @@ module tb_ore;
     first_cycle_fires = 0;
     first_wait        = 0;
     max_cycles        = 0;
+    w_queued          = 0;
+    w_accepted        = 0;
+    w_held            = 0;
+    write_need        = 0;
+    write_expected    = 1'b0;
+    w_budget          = -1;
+    stall_watch       = 1'b0;
     get_knobs();
     node_id = NODE_W'($urandom);
     setup_windows();
@@ -1076,6 +1249,7 @@ module tb_ore;
       "read_stream": stream_test(1'b0, n_bursts, 2);
       "write_stream": stream_test(1'b1, n_bursts, 2);
       "write_stream_short": stream_test(1'b1, n_bursts, 1);
+      "w_stall": w_stall_test();
       default: run_traffic(n_bursts);
     endcase
 
@@ -1101,5 +1275,23 @@ module tb_ore;
     $display("TEST PASSED");
     $finish;
   end
+
+  // oldest expected write, read a quarter period after the falling edge so that the drivers
+  // and the model have settled before the next rising edge
+  always @(negedge clk) begin
+    #0.25;
+    w_held         = w_accepted;
+    write_expected = wr_exp.size() != 0;
+    write_need     = write_expected ? wr_exp[0].w_need : 0;
+  end
+
+`ifndef SYNTHESIS
+  // verible-verilog-format off
+  a_write_alloc_after_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid && alloc.on_b |-> write_expected && w_held >= write_need)
+  else $error("write allocated with %0d of %0d W beats taken", w_held, write_need);
+  // verible-verilog-format on
+`endif
 
 endmodule
