@@ -70,10 +70,14 @@ module acg_ram_1r1w #(
 `endif
 
 `ifndef SYNTHESIS
+  // the wrapper has no reset, so range checks start after the first edge, once the user's
+  // control state has been reset
+  logic checks_on = 1'b0;
+  always_ff @(posedge i_clk) checks_on <= 1'b1;
   a_raddr_range :
-  assert property (@(posedge i_clk) i_ren |-> 32'(i_raddr) < DEPTH);
+  assert property (@(posedge i_clk) disable iff (!checks_on) i_ren |-> 32'(i_raddr) < DEPTH);
   a_waddr_range :
-  assert property (@(posedge i_clk) i_wen |-> 32'(i_waddr) < DEPTH);
+  assert property (@(posedge i_clk) disable iff (!checks_on) i_wen |-> 32'(i_waddr) < DEPTH);
 `endif
 
 endmodule

@@ -70,12 +70,16 @@ module acg_ram_sp #(
 `endif
 
 `ifndef SYNTHESIS
+  // the wrapper has no reset, so range checks start after the first edge, once the user's
+  // control state has been reset
+  logic checks_on = 1'b0;
+  always_ff @(posedge i_clk) checks_on <= 1'b1;
   initial begin
     assert (WIDTH % GROUPS == 0)
     else $fatal(1, "acg_ram_sp: WIDTH must divide into GROUPS");
   end
   a_addr_range :
-  assert property (@(posedge i_clk) i_en |-> 32'(i_addr) < DEPTH);
+  assert property (@(posedge i_clk) disable iff (!checks_on) i_en |-> 32'(i_addr) < DEPTH);
 `endif
 
 endmodule
