@@ -1,0 +1,259 @@
+Verification
+============
+
+The top-level testbench connects two ``acg_link_endpoint`` instances, node A and node B,
+back to back through a switch and channel model. Every check compares the design against a
+transaction-level reference model written from the interface specification, and expected CRC
+values come from zlib ``crc32`` through DPI-C. The testbench is module based: each port has
+its own bus-functional model with tasks, and no value is taken from the design to predict
+another.
+
+Testbench
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Role
+   * - ``tb_top``
+     - two nodes, clock, reset, test sequences, watchdogs, final checks and figures
+   * - ``acg_tb_axi_mgr``
+     - AXI4 manager on the subordinate port of each node; random and directed requests,
+       response bookkeeping per ID, random RREADY and BREADY
+   * - ``acg_tb_axi_mem``
+     - local memory on the manager port of each node; latency range, random ready and valid
+       on every channel, exclusive monitor that can be switched off, interleaving of R beats
+       of different IDs
+   * - ``acg_tb_apb``
+     - APB4 accesses that program node IDs and windows and enable the link
+   * - ``acg_tb_pcs``
+     - paces ``i_tx_ready`` by lane mask and answers the four-phase lane handshake
+   * - ``acg_tb_channel``
+     - one direction of the switch; fixed delay, bit flips, dropped, duplicated and
+       FEC-flagged flits, and extra delay on the return path
+   * - ``acg_tb_flit_mon``
+     - checks each flit's CRC and slot rules and counts flits, on both transmit ports and
+       both receive ports
+   * - ``acg_tb_pkg``
+     - transaction class, reference model, memory images and cover points
+
+Node B's memory is the 16 MB region at 0x2_0000_0000, which node A reaches through its
+window 0. Node A's memory is the region at 0x1_0000_0000, reached by node B the same way.
+Window 1 covers 0x3_0000_0000 and is left disabled, and nothing is mapped at 0x4_0000_0000,
+so both produce window misses. The first 64 KB of each region carries plain reads and
+writes, offset 1 MB carries random atomics and offset 2 MB carries the directed atomic
+races.
+
+With two nodes, each local memory has exactly one remote source, so requests from two
+source nodes never meet on one address. The memory model therefore also plays the local
+accelerator: on request it writes a few bytes straight into memory a set number of cycles
+after an exclusive read to that address, which clears every reservation that the write
+overlaps.
+
+The PCS model starts untrained. A request from untrained lanes or to or from idle is
+acknowledged after the wake delay (200 cycles). A lane-count change is acknowledged on both
+nodes only after both have requested the same mask and the lane delay (1,000 cycles) has
+passed. Training starts at a flit boundary and holds ``i_tx_ready`` low until the
+acknowledge. The channel delay is 100 cycles in each direction. Every test except
+``link_errors`` runs with a clean channel.
+
+Reference model
+---------------
+
+The model keeps, for every byte of remote memory, the history of writes and atomics that
+reached it. Each record holds its source node, its AW acceptance order, the cycle at which
+it was accepted and the cycle at which its B arrived. A write is ordered after another when
+both come from one source node and it was accepted later, or when the other one's B arrived
+before it was accepted. These are the only orders that the interface specification fixes
+between writes to one address.
+
+A read byte is accepted when it equals a value that was current at some time between the AR
+handshake and the R beat. That is the value of a write accepted before the beat and not
+overwritten by an ordered later write whose B arrived before the AR, or the initial
+content when no write had completed. Order is therefore free exactly where the specification
+leaves it free: reads against writes in flight, writes from different nodes in flight
+together, and requests with different IDs. The final memory image of each node is checked
+byte by byte against the values that no ordered later write covers.
+
+An atomic is checked the same way. The original value returned by AtomicLoad, AtomicSwap
+and AtomicCompare must be a value the history allows, and the value written is computed
+from it with little- or big-endian arithmetic. AtomicStore returns no data, so every old
+value the history allows is carried forward. A window miss predicts DECERR with zero data
+on every R beat, an atomic that breaks the AXI5 size, length, burst or alignment rules
+predicts SLVERR, and everything else predicts OKAY. When the memory model fails exclusive
+writes at random, an atomic may also end in SLVERR after its retries, and then it has
+written nothing.
+
+The beats of a FIXED burst are separate writes at the destination, so each of them is a
+possible value until its B arrives, and the last one afterwards. A local write by the
+accelerator is a record of its own source, accepted and completed in one cycle.
+
+The manager model checks the AXI rules that need no memory contents. R beats are matched to
+the oldest open read of their ID, so any reordering within one ID shows up as a data
+mismatch. RLAST must be set on exactly the last beat, and a B must arrive exactly once per
+write burst and only after its last W beat. A response with no open request of its ID is an
+error. Requests that a reset of both nodes cancels are removed from the bookkeeping, and
+the writes among them stay in the history as writes that may or may not have happened.
+
+Checks
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Where
+   * - R data and status of every read and atomic, B status of every write and atomic
+     - reference model, at each response
+   * - final memory image of both nodes
+     - reference model, at the end of every test
+   * - every accepted request answered exactly once
+     - manager model, at the end and by the no-progress watchdog (40,000 cycles)
+   * - flit CRC equals zlib ``crc32`` over bytes 0 to 251
+     - flit monitor, every flit on both transmit ports
+   * - slot rules: a header's mask and data slots follow it without gaps, no data slot
+       without a header, at most one header per channel per beat, no kind 3, no payload flit
+       with every slot empty, control flits carry no slots, reserved bits zero
+     - flit monitor, payload flits in sequence order
+   * - header source and destination equal the node IDs, opcode legal for its channel
+     - flit monitor
+   * - the transmitter never skips a sequence number
+     - flit monitor
+   * - credits in use stay between zero and the peer's grant in all four pools
+     - ``tb_top``, from transmitted headers and the cumulative returns received
+   * - manager port shape: size 7, INCR, one or two beats inside one 256-byte block,
+       ARID 0x00 for reads, AWID 0x40 plus the source node for writes, ID 0x80 to 0x87 for
+       atomics (with the lock bit, except the normal write that follows an exclusive read
+       answered OKAY)
+     - memory model
+   * - valid and payload held until ready on every AXI, APB and transmit handshake
+     - concurrent assertions in the port models and ``tb_top``
+   * - no ready or valid output, PCS request or interrupt while reset is held
+     - concurrent assertions in ``tb_top``
+   * - ``IRQ_STATUS`` zero at the end of every test, except ``CRC_ERROR`` when the channel
+       damaged a flit or a reset cut one; ``o_irq`` low after the clear; an unmapped address
+       answered with PSLVERR and zero data
+     - ``tb_top``
+   * - PCS request held until acknowledged and its mask stable
+     - concurrent assertions in the PCS model
+
+A cycle watchdog (400,000 cycles unless a test sets another limit) ends a hung test as a
+failure.
+
+Tests
+-----
+
+``scripts/run_tests.sh dv/top`` runs every line of ``dv/top/tests.txt`` with a fixed seed
+and random initial state. A test passes when it ends with no error and prints
+``TEST PASSED``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Measures or requires
+   * - ``smoke``
+     - four 256-byte writes from each node, reads of the same blocks, then 40 random
+       requests per node
+     - data written is read back
+   * - ``random``
+     - 600 random requests per node in both directions: INCR, WRAP and FIXED bursts,
+       narrow sizes, unaligned INCR starts, partial strobes and strobes outside the active
+       lanes, atomics and window misses; backpressure on every channel of both AXI ports
+     - the random burst shapes, backpressure, interleaved R beats at local memory and a
+       transaction that continues into the next flit are reached
+   * - ``atomics``
+     - atomics of every kind, operation and legal size on both nodes, with the memory's
+       exclusive monitor on and 20% of exclusive writes failed; 24 AtomicCompare rounds,
+       half racing a plain write from node A on another AXI ID in both issue orders, half
+       racing a local write into node B's memory between the exclusive read and write;
+       then a read-back
+     - every atomic cover point, compare equal and unequal, a failed exclusive write; a
+       local write that lands inside an atomic forces a retry, so the atomic returns the
+       local value and memory keeps it
+   * - ``atomics_noexcl``
+     - as ``atomics`` with the exclusive monitor off, so exclusive reads answer OKAY
+     - every atomic cover point, the unsupported-exclusive path; the racing local write
+       may be lost, which the interface specification allows without exclusive support
+   * - ``decerr``
+     - reads, writes and atomics to the disabled window and to unmapped addresses from node
+       A, atomics that break the AXI5 rules on a window hit, random traffic from node B
+     - DECERR with zero data for misses, SLVERR for illegal atomics, nothing changed in
+       memory
+   * - ``flood``
+     - 2,000 single-beat requests per node (reads, writes and atomics of every size), 64
+       outstanding, no backpressure, in both directions, at x4
+     - a beat that starts both a request and a response header; one header per channel per
+       beat is checked on every beat
+   * - ``ooo``
+     - per round, a write to a block, then same-ID reads of that block and of four other
+       blocks, with local memory latency from 5 to 400 cycles
+     - response headers of one ID arriving out of acceptance order, with R still in order
+   * - ``reset``
+     - random traffic in both directions, both nodes reset together while each has at least
+       four requests open, an APB read and an AXI read presented in the first cycle after
+       reset, then reprogramming and more traffic
+     - the APB read returns the ID register, the AXI read is answered DECERR because the
+       window table was cleared, traffic after the reset completes
+   * - ``latency``
+     - eight single 256-byte reads from node A, each after 3,000 idle cycles, with RREADY
+       held high
+     - AR handshake to the first beat of the flit carrying the request header at most 12
+       cycles; first beat at node A's receive port of the flit carrying the response header
+       to RVALID at most 10 cycles
+   * - ``link_errors``
+     - as ``random`` with 400 requests per node, while the channel flips one bit in 2% of
+       flits, drops 1% and duplicates 1% in each direction, and the path from node B to node
+       A takes 60 extra cycles, so the acks of node A's flits arrive late
+     - replayed flits and received CRC errors; every response and the memory images are
+       still as predicted
+   * - ``bandwidth``
+     - 4,000 256-byte reads from node A with up to 512 open, local memory latency 215
+       cycles, channel 100 cycles each way, no backpressure
+     - read data bytes per cycle at node A's R port after 1,500 cycles of warm-up
+
+The bandwidth target is 90% of the x4 payload capacity (403.2 Gb/s), which is 362.9 Gb/s or
+100.8 read data bytes per cycle at 450 MHz. A 256-byte read response takes 17 slots, so the
+best possible figure is 105.4 bytes per cycle.
+
+Figures
+-------
+
+Every test prints its figures as ``FIGURE`` lines and its cover points as ``COVER`` lines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Meaning
+   * - ``ar_to_first_flit_beat_cycles``
+     - worst of the latency test's samples, target at most 12
+   * - ``response_flit_to_rvalid_cycles``
+     - worst of the latency test's samples, target at most 10
+   * - ``read_bytes_per_cycle``, ``read_throughput_gbps``
+     - bandwidth test, target at least 100.8 bytes per cycle
+   * - ``requests_open_max``
+     - largest number of bursts accepted and not answered at each subordinate port; every
+       256-byte piece of an open burst holds a tag
+   * - ``credits_in_use_max``
+     - largest number of credits in use per pool, from headers sent and credits returned
+   * - ``completer_reads_open_max``
+     - largest number of reads open at each node's local memory
+   * - ``headers_per_channel_per_beat_max``
+     - must be 1
+
+Tag, granule and issued-request table occupancy are not visible at the ports. The figures
+above bound them from outside.
+
+Not covered
+-----------
+
+Errors are injected at random in one test only, so sequence wraparound during replay, a lost
+credit return and a CRC error on the last ack before a width change are not aimed at by a
+directed test yet. Width changes are not forced, because no register requests one, so the
+PCS lane-count handshake runs only if the design changes width by itself, and the flood of
+short transactions runs at x4 only. A reset of one node alone, tag timeouts and late responses are not tested. The
+same-cycle retire and arrival race of the reorder unit's ready queue is internal and is not
+visible at the ports.

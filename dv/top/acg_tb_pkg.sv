@@ -1,0 +1,771 @@
+package acg_tb_pkg;
+
+  import acg_pkg::*;
+
+  localparam int unsigned NODES = 2;
+  localparam int unsigned LANE_BYTES = AXI_DATA_W / 8;
+  localparam longint unsigned NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
+  localparam int unsigned ERROR_LIMIT = 20;
+
+  typedef enum int {
+    TXN_READ,
+    TXN_WRITE,
+    TXN_ATOMIC
+  } txn_kind_e;
+
+  typedef logic [AXI_DATA_W-1:0] beat_t;
+  typedef logic [AXI_STRB_W-1:0] strb_t;
+  typedef byte unsigned byte_q_t[$];
+
+  // simulation state shared by every component
+  longint unsigned cycle;
+  int unsigned error_count;
+  int unsigned check_count;
+
+  // cover points, printed at the end of every test
+  int unsigned cover_hits[string];
+
+  function automatic void cover_define(string name);
+    if (!cover_hits.exists(name)) cover_hits[name] = 0;
+  endfunction
+
+  function automatic void cover_hit(string name);
+    if (cover_hits.exists(name)) cover_hits[name]++;
+    else cover_hits[name] = 1;
+  endfunction
+
+  function automatic void tb_error(string msg);
+    error_count++;
+    $display("%%Error-TB [%0d] %s", cycle, msg);
+    if (error_count >= ERROR_LIMIT) $fatal(1, "too many errors");
+  endfunction
+
+  // reports a repeating protocol fault once and counts the rest
+  int unsigned fault_counts[string];
+
+  function automatic void tb_fault(string name, string msg);
+    if (!fault_counts.exists(name)) begin
+      fault_counts[name] = 0;
+      tb_error(msg);
+    end
+    fault_counts[name]++;
+  endfunction
+
+  function automatic void tb_check(bit condition, string msg);
+    check_count++;
+    if (!condition) tb_error(msg);
+  endfunction
+
+  function automatic int unsigned plusarg_int(string name, int unsigned default_value);
+    int unsigned value;
+    if ($value$plusargs({name, "=%d"}, value)) return value;
+    return default_value;
+  endfunction
+
+  // initial memory content
+  function automatic byte unsigned init_byte(longint unsigned addr);
+    longint unsigned mix;
+    mix = (addr ^ (addr >> 17)) * 64'h9E37_79B9_7F4A_7C15;
+    return byte'(mix >> 29);
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  function automatic int unsigned rand_range(int unsigned low, int unsigned high);
+    return low + ($urandom % (high - low + 1));
+  endfunction
+
+  // axi burst geometry
+  function automatic longint unsigned beat_addr(longint unsigned addr, int unsigned size,
+                                                int unsigned len, int unsigned burst,
+                                                int unsigned beat);
+    longint unsigned bytes;
+    longint unsigned aligned;
+    longint unsigned total;
+    longint unsigned boundary;
+    bytes   = 64'd1 << size;
+    aligned = addr & ~(bytes - 1);
+    if (burst == BURST_FIXED) return addr;
+    if (beat == 0) return addr;
+    if (burst == BURST_WRAP) begin
+      total    = bytes * (len + 1);
+      boundary = (addr / total) * total;
+      return boundary + ((addr - boundary + beat * bytes) % total);
+    end
+    return aligned + beat * bytes;
+  endfunction
+
+  // byte lanes [low, high] of one beat
+  function automatic void beat_lanes(longint unsigned addr, int unsigned size, int unsigned len,
+                                     int unsigned burst, int unsigned beat, output int unsigned low,
+                                     output int unsigned high, output longint unsigned line);
+    longint unsigned at;
+    longint unsigned bytes;
+    bytes = 64'd1 << size;
+    at    = beat_addr(addr, size, len, burst, beat);
+    low   = int'(at % LANE_BYTES);
+    high  = int'((at & ~(bytes - 1)) % LANE_BYTES + bytes - 1);
+    line  = at - (at % LANE_BYTES);
+  endfunction
+
+  // atomic arithmetic on little-endian operands of up to 16 bytes
+  function automatic logic [127:0] atomic_alu(logic [AXI_ATOP_W-1:0] atop, int unsigned bytes,
+                                              logic [127:0] old, logic [127:0] operand,
+                                              logic [127:0] swap);
+    logic [127:0] mask;
+    logic [127:0] sign;
+    logic [127:0] result;
+    logic signed_less;
+    mask = (bytes >= 16) ? '1 : ((128'd1 << (bytes * 8)) - 1);
+    sign = 128'd1 << (bytes * 8 - 1);
+    old = old & mask;
+    operand = operand & mask;
+    signed_less = ((old ^ sign) < (operand ^ sign));
+    if (atop == ATOP_SWAP) return operand;
+    if (atop == ATOP_COMPARE) return (old == operand) ? (swap & mask) : old;
+    case (atomic_op_e'(atop[2:0]))
+      AOP_ADD: result = old + operand;
+      AOP_CLR: result = old & ~operand;
+      AOP_EOR: result = old ^ operand;
+      AOP_SET: result = old | operand;
+      AOP_SMAX: result = signed_less ? operand : old;
+      AOP_SMIN: result = signed_less ? old : operand;
+      AOP_UMAX: result = (old < operand) ? operand : old;
+      default: result = (old < operand) ? old : operand;
+    endcase
+    return result & mask;
+  endfunction
+
+  function automatic logic [127:0] reverse_bytes(logic [127:0] value, int unsigned bytes);
+    logic [127:0] result;
+    result = '0;
+    for (int unsigned i = 0; i < bytes; i++) result[i*8+:8] = value[(bytes-1-i)*8+:8];
+    return result;
+  endfunction
+
+  // big-endian store and load arithmetic works on byte-reversed operands
+  function automatic logic [127:0] atomic_result(logic [AXI_ATOP_W-1:0] atop, int unsigned bytes,
+                                                 logic [127:0] old, logic [127:0] operand,
+                                                 logic [127:0] swap);
+    if (atop[5:4] != ATOP_OTHER && atop[3])
+      return reverse_bytes(atomic_alu(atop, bytes, reverse_bytes(old, bytes),
+                                      reverse_bytes(operand, bytes), swap), bytes);
+    return atomic_alu(atop, bytes, old, operand, swap);
+  endfunction
+
+  function automatic bit atop_returns_data(logic [AXI_ATOP_W-1:0] atop);
+    return atop[5:4] == ATOP_LOAD || atop[5:4] == ATOP_OTHER;
+  endfunction
+
+  // one AXI request as issued by a manager BFM
+  class acg_tb_txn;
+    int unsigned uid;
+    int node;
+    int dst;
+    txn_kind_e kind;
+    int unsigned id;
+    longint unsigned addr;
+    int unsigned len;
+    int unsigned size;
+    int unsigned burst;
+    logic [AXI_ATOP_W-1:0] atop;
+    beat_t wdata[$];
+    strb_t wstrb[$];
+    beat_t rdata[$];
+    logic [AXI_RESP_W-1:0] rresp[$];
+    longint unsigned rtime[$];
+    logic [AXI_RESP_W-1:0] bresp;
+    bit got_b;
+    bit abandoned;
+    longint unsigned t_issue;
+    longint unsigned t_accept;
+    longint unsigned t_done;
+    longint unsigned order;
+
+    function new();
+      t_accept = NEVER;
+      t_done   = NEVER;
+      dst      = -1;
+    endfunction
+
+    function bit expects_r();
+      return kind == TXN_READ || (kind == TXN_ATOMIC && atop_returns_data(atop));
+    endfunction
+
+    function bit expects_b();
+      return kind != TXN_READ;
+    endfunction
+
+    function int unsigned r_beats();
+      return (kind == TXN_READ) ? len + 1 : 1;
+    endfunction
+
+    function string describe();
+      string kind_name;
+      kind_name = (kind == TXN_READ) ? "read" : (kind == TXN_WRITE) ? "write" : "atomic";
+      return $sformatf("node %0d %s uid %0d id %0d addr %h len %0d size %0d burst %0d atop %h",
+                       node, kind_name, uid, id, addr, len, size, burst, atop);
+    endfunction
+  endclass
+
+  // one write or atomic seen by the reference memory
+  class acg_tb_wrec;
+    acg_tb_txn txn;
+    int src;
+    longint unsigned order;
+    longint unsigned t_accept;
+    longint unsigned t_done;
+    bit resolved;
+    bit no_effect;
+    byte_q_t vals[longint unsigned];
+    byte unsigned last_vals[longint unsigned];
+  endclass
+
+  // local memory behind one node's manager port
+  class acg_tb_memory;
+    byte unsigned data[longint unsigned];
+
+    function byte unsigned peek(longint unsigned addr);
+      if (data.exists(addr)) return data[addr];
+      return init_byte(addr);
+    endfunction
+
+    function void poke(longint unsigned addr, byte unsigned value);
+      data[addr] = value;
+    endfunction
+  endclass
+
+  class acg_tb_window;
+    bit enable;
+    longint unsigned base;
+    longint unsigned mask;
+    int dst;
+  endclass
+
+  // transaction-level reference model
+  class acg_tb_model;
+    acg_tb_wrec history[longint unsigned][$];
+    acg_tb_window windows[NODES][NUM_WINDOWS];
+    int node_of_id[int];
+    int node_id[NODES];
+    longint unsigned next_order;
+    int unsigned reads_checked;
+    int unsigned writes_checked;
+    int unsigned atomics_checked;
+    int unsigned decerr_checked;
+    int unsigned ambiguous_bytes;
+
+    function new();
+      foreach (windows[node, index]) windows[node][index] = new();
+    endfunction
+
+    function void set_node_id(int node, int id);
+      node_id[node] = id;
+      node_of_id[id] = node;
+    endfunction
+
+    function void set_window(int node, int index, bit enable, longint unsigned base,
+                             longint unsigned mask, int dst_id);
+      windows[node][index].enable = enable;
+      windows[node][index].base = base;
+      windows[node][index].mask = mask;
+      windows[node][index].dst = dst_id;
+    endfunction
+
+    function void clear_windows(int node);
+      foreach (windows[node][index]) windows[node][index].enable = 0;
+    endfunction
+
+    // destination node index, or -1 on a window miss
+    function int lookup(int node, longint unsigned addr);
+      longint unsigned page;
+      page = (addr >> WINDOW_LSB) & ((64'd1 << (ADDR_W - WINDOW_LSB)) - 1);
+      for (int index = 0; index < NUM_WINDOWS; index++) begin
+        acg_tb_window window;
+        window = windows[node][index];
+        if (window.enable && ((page & window.mask) == (window.base & window.mask))) begin
+          if (node_of_id.exists(window.dst)) return node_of_id[window.dst];
+          return -2;
+        end
+      end
+      return -1;
+    endfunction
+
+    function bit after(acg_tb_wrec later, acg_tb_wrec earlier);
+      if (later.src == earlier.src && later.order > earlier.order) return 1;
+      if (earlier.t_done != NEVER && earlier.t_done < later.t_accept) return 1;
+      return 0;
+    endfunction
+
+    // values a reader may see at addr when it was accepted at t_start and answered at t_end
+    function byte_q_t candidates(longint unsigned addr, longint unsigned t_start,
+                                 longint unsigned t_end, acg_tb_wrec self);
+      byte_q_t result;
+      bit init_ok;
+      init_ok = 1;
+      if (history.exists(addr)) begin
+        foreach (history[addr][i]) begin
+          acg_tb_wrec record;
+          record = history[addr][i];
+          if (record == self || record.no_effect) continue;
+          if (record.t_done != NEVER && record.t_done < t_start && record.resolved)
+            init_ok = 0;
+        end
+        foreach (history[addr][i]) begin
+          acg_tb_wrec record;
+          bit visible;
+          record = history[addr][i];
+          if (record == self || record.no_effect) continue;
+          if (record.t_accept >= t_end) continue;
+          visible = 1;
+          foreach (history[addr][j]) begin
+            acg_tb_wrec other;
+            other = history[addr][j];
+            if (other == record || other == self || other.no_effect || !other.resolved) continue;
+            if (other.t_done < t_start && after(other, record)) visible = 0;
+          end
+          if (!visible) continue;
+          if (!record.resolved || record.vals[addr].size() == 0) begin
+            // an unresolved atomic could hold anything
+            result = {};
+            ambiguous_bytes++;
+            return result;
+          end
+          foreach (record.vals[addr][k]) result.push_back(record.vals[addr][k]);
+        end
+      end
+      if (init_ok) result.push_back(init_byte(addr));
+      return result;
+    endfunction
+
+    function bit byte_ok(byte_q_t allowed, byte unsigned value);
+      if (allowed.size() == 0) return 1;
+      foreach (allowed[i]) if (allowed[i] == value) return 1;
+      return 0;
+    endfunction
+
+    function void cover_request(acg_tb_txn txn);
+      string kind_name;
+      string burst_name;
+      if (txn.kind == TXN_ATOMIC) begin
+        string op_name;
+        case (txn.atop[5:4])
+          ATOP_STORE: op_name = "store";
+          ATOP_LOAD: op_name = "load";
+          default: op_name = (txn.atop == ATOP_SWAP) ? "swap" : "compare";
+        endcase
+        cover_hit($sformatf("atomic_%s_size%0d", op_name, txn.size));
+        if (txn.atop[5:4] != ATOP_OTHER)
+          cover_hit($sformatf("atomic_%s_op%0d", op_name, txn.atop[2:0]));
+        if (txn.atop[5:4] != ATOP_OTHER && txn.atop[3]) cover_hit("atomic_big_endian");
+        if (!atomic_legal(txn)) cover_hit("atomic_illegal");
+        return;
+      end
+      kind_name = (txn.kind == TXN_READ) ? "read" : "write";
+      burst_name = (txn.burst == BURST_INCR) ? "incr" :
+          (txn.burst == BURST_WRAP) ? "wrap" : "fixed";
+      cover_hit({kind_name, "_", burst_name});
+      if (txn.size < 7) cover_hit({kind_name, "_narrow"});
+      if (txn.burst == BURST_INCR && txn.addr % (1 << txn.size) != 0)
+        cover_hit({kind_name, "_unaligned_incr"});
+      if (txn.len >= 8) cover_hit({kind_name, "_long_burst"});
+      if (txn.kind == TXN_WRITE) begin
+        bit partial;
+        bit outside;
+        partial = 0;
+        outside = 0;
+        for (int beat = 0; beat <= txn.len; beat++) begin
+          int unsigned low;
+          int unsigned high;
+          longint unsigned line;
+          beat_lanes(txn.addr, txn.size, txn.len, txn.burst, beat, low, high, line);
+          for (int lane = 0; lane < int'(LANE_BYTES); lane++) begin
+            if (lane >= int'(low) && lane <= int'(high) && !txn.wstrb[beat][lane]) partial = 1;
+            if ((lane < int'(low) || lane > int'(high)) && txn.wstrb[beat][lane]) outside = 1;
+          end
+        end
+        if (partial) cover_hit("write_partial_strobe");
+        if (outside) cover_hit("write_strobe_outside_lanes");
+      end
+    endfunction
+
+    // request accepted on AR or AW
+    function void accepted(acg_tb_txn txn);
+      txn.order = next_order++;
+      cover_request(txn);
+      txn.dst = lookup(txn.node, txn.addr);
+      if (txn.dst < 0) cover_hit("window_miss");
+      if (txn.dst < 0) return;
+      if (txn.kind == TXN_ATOMIC && !atomic_legal(txn)) return;
+      if (txn.kind == TXN_WRITE) add_write(txn);
+      if (txn.kind == TXN_ATOMIC) add_atomic(txn);
+    endfunction
+
+    function acg_tb_wrec new_record(acg_tb_txn txn);
+      acg_tb_wrec record;
+      record = new();
+      record.txn = txn;
+      record.src = txn.node;
+      record.order = txn.order;
+      record.t_accept = txn.t_accept;
+      record.t_done = NEVER;
+      return record;
+    endfunction
+
+    function void add_write(acg_tb_txn txn);
+      acg_tb_wrec record;
+      record = new_record(txn);
+      record.resolved = 1;
+      for (int beat = 0; beat <= txn.len; beat++) begin
+        int unsigned low;
+        int unsigned high;
+        longint unsigned line;
+        beat_lanes(txn.addr, txn.size, txn.len, txn.burst, beat, low, high, line);
+        for (int lane = low; lane <= high; lane++) begin
+          longint unsigned at;
+          if (!txn.wstrb[beat][lane]) continue;
+          at = line + lane;
+          if (!record.vals.exists(at)) begin
+            history[at].push_back(record);
+            record.vals[at] = '{txn.wdata[beat][lane*8+:8]};
+          end else begin
+            // beats of a FIXED burst land one after another, so each is visible for a while
+            byte_q_t values;
+            values = record.vals[at];
+            values.push_back(txn.wdata[beat][lane*8+:8]);
+            record.vals[at] = values;
+            record.last_vals[at] = txn.wdata[beat][lane*8+:8];
+          end
+        end
+      end
+      txn_records[txn.uid] = record;
+    endfunction
+
+    acg_tb_wrec txn_records[int unsigned];
+
+    // operand geometry of an atomic
+    function void atomic_geometry(acg_tb_txn txn, output int unsigned bytes,
+                                  output int unsigned operand_lane, output int unsigned swap_lane);
+      int unsigned total;
+      total = 1 << txn.size;
+      operand_lane = int'(txn.addr % LANE_BYTES);
+      if (txn.atop == ATOP_COMPARE) begin
+        bytes = total / 2;
+        swap_lane = (txn.addr % total == 0) ? operand_lane + bytes : operand_lane - bytes;
+      end else begin
+        bytes = total;
+        swap_lane = operand_lane;
+      end
+    endfunction
+
+    function void add_atomic(acg_tb_txn txn);
+      acg_tb_wrec record;
+      int unsigned bytes;
+      int unsigned operand_lane;
+      int unsigned swap_lane;
+      record = new_record(txn);
+      record.resolved = 0;
+      atomic_geometry(txn, bytes, operand_lane, swap_lane);
+      for (int unsigned i = 0; i < bytes; i++) begin
+        longint unsigned at;
+        at = txn.addr + i;
+        history[at].push_back(record);
+        record.vals[at] = {};
+      end
+      txn_records[txn.uid] = record;
+    endfunction
+
+    // single INCR beat, AXI5 size, aligned to the operand
+    function bit atomic_legal(acg_tb_txn txn);
+      int unsigned operand;
+      if (txn.len != 0 || txn.burst != BURST_INCR) return 0;
+      if (txn.atop == ATOP_COMPARE) begin
+        if (txn.size < 1 || txn.size > 5) return 0;
+        operand = (1 << txn.size) / 2;
+      end else begin
+        if (txn.size > 3) return 0;
+        operand = 1 << txn.size;
+      end
+      return txn.addr % operand == 0;
+    endfunction
+
+    function logic [AXI_RESP_W-1:0] expected_resp(acg_tb_txn txn);
+      if (txn.dst == -1 || txn.dst == -2) return RESP_DECERR;
+      if (txn.kind == TXN_ATOMIC && !atomic_legal(txn)) return RESP_SLVERR;
+      return RESP_OKAY;
+    endfunction
+
+    // read or data-returning atomic finished
+    function void read_done(acg_tb_txn txn);
+      logic [AXI_RESP_W-1:0] want;
+      want = expected_resp(txn);
+      if (txn.kind == TXN_ATOMIC) begin
+        atomic_done(txn);
+        return;
+      end
+      reads_checked++;
+      if (want == RESP_DECERR) decerr_checked++;
+      for (int beat = 0; beat <= txn.len; beat++) begin
+        int unsigned low;
+        int unsigned high;
+        longint unsigned line;
+        tb_check(txn.rresp[beat] == want,
+                 $sformatf("%s beat %0d: RRESP %0d, expected %0d", txn.describe(), beat,
+                           txn.rresp[beat], want));
+        if (want != RESP_OKAY) begin
+          tb_check(txn.rdata[beat] == '0, $sformatf("%s beat %0d: error beat with data",
+                                                    txn.describe(), beat));
+          continue;
+        end
+        beat_lanes(txn.addr, txn.size, txn.len, txn.burst, beat, low, high, line);
+        for (int lane = low; lane <= high; lane++) begin
+          byte_q_t allowed;
+          byte unsigned got;
+          got = txn.rdata[beat][lane*8+:8];
+          allowed = candidates(line + lane, txn.t_accept, txn.rtime[beat], null);
+          if (!byte_ok(allowed, got)) begin
+            tb_error($sformatf("%s beat %0d byte %h: read %h, allowed %p", txn.describe(), beat,
+                               line + lane, got, allowed));
+            return;
+          end
+        end
+      end
+    endfunction
+
+    function void write_done(acg_tb_txn txn);
+      logic [AXI_RESP_W-1:0] want;
+      if (txn.kind == TXN_ATOMIC) begin
+        atomic_done(txn);
+        return;
+      end
+      writes_checked++;
+      want = expected_resp(txn);
+      if (want == RESP_DECERR) decerr_checked++;
+      tb_check(txn.bresp == want,
+               $sformatf("%s: BRESP %0d, expected %0d", txn.describe(), txn.bresp, want));
+      if (txn_records.exists(txn.uid)) begin
+        acg_tb_wrec record;
+        record = txn_records[txn.uid];
+        record.t_done = txn.t_done;
+        if (txn.bresp != RESP_OKAY) record.no_effect = 1;
+        // a finished FIXED burst leaves its last beat
+        foreach (record.last_vals[at]) record.vals[at] = '{record.last_vals[at]};
+      end
+    endfunction
+
+    // set when local memory fails exclusive writes at random, so the retry limit can run out
+    bit retry_can_fail;
+
+    // an atomic completes when both its R (if any) and B have arrived
+    function void atomic_done(acg_tb_txn txn);
+      acg_tb_wrec record;
+      int unsigned bytes;
+      int unsigned operand_lane;
+      int unsigned swap_lane;
+      logic [127:0] operand;
+      logic [127:0] swap;
+      logic [127:0] old;
+      logic [AXI_RESP_W-1:0] want;
+      if (!txn.got_b || (txn.expects_r() && txn.rdata.size() == 0)) return;
+      atomics_checked++;
+      want = expected_resp(txn);
+      if (retry_can_fail && want == RESP_OKAY && txn.bresp == RESP_SLVERR) begin
+        cover_hit("atomic_retries_exhausted");
+        want = RESP_SLVERR;
+      end
+      if (want == RESP_DECERR) decerr_checked++;
+      tb_check(txn.bresp == want,
+               $sformatf("%s: BRESP %0d, expected %0d", txn.describe(), txn.bresp, want));
+      if (txn.expects_r()) begin
+        tb_check(txn.rresp[0] == want,
+                 $sformatf("%s: RRESP %0d, expected %0d", txn.describe(), txn.rresp[0], want));
+        if (want != RESP_OKAY)
+          tb_check(txn.rdata[0] == '0, $sformatf("%s: error beat with data", txn.describe()));
+      end
+      if (!txn_records.exists(txn.uid)) return;
+      record = txn_records[txn.uid];
+      record.t_done = txn.t_done;
+      if (txn.bresp != RESP_OKAY) begin
+        record.no_effect = 1;
+        record.resolved = 1;
+        return;
+      end
+      atomic_geometry(txn, bytes, operand_lane, swap_lane);
+      operand = '0;
+      swap = '0;
+      for (int unsigned i = 0; i < bytes; i++) begin
+        operand[i*8+:8] = txn.wdata[0][(operand_lane+i)*8+:8];
+        swap[i*8+:8] = txn.wdata[0][(swap_lane+i)*8+:8];
+      end
+      if (txn.expects_r()) begin
+        // old value comes back in the response, check it against the history
+        old = '0;
+        for (int unsigned i = 0; i < bytes; i++) begin
+          byte_q_t allowed;
+          old[i*8+:8] = txn.rdata[0][(operand_lane+i)*8+:8];
+          allowed = candidates(txn.addr + i, txn.t_accept, txn.rtime[0], record);
+          if (!byte_ok(allowed, old[i*8+:8])) begin
+            tb_error($sformatf("%s byte %0d: old value %h, allowed %p", txn.describe(), i,
+                               old[i*8+:8], allowed));
+            return;
+          end
+        end
+        if (txn.atop == ATOP_COMPARE)
+          cover_hit(old == operand ? "compare_equal" : "compare_differs");
+        resolve_atomic(record, txn, bytes, old, operand, swap);
+      end else begin
+        resolve_store(record, txn, bytes, operand, swap);
+      end
+    endfunction
+
+    function void resolve_atomic(acg_tb_wrec record, acg_tb_txn txn, int unsigned bytes,
+                                 logic [127:0] old, logic [127:0] operand, logic [127:0] swap);
+      logic [127:0] result;
+      result = atomic_result(txn.atop, bytes, old, operand, swap);
+      for (int unsigned i = 0; i < bytes; i++) begin
+        record.vals[txn.addr+i] = '{result[i*8+:8]};
+      end
+      record.resolved = 1;
+    endfunction
+
+    // AtomicStore returns no data, so every old value the history allows is tried
+    function void resolve_store(acg_tb_wrec record, acg_tb_txn txn, int unsigned bytes,
+                                logic [127:0] operand, logic [127:0] swap);
+      logic [127:0] olds[$];
+      acg_tb_wrec sources[$];
+      olds.push_back('0);
+      for (int unsigned i = 0; i < bytes; i++) begin
+        byte_q_t allowed;
+        logic [127:0] grown[$];
+        allowed = candidates(txn.addr + i, txn.t_accept, txn.t_done, record);
+        if (allowed.size() == 0 || allowed.size() * olds.size() > 64) begin
+          ambiguous_bytes++;
+          record.resolved = 1;
+          for (int unsigned j = 0; j < bytes; j++) record.vals[txn.addr+j] = {};
+          return;
+        end
+        foreach (olds[k]) begin
+          foreach (allowed[m]) begin
+            logic [127:0] value;
+            value = olds[k];
+            value[i*8+:8] = allowed[m];
+            grown.push_back(value);
+          end
+        end
+        olds = grown;
+      end
+      for (int unsigned i = 0; i < bytes; i++) record.vals[txn.addr+i] = {};
+      foreach (olds[k]) begin
+        logic [127:0] result;
+        result = atomic_result(txn.atop, bytes, olds[k], operand, swap);
+        for (int unsigned i = 0; i < bytes; i++) begin
+          byte unsigned value;
+          byte_q_t values;
+          bit seen;
+          value = result[i*8+:8];
+          values = record.vals[txn.addr+i];
+          seen = 0;
+          foreach (values[m]) if (values[m] == value) seen = 1;
+          if (!seen) values.push_back(value);
+          record.vals[txn.addr+i] = values;
+        end
+      end
+      record.resolved = 1;
+    endfunction
+
+    // a write by the local accelerator, straight into one node's memory
+    function void local_write(int node, longint unsigned addr, logic [127:0] data,
+                              int unsigned bytes);
+      acg_tb_wrec record;
+      acg_tb_txn txn;
+      txn = new();
+      txn.kind = TXN_WRITE;
+      txn.node = NODES + node;
+      txn.dst = node;
+      txn.addr = addr;
+      txn.size = $clog2(bytes);
+      txn.t_accept = cycle;
+      txn.t_done = cycle;
+      record = new_record(txn);
+      record.order = next_order++;
+      record.t_done = cycle;
+      record.resolved = 1;
+      for (int unsigned i = 0; i < bytes; i++) begin
+        history[addr+i].push_back(record);
+        record.vals[addr+i] = '{data[i*8+:8]};
+      end
+    endfunction
+
+    // requests lost to a reset of both nodes stay in the history as unfinished writes
+    function void abandon(acg_tb_txn txn);
+      txn.abandoned = 1;
+      if (txn_records.exists(txn.uid) && !txn_records[txn.uid].resolved) begin
+        acg_tb_wrec record;
+        record = txn_records[txn.uid];
+        // an abandoned atomic may or may not have written, so it is left open
+        foreach (record.vals[at]) record.vals[at] = {};
+        record.resolved = 1;
+        ambiguous_bytes++;
+      end
+    endfunction
+
+    function void show_history(longint unsigned addr);
+      if (!history.exists(addr)) return;
+      foreach (history[addr][i])
+        $display("  history: %s accepted %0d done %0d values %p%s", history[addr][i].txn.describe(),
+                 history[addr][i].t_accept, history[addr][i].t_done, history[addr][i].vals[addr],
+                 history[addr][i].txn.abandoned ? " abandoned" : "");
+    endfunction
+
+    // final memory image of one node
+    function int unsigned check_memory(int node, acg_tb_memory memory);
+      int unsigned checked;
+      checked = 0;
+      foreach (memory.data[at]) begin
+        byte_q_t allowed;
+        allowed = candidates(at, NEVER, NEVER, null);
+        checked++;
+        if (allowed.size() > 1) cover_hit("final_byte_order_free");
+        if (!byte_ok(allowed, memory.data[at])) begin
+          tb_error($sformatf("node %0d memory %h holds %h, allowed %p", node, at, memory.data[at],
+                             allowed));
+          show_history(at);
+          break;
+        end
+      end
+      foreach (history[at]) begin
+        if (!memory.data.exists(at)) begin
+          byte_q_t allowed;
+          allowed = candidates(at, NEVER, NEVER, null);
+          if (history[at][0].txn.dst != node) continue;
+          if (!byte_ok(allowed, init_byte(at))) begin
+            tb_error($sformatf("node %0d memory %h never written, allowed %p", node, at, allowed));
+            break;
+          end
+        end
+      end
+      return checked;
+    endfunction
+  endclass
+
+  acg_tb_model model;
+  acg_tb_memory memories[NODES];
+
+  // atomic blocks in flight, shared by both generators
+  bit atomic_busy[longint unsigned];
+
+  // flit monitor events
+  typedef struct {
+    longint unsigned cycle;
+    int monitor;
+    logic [OPCODE_W-1:0] opcode;
+    logic [TAG_W-1:0] tag;
+    logic [ADDR_W-1:0] addr;
+  } hdr_event_t;
+
+  hdr_event_t hdr_events[$];
+  bit record_headers;
+
+endpackage
