@@ -14,7 +14,7 @@ ci: lint elab test mutants
 lint:
 	verilator --lint-only -Wall rtl/lint_waivers.vlt -f rtl/endpoint.f --top-module acg_link_endpoint
 	verilator --lint-only -Wall -DACG_MACROS rtl/lint_waivers.vlt syn/macros_bb.v -f rtl/endpoint.f --top-module acg_link_endpoint
-	slang --quiet -Weverything -Wno-unused -Wno-padded -f rtl/endpoint.f --top acg_link_endpoint
+	slang --quiet -Werror -f rtl/endpoint.f --top acg_link_endpoint
 
 elab:
 	mkdir -p $(BUILD)/elab

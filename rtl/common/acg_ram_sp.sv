@@ -42,7 +42,7 @@ module acg_ram_sp #(
           .clk    (i_clk),
           .ce_in  (i_en && (row_sel == ROW_W'(row))),
           .we_in  (i_we && i_wmask[GROUP]),
-          .addr_in(i_addr[7:0]),
+          .addr_in(8'(i_addr)),
           .wd_in  (wdata_pad[col*MACRO_W+:MACRO_W]),
           .rd_out (row_rdata[row][col*MACRO_W+:MACRO_W])
       );

@@ -1,0 +1,1397 @@
+`timescale 1ns / 1ps
+
+module tb_ibc;
+  import acg_pkg::*;
+
+  localparam int unsigned NODE = 6'd9;
+  localparam longint unsigned REGION_BASE = 64'h0000_1000_0000;
+  localparam longint unsigned REGION_SIZE = 64'h1_0000;
+  localparam longint unsigned SHARED_ADDR = 64'h0000_2000_0040;
+  localparam longint unsigned ERR_SLV_BASE = 64'h00EE_0000_0000;
+  localparam longint unsigned ERR_DEC_BASE = 64'h00DD_0000_0000;
+  localparam int unsigned MAX_SRC = 8;
+
+  typedef logic [BLOCK_CHUNKS-1:0][SLOT_W-1:0] block_data_t;
+
+  // settings
+  string test_name;
+  int unsigned num_requests;
+  int unsigned mem_latency;
+  int unsigned mem_jitter;
+  int unsigned ready_pct;
+  int unsigned rsp_ready_pct;
+  int unsigned idle_pct;
+  int unsigned gap_pct;
+  int unsigned interleave;
+  int unsigned excl_support;
+  int unsigned excl_fail_pct;
+  int unsigned retry_limit;
+  int unsigned num_blocks;
+  int unsigned pct_read;
+  int unsigned pct_write;
+  int unsigned pct_atomic;
+  int unsigned pct_error;
+  int unsigned pct_memerr;
+  int unsigned admit_value;
+  int unsigned timeout_cycles;
+  int unsigned bandwidth_mode;
+  int unsigned shared_mode;
+  int unsigned b2b_mode;
+  int unsigned epoch_mode;
+  int unsigned block_mode;
+  int unsigned reset_mode;
+  int unsigned small_mode;
+  int unsigned max_cycles_x100;
+  int unsigned sources[$];
+  longint unsigned trace_block;
+
+  logic clk;
+  logic rst_n;
+  int unsigned cycle;
+  int unsigned errors;
+
+  // dut signals
+  logic req_hdr_valid;
+  txn_hdr_t req_hdr;
+  slot_info_vec_t req_info;
+  logic [PAY_W-1:0] slots;
+  logic m_awvalid, m_awready, m_awlock;
+  logic [M_ID_W-1:0] m_awid;
+  logic [ADDR_W-1:0] m_awaddr;
+  logic [AXI_LEN_W-1:0] m_awlen;
+  logic [AXI_SIZE_W-1:0] m_awsize;
+  logic [AXI_BURST_W-1:0] m_awburst;
+  logic [AXI_CACHE_W-1:0] m_awcache;
+  logic [AXI_PROT_W-1:0] m_awprot;
+  logic m_wvalid, m_wready, m_wlast;
+  logic [AXI_DATA_W-1:0] m_wdata;
+  logic [AXI_STRB_W-1:0] m_wstrb;
+  logic m_bvalid, m_bready;
+  logic [M_ID_W-1:0] m_bid;
+  logic [AXI_RESP_W-1:0] m_bresp;
+  logic m_arvalid, m_arready, m_arlock;
+  logic [M_ID_W-1:0] m_arid;
+  logic [ADDR_W-1:0] m_araddr;
+  logic [AXI_LEN_W-1:0] m_arlen;
+  logic [AXI_SIZE_W-1:0] m_arsize;
+  logic [AXI_BURST_W-1:0] m_arburst;
+  logic [AXI_CACHE_W-1:0] m_arcache;
+  logic [AXI_PROT_W-1:0] m_arprot;
+  logic m_rvalid, m_rready, m_rlast;
+  logic [M_ID_W-1:0] m_rid;
+  logic [AXI_DATA_W-1:0] m_rdata;
+  logic [AXI_RESP_W-1:0] m_rresp;
+  logic rsp_valid, rsp_ready;
+  txn_t rsp_txn;
+  logic credit_hdr, credit_data;
+  logic [NUM_SOURCES-1:0][ADMIT_W-1:0] admit_limit;
+  logic [3:0] atomic_retry_limit;
+  logic [EPOCH_W-1:0] epoch;
+  logic link_reset;
+  logic store_busy;
+  logic decerr, slverr;
+
+  acg_ibc dut (
+      .i_clk               (clk),
+      .i_rst_n             (rst_n),
+      .i_req_hdr_valid     (req_hdr_valid),
+      .i_req_hdr           (req_hdr),
+      .i_req_info          (req_info),
+      .i_slots             (slots),
+      .o_m_awvalid         (m_awvalid),
+      .i_m_awready         (m_awready),
+      .o_m_awid            (m_awid),
+      .o_m_awaddr          (m_awaddr),
+      .o_m_awlen           (m_awlen),
+      .o_m_awsize          (m_awsize),
+      .o_m_awburst         (m_awburst),
+      .o_m_awlock          (m_awlock),
+      .o_m_awcache         (m_awcache),
+      .o_m_awprot          (m_awprot),
+      .o_m_wvalid          (m_wvalid),
+      .i_m_wready          (m_wready),
+      .o_m_wdata           (m_wdata),
+      .o_m_wstrb           (m_wstrb),
+      .o_m_wlast           (m_wlast),
+      .i_m_bvalid          (m_bvalid),
+      .o_m_bready          (m_bready),
+      .i_m_bid             (m_bid),
+      .i_m_bresp           (m_bresp),
+      .o_m_arvalid         (m_arvalid),
+      .i_m_arready         (m_arready),
+      .o_m_arid            (m_arid),
+      .o_m_araddr          (m_araddr),
+      .o_m_arlen           (m_arlen),
+      .o_m_arsize          (m_arsize),
+      .o_m_arburst         (m_arburst),
+      .o_m_arlock          (m_arlock),
+      .o_m_arcache         (m_arcache),
+      .o_m_arprot          (m_arprot),
+      .i_m_rvalid          (m_rvalid),
+      .o_m_rready          (m_rready),
+      .i_m_rid             (m_rid),
+      .i_m_rdata           (m_rdata),
+      .i_m_rresp           (m_rresp),
+      .i_m_rlast           (m_rlast),
+      .o_rsp_valid         (rsp_valid),
+      .i_rsp_ready         (rsp_ready),
+      .o_rsp_txn           (rsp_txn),
+      .o_credit_req_hdr    (credit_hdr),
+      .o_credit_req_data   (credit_data),
+      .i_node_id           (6'(NODE)),
+      .i_admit_limit       (admit_limit),
+      .i_atomic_retry_limit(atomic_retry_limit),
+      .i_epoch             (epoch),
+      .i_link_reset        (link_reset),
+      .o_store_busy        (store_busy),
+      .o_decerr            (decerr),
+      .o_slverr            (slverr)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  function automatic void fail(input string msg);
+    errors++;
+    $error("[%0d] %s", cycle, msg);
+  endfunction
+
+  // memory contents
+  function automatic logic [BEAT_W-1:0] init_word(input longint unsigned word_addr);
+    logic [BEAT_W-1:0] word;
+    for (int i = 0; i < BEAT_W / 32; i++) begin
+      logic [31:0] mix;
+      mix = 32'(word_addr) * 32'h9E37_79B1 + 32'(i) * 32'h85EB_CA77 + 32'(word_addr >> 32);
+      mix = mix ^ (mix >> 15);
+      mix = mix * 32'h2C1B_3C6D;
+      word[32*i+:32] = mix ^ (mix >> 12);
+    end
+    return word;
+  endfunction
+
+  logic [BEAT_W-1:0] mem_words[longint unsigned];
+  logic [BEAT_W-1:0] ref_words[longint unsigned];
+
+  function automatic logic [BEAT_W-1:0] mem_get(input longint unsigned word_addr);
+    if (mem_words.exists(word_addr)) return mem_words[word_addr];
+    return init_word(word_addr);
+  endfunction
+
+  function automatic logic [7:0] ref_byte(input longint unsigned addr);
+    logic [BEAT_W-1:0] word;
+    word = ref_words.exists(addr >> 7) ? ref_words[addr>>7] : init_word(addr >> 7);
+    return word[8*(addr%128)+:8];
+  endfunction
+
+  function automatic void ref_set(input longint unsigned addr, input logic [7:0] value);
+    logic [BEAT_W-1:0] word;
+    word                  = ref_words.exists(addr >> 7) ? ref_words[addr>>7] : init_word(addr >> 7);
+    word[8*(addr%128)+:8] = value;
+    ref_words[addr>>7]    = word;
+  endfunction
+
+  // reference model
+  typedef struct {
+    txn_hdr_t    hdr;
+    block_data_t data;
+    bit          shared;
+    bit          old;
+    bit          counted;
+    int unsigned sent_cycle;
+  } expect_t;
+
+  expect_t expected[int unsigned];
+  int unsigned outstanding_reads[longint unsigned];
+  int unsigned tag_next[NUM_SOURCES];
+  int unsigned responses;
+  int unsigned shared_seen[longint unsigned];
+  longint unsigned shared_count;
+  longint unsigned shared_init;
+  int unsigned excl_writes[longint unsigned];
+  longint unsigned unknown_blocks[$];
+
+  function automatic string hdr_str(input txn_hdr_t hdr);
+    return $sformatf(
+        {
+          "op %h src %0d dst %0d tag %0d gen %0d addr %h len %0d chunks %0d..%0d data %0d mask %0d",
+          " size %0d atop %h resp %0d"
+        },
+        hdr.opcode,
+        hdr.src,
+        hdr.dst,
+        hdr.tag,
+        hdr.gen,
+        hdr.addr,
+        hdr.len_m1,
+        hdr.first_chunk,
+        hdr.last_chunk,
+        hdr.has_data,
+        hdr.has_mask,
+        hdr.size,
+        hdr.atop,
+        hdr.resp
+    );
+  endfunction
+
+  function automatic int unsigned key_of(input int unsigned src, input int unsigned tag);
+    return src * NUM_TAGS + tag;
+  endfunction
+
+  function automatic bit is_big(input logic [AXI_ATOP_W-1:0] atop);
+    return atop[3] && (atop[5:4] == ATOP_STORE || atop[5:4] == ATOP_LOAD);
+  endfunction
+
+  // atomic on the reference image, giving back the original bytes
+  function automatic void ref_atomic(
+      input logic [ADDR_W-1:0] addr, input logic [2:0] size, input logic [AXI_ATOP_W-1:0] atop,
+      input logic [BLOCK_BYTES*8-1:0] operand, output logic [BLOCK_BYTES*8-1:0] orig);
+    int unsigned bytes;
+    longint unsigned block;
+    int unsigned offset;
+    orig   = '0;
+    bytes  = 1 << size;
+    block  = addr & ~64'hFF;
+    offset = addr & 8'hFF;
+    if (atop == ATOP_COMPARE) begin
+      int unsigned half;
+      bit equal;
+      half  = bytes / 2;
+      equal = 1;
+      for (int unsigned i = 0; i < half; i++) begin
+        orig[8*(offset+i)+:8] = ref_byte(block + offset + i);
+        if (orig[8*(offset+i)+:8] != operand[8*(offset+i)+:8]) equal = 0;
+      end
+      if (equal) begin
+        for (int unsigned i = 0; i < half; i++) begin
+          ref_set(block + offset + i, operand[8*((offset+i)^half)+:8]);
+        end
+      end
+    end else begin
+      longint unsigned mem_value;
+      longint unsigned op_value;
+      longint unsigned result;
+      longint unsigned width_mask;
+      longint signed mem_signed;
+      longint signed op_signed;
+      bit big;
+      big       = is_big(atop);
+      mem_value = 0;
+      op_value  = 0;
+      for (int unsigned i = 0; i < bytes; i++) begin
+        int unsigned shift;
+        shift                 = big ? 8 * (bytes - 1 - i) : 8 * i;
+        orig[8*(offset+i)+:8] = ref_byte(block + offset + i);
+        mem_value |= longint'(orig[8*(offset+i)+:8]) << shift;
+        op_value |= longint'(operand[8*(offset+i)+:8]) << shift;
+      end
+      width_mask = (bytes == 8) ? 64'hFFFF_FFFF_FFFF_FFFF : ((64'd1 << (8 * bytes)) - 1);
+      mem_signed = longint'(mem_value << (64 - 8 * bytes)) >>> (64 - 8 * bytes);
+      op_signed  = longint'(op_value << (64 - 8 * bytes)) >>> (64 - 8 * bytes);
+      if (atop == ATOP_SWAP) result = op_value;
+      else begin
+        case (atop[2:0])
+          AOP_ADD:  result = (mem_value + op_value) & width_mask;
+          AOP_CLR:  result = mem_value & ~op_value;
+          AOP_EOR:  result = mem_value ^ op_value;
+          AOP_SET:  result = mem_value | op_value;
+          AOP_SMAX: result = (op_signed > mem_signed) ? op_value : mem_value;
+          AOP_SMIN: result = (op_signed < mem_signed) ? op_value : mem_value;
+          AOP_UMAX: result = (op_value > mem_value) ? op_value : mem_value;
+          default:  result = (op_value < mem_value) ? op_value : mem_value;
+        endcase
+      end
+      for (int unsigned i = 0; i < bytes; i++) begin
+        int unsigned shift;
+        shift = big ? 8 * (bytes - 1 - i) : 8 * i;
+        ref_set(block + offset + i, 8'(result >> shift));
+      end
+    end
+  endfunction
+
+  // request generation
+  typedef struct {
+    txn_t txn;
+    bit   valid;
+    bit   broken;
+  } pending_t;
+
+  pending_t next_req;
+  bit made_broken;
+  int unsigned kind_count[4];
+  int unsigned broken_pct;
+  int unsigned broken_sent;
+  int unsigned generated;
+  int unsigned hdr_credits;
+  int unsigned data_credits;
+  int unsigned src_turn;
+  bit gen_paused;
+
+  function automatic longint unsigned region_of(input int unsigned src);
+    return REGION_BASE + src * REGION_SIZE;
+  endfunction
+
+  function automatic void rand_range(output int unsigned start, output int unsigned stop);
+    int unsigned pick;
+    pick = $urandom_range(0, 9);
+    if (small_mode) begin
+      start = $urandom_range(0, 255);
+      stop  = start + $urandom_range(0, 15 - start % 16);
+    end else if (pick < 3) begin
+      start = 0;
+      stop  = 255;
+    end else if (pick < 5) begin
+      start = $urandom_range(0, 15) * 16;
+      stop  = start + $urandom_range(0, 255 - start);
+    end else begin
+      start = $urandom_range(0, 255);
+      stop  = start + $urandom_range(0, (255 - start) % 40);
+    end
+  endfunction
+
+  function automatic void make_request(output txn_t txn);
+    int unsigned src;
+    int unsigned kind;
+    int unsigned start;
+    int unsigned stop;
+    longint unsigned block;
+    int unsigned tag;
+    int unsigned roll;
+    expect_t exp;
+
+    txn         = '0;
+    made_broken = 0;
+    src         = sources[src_turn];
+    src_turn    = (src_turn + 1) % sources.size();
+    if (b2b_mode) src = sources[0];
+    tag           = tag_next[src];
+    tag_next[src] = (tag_next[src] + 1) % NUM_TAGS;
+    if (expected.exists(key_of(src, tag))) begin
+      fail($sformatf("tag reuse src %0d tag %0d still outstanding", src, tag));
+    end
+
+    roll = $urandom_range(0, 99);
+    if (roll < pct_read) kind = 0;
+    else if (roll < pct_read + pct_write) kind = 1;
+    else if (roll < pct_read + pct_write + pct_atomic) kind = 2;
+    else kind = 3;
+    if (shared_mode) kind = 2;
+
+    block = region_of(src) + 256 * $urandom_range(0, num_blocks - 1);
+    if (b2b_mode) block = region_of(src) + 256 * (generated % num_blocks);
+    if (pct_memerr != 0 && $urandom_range(0, 99) < pct_memerr)
+      block = ($urandom_range(
+          0, 1
+      ) ? ERR_SLV_BASE : ERR_DEC_BASE) + region_of(
+          src
+      ) + 256 * $urandom_range(
+          0, 3
+      );
+    // a write must not pass a read of its own source that is still out, so a free block is
+    // preferred and otherwise the write is held back until those reads are answered
+    for (
+        int unsigned attempt = 0;
+        attempt < 16 && (kind == 1 || kind == 2) && !b2b_mode && outstanding_reads.exists(
+            block
+        ) && outstanding_reads[block] != 0;
+        attempt++
+    ) begin
+      block = (block & ~64'hFFFF) + 256 * $urandom_range(0, num_blocks - 1);
+    end
+
+    txn.hdr.vc     = VC_REQ;
+    txn.hdr.src    = 6'(src);
+    txn.hdr.dst    = 6'(NODE);
+    txn.hdr.tag    = 9'(tag);
+    txn.hdr.gen    = 3'($urandom_range(0, 7));
+    exp.hdr        = '0;
+    exp.data       = '0;
+    exp.shared     = 0;
+    exp.old        = 0;
+    exp.counted    = 0;
+    exp.sent_cycle = cycle;
+    exp.hdr.vc     = VC_RSP;
+    exp.hdr.src    = 6'(NODE);
+    exp.hdr.dst    = 6'(src);
+    exp.hdr.tag    = txn.hdr.tag;
+    exp.hdr.gen    = txn.hdr.gen;
+    exp.hdr.resp   = RESP_OKAY;
+
+    if (kind == 0 || kind == 1) begin
+      rand_range(start, stop);
+      if (bandwidth_mode) begin
+        start = 0;
+        stop  = 255;
+      end
+      txn.hdr.opcode      = (kind == 0) ? OP_READ : OP_WRITE;
+      txn.hdr.addr        = ADDR_W'(block + start);
+      txn.hdr.len_m1      = 8'(stop - start);
+      txn.hdr.first_chunk = 4'(start / 16);
+      txn.hdr.last_chunk  = 4'(stop / 16);
+      txn.hdr.size        = 3'd7;
+      txn.hdr.has_data    = (kind == 1);
+      if (kind == 1) begin
+        // a broken write loses its tail in the unpacker and must change nothing
+        made_broken      = (broken_pct != 0) && coin(broken_pct) && (generated + 1 < num_requests);
+        txn.hdr.has_mask = $urandom_range(0, 1);
+        for (int unsigned c = 0; c < BLOCK_CHUNKS; c++) begin
+          for (int unsigned w = 0; w < 4; w++) txn.data[c][32*w+:32] = $urandom();
+        end
+        for (int unsigned b = start; b <= stop; b++) begin
+          bit on;
+          on = txn.hdr.has_mask ? ($urandom_range(0, 3) != 0) : 1'b1;
+          if (txn.hdr.has_mask) txn.mask[b/128][b%128] = on;
+          if (on && block < ERR_DEC_BASE && !made_broken)
+            ref_set(block + b, txn.data[b/16][8*(b%16)+:8]);
+        end
+        exp.hdr.opcode = OP_WRITE_RESP;
+        if (made_broken) begin
+          exp.hdr.resp = RESP_SLVERR;
+          want_slverr++;
+        end
+      end else begin
+        exp.hdr.opcode   = OP_READ_RESP;
+        exp.hdr.has_data = 1;
+        for (int unsigned c = start / 16; c <= stop / 16; c++) begin
+          for (int unsigned i = 0; i < 16; i++) exp.data[c][8*i+:8] = ref_byte(block + 16 * c + i);
+        end
+        outstanding_reads[block] = outstanding_reads.exists(block) ? outstanding_reads[block] + 1 :
+            1;
+        exp.counted = 1;
+      end
+      exp.hdr.first_chunk = txn.hdr.first_chunk;
+      exp.hdr.last_chunk  = txn.hdr.last_chunk;
+    end else if (kind == 2) begin
+      int unsigned type_pick;
+      int unsigned bytes;
+      int unsigned align;
+      int unsigned offset;
+      int unsigned base;
+      logic [BLOCK_BYTES*8-1:0] operand;
+      logic [BLOCK_BYTES*8-1:0] orig;
+      type_pick = $urandom_range(0, 3);
+      if (shared_mode) type_pick = 0;
+      unique case (type_pick)
+        0: begin
+          txn.hdr.opcode = OP_ATOMIC_LOAD;
+          txn.hdr.atop   = {ATOP_LOAD, 1'($urandom_range(0, 1)), 3'($urandom_range(0, 7))};
+          txn.hdr.size   = 3'($urandom_range(0, 3));
+        end
+        1: begin
+          txn.hdr.opcode = OP_ATOMIC_STORE;
+          txn.hdr.atop   = {ATOP_STORE, 1'($urandom_range(0, 1)), 3'($urandom_range(0, 7))};
+          txn.hdr.size   = 3'($urandom_range(0, 3));
+        end
+        2: begin
+          txn.hdr.opcode = OP_ATOMIC_SWAP;
+          txn.hdr.atop   = ATOP_SWAP;
+          txn.hdr.size   = 3'($urandom_range(0, 3));
+        end
+        default: begin
+          txn.hdr.opcode = OP_ATOMIC_COMPARE;
+          txn.hdr.atop   = ATOP_COMPARE;
+          txn.hdr.size   = 3'($urandom_range(1, 5));
+        end
+      endcase
+      if (shared_mode) begin
+        txn.hdr.atop = {ATOP_LOAD, 1'b0, AOP_ADD};
+        txn.hdr.size = 3'd3;
+      end
+      bytes  = 1 << txn.hdr.size;
+      align  = (txn.hdr.opcode == OP_ATOMIC_COMPARE) ? bytes / 2 : bytes;
+      offset = align * $urandom_range(0, 256 / align - 1);
+      if (shared_mode) begin
+        block  = SHARED_ADDR & ~64'hFF;
+        offset = SHARED_ADDR & 64'hFF;
+      end
+      base                = offset & ~(bytes - 1);
+      txn.hdr.addr        = ADDR_W'(block + offset);
+      txn.hdr.len_m1      = 8'(bytes - 1);
+      txn.hdr.first_chunk = 4'(base / 16);
+      txn.hdr.last_chunk  = 4'((base + bytes - 1) / 16);
+      txn.hdr.has_data    = 1;
+      operand             = '0;
+      for (int unsigned b = base; b < base + bytes; b++) operand[8*b+:8] = 8'($urandom());
+      if (shared_mode) begin
+        operand[8*offset+:64] = 64'd1;
+      end
+      if (txn.hdr.opcode == OP_ATOMIC_COMPARE && $urandom_range(0, 1)) begin
+        for (int unsigned i = 0; i < bytes / 2; i++)
+        operand[8*(offset+i)+:8] = ref_byte(block + offset + i);
+      end
+      for (int unsigned c = 0; c < BLOCK_CHUNKS; c++) txn.data[c] = operand[128*c+:128];
+      if (block >= ERR_DEC_BASE) begin
+        exp.hdr.resp = (block >= ERR_SLV_BASE) ? RESP_SLVERR : RESP_DECERR;
+        orig         = '0;
+      end else if (excl_fail_pct >= 100 && excl_support) begin
+        // every exclusive write fails, and only a compare that misses succeeds without a write
+        bit equal;
+        equal = (txn.hdr.opcode == OP_ATOMIC_COMPARE);
+        orig  = '0;
+        for (int unsigned i = 0; i < bytes / 2 && equal; i++) begin
+          if (ref_byte(block + offset + i) != operand[8*(offset+i)+:8]) equal = 0;
+        end
+        if (txn.hdr.opcode == OP_ATOMIC_COMPARE && !equal) begin
+          for (int unsigned i = 0; i < bytes / 2; i++)
+          orig[8*(offset+i)+:8] = ref_byte(block + offset + i);
+        end else begin
+          exp.hdr.resp = RESP_SLVERR;
+        end
+      end else if (!shared_mode) begin
+        ref_atomic(txn.hdr.addr, txn.hdr.size, txn.hdr.atop, operand, orig);
+      end
+      exp.hdr.opcode      = (txn.hdr.opcode == OP_ATOMIC_STORE) ? OP_WRITE_RESP : OP_ATOMIC_RESP;
+      exp.hdr.first_chunk = 4'(offset / 16);
+      exp.hdr.last_chunk  = 4'(offset / 16);
+      exp.hdr.has_data    = (exp.hdr.opcode == OP_ATOMIC_RESP);
+      exp.data[offset/16] = orig[128*(offset/16)+:128];
+      exp.shared          = shared_mode;
+    end else begin
+      int unsigned bad;
+      bad = $urandom_range(0, 3);
+      rand_range(start, stop);
+      txn.hdr.addr        = ADDR_W'(block + start);
+      txn.hdr.len_m1      = 8'(stop - start);
+      txn.hdr.first_chunk = 4'(start / 16);
+      txn.hdr.last_chunk  = 4'(stop / 16);
+      txn.hdr.size        = 3'd7;
+      exp.hdr.resp        = RESP_SLVERR;
+      if (bad != 0) want_slverr++;
+      unique case (bad)
+        0: begin
+          txn.hdr.opcode   = $urandom_range(0, 1) ? OP_READ : OP_WRITE;
+          txn.hdr.has_data = (txn.hdr.opcode == OP_WRITE);
+          txn.hdr.dst      = 6'(NODE ^ 1);
+          exp.hdr.resp     = RESP_DECERR;
+          want_decerr++;
+        end
+        1: begin
+          txn.hdr.opcode = 4'h7;
+        end
+        2: begin
+          txn.hdr.opcode      = OP_WRITE;
+          txn.hdr.has_data    = 1;
+          txn.hdr.first_chunk = 4'(txn.hdr.last_chunk + 1);
+          txn.hdr.last_chunk  = txn.hdr.first_chunk;
+        end
+        default: begin
+          txn.hdr.opcode      = OP_ATOMIC_SWAP;
+          txn.hdr.atop        = ATOP_SWAP;
+          txn.hdr.size        = 3'd4;
+          txn.hdr.len_m1      = 8'd15;
+          txn.hdr.addr        = ADDR_W'(block + 16);
+          txn.hdr.first_chunk = 4'd1;
+          txn.hdr.last_chunk  = 4'd1;
+          txn.hdr.has_data    = 1;
+        end
+      endcase
+      exp.hdr.opcode = (txn.hdr.opcode == OP_READ) ? OP_READ_RESP :
+          (txn.hdr.opcode == OP_ATOMIC_SWAP) ? OP_ATOMIC_RESP : OP_WRITE_RESP;
+      exp.hdr.first_chunk = txn.hdr.first_chunk;
+      exp.hdr.last_chunk = txn.hdr.last_chunk;
+      if (txn.hdr.opcode == OP_ATOMIC_SWAP) begin
+        exp.hdr.first_chunk = 4'd1;
+        exp.hdr.last_chunk  = 4'd1;
+      end
+    end
+    if (block >= ERR_DEC_BASE && kind < 2 && !made_broken) begin
+      exp.hdr.resp     = (block >= ERR_SLV_BASE) ? RESP_SLVERR : RESP_DECERR;
+      exp.hdr.has_data = 0;
+    end
+    if (exp.hdr.resp != RESP_OKAY) exp.hdr.has_data = 0;
+    exp.hdr.addr               = txn.hdr.addr;
+    exp.hdr.len_m1             = txn.hdr.len_m1;
+    exp.hdr.size               = txn.hdr.size;
+    exp.hdr.atop               = txn.hdr.atop;
+    expected[key_of(src, tag)] = exp;
+    kind_count[kind]++;
+    if (trace_block != 0 && (txn.hdr.addr >> 8) == (trace_block >> 8))
+      $display("[%0d] gen %s", cycle, hdr_str(txn.hdr));
+    generated++;
+  endfunction
+
+  // unpacker model
+  typedef struct {
+    bit                 is_mask;
+    logic [CHUNK_W-1:0] chunk;
+    logic [SLOT_W-1:0]  payload;
+    bit                 last;
+  } item_t;
+
+  item_t open_items[$];
+  longint unsigned open_block;
+  bit open_block_valid;
+
+  function automatic void items_of(input txn_t txn, ref item_t items[$]);
+    item_t item;
+    items.delete();
+    if (txn.hdr.has_mask) begin
+      for (int unsigned k = 0; k < MASK_SLOTS; k++) begin
+        item.is_mask = 1;
+        item.chunk   = 4'(k);
+        item.payload = txn.mask[k];
+        item.last    = 0;
+        items.push_back(item);
+      end
+    end
+    if (txn.hdr.has_data) begin
+      for (int unsigned c = txn.hdr.first_chunk; c <= txn.hdr.last_chunk; c++) begin
+        item.is_mask = 0;
+        item.chunk   = 4'(c);
+        item.payload = txn.data[c];
+        item.last    = 0;
+        items.push_back(item);
+      end
+    end
+    if (items.size() > 0) items[items.size()-1].last = 1;
+  endfunction
+
+  task automatic drive_beat();
+    int unsigned pos;
+    item_t items[$];
+    slot_info_vec_t info;
+    logic [PAY_W-1:0] beat;
+    logic hdr_valid;
+    txn_hdr_t hdr;
+
+    info      = '0;
+    beat      = '0;
+    hdr_valid = 0;
+    hdr       = '0;
+    pos       = 0;
+    if (!gen_paused && $urandom_range(0, 99) >= idle_pct) begin
+      if (gap_pct != 0 && $urandom_range(0, 99) < gap_pct) pos = $urandom_range(0, 2);
+      while (open_items.size() > 0 && pos < PAY_SLOTS) begin
+        item_t item;
+        item                     = open_items.pop_front();
+        info[pos].valid          = 1;
+        info[pos].is_new         = 0;
+        info[pos].is_mask        = item.is_mask;
+        info[pos].chunk          = item.chunk;
+        info[pos].last           = item.last;
+        beat[SLOT_W*pos+:SLOT_W] = item.payload;
+        pos++;
+      end
+      if (open_items.size() == 0 && gap_pct != 0 && $urandom_range(0, 99) < gap_pct) pos++;
+      if (!next_req.valid && !gen_paused && generated < num_requests) begin
+        make_request(next_req.txn);
+        next_req.valid  = 1;
+        next_req.broken = made_broken;
+      end
+      if (open_items.size() == 0 && pos < PAY_SLOTS && next_req.valid && hdr_credits > 0 &&
+          !(next_req.txn.hdr.has_data && outstanding_reads.exists(
+              next_req.txn.hdr.addr & ~64'hFF
+          ) && outstanding_reads[next_req.txn.hdr.addr&~64'hFF] != 0) &&
+              (!next_req.txn.hdr.has_data || data_credits > 0)) begin
+        hdr_valid                = 1;
+        hdr                      = next_req.txn.hdr;
+        beat[SLOT_W*pos+:SLOT_W] = next_req.txn.hdr;
+        hdr_credits--;
+        if (next_req.txn.hdr.has_data) data_credits--;
+        pos++;
+        items_of(next_req.txn, items);
+        if (next_req.broken) begin
+          int unsigned keep;
+          keep = $urandom_range(0, items.size() - 1);
+          while (items.size() > keep) void'(items.pop_back());
+          broken_sent++;
+        end
+        next_req.valid = 0;
+        while (items.size() > 0 && pos < PAY_SLOTS) begin
+          item_t item;
+          item                     = items.pop_front();
+          info[pos].valid          = 1;
+          info[pos].is_new         = 1;
+          info[pos].is_mask        = item.is_mask;
+          info[pos].chunk          = item.chunk;
+          info[pos].last           = item.last;
+          beat[SLOT_W*pos+:SLOT_W] = item.payload;
+          pos++;
+        end
+        open_items       = items;
+        open_block       = hdr.addr & ~64'hFF;
+        open_block_valid = (items.size() > 0);
+      end
+    end
+    req_hdr_valid <= hdr_valid;
+    req_hdr       <= hdr;
+    req_info      <= info;
+    slots         <= beat;
+  endtask
+
+  // memory model
+  typedef struct {
+    logic [M_ID_W-1:0]      id;
+    longint unsigned        addr;
+    int unsigned            beats;
+    bit                     lock;
+    int unsigned            due;
+    logic [1:0][BEAT_W-1:0] data;
+    logic [AXI_RESP_W-1:0]  resp;
+  } axreq_t;
+
+  // a write waits here with its data and takes effect when its b is sent
+  typedef struct {
+    axreq_t                     aw;
+    logic [1:0][BEAT_W-1:0]     data;
+    logic [1:0][AXI_STRB_W-1:0] strb;
+    int unsigned                due;
+  } bresp_t;
+
+  axreq_t read_queue[$];
+  axreq_t atomic_reads[$];
+  axreq_t aw_queue[$];
+  bresp_t b_queue[$];
+  logic [BEAT_W-1:0] w_data_q[$];
+  logic [AXI_STRB_W-1:0] w_strb_q[$];
+  bit w_last_q[$];
+  int unsigned read_beat;
+  bit read_active;
+  axreq_t read_cur;
+  bit monitor_valid[int unsigned];
+  longint unsigned monitor_addr[int unsigned];
+  int unsigned last_b_due[int unsigned];
+  int unsigned reads_in_flight;
+  int unsigned max_reads_in_flight;
+  int unsigned src_in_flight[NUM_SOURCES];
+  int unsigned src_max_in_flight[NUM_SOURCES];
+
+  function automatic logic [AXI_RESP_W-1:0] region_resp(input longint unsigned addr);
+    if (addr >= ERR_SLV_BASE) return RESP_SLVERR;
+    if (addr >= ERR_DEC_BASE) return RESP_DECERR;
+    return RESP_OKAY;
+  endfunction
+
+  function automatic int unsigned src_of(input longint unsigned addr);
+    longint unsigned plain;
+    plain = (addr >= ERR_DEC_BASE) ? (addr & 64'h0000_FFFF_FFFF) : addr;
+    if (plain >= REGION_BASE && plain < REGION_BASE + NUM_SOURCES * REGION_SIZE)
+      return (plain - REGION_BASE) / REGION_SIZE;
+    return NUM_SOURCES;
+  endfunction
+
+  function automatic int unsigned delay();
+    return mem_latency + ((mem_jitter != 0) ? $urandom_range(0, mem_jitter) : 0);
+  endfunction
+
+  function automatic bit coin(input int unsigned pct);
+    return $urandom_range(0, 99) < pct;
+  endfunction
+
+  // the w beats of the oldest aw, applied when its b goes out
+  function automatic void mem_collect(input axreq_t aw);
+    bresp_t b;
+    int unsigned due;
+    b.aw   = aw;
+    b.data = '0;
+    b.strb = '0;
+    for (int unsigned beat = 0; beat < aw.beats; beat++) begin
+      bit last;
+      b.data[beat] = w_data_q.pop_front();
+      b.strb[beat] = w_strb_q.pop_front();
+      last         = w_last_q.pop_front();
+      if (last != (beat == aw.beats - 1)) fail("wlast does not match awlen");
+    end
+    due = cycle + delay();
+    if (last_b_due.exists(aw.id) && due < last_b_due[aw.id]) due = last_b_due[aw.id];
+    last_b_due[aw.id] = due;
+    b.due             = due;
+    b_queue.push_back(b);
+  endfunction
+
+  // exclusive writes check the monitor of their id
+  function automatic logic [AXI_RESP_W-1:0] mem_apply(input bresp_t b);
+    logic [AXI_RESP_W-1:0] resp;
+    bit do_write;
+    resp     = region_resp(b.aw.addr);
+    do_write = (resp == RESP_OKAY);
+    if (b.aw.lock && excl_support && resp == RESP_OKAY) begin
+      longint unsigned key;
+      key              = b.aw.addr;
+      excl_writes[key] = excl_writes.exists(key) ? excl_writes[key] + 1 : 1;
+      if (monitor_valid.exists(
+              b.aw.id
+          ) && monitor_valid[b.aw.id] && monitor_addr[b.aw.id] == b.aw.addr && !coin(
+              excl_fail_pct
+          )) begin
+        resp = RESP_EXOKAY;
+      end else begin
+        resp     = RESP_OKAY;
+        do_write = 0;
+      end
+      monitor_valid[b.aw.id] = 0;
+    end
+    for (int unsigned beat = 0; beat < b.aw.beats && do_write; beat++) begin
+      logic [BEAT_W-1:0] word;
+      longint unsigned word_addr;
+      word_addr = (b.aw.addr >> 7) + beat;
+      word      = mem_get(word_addr);
+      for (int unsigned i = 0; i < AXI_STRB_W; i++)
+      if (b.strb[beat][i]) word[8*i+:8] = b.data[beat][8*i+:8];
+      mem_words[word_addr] = word;
+      if (trace_block != 0 && (word_addr >> 1) == (trace_block >> 8))
+        $display(
+            "[%0d] mem write id %h addr %h strb %h", cycle, b.aw.id, word_addr << 7, b.strb[beat]
+        );
+      foreach (monitor_valid[id]) begin
+        if (monitor_valid[id] && monitor_addr[id] == (word_addr << 7)) monitor_valid[id] = 0;
+      end
+    end
+    return resp;
+  endfunction
+
+  // reads see memory as it is when their address is taken
+  function automatic void mem_snapshot(ref axreq_t ar);
+    ar.resp = region_resp(ar.addr);
+    ar.data = '0;
+    if (ar.resp == RESP_OKAY) begin
+      for (int unsigned beat = 0; beat < ar.beats; beat++)
+      ar.data[beat] = mem_get((ar.addr >> 7) + beat);
+      if (ar.lock && excl_support) begin
+        ar.resp              = RESP_EXOKAY;
+        monitor_valid[ar.id] = 1;
+        monitor_addr[ar.id]  = ar.addr;
+      end
+    end
+  endfunction
+
+  int unsigned w_beats_have;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_arready <= 0;
+      m_awready <= 0;
+      m_wready  <= 0;
+      m_rvalid  <= 0;
+      m_bvalid  <= 0;
+      read_active = 0;
+      read_beat   = 0;
+      read_queue.delete();
+      atomic_reads.delete();
+      aw_queue.delete();
+      b_queue.delete();
+      w_data_q.delete();
+      w_strb_q.delete();
+      w_last_q.delete();
+      monitor_valid.delete();
+      last_b_due.delete();
+      reads_in_flight = 0;
+    end else begin
+      // address and data acceptance
+      if (m_arvalid && m_arready) begin
+        axreq_t ar;
+        if (m_arsize != 3'd7 || m_arburst != BURST_INCR) fail("ar size or burst");
+        if (m_araddr[6:0] != 0) fail("ar not word aligned");
+        ar.id    = m_arid;
+        ar.addr  = m_araddr;
+        ar.beats = m_arlen + 1;
+        ar.lock  = m_arlock;
+        ar.due   = cycle + delay();
+        mem_snapshot(ar);
+        if (m_arid == MID_READ) begin
+          if (m_arlock) fail("normal read with arlock");
+          read_queue.push_back(ar);
+          reads_in_flight++;
+          if (reads_in_flight > max_reads_in_flight) max_reads_in_flight = reads_in_flight;
+          if (src_of(ar.addr) < NUM_SOURCES) src_in_flight[src_of(ar.addr)]++;
+        end else begin
+          if (m_arid < MID_ATOMIC_BASE || m_arid >= MID_ATOMIC_BASE + ATOMIC_POOL)
+            fail($sformatf("bad arid %h", m_arid));
+          if (!m_arlock) fail("atomic read without arlock");
+          if (m_arlen != 0) fail("atomic read longer than one beat");
+          foreach (atomic_reads[i]) if (atomic_reads[i].id == m_arid) fail("atomic id reused");
+          atomic_reads.push_back(ar);
+        end
+      end
+      if (m_awvalid && m_awready) begin
+        axreq_t aw;
+        if (m_awsize != 3'd7 || m_awburst != BURST_INCR) fail("aw size or burst");
+        aw.id    = m_awid;
+        aw.addr  = m_awaddr;
+        aw.beats = m_awlen + 1;
+        aw.lock  = m_awlock;
+        aw.due   = 0;
+        aw.data  = '0;
+        aw.resp  = RESP_OKAY;
+        if (m_awid >= MID_ATOMIC_BASE) begin
+          if (m_awlen != 0) fail("atomic write longer than one beat");
+        end else begin
+          if (m_awid < MID_WRITE_BASE || m_awid >= MID_ATOMIC_BASE) fail("bad awid");
+          if (m_awlock) fail("normal write with awlock");
+          if (src_of(aw.addr) != m_awid - MID_WRITE_BASE && src_of(aw.addr) < NUM_SOURCES)
+            fail("awid does not match the source");
+          if (src_of(aw.addr) < NUM_SOURCES) src_in_flight[src_of(aw.addr)]++;
+        end
+        aw_queue.push_back(aw);
+      end
+      if (m_wvalid && m_wready) begin
+        w_data_q.push_back(m_wdata);
+        w_strb_q.push_back(m_wstrb);
+        w_last_q.push_back(m_wlast);
+      end
+      while (aw_queue.size() > 0 && w_data_q.size() >= aw_queue[0].beats) begin
+        axreq_t aw;
+        aw = aw_queue.pop_front();
+        mem_collect(aw);
+      end
+      foreach (src_in_flight[s]) begin
+        if (src_in_flight[s] > src_max_in_flight[s]) src_max_in_flight[s] = src_in_flight[s];
+      end
+
+      // b channel
+      if (m_bvalid && m_bready) m_bvalid <= 0;
+      if (!m_bvalid || m_bready) begin
+        int pick;
+        pick = -1;
+        foreach (b_queue[i]) begin
+          if (pick < 0 && b_queue[i].due <= cycle) begin
+            bit older_same;
+            older_same = 0;
+            for (int j = 0; j < i; j++) if (b_queue[j].aw.id == b_queue[i].aw.id) older_same = 1;
+            if (!older_same) pick = i;
+          end
+        end
+        if (pick >= 0 && coin(ready_pct)) begin
+          m_bvalid <= 1;
+          m_bid    <= b_queue[pick].aw.id;
+          m_bresp  <= mem_apply(b_queue[pick]);
+          b_queue.delete(pick);
+        end
+      end
+
+      // r channel with id 0 bursts in order and whole, atomic beats slipping between their beats
+      if (m_rvalid && m_rready) begin
+        m_rvalid <= 0;
+        if (m_rid == MID_READ && m_rlast) reads_in_flight--;
+      end
+      if (!m_rvalid || m_rready) begin
+        int atomic_pick;
+        bit read_ready;
+        atomic_pick = -1;
+        foreach (atomic_reads[i])
+        if (atomic_pick < 0 && atomic_reads[i].due <= cycle) atomic_pick = i;
+        read_ready = read_active || (read_queue.size() > 0 && read_queue[0].due <= cycle);
+        if (atomic_pick >= 0 && (!read_active || (interleave && coin(50)) || !read_ready)) begin
+          axreq_t ar;
+          ar = atomic_reads[atomic_pick];
+          if (coin(ready_pct)) begin
+            atomic_reads.delete(atomic_pick);
+            m_rvalid <= 1;
+            m_rid    <= ar.id;
+            m_rresp  <= ar.resp;
+            m_rlast  <= 1;
+            m_rdata  <= ar.data[0];
+          end
+        end else if (read_ready && coin(ready_pct)) begin
+          if (!read_active) begin
+            read_cur    = read_queue.pop_front();
+            read_active = 1;
+            read_beat   = 0;
+          end
+          m_rvalid <= 1;
+          m_rid    <= MID_READ;
+          m_rresp  <= read_cur.resp;
+          m_rlast  <= (read_beat == read_cur.beats - 1);
+          m_rdata  <= read_cur.data[read_beat];
+          read_beat++;
+          if (read_beat == read_cur.beats) read_active = 0;
+        end
+      end
+
+      m_arready <= coin(ready_pct);
+      m_awready <= coin(ready_pct);
+      m_wready  <= coin(ready_pct);
+    end
+  end
+
+  // response checker
+  int unsigned rsp_cycles[$];
+  bit rsp_seen_valid;
+  bit rsp_seen_taken;
+  int unsigned hdr_pulses;
+  int unsigned data_pulses;
+  bit old_epoch_window;
+  int unsigned old_epoch_pulses;
+  int unsigned decerr_pulses;
+  int unsigned want_decerr;
+  int unsigned want_slverr;
+  int unsigned slverr_pulses;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (credit_hdr) begin
+        hdr_credits++;
+        hdr_pulses++;
+        if (old_epoch_window) old_epoch_pulses++;
+      end
+      if (credit_data) begin
+        data_credits++;
+        data_pulses++;
+        if (old_epoch_window) old_epoch_pulses++;
+      end
+      if (hdr_credits > IBC_HDR_ENTRIES) fail("header credits above the grant");
+      if (data_credits > IBC_GRANULES) fail("data credits above the grant");
+      if (decerr) decerr_pulses++;
+      if (slverr) slverr_pulses++;
+
+      // the consumer drops whatever it takes during a link reset
+      if (rsp_valid && rsp_ready && !link_reset) begin
+        txn_hdr_t got;
+        int unsigned key;
+        got = rsp_txn.hdr;
+        key = key_of(got.dst, got.tag);
+        responses++;
+        rsp_cycles.push_back(cycle);
+        if (!expected.exists(key)) begin
+          fail($sformatf(
+               "unexpected response dst %0d tag %0d opcode %h", got.dst, got.tag, got.opcode));
+        end else begin
+          expect_t exp;
+          exp = expected[key];
+          if (exp.old)
+            fail($sformatf("response of an older epoch dst %0d tag %0d", got.dst, got.tag));
+          if (exp.shared) begin
+            longint unsigned value;
+            value = rsp_txn.data[SHARED_ADDR[7:4]][8*SHARED_ADDR[3:0]+:64];
+            if (got.resp != RESP_OKAY || !got.has_data) fail("shared atomic failed");
+            if (value < shared_init || value >= shared_init + shared_count)
+              fail($sformatf("shared atomic returned %h out of range", value));
+            if (shared_seen.exists(value)) fail($sformatf("shared atomic value %h twice", value));
+            shared_seen[value] = 1;
+            if (got.opcode != exp.hdr.opcode || got.gen != exp.hdr.gen) fail("shared header");
+          end else begin
+            txn_hdr_t want;
+            want = exp.hdr;
+            if (got != want) begin
+              fail($sformatf("header mismatch\n  got  %s\n  want %s", hdr_str(got), hdr_str(want)));
+            end else if (want.has_data) begin
+              for (int unsigned c = want.first_chunk; c <= want.last_chunk; c++) begin
+                if (rsp_txn.data[c] !== exp.data[c])
+                  fail($sformatf(
+                       "data mismatch addr %h dst %0d tag %0d chunk %0d got %h want %h",
+                       got.addr,
+                       got.dst,
+                       got.tag,
+                       c,
+                       rsp_txn.data[c],
+                       exp.data[c]
+                       ));
+              end
+            end
+          end
+          if (exp.counted) begin
+            longint unsigned block;
+            block = got.addr & ~64'hFF;
+            if (outstanding_reads.exists(block) && outstanding_reads[block] > 0)
+              outstanding_reads[block]--;
+          end
+          expected.delete(key);
+        end
+      end
+      // a request stops counting against its source when its response is presented
+      if (rsp_valid && (!rsp_seen_valid || rsp_seen_taken) && !link_reset) begin
+        if (src_in_flight[rsp_txn.hdr.dst] > 0 && (rsp_txn.hdr.opcode == OP_READ_RESP ||
+            (rsp_txn.hdr.opcode == OP_WRITE_RESP && rsp_txn.hdr.atop == 0)))
+          src_in_flight[rsp_txn.hdr.dst]--;
+      end
+      rsp_seen_valid <= rsp_valid;
+      rsp_seen_taken <= rsp_valid && rsp_ready;
+      rsp_ready      <= coin(rsp_ready_pct);
+    end else begin
+      rsp_ready <= 0;
+    end
+  end
+
+  // stimulus
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_hdr_valid <= 0;
+      req_info      <= '0;
+      slots         <= '0;
+    end else begin
+      drive_beat();
+    end
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // admission: local-memory requests of one source never exceed its limit
+  always @(posedge clk) begin
+    if (rst_n && admit_value != 0) begin
+      foreach (sources[i]) begin
+        if (src_in_flight[sources[i]] > admit_limit[sources[i]])
+          fail($sformatf(
+               "source %0d has %0d in flight over limit %0d",
+               sources[i],
+               src_in_flight[sources[i]],
+               admit_limit[sources[i]]
+               ));
+      end
+    end
+  end
+
+  task automatic wait_idle(input int unsigned limit_cycles);
+    int unsigned start;
+    start = cycle;
+    while ((expected.size() > 0 || generated < num_requests || next_req.valid ||
+            open_items.size() > 0) && cycle - start < limit_cycles) begin
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic check_memory();
+    foreach (ref_words[word_addr]) begin
+      logic [BEAT_W-1:0] got;
+      bit skip;
+      skip = 0;
+      foreach (unknown_blocks[i]) if ((word_addr << 7) >> 8 == unknown_blocks[i] >> 8) skip = 1;
+      got = mem_get(word_addr);
+      if (!skip && got !== ref_words[word_addr]) begin
+        for (int unsigned i = 0; i < 128; i++) begin
+          if (got[8*i+:8] !== ref_words[word_addr][8*i+:8]) begin
+            fail($sformatf(
+                 "memory byte %h got %h want %h",
+                 (word_addr << 7) + i,
+                 got[8*i+:8],
+                 ref_words[word_addr][8*i+:8]
+                 ));
+            break;
+          end
+        end
+      end
+    end
+  endtask
+
+  initial begin
+    int unsigned seed;
+    int unsigned nsrc;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    if (!$value$plusargs("n=%d", num_requests)) num_requests = 400;
+    if (!$value$plusargs("lat=%d", mem_latency)) mem_latency = 20;
+    if (!$value$plusargs("jitter=%d", mem_jitter)) mem_jitter = 30;
+    if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 70;
+    if (!$value$plusargs("rspready=%d", rsp_ready_pct)) rsp_ready_pct = 70;
+    if (!$value$plusargs("idle=%d", idle_pct)) idle_pct = 10;
+    if (!$value$plusargs("gap=%d", gap_pct)) gap_pct = 20;
+    if (!$value$plusargs("interleave=%d", interleave)) interleave = 1;
+    if (!$value$plusargs("excl=%d", excl_support)) excl_support = 1;
+    if (!$value$plusargs("exfail=%d", excl_fail_pct)) excl_fail_pct = 0;
+    if (!$value$plusargs("retry=%d", retry_limit)) retry_limit = 4;
+    if (!$value$plusargs("blocks=%d", num_blocks)) num_blocks = 8;
+    if (!$value$plusargs("read=%d", pct_read)) pct_read = 40;
+    if (!$value$plusargs("write=%d", pct_write)) pct_write = 35;
+    if (!$value$plusargs("atomic=%d", pct_atomic)) pct_atomic = 25;
+    if (!$value$plusargs("error=%d", pct_error)) pct_error = 0;
+    if (!$value$plusargs("memerr=%d", pct_memerr)) pct_memerr = 0;
+    if (!$value$plusargs("admit=%d", admit_value)) admit_value = 0;
+    if (!$value$plusargs("timeout=%d", timeout_cycles)) timeout_cycles = 200000;
+    if (!$value$plusargs("bandwidth=%d", bandwidth_mode)) bandwidth_mode = 0;
+    if (!$value$plusargs("shared=%d", shared_mode)) shared_mode = 0;
+    if (!$value$plusargs("b2b=%d", b2b_mode)) b2b_mode = 0;
+    if (!$value$plusargs("epoch=%d", epoch_mode)) epoch_mode = 0;
+    if (!$value$plusargs("block=%d", block_mode)) block_mode = 0;
+    if (!$value$plusargs("rstmid=%d", reset_mode)) reset_mode = 0;
+    if (!$value$plusargs("small=%d", small_mode)) small_mode = 0;
+    if (!$value$plusargs("maxcycles=%d", max_cycles_x100)) max_cycles_x100 = 240;
+    if (!$value$plusargs("broken=%d", broken_pct)) broken_pct = 0;
+    if (!$value$plusargs("sources=%d", nsrc)) nsrc = 5;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("trace=%h", trace_block)) trace_block = 0;
+    void'($urandom(seed));
+    if (pct_error != 0) begin
+      pct_read   = (pct_read * (100 - pct_error)) / 100;
+      pct_write  = (pct_write * (100 - pct_error)) / 100;
+      pct_atomic = 100 - pct_error - pct_read - pct_write;
+    end
+    begin
+      int unsigned pool[$];
+      pool = '{0, 63, 17, 5, 42, 33, 9, 28};
+      for (int unsigned i = 0; i < nsrc && i < MAX_SRC; i++) sources.push_back(pool[i]);
+    end
+
+    errors             = 0;
+    cycle              = 0;
+    rst_n              = 0;
+    link_reset         = 0;
+    epoch              = 8'd3;
+    atomic_retry_limit = 4'(retry_limit);
+    for (int unsigned s = 0; s < NUM_SOURCES; s++) admit_limit[s] = 8'd128;
+    if (admit_value != 0) begin
+      foreach (sources[i]) admit_limit[sources[i]] = 8'(i == 0 ? admit_value : admit_value + i);
+    end
+    if (block_mode) admit_limit[sources[0]] = 8'd0;
+    hdr_credits    = IBC_HDR_ENTRIES;
+    data_credits   = IBC_GRANULES;
+    next_req.valid = 0;
+    src_turn       = 0;
+    generated      = 0;
+    shared_count   = longint'(num_requests);
+    shared_init    = 0;
+    for (int unsigned i = 0; i < 8; i++)
+    shared_init |= longint'(ref_byte(SHARED_ADDR + i)) << (8 * i);
+    foreach (tag_next[i]) tag_next[i] = $urandom_range(0, NUM_TAGS - 1);
+    repeat (5) @(posedge clk);
+    rst_n <= 1;
+    @(posedge clk);
+
+    if (reset_mode) begin
+      // reset in mid-traffic, where memory keeps what was written and all in flight is dropped
+      while (generated < num_requests / 2) @(posedge clk);
+      rst_n <= 0;
+      @(posedge clk);
+      $display("reset with %0d requests outstanding", expected.size());
+      expected.delete();
+      outstanding_reads.delete();
+      open_items.delete();
+      next_req.valid = 0;
+      foreach (src_in_flight[i]) src_in_flight[i] = 0;
+      repeat (3) @(posedge clk);
+      foreach (mem_words[word_addr]) ref_words[word_addr] = mem_words[word_addr];
+      foreach (ref_words[word_addr]) ref_words[word_addr] = mem_get(word_addr);
+      hdr_credits  = IBC_HDR_ENTRIES;
+      data_credits = IBC_GRANULES;
+      rst_n <= 1;
+      @(posedge clk);
+    end
+
+    if (epoch_mode) begin
+      // link reset in mid-traffic, where older responses vanish and old writes still finish
+      while (generated < num_requests / 2 || open_items.size() == 0) @(posedge clk);
+      gen_paused = 1;
+      @(posedge clk);
+      link_reset <= 1;
+      epoch      <= epoch + 1;
+      @(posedge clk);
+      old_epoch_window = 1;
+      $display("link reset with %0d requests outstanding, store busy %0d", expected.size(),
+               store_busy);
+      foreach (expected[key]) expected[key].old = 1;
+      if (open_block_valid && open_items.size() > 0) unknown_blocks.push_back(open_block & ~64'hFF);
+      open_items.delete();
+      if (next_req.valid) begin
+        next_req.valid = 0;
+        unknown_blocks.push_back(next_req.txn.hdr.addr & ~64'hFF);
+        expected.delete(key_of(next_req.txn.hdr.src, next_req.txn.hdr.tag));
+      end
+      link_reset <= 0;
+      begin
+        int unsigned start;
+        start = cycle;
+        while (store_busy && cycle - start < timeout_cycles) @(posedge clk);
+        if (store_busy) fail("store stays busy after the link reset");
+      end
+      old_epoch_window = 0;
+      if (old_epoch_pulses != 0)
+        fail($sformatf("%0d credits returned for an older epoch", old_epoch_pulses));
+      begin
+        int unsigned keys[$];
+        foreach (expected[key]) if (expected[key].old) keys.push_back(key);
+        foreach (keys[i]) expected.delete(keys[i]);
+      end
+      outstanding_reads.delete();
+      // the aborted write never happened, so the model adopts what memory holds for its block
+      foreach (unknown_blocks[i]) begin
+        ref_words[unknown_blocks[i]>>7]     = mem_get(unknown_blocks[i] >> 7);
+        ref_words[(unknown_blocks[i]>>7)+1] = mem_get((unknown_blocks[i] >> 7) + 1);
+      end
+      unknown_blocks.delete();
+      hdr_credits  = IBC_HDR_ENTRIES;
+      data_credits = IBC_GRANULES;
+      repeat (20) @(posedge clk);
+      gen_paused = 0;
+    end
+
+    if (block_mode) begin
+      // a source at limit 0 is held while the others run, then drains when opened
+      int unsigned start;
+      start = cycle;
+      while (generated < num_requests && cycle - start < timeout_cycles) @(posedge clk);
+      repeat (3000) @(posedge clk);
+      if (src_max_in_flight[sources[0]] != 0) fail("blocked source reached local memory");
+      foreach (expected[key]) begin
+        if (key / NUM_TAGS != sources[0]) fail("an open source was held behind a blocked one");
+      end
+      if (expected.size() == 0) fail("blocked source had no requests");
+      admit_limit[sources[0]] <= 8'd3;
+    end
+
+    wait_idle(timeout_cycles);
+    repeat (200) @(posedge clk);
+    if (expected.size() != 0) begin
+      fail($sformatf("%0d requests never answered (watchdog)", expected.size()));
+      foreach (expected[key]) begin
+        $display("  missing src %0d tag %0d opcode %h addr %h", key / NUM_TAGS, key % NUM_TAGS,
+                 expected[key].hdr.opcode, expected[key].hdr.addr);
+        break;
+      end
+    end
+    if (!shared_mode) check_memory();
+    else begin
+      longint unsigned final_value;
+      final_value = 0;
+      for (int unsigned i = 0; i < 8; i++)
+      final_value |= longint'(mem_get((SHARED_ADDR >> 7)) [8*((SHARED_ADDR%128)+i)+:8]) << (8 * i);
+      if (final_value != shared_init + shared_count)
+        fail($sformatf("shared counter %h want %h", final_value, shared_init + shared_count));
+    end
+    if (store_busy) fail("store busy at the end");
+    if (hdr_credits != IBC_HDR_ENTRIES)
+      fail($sformatf("header credits %0d at the end", hdr_credits));
+    if (data_credits != IBC_GRANULES) fail($sformatf("data credits %0d at the end", data_credits));
+    if (excl_fail_pct >= 100 && excl_support) begin
+      foreach (excl_writes[a]) begin
+        if (excl_writes[a] % (retry_limit + 1) != 0)
+          fail($sformatf("address %h saw %0d exclusive writes", a, excl_writes[a]));
+      end
+    end
+    if (admit_value != 0) begin
+      foreach (sources[i])
+      $display(
+          "source %0d limit %0d max in flight %0d",
+          sources[i],
+          admit_limit[sources[i]],
+          src_max_in_flight[sources[i]]
+      );
+      if (src_max_in_flight[sources[0]] != admit_value) fail("admission limit never reached");
+    end
+    if (bandwidth_mode) begin
+      int unsigned first_idx;
+      int unsigned last_idx;
+      real rate;
+      first_idx = rsp_cycles.size() / 5;
+      last_idx  = rsp_cycles.size() - rsp_cycles.size() / 5;
+      rate      = real'(last_idx - first_idx) / real'(rsp_cycles[last_idx] - rsp_cycles[first_idx]);
+      $display("bandwidth: %0.3f responses per cycle (%0.2f cycles each), max reads in flight %0d",
+               rate, 1.0 / rate, max_reads_in_flight);
+      if (1.0 / rate > real'(max_cycles_x100) / 100.0)
+        fail(
+            $sformatf(
+            "bandwidth below one 256-byte response per %0.2f cycles", real'(max_cycles_x100) / 100.0
+            ));
+    end
+    $display("reads %0d writes %0d atomics %0d errors %0d", kind_count[0], kind_count[1],
+             kind_count[2], kind_count[3]);
+    $display("requests %0d responses %0d decerr %0d slverr %0d broken %0d cycles %0d", generated,
+             responses, decerr_pulses, slverr_pulses, broken_sent, cycle);
+    if (!epoch_mode && !reset_mode &&
+        (decerr_pulses != want_decerr || slverr_pulses != want_slverr))
+      fail($sformatf(
+           "error events decerr %0d slverr %0d, want %0d and %0d",
+           decerr_pulses,
+           slverr_pulses,
+           want_decerr,
+           want_slverr
+           ));
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+  // watchdog
+  initial begin
+    int unsigned limit;
+    if (!$value$plusargs("watchdog=%d", limit)) limit = 400000;
+    #(2 * limit);
+    $fatal(1, "watchdog expired at cycle %0d", cycle);
+  end
+
+endmodule

@@ -1,0 +1,464 @@
+module acg_ibc_rsp
+  import acg_pkg::*;
+  import acg_ibc_pkg::*;
+(
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic     [     NODE_W-1:0] i_node_id,
+    input  logic     [    EPOCH_W-1:0] i_epoch,
+    input  logic                       i_link_reset,
+    output logic                       o_irt_valid,
+    output logic     [      IRT_W-1:0] o_irt_idx,
+    input  logic                       i_irt_alloc,
+    input  ctx_t                       i_irt_ctx,
+    input  logic                       i_read_issue,
+    input  logic                       i_write_issue,
+    input  logic     [      SRC_W-1:0] i_write_src,
+    input  logic                       i_err_valid,
+    input  logic     [ AXI_RESP_W-1:0] i_err_resp,
+    output logic                       o_err_ready,
+    input  logic                       i_m_rvalid,
+    output logic                       o_m_rready,
+    input  logic     [     M_ID_W-1:0] i_m_rid,
+    input  logic     [ AXI_DATA_W-1:0] i_m_rdata,
+    input  logic     [ AXI_RESP_W-1:0] i_m_rresp,
+    input  logic                       i_m_rlast,
+    input  logic                       i_m_bvalid,
+    output logic                       o_m_bready,
+    input  logic     [     M_ID_W-1:0] i_m_bid,
+    input  logic     [ AXI_RESP_W-1:0] i_m_bresp,
+    output logic                       o_atomic_r_valid,
+    output logic     [ SLOT_IDX_W-1:0] o_atomic_r_slot,
+    output logic                       o_atomic_b_valid,
+    output logic     [ SLOT_IDX_W-1:0] o_atomic_b_slot,
+    output logic     [ AXI_RESP_W-1:0] o_atomic_b_resp,
+    input  logic                       i_atomic_done_valid,
+    input  logic     [      IRT_W-1:0] i_atomic_done_irt,
+    input  logic     [ AXI_RESP_W-1:0] i_atomic_done_resp,
+    input  logic     [     SLOT_W-1:0] i_atomic_done_data,
+    output logic                       o_atomic_done_ready,
+    output logic                       o_done_valid,
+    output logic     [      SRC_W-1:0] o_done_src,
+    output hz_kind_e                   o_done_hz,
+    output logic     [BLOCK_TAG_W-1:0] o_done_tag,
+    output logic     [      IRT_W-1:0] o_done_idx,
+    output logic                       o_rsp_valid,
+    input  logic                       i_rsp_ready,
+    output txn_t                       o_rsp_txn,
+    output logic     [        IRT_W:0] o_irt_used
+);
+
+  localparam int unsigned B_DEPTH = 4;
+  localparam int unsigned ERR_DEPTH = 4;
+  localparam int unsigned LIST_COUNT_W = $clog2(IBC_IRT_ENTRIES + 1);
+
+  typedef enum logic [1:0] {
+    C_READ   = 2'd0,
+    C_WRITE  = 2'd1,
+    C_ATOMIC = 2'd2,
+    C_ERROR  = 2'd3
+  } done_kind_e;
+
+  // completion select
+  logic       [           3:0] c0_req;
+  logic       [           3:0] c0_grant;
+  logic       [           1:0] c0_kind;
+  logic                        c0_any;
+  logic                        c1_valid_r;
+  done_kind_e                  c1_kind_r;
+  logic       [     IRT_W-1:0] c1_idx_r;
+  logic       [AXI_RESP_W-1:0] c1_resp_r;
+  logic                        c1_slot_r;
+  logic       [    SLOT_W-1:0] c1_chunk_r;
+  logic                        c1_keep;
+  logic                        out_free;
+
+  // issued-request table
+  logic                        c0_go;
+  logic       [     IRT_W-1:0] c0_idx;
+  ctx_t                        ctx;
+  logic                        c1_finish;
+  logic                        c1_release;
+
+  acg_ibc_freelist #(
+      .DEPTH(IBC_IRT_ENTRIES)
+  ) u_irt_free (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .o_valid      (o_irt_valid),
+      .o_idx        (o_irt_idx),
+      .i_alloc      (i_irt_alloc),
+      .i_release    (c1_release),
+      .i_release_idx(c1_idx_r),
+      .o_used       (o_irt_used)
+  );
+
+  acg_ram_1r1w #(
+      .DEPTH(IBC_IRT_ENTRIES),
+      .WIDTH($bits(ctx_t))
+  ) u_irt_ram (
+      .i_clk  (i_clk),
+      .i_ren  (c0_go),
+      .i_raddr(c0_idx),
+      .o_rdata(ctx),
+      .i_wen  (i_irt_alloc),
+      .i_waddr(o_irt_idx),
+      .i_wdata(i_irt_ctx)
+  );
+
+  // reads share one id, so they complete in issue order
+  logic                           rdq_valid;
+  logic [              IRT_W-1:0] rdq_idx;
+  logic                           rdq_pop;
+  logic                           rdq_ready;
+  logic [                IRT_W:0] rdq_count;
+  logic [  $clog2(B_DEPTH+1)-1:0] b_count;
+  logic [$clog2(ERR_DEPTH+1)-1:0] err_count;
+
+  acg_fifo #(
+      .WIDTH(IRT_W),
+      .DEPTH(IBC_IRT_ENTRIES)
+  ) u_read_order (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
+      .i_valid(i_read_issue),
+      .o_ready(rdq_ready),
+      .i_data (o_irt_idx),
+      .o_valid(rdq_valid),
+      .i_ready(rdq_pop),
+      .o_data (rdq_idx),
+      .o_count(rdq_count)
+  );
+
+  // writes of one source share one id, so each source keeps its own list
+  logic [    NUM_SOURCES-1:0][       IRT_W-1:0] whead_r;
+  logic [    NUM_SOURCES-1:0][       IRT_W-1:0] wtail_r;
+  logic [    NUM_SOURCES-1:0][LIST_COUNT_W-1:0] wcount_r;
+  logic [IBC_IRT_ENTRIES-1:0][       IRT_W-1:0] wnext_r;
+  logic                                         wlist_pop;
+  logic [          SRC_W-1:0]                   wlist_pop_src;
+
+  // b channel
+  logic                                         b_valid;
+  logic [         M_ID_W-1:0]                   b_id;
+  logic [     AXI_RESP_W-1:0]                   b_resp;
+  logic                                         b_atomic;
+  logic                                         b_pop;
+
+  acg_fifo #(
+      .WIDTH(M_ID_W + AXI_RESP_W),
+      .DEPTH(B_DEPTH)
+  ) u_bq (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
+      .i_valid(i_m_bvalid),
+      .o_ready(o_m_bready),
+      .i_data ({i_m_bid, i_m_bresp}),
+      .o_valid(b_valid),
+      .i_ready(b_pop),
+      .o_data ({b_id, b_resp}),
+      .o_count(b_count)
+  );
+
+  assign b_atomic         = b_id[M_ID_W-1];
+  assign o_atomic_b_valid = b_valid && b_atomic;
+  assign o_atomic_b_slot  = b_id[SLOT_IDX_W-1:0];
+  assign o_atomic_b_resp  = b_resp;
+  assign wlist_pop_src    = b_id[SRC_W-1:0];
+
+  // error responses
+  logic                  err_valid;
+  logic [     IRT_W-1:0] err_idx;
+  logic [AXI_RESP_W-1:0] err_resp;
+  logic                  err_pop;
+
+  acg_fifo #(
+      .WIDTH(IRT_W + AXI_RESP_W),
+      .DEPTH(ERR_DEPTH)
+  ) u_errq (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
+      .i_valid(i_err_valid),
+      .o_ready(o_err_ready),
+      .i_data ({o_irt_idx, i_err_resp}),
+      .o_valid(err_valid),
+      .i_ready(err_pop),
+      .o_data ({err_idx, err_resp}),
+      .o_count(err_count)
+  );
+
+  // read data, two bursts in flight between r and the output
+  logic [1:0]                                 asm_full_r;
+  logic [1:0][           1:0][AXI_DATA_W-1:0] asm_data_r;
+  logic [1:0][AXI_RESP_W-1:0]                 asm_resp_r;
+  logic                                       asm_beat_r;
+  logic                                       fill_r;
+  logic                                       drain_r;
+  logic                                       r_take;
+  logic                                       r_read;
+  logic                                       r_atomic;
+
+  assign o_m_rready       = !asm_full_r[fill_r];
+  assign r_take           = i_m_rvalid && o_m_rready;
+  assign r_read           = r_take && (i_m_rid == MID_READ);
+  assign r_atomic         = r_take && (i_m_rid[M_ID_W-1] == 1'b1);
+  assign o_atomic_r_valid = r_atomic;
+  assign o_atomic_r_slot  = i_m_rid[SLOT_IDX_W-1:0];
+
+  assign c0_req[C_READ]   = asm_full_r[drain_r];
+  assign c0_req[C_WRITE]  = b_valid && !b_atomic;
+  assign c0_req[C_ATOMIC] = i_atomic_done_valid;
+  assign c0_req[C_ERROR]  = err_valid;
+
+  acg_rr_arb #(
+      .N(4)
+  ) u_done_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (c0_req),
+      .i_advance  (c0_go),
+      .o_valid    (c0_any),
+      .o_grant    (c0_grant),
+      .o_grant_idx(c0_kind)
+  );
+
+  assign c0_go = c0_any && (!c1_valid_r || c1_finish);
+
+  always_comb begin
+    case (done_kind_e'(c0_kind))
+      C_READ:   c0_idx = rdq_idx;
+      C_WRITE:  c0_idx = whead_r[wlist_pop_src];
+      C_ATOMIC: c0_idx = i_atomic_done_irt;
+      default:  c0_idx = err_idx;
+    endcase
+  end
+
+  assign rdq_pop             = c0_go && c0_grant[C_READ];
+  assign wlist_pop           = c0_go && c0_grant[C_WRITE];
+  assign b_pop               = wlist_pop || o_atomic_b_valid;
+  assign o_atomic_done_ready = c0_go && c0_grant[C_ATOMIC];
+  assign err_pop             = c0_go && c0_grant[C_ERROR];
+
+  // response build
+  assign out_free            = !o_rsp_valid || i_rsp_ready;
+  assign c1_keep             = (ctx.epoch == i_epoch) && !i_link_reset;
+  assign c1_finish           = c1_valid_r && (!c1_keep || out_free);
+  assign c1_release          = c1_finish;
+
+  assign o_done_valid        = c1_finish;
+  assign o_done_src          = ctx.src;
+  assign o_done_hz           = ctx.hz;
+  assign o_done_tag          = ctx.block_tag;
+  assign o_done_idx          = c1_idx_r;
+
+  txn_hdr_t                                rsp_hdr;
+  logic     [BLOCK_CHUNKS-1:0][SLOT_W-1:0] rsp_data;
+  logic                                    out_load;
+  logic                                    out_valid_r;
+  txn_hdr_t                                out_hdr_r;
+  logic     [BLOCK_CHUNKS-1:0][SLOT_W-1:0] out_data_r;
+
+  always_comb begin
+    logic is_atomic_op;
+    logic [AXI_RESP_W-1:0] status;
+    is_atomic_op = opcode_e'(ctx.opcode) inside {OP_ATOMIC_STORE, OP_ATOMIC_LOAD, OP_ATOMIC_SWAP,
+                                      OP_ATOMIC_COMPARE};
+    status = c1_resp_r;
+    rsp_hdr = '0;
+    rsp_hdr.vc = VC_RSP;
+    case (opcode_e'(ctx.opcode))
+      OP_READ: rsp_hdr.opcode = OP_READ_RESP;
+      OP_ATOMIC_LOAD, OP_ATOMIC_SWAP, OP_ATOMIC_COMPARE: rsp_hdr.opcode = OP_ATOMIC_RESP;
+      default: rsp_hdr.opcode = OP_WRITE_RESP;
+    endcase
+    rsp_hdr.src    = i_node_id;
+    rsp_hdr.dst    = ctx.src;
+    rsp_hdr.tag    = ctx.tag;
+    rsp_hdr.gen    = ctx.gen;
+    rsp_hdr.addr   = ctx.addr;
+    rsp_hdr.len_m1 = ctx.len_m1;
+    if (is_atomic_op) begin
+      rsp_hdr.first_chunk = ctx.addr[BLOCK_OFS_W-1-:CHUNK_W];
+      rsp_hdr.last_chunk  = ctx.addr[BLOCK_OFS_W-1-:CHUNK_W];
+    end else begin
+      rsp_hdr.first_chunk = ctx.first_chunk;
+      rsp_hdr.last_chunk  = ctx.last_chunk;
+    end
+    rsp_hdr.has_data = (rsp_hdr.opcode != OP_WRITE_RESP) &&
+        (status == RESP_OKAY || status == RESP_EXOKAY);
+    rsp_hdr.has_mask = 1'b0;
+    rsp_hdr.size = ctx.size;
+    rsp_hdr.atop = ctx.atop;
+    rsp_hdr.resp = status;
+  end
+
+  always_comb begin
+    logic first_word;
+    first_word = ctx.first_chunk[CHUNK_W-1];
+    rsp_data   = '0;
+    if (c1_kind_r == C_READ) begin
+      rsp_data[WORD_GROUPS-1:0] = asm_data_r[c1_slot_r][0];
+      rsp_data[BLOCK_CHUNKS-1:WORD_GROUPS] = first_word ? asm_data_r[c1_slot_r][0] :
+          asm_data_r[c1_slot_r][1];
+    end else begin
+      rsp_data[ctx.addr[BLOCK_OFS_W-1-:CHUNK_W]] = c1_chunk_r;
+    end
+  end
+
+  assign out_load = c1_finish && c1_keep;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) out_valid_r <= 1'b0;
+    else if (i_link_reset) out_valid_r <= 1'b0;
+    else if (out_load) out_valid_r <= 1'b1;
+    else if (i_rsp_ready) out_valid_r <= 1'b0;
+  end
+
+  // the output word loads only with a response, its data only when it carries data
+  always_ff @(posedge i_clk) begin
+    if (out_load) out_hdr_r <= rsp_hdr;
+    if (out_load && rsp_hdr.has_data) out_data_r <= rsp_data;
+  end
+
+  assign o_rsp_valid    = out_valid_r;
+  assign o_rsp_txn.hdr  = out_hdr_r;
+  assign o_rsp_txn.mask = '0;
+  assign o_rsp_txn.data = out_data_r;
+
+  // completion registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c1_valid_r <= 1'b0;
+      c1_kind_r  <= C_READ;
+      c1_idx_r   <= '0;
+      c1_resp_r  <= '0;
+      c1_slot_r  <= 1'b0;
+    end else begin
+      if (c0_go) begin
+        c1_valid_r <= 1'b1;
+        c1_kind_r  <= done_kind_e'(c0_kind);
+        c1_idx_r   <= c0_idx;
+        c1_slot_r  <= drain_r;
+        case (done_kind_e'(c0_kind))
+          C_READ:   c1_resp_r <= asm_resp_r[drain_r];
+          C_WRITE:  c1_resp_r <= b_resp;
+          C_ATOMIC: c1_resp_r <= i_atomic_done_resp;
+          default:  c1_resp_r <= err_resp;
+        endcase
+      end else if (c1_finish) begin
+        c1_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (c0_go && c0_grant[C_ATOMIC]) c1_chunk_r <= i_atomic_done_data;
+  end
+
+  // read assembly slots
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      asm_full_r <= '0;
+      asm_resp_r <= '0;
+      asm_beat_r <= 1'b0;
+      fill_r     <= 1'b0;
+      drain_r    <= 1'b0;
+    end else begin
+      if (r_read) begin
+        asm_resp_r[fill_r] <= asm_beat_r ? worst_resp(asm_resp_r[fill_r], i_m_rresp) : i_m_rresp;
+        asm_beat_r         <= !i_m_rlast;
+        if (i_m_rlast) begin
+          asm_full_r[fill_r] <= 1'b1;
+          fill_r             <= !fill_r;
+        end
+      end
+      if (rdq_pop) drain_r <= !drain_r;
+      if (c1_finish && c1_kind_r == C_READ) asm_full_r[c1_slot_r] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (r_read) asm_data_r[fill_r][asm_beat_r] <= i_m_rdata;
+  end
+
+  // write lists
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      whead_r  <= '0;
+      wtail_r  <= '0;
+      wcount_r <= '0;
+    end else begin
+      logic [LIST_COUNT_W-1:0] pop_count;
+      if (wlist_pop) begin
+        whead_r[wlist_pop_src] <= wnext_r[whead_r[wlist_pop_src]];
+      end
+      if (i_write_issue) begin
+        wtail_r[i_write_src] <= o_irt_idx;
+        pop_count = wcount_r[i_write_src] -
+            LIST_COUNT_W'(wlist_pop && wlist_pop_src == i_write_src);
+        if (pop_count == '0) whead_r[i_write_src] <= o_irt_idx;
+      end
+      for (int unsigned src = 0; src < NUM_SOURCES; src++) begin
+        logic up;
+        logic down;
+        up   = i_write_issue && (i_write_src == SRC_W'(src));
+        down = wlist_pop && (wlist_pop_src == SRC_W'(src));
+        if (up && !down) wcount_r[src] <= wcount_r[src] + 1'b1;
+        else if (down && !up) wcount_r[src] <= wcount_r[src] - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_write_issue && wcount_r[i_write_src] != '0) wnext_r[wtail_r[i_write_src]] <= o_irt_idx;
+  end
+
+`ifndef SYNTHESIS
+  a_r_known_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_m_rvalid |-> i_m_rid == MID_READ ||
+      (i_m_rid >= MID_ATOMIC_BASE && i_m_rid < MID_ATOMIC_BASE + M_ID_W'(ATOMIC_POOL)));
+  a_r_read_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_read |-> rdq_valid);
+  // an atomic beat never lands in a read slot, and a read burst never splits around it
+  a_r_atomic_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_atomic |-> i_m_rlast);
+  a_r_not_mixed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_atomic |=> $stable(
+      asm_beat_r
+  ) && $stable(
+      fill_r
+  ));
+  a_b_known_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_m_bvalid |-> i_m_bid[M_ID_W-1-:2] == 2'b01 ||
+      (i_m_bid >= MID_ATOMIC_BASE && i_m_bid < MID_ATOMIC_BASE + M_ID_W'(ATOMIC_POOL)));
+  a_b_write_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wlist_pop |-> wcount_r[wlist_pop_src] != '0);
+  a_out_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rsp_valid && !i_rsp_ready && !i_link_reset |=> o_rsp_valid && $stable(
+      o_rsp_txn
+  ));
+  a_read_order_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_read_issue |-> rdq_ready);
+  a_read_order_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rdq_count <= o_irt_used);
+  a_queue_counts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(b_count) <= B_DEPTH && 32'(err_count) <= ERR_DEPTH);
+  a_err_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_err_valid |-> o_err_ready);
+  c_rready_low :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_m_rvalid && !o_m_rready);
+  c_atomic_inside_burst :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) r_atomic && asm_beat_r);
+  c_discard_old_epoch :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) c1_finish && !c1_keep);
+`endif
+
+endmodule

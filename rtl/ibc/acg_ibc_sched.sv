@@ -1,0 +1,445 @@
+module acg_ibc_sched
+  import acg_pkg::*;
+  import acg_ibc_pkg::*;
+(
+    input  logic                                           i_clk,
+    input  logic                                           i_rst_n,
+    input  logic                                           i_enq_valid,
+    input  logic        [          SRC_W-1:0]              i_enq_src,
+    input  logic        [      IBC_HDR_W-1:0]              i_enq_entry,
+    input  logic                                           i_open_valid_nxt,
+    input  logic        [      IBC_HDR_W-1:0]              i_open_entry_nxt,
+    input  logic        [IBC_HDR_ENTRIES-1:0]              i_aborted,
+    output logic                                           o_hdr_ren,
+    output logic        [      IBC_HDR_W-1:0]              o_hdr_raddr,
+    input  entry_t                                         i_hdr_rdata,
+    output logic                                           o_hdr_release,
+    output logic        [      IBC_HDR_W-1:0]              o_hdr_release_idx,
+    output logic                                           o_credit_req_hdr,
+    input  logic        [        EPOCH_W-1:0]              i_epoch,
+    input  logic        [    NUM_SOURCES-1:0][ADMIT_W-1:0] i_admit_limit,
+    input  logic                                           i_done_valid,
+    input  logic        [          SRC_W-1:0]              i_done_src,
+    input  hz_kind_e                                       i_done_hz,
+    input  logic        [    BLOCK_TAG_W-1:0]              i_done_tag,
+    input  logic        [          IRT_W-1:0]              i_done_idx,
+    input  logic                                           i_irt_valid,
+    input  logic        [          IRT_W-1:0]              i_irt_idx,
+    output logic                                           o_irt_alloc,
+    output ctx_t                                           o_irt_ctx,
+    input  logic                                           i_ar_ok,
+    input  logic                                           i_aw_ok,
+    input  logic                                           i_atomic_ok,
+    input  logic                                           i_job_ok,
+    input  logic                                           i_err_ok,
+    output logic                                           o_ar_valid,
+    output logic        [         ADDR_W-1:0]              o_ar_addr,
+    output logic                                           o_ar_len,
+    output logic                                           o_aw_valid,
+    output logic        [         ADDR_W-1:0]              o_aw_addr,
+    output logic                                           o_aw_len,
+    output logic        [          SRC_W-1:0]              o_aw_src,
+    output logic                                           o_atomic_valid,
+    output atomic_req_t                                    o_atomic_req,
+    input  logic        [     SLOT_IDX_W-1:0]              i_atomic_slot,
+    output logic                                           o_job_valid,
+    output job_t                                           o_job,
+    output logic                                           o_err_valid,
+    output logic        [     AXI_RESP_W-1:0]              o_err_resp,
+    output logic                                           o_decerr,
+    output logic                                           o_slverr
+);
+
+  localparam int unsigned COUNT_W = $clog2(IBC_HDR_ENTRIES + 1);
+  localparam int unsigned INFL_W = ADMIT_W + 1;
+
+  typedef enum logic [2:0] {
+    K_READ   = 3'd0,
+    K_WRITE  = 3'd1,
+    K_ATOMIC = 3'd2,
+    K_ERROR  = 3'd3
+  } kind_e;
+
+  // source queues
+  logic [NUM_SOURCES-1:0][IBC_HDR_W-1:0] head_r;
+  logic [NUM_SOURCES-1:0][IBC_HDR_W-1:0] head_nxt;
+  logic [NUM_SOURCES-1:0][IBC_HDR_W-1:0] tail_r;
+  logic [NUM_SOURCES-1:0][COUNT_W-1:0] count_r;
+  logic [NUM_SOURCES-1:0][COUNT_W-1:0] count_nxt;
+  logic [NUM_SOURCES-1:0][INFL_W-1:0] infl_r;
+  logic [NUM_SOURCES-1:0][INFL_W-1:0] infl_nxt;
+  logic [NUM_SOURCES-1:0] wait_r;
+  logic [NUM_SOURCES-1:0] wait_nxt;
+  logic [NUM_SOURCES-1:0][WAKE_W-1:0] wait_tag_r;
+  logic [NUM_SOURCES-1:0][WAKE_W-1:0] wait_tag_nxt;
+  logic [NUM_SOURCES-1:0] elig_r;
+  logic [NUM_SOURCES-1:0] touched;
+  logic [NUM_SOURCES-1:0] elig_nxt;
+  logic [IBC_HDR_ENTRIES-1:0][IBC_HDR_W-1:0] next_r;
+  logic enq_live;
+
+  // pick pipeline
+  logic pick_en;
+  logic pick_any;
+  logic [NUM_SOURCES-1:0] pick_grant;
+  logic [SRC_W-1:0] pick_src;
+  logic pk_valid_r;
+  logic pk_fresh_r;
+  logic [SRC_W-1:0] pk_src_r;
+  logic [IBC_HDR_W-1:0] pk_entry_r;
+  logic [IBC_HDR_W-1:0] pk_entry;
+  logic pk_cancel;
+  logic fresh_update;
+
+  logic d1_valid_r;
+  logic [SRC_W-1:0] d1_src_r;
+  logic [IBC_HDR_W-1:0] d1_entry_r;
+  logic d1_cancel;
+
+  logic d2_valid_r;
+  logic [SRC_W-1:0] d2_src_r;
+  logic [IBC_HDR_W-1:0] d2_entry_r;
+  kind_e d2_kind_r;
+  ctx_t d2_ctx_r;
+  job_t d2_job_r;
+  logic d2_has_data_r;
+  logic d2_first_word_r;
+  logic d2_last_word_r;
+  parse_err_e d2_err_r;
+
+  kind_e d1_kind;
+  parse_err_e d1_err;
+  logic d1_has_data;
+  ctx_t d1_ctx;
+  job_t d1_job;
+
+  logic write_busy;
+  logic atomic_busy;
+  logic hazard;
+  logic resources_ok;
+  logic stall;
+  logic adv;
+  logic resolve;
+  logic squash;
+  logic issue;
+  logic dec_wakes;
+  logic [1:0] squash_extra;
+
+  // pick: round robin over eligible sources
+  acg_rr_arb #(
+      .N(NUM_SOURCES)
+  ) u_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (elig_r),
+      .i_advance  (pick_en),
+      .o_valid    (pick_any),
+      .o_grant    (pick_grant),
+      .o_grant_idx(pick_src)
+  );
+
+  assign pick_en      = (!pk_valid_r || adv) && !squash;
+
+  // the source state moves in the first cycle of a pick
+  assign pk_entry     = pk_fresh_r ? head_r[pk_src_r] : pk_entry_r;
+  assign pk_cancel    = squash && pk_valid_r && (pk_src_r == d2_src_r);
+  assign fresh_update = pk_valid_r && pk_fresh_r && !pk_cancel;
+  assign d1_cancel    = squash && d1_valid_r && (d1_src_r == d2_src_r);
+  assign squash_extra = 2'(d1_cancel) + 2'(pk_cancel && !pk_fresh_r);
+
+  assign o_hdr_ren    = adv && pk_valid_r;
+  assign o_hdr_raddr  = pk_entry;
+
+  // decode
+  always_comb begin
+    entry_t entry;
+    logic [BLOCK_OFS_W-1:0] stop;
+    entry  = i_hdr_rdata;
+    stop   = entry.addr[BLOCK_OFS_W-1:0] + entry.len_m1;
+    d1_err = entry.err;
+    if (i_aborted[d1_entry_r]) d1_err = ERR_SLV;
+    if (d1_err != ERR_NONE) d1_kind = K_ERROR;
+    else if (entry.opcode == OP_READ) d1_kind = K_READ;
+    else if (entry.opcode == OP_WRITE) d1_kind = K_WRITE;
+    else d1_kind = K_ATOMIC;
+
+    d1_ctx.epoch = entry.epoch;
+    d1_ctx.hz = (d1_kind == K_WRITE) ? HZ_WRITE : (d1_kind == K_ATOMIC) ? HZ_ATOMIC : HZ_NONE;
+    d1_ctx.block_tag = block_tag(entry.addr[ADDR_W-1:BLOCK_OFS_W]);
+    d1_ctx.atop = entry.atop;
+    d1_ctx.size = entry.size;
+    d1_ctx.last_chunk = entry.last_chunk;
+    d1_ctx.first_chunk = entry.first_chunk;
+    d1_ctx.len_m1 = entry.len_m1;
+    d1_ctx.addr = entry.addr;
+    d1_ctx.gen = entry.gen;
+    d1_ctx.tag = entry.tag;
+    d1_ctx.src = entry.src;
+    d1_ctx.opcode = entry.opcode;
+
+    d1_has_data = entry.has_data;
+    d1_job.kind = (d1_kind == K_WRITE) ? JOB_WRITE : (d1_kind == K_ATOMIC) ? JOB_OPND : JOB_DROP;
+    d1_job.granule = entry.granule;
+    d1_job.first_word = (d1_kind == K_ATOMIC) ? entry.addr[BLOCK_OFS_W-1] :
+        entry.first_chunk[CHUNK_W-1];
+    d1_job.last_word = (d1_kind == K_ATOMIC) ? entry.addr[BLOCK_OFS_W-1] :
+        entry.last_chunk[CHUNK_W-1];
+    d1_job.has_mask = entry.has_mask;
+    d1_job.start = entry.addr[BLOCK_OFS_W-1:0];
+    d1_job.stop = stop;
+    d1_job.slot = '0;
+    d1_job.credit = 1'b1;
+    d1_job.epoch = entry.epoch;
+  end
+
+  // hazard table
+  acg_ibc_hazard u_hazard (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_lookup     (d2_ctx_r.block_tag),
+      .o_write_busy (write_busy),
+      .o_atomic_busy(atomic_busy),
+      .i_insert     (issue && (d2_ctx_r.hz != HZ_NONE)),
+      .i_insert_idx (i_irt_idx),
+      .i_insert_kind(d2_ctx_r.hz),
+      .i_insert_tag (d2_ctx_r.block_tag),
+      .i_remove     (i_done_valid && (i_done_hz != HZ_NONE)),
+      .i_remove_idx (i_done_idx)
+  );
+
+  // issue decision
+  // a stall never waits on the hazard lookup, so that lookup stays off the stall path
+  always_comb begin
+    case (d2_kind_r)
+      K_READ: begin
+        hazard       = write_busy || atomic_busy;
+        resources_ok = i_irt_valid && i_ar_ok;
+      end
+      K_WRITE: begin
+        hazard       = atomic_busy;
+        resources_ok = i_irt_valid && i_aw_ok;
+      end
+      K_ATOMIC: begin
+        hazard       = write_busy || atomic_busy;
+        resources_ok = i_irt_valid && i_atomic_ok;
+      end
+      default: begin
+        hazard       = 1'b0;
+        resources_ok = i_irt_valid && i_err_ok && (!d2_has_data_r || i_job_ok);
+      end
+    endcase
+  end
+
+  assign stall             = d2_valid_r && !resources_ok;
+  assign adv               = !stall;
+  assign resolve           = d2_valid_r && adv;
+  assign squash            = resolve && hazard;
+  assign issue             = resolve && !hazard;
+
+  // issue outputs
+  assign o_hdr_release     = issue;
+  assign o_hdr_release_idx = d2_entry_r;
+  assign o_credit_req_hdr  = issue && (d2_ctx_r.epoch == i_epoch);
+  assign o_irt_alloc       = issue;
+  assign o_irt_ctx         = d2_ctx_r;
+
+  assign o_ar_valid        = issue && (d2_kind_r == K_READ);
+  assign o_ar_addr         = {d2_ctx_r.addr[ADDR_W-1:BLOCK_OFS_W], d2_first_word_r, 7'd0};
+  assign o_ar_len          = d2_last_word_r && !d2_first_word_r;
+
+  assign o_aw_valid        = issue && (d2_kind_r == K_WRITE);
+  assign o_aw_addr         = o_ar_addr;
+  assign o_aw_len          = o_ar_len;
+  assign o_aw_src          = d2_ctx_r.src;
+
+  assign o_atomic_valid    = issue && (d2_kind_r == K_ATOMIC);
+  assign o_atomic_req.irt  = i_irt_idx;
+  assign o_atomic_req.addr = d2_ctx_r.addr;
+  assign o_atomic_req.size = d2_ctx_r.size;
+  assign o_atomic_req.atop = d2_ctx_r.atop;
+
+  always_comb begin
+    o_job = d2_job_r;
+    if (d2_kind_r == K_ATOMIC) o_job.slot = i_atomic_slot;
+  end
+  assign o_job_valid = issue && (d2_kind_r inside {K_WRITE, K_ATOMIC} || d2_has_data_r);
+
+  assign o_err_valid = issue && (d2_kind_r == K_ERROR);
+  assign o_err_resp  = (d2_err_r == ERR_DEC) ? RESP_DECERR : RESP_SLVERR;
+  // error events count only answers that go to the current link
+  assign o_decerr    = o_err_valid && (d2_err_r == ERR_DEC) && (d2_ctx_r.epoch == i_epoch);
+  assign o_slverr    = o_err_valid && (d2_err_r != ERR_DEC) && (d2_ctx_r.epoch == i_epoch);
+
+  assign dec_wakes   = i_done_valid && (i_done_hz != HZ_NONE);
+
+  // source state
+  always_comb begin
+    head_nxt     = head_r;
+    count_nxt    = count_r;
+    infl_nxt     = infl_r;
+    wait_nxt     = wait_r;
+    wait_tag_nxt = wait_tag_r;
+
+    if (fresh_update) begin
+      count_nxt[pk_src_r] = count_r[pk_src_r] - 1'b1;
+      head_nxt[pk_src_r]  = next_r[head_r[pk_src_r]];
+      infl_nxt[pk_src_r]  = infl_r[pk_src_r] + 1'b1;
+    end
+
+    if (i_enq_valid) begin
+      if (count_nxt[i_enq_src] == '0) head_nxt[i_enq_src] = i_enq_entry;
+      count_nxt[i_enq_src] = count_nxt[i_enq_src] + 1'b1;
+    end
+
+    if (i_done_valid) infl_nxt[i_done_src] = infl_nxt[i_done_src] - 1'b1;
+
+    for (int unsigned src = 0; src < NUM_SOURCES; src++) begin
+      if (wait_r[src] && dec_wakes && (i_done_tag[WAKE_W-1:0] == wait_tag_r[src]))
+        wait_nxt[src] = 1'b0;
+    end
+
+    // a squashed source restarts at its blocked entry
+    if (squash) begin
+      head_nxt[d2_src_r]  = d2_entry_r;
+      count_nxt[d2_src_r] = count_nxt[d2_src_r] + 1'b1 + COUNT_W'(squash_extra);
+      infl_nxt[d2_src_r]  = infl_nxt[d2_src_r] - 1'b1 - INFL_W'(squash_extra);
+      if (!(dec_wakes && (i_done_tag == d2_ctx_r.block_tag))) begin
+        wait_nxt[d2_src_r]     = 1'b1;
+        wait_tag_nxt[d2_src_r] = d2_ctx_r.block_tag[WAKE_W-1:0];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned src = 0; src < NUM_SOURCES; src++) begin
+      touched[src] = (fresh_update && pk_src_r == SRC_W'(src)) ||
+          (i_enq_valid && i_enq_src == SRC_W'(src)) ||
+          (i_done_valid && i_done_src == SRC_W'(src)) ||
+          (squash && d2_src_r == SRC_W'(src)) || (wait_r[src] != wait_nxt[src]);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned src = 0; src < NUM_SOURCES; src++) begin
+      elig_nxt[src] = !(pick_en && pick_grant[src]) && (count_nxt[src] != '0) && !wait_nxt[src] &&
+          !(i_open_valid_nxt && (head_nxt[src] == i_open_entry_nxt)) &&
+          (infl_nxt[src] < INFL_W'(i_admit_limit[src]));
+    end
+  end
+
+  assign enq_live = (count_r[i_enq_src] != '0) || (pk_valid_r && pk_src_r == i_enq_src) ||
+      (d1_valid_r && d1_src_r == i_enq_src) || (d2_valid_r && d2_src_r == i_enq_src);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_r     <= '0;
+      tail_r     <= '0;
+      count_r    <= '0;
+      infl_r     <= '0;
+      wait_r     <= '0;
+      wait_tag_r <= '0;
+      elig_r     <= '0;
+    end else begin
+      // a source's state loads only in a cycle that touches it
+      for (int unsigned src = 0; src < NUM_SOURCES; src++) begin
+        if (touched[src]) begin
+          head_r[src]     <= head_nxt[src];
+          count_r[src]    <= count_nxt[src];
+          infl_r[src]     <= infl_nxt[src];
+          wait_r[src]     <= wait_nxt[src];
+          wait_tag_r[src] <= wait_tag_nxt[src];
+        end
+      end
+      elig_r <= elig_nxt;
+      if (i_enq_valid) tail_r[i_enq_src] <= i_enq_entry;
+    end
+  end
+
+  // links are written only behind a live tail, so a recycled entry is never relinked
+  always_ff @(posedge i_clk) begin
+    if (i_enq_valid && enq_live) next_r[tail_r[i_enq_src]] <= i_enq_entry;
+  end
+
+  // pipeline registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pk_valid_r      <= 1'b0;
+      pk_fresh_r      <= 1'b0;
+      pk_src_r        <= '0;
+      pk_entry_r      <= '0;
+      d1_valid_r      <= 1'b0;
+      d1_src_r        <= '0;
+      d1_entry_r      <= '0;
+      d2_valid_r      <= 1'b0;
+      d2_src_r        <= '0;
+      d2_entry_r      <= '0;
+      d2_kind_r       <= K_ERROR;
+      d2_has_data_r   <= 1'b0;
+      d2_first_word_r <= 1'b0;
+      d2_last_word_r  <= 1'b0;
+      d2_err_r        <= ERR_NONE;
+      d2_ctx_r        <= '0;
+      d2_job_r        <= '0;
+    end else begin
+      if (pick_en && pick_any) begin
+        pk_valid_r <= 1'b1;
+        pk_fresh_r <= 1'b1;
+        pk_src_r   <= pick_src;
+      end else if (adv || pk_cancel) begin
+        pk_valid_r <= 1'b0;
+        pk_fresh_r <= 1'b0;
+      end else begin
+        pk_fresh_r <= 1'b0;
+      end
+      if (pk_fresh_r) pk_entry_r <= head_r[pk_src_r];
+
+      if (adv) begin
+        d1_valid_r <= pk_valid_r && !pk_cancel;
+        d1_src_r   <= pk_src_r;
+        d1_entry_r <= pk_entry;
+        d2_valid_r <= d1_valid_r && !d1_cancel;
+        if (d1_valid_r) begin
+          d2_src_r        <= d1_src_r;
+          d2_entry_r      <= d1_entry_r;
+          d2_kind_r       <= d1_kind;
+          d2_has_data_r   <= d1_has_data;
+          d2_first_word_r <= i_hdr_rdata.first_chunk[CHUNK_W-1];
+          d2_last_word_r  <= i_hdr_rdata.last_chunk[CHUNK_W-1];
+          d2_err_r        <= d1_err;
+          d2_ctx_r        <= d1_ctx;
+          d2_job_r        <= d1_job;
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_count_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fresh_update |-> count_r[pk_src_r] != '0);
+  a_infl_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_done_valid |-> infl_r[i_done_src] != '0);
+  a_pick_needs_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_en && pick_any |-> !pk_valid_r || adv);
+  a_irt_on_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irt_alloc |-> i_irt_valid);
+  a_squash_memory_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      squash |-> d2_kind_r inside {K_READ, K_WRITE, K_ATOMIC});
+  c_squash :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) squash);
+  c_squash_cancels_younger :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) squash && (d1_cancel || pk_cancel));
+  c_squash_with_enqueue :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      squash && i_enq_valid && (i_enq_src == d2_src_r));
+  c_enqueue_while_picked :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      fresh_update && i_enq_valid && (i_enq_src == pk_src_r) && (count_r[pk_src_r] == 1));
+  c_stall :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) stall);
+`endif
+
+endmodule
