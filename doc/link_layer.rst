@@ -1,0 +1,340 @@
+Link-layer protocol
+===================
+
+The data link layer (acg_dll) delivers payload flits to the peer exactly once and in order
+over a channel that can corrupt and drop flits but never reorders them. Every flit carries a
+link header in slot 0 of beat 0 and a CRC in slot 7 of beat 1. Payload flits are numbered
+and kept in the replay buffer until the peer acknowledges them, and a lost flit is recovered
+by go-back-N replay. Control flits carry acknowledges, naks, credit returns and power fields
+without a sequence number. Init flits bring the link up and let each side detect a reset of
+its peer. The link power manager (acg_lpm) changes the lane width through fields of the same
+header.
+
+Header fields
+-------------
+
+The header and the CRC are rebuilt every time a flit is sent, so a replayed flit carries the
+current acknowledge, nak count, credit returns and power fields.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - payload flit
+     - control flit
+     - init flit
+   * - kind
+     - FLIT_PAYLOAD
+     - FLIT_CONTROL
+     - FLIT_INIT
+   * - seq
+     - sequence number of the flit
+     - next fresh sequence number, ignored by the receiver
+     - 0
+   * - ack
+     - expected sequence number minus 1
+     - as payload
+     - 0, ignored
+   * - nak
+     - nak count
+     - as payload
+     - 0, ignored
+   * - credit
+     - cumulative credit returns since link up
+     - as payload
+     - credit grants
+   * - epoch
+     - own epoch
+     - own epoch
+     - own epoch, 0 while unknown
+   * - peer_epoch
+     - epoch recorded for the peer
+     - as payload
+     - as payload, 0 if none
+   * - pm
+     - power fields
+     - power fields
+     - lane state
+   * - node
+     - own node ID
+     - own node ID
+     - own node ID
+
+Sequence numbers and acknowledges
+---------------------------------
+
+Sequence numbers are 12 bits wide and wrap. The transmitter and the receiver both start at 0
+when the link comes up, so the ack field reads 0xFFF until the first flit is committed. The
+replay buffer holds at most 144 flits, which is below half the sequence space, so a received
+sequence number always classifies without ambiguity.
+
+A flit with a bad CRC or an uncorrectable-FEC flag is discarded whole, and nothing in its
+header is used. A good flit of the current epochs is handled in this order: acknowledge, nak
+count, credit returns, power fields, then the payload. The header is taken from every good
+flit, including one whose payload is then dropped, because the channel keeps order and every
+header carries current values. Let d be the flit's sequence number minus the expected one,
+modulo 4096.
+
+.. list-table::
+   :header-rows: 1
+
+   * - d
+     - meaning
+     - action
+   * - 0
+     - next flit
+     - commit, advance the expected number, owe an acknowledge, clear the outstanding nak
+   * - 2048 to 4095
+     - replay duplicate
+     - drop, owe an acknowledge (the duplicate shows that an acknowledge was lost)
+   * - 1 to 2047
+     - a flit was lost
+     - drop, send a nak unless one is outstanding
+
+An acknowledge value a frees every flit up to and including a. An owed acknowledge goes out
+on the next payload or control flit. If no payload flit is sent within ACK_DELAY cycles, a
+control flit carries it.
+
+Naks and replay
+---------------
+
+The nak count is two bits wide. The receiver increments it to request a replay and keeps
+one nak outstanding until a flit is committed. If no flit is committed within the nak repeat
+time, the count is incremented again. The transmitter starts exactly one replay for each
+change of the count that it sees, whatever the size of the change, after it has taken the
+acknowledge of the same flit.
+
+A replay resends, oldest first, every flit from the one after the acknowledged number up to
+the newest flit sent. It is also started when the oldest unacknowledged flit has waited for
+the replay timeout. A nak or timeout during a replay restarts it from the oldest
+unacknowledged flit at the next flit boundary. Fresh flits wait while a replay runs, and a
+full replay buffer stops them too. REPLAY_LIMIT replays in a row without an acknowledge that
+frees a flit take the link down.
+
+The replay buffer is indexed by its own read and write pointers, which wrap at 144 flits,
+and never by the sequence number. A fresh flit is written as it enters the header stage, and
+a replayed flit is read one cycle before it enters that stage. The read address is held, and
+the word read again, while the output is stalled. Payload flits, fresh or replayed, are not
+sent while the power manager holds payload.
+
+.. list-table::
+   :header-rows: 1
+
+   * - timer
+     - length
+     - runs while
+   * - acknowledge delay
+     - ACK_DELAY cycles
+     - an acknowledge or credit return is owed and no payload flit is sent
+   * - nak repeat
+     - REPLAY_TIMEOUT cycles at x4, twice that at x2, four times at x1
+     - a nak is outstanding and the lanes are up
+   * - replay timeout
+     - as nak repeat
+     - a flit is unacknowledged, no replay runs and the lanes are up
+   * - level repeat
+     - CTRL_INTERVAL cycles
+     - a nak, an init answer or a width handshake is unanswered
+   * - quiet time
+     - REPLAY_TIMEOUT cycles
+     - after reset, before the first received flit is used
+
+REPLAY_TIMEOUT must exceed the acknowledge round trip at x4.
+
+Credit returns
+--------------
+
+Every payload and control flit carries the cumulative credit returns of each channel since
+the link came up. The transmitter adds the difference to the last value it saw, modulo 4096,
+to its available credit. A transaction takes its credits once, when it is first sent, and
+replays take none. Available credit never falls below zero and never exceeds the grant.
+
+A credit return is owed until a payload flit has carried it. With nothing else to send within
+ACK_DELAY cycles, the link layer sends a payload flit whose slots are all empty. It is
+acknowledged and replayed like any other payload flit. A control flit also carries the
+returns, but it is not acknowledged, so a lost one would leave a waiting peer without
+credit for good on a quiet link.
+
+Initialization and epochs
+-------------------------
+
+Each side keeps an 8-bit epoch of its own and the epoch it recorded for its peer. Epoch 0
+means unknown, and incrementing skips 0. Nothing of the epochs survives a reset.
+
+After reset a side sends init flits with epoch 0 but ignores every received flit for the
+quiet time, so that no flit sent before the reset, and no answer to one, can reach its
+initialization. While its own epoch is unknown, the first good
+flit from the peer sets it to the peer_epoch field plus one, or to 1 if that field is 0. A
+side in initialization sends an init flit every CTRL_INTERVAL cycles, records the epoch and
+credit grants of every init flit with a nonzero epoch, and comes up on the first good flit
+of any kind whose epoch is the one recorded and whose peer_epoch is its own. A payload or
+control flit that brings a side up is then handled as a flit of the new link.
+
+A side that is up answers an init flit of the recorded epoch with a control flit and changes
+nothing else. An init flit with any other epoch, 0 included, means that the peer was reset
+or took the link down. The side then takes the link down itself.
+
+When a side takes the link down, by this rule or by the replay limit, it increments its own
+epoch, keeps the recorded peer epoch and returns to initialization. Link-dependent state is
+dropped as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - on link down
+   * - sequence numbers, acknowledge, nak count
+     - set to their link-up values when the link comes up
+   * - replay buffer
+     - emptied
+   * - credit counters
+     - reset to the peer's new grants
+   * - outstanding tags to the peer
+     - answered with SLVERR
+   * - queued requests and responses
+     - flushed
+   * - responses of inbound requests issued under an older epoch
+     - discarded
+   * - write-data granules of the older epoch
+     - released as their data is read out, without a credit return
+
+A side sends no init flit while write-data granules of the older epoch are still held, so the
+grants it advertises are free.
+
+Width handshake
+---------------
+
+Payload and control flits carry these power fields:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - pm.target
+     - advertised width, equal to the current width when no change is in progress
+   * - pm.agree
+     - the peer's target equals this side's target, and differs from the current width
+   * - pm.quiesced
+     - payload is held and no payload flit is open
+   * - pm.mask
+     - mask of the pending lane request, otherwise the current mask
+   * - pm.id
+     - completed lane changes modulo 4, for tracing only
+
+A side that is up and at rest starts a change by advertising a new target. A side whose peer
+advertises a target other than the current width takes that target if it has none of its
+own, or if the peer's is wider. A side whose target differs from the current width and
+equals the peer's target stops payload at the next flit boundary and raises its lane request
+with the target's mask. The responder therefore agrees as soon as it has taken the target,
+and the initiator quiesces when it sees the responder's target. The target is fixed from the
+request until the acknowledge. The PCS acknowledges a change in the number of lanes only when
+both sides request the same mask. After its acknowledge a side resumes payload at the new
+width, with sequence numbers, replay buffer and credits untouched. Control flits repeat the
+power fields every CTRL_INTERVAL cycles until the change completes.
+
+Idle
+----
+
+Idle belongs to one side. A side that is up at x1, at rest, with nothing unacknowledged,
+nothing owed and nothing to send requests mask 0000, and the PCS acknowledges without the
+peer. The side sends nothing while idle. It leaves idle by requesting 0001 and waiting for
+the acknowledge, which also needs no peer. A side leaves idle as soon as it has something to
+send, which includes an acknowledge owed for a received flit, an init flit or a width change
+advertised by the peer. The PCS keeps a transmit half in low-power idle only while its side
+presents mask 0000, so a side that is reset while idle can send again.
+
+Reset during a width change
+---------------------------
+
+A lane request is never withdrawn, so a side keeps a pending request through link down and
+initialization. An advertised target without a request is dropped when the link goes down.
+Init flits carry the lane state in pm.mask and pm.quiesced: the mask of a pending request
+with pm.quiesced set, otherwise the current mask, and 0000 if the sender was reset and has no
+acknowledged mask yet. A side that was reset does not know the lane width. On the first init
+flit it requests the peer's mask, or 1111 if the peer does not know either. The PCS
+acknowledges a request for the mask the lanes already have without the peer. A reset in the
+middle of a change therefore ends with both sides requesting the pending mask and completing
+the joint handshake, and payload is sent only when the link is up and the side's lanes are
+acknowledged.
+
+Model checking
+--------------
+
+Two Murphi models check the protocol before its RTL, and ``make model`` runs them with rumur.
+The message model (dv/model/acg_link_msg.m) has two sides, a lossy FIFO channel in each
+direction that can also duplicate init flits, resets, and a PCS that acknowledges lane
+requests as described above. A message that a state does not expect is an error. The
+pipeline model (dv/model/acg_link_pipe.m) steps the transmit stages (replay read, header
+stamp, two CRC stages, output register), the replay buffer with its pointers and the receive
+stages (beat hold, two CRC stages, commit) one clock at a time, with the packer, the PCS
+ready, channel errors, acknowledges, naks and timeouts as free inputs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - sizes
+     - checks
+     - states
+     - time
+   * - msg_handshake
+     - epochs 0 to 2, two resets, widths x1, x2, x4 and idle, channel of 2 flits, no payload
+     - init, epochs, peer reset, quiet time, width and idle handshake, reset during a width
+       change, liveness (the link can always return to rest at a common width)
+     - 1,005,057
+     - 27 s
+   * - msg_replay
+     - 3-bit sequence, replay buffer of 3 flits, 2-bit nak count, grant of 1 credit, replay
+       limit 2, channel of 2 flits, one reset, payload both ways, depth 14
+     - exactly-once in-order delivery with wraparound, replay data, buffer ownership,
+       credit bounds and balance, old epochs never accepted, deadlock
+     - about 7.3 million
+     - 26 s
+   * - pipe
+     - 3-bit sequence, replay buffer of 3 flits
+     - buffer ownership, replayed data, delivery order, one RAM access per cycle, liveness
+     - 1,861,006
+     - 111 s
+
+Times are for eight threads on a shared machine. The depth bound of msg_replay is applied per
+thread, so its state count varies by about one percent between runs.
+
+The models leave out the following. The message model runs payload and the width handshake
+in separate runs, because together they exceed five minutes, and its payload run is bounded
+in depth, so liveness of replay is checked only by the pipeline model and deadlock by the
+bounded run. Timers are abstract: a timer that must exceed the round trip expires only with
+nothing in flight. The quiet time is modeled as lasting until every flit that was in flight
+at the reset, and every answer to one, has arrived or been lost. Credits are one channel with
+a grant of 1. The pipeline model has one direction and a reverse path that delivers the
+receiver's current acknowledge and nak count at any time. The CRC and FEC are a bad-flit flag.
+
+Findings
+--------
+
+The models found two faults in the first version of these rules, and each is now a directed
+test.
+
+1. Reset without a quiet time. Side A is reset, and B sees the peer reset and answers with
+   init flits of its new epoch, which the channel duplicates. A takes the new epoch plus one
+   and sends an init flit with it, then is reset again while that flit is in the channel.
+   The restarted A takes a duplicate of B's init flit and picks the same epoch again. B comes
+   up on the stale init flit of the previous A, and the two incarnations of A cannot be told
+   apart. In a longer trace a side receives an acknowledge for a flit that it never sent,
+   which would free a real flit without delivery. The quiet time after reset removes every
+   flit that could carry stale epochs. Setting QUIET_TIME to 0 in the message model
+   reproduces this trace.
+2. Lost credit return on a quiet link. The receiver releases a granule and returns the
+   credit on a control flit, which is lost. The transmitter waits for credit, and neither
+   side has anything else to send. Credit returns now ride on payload flits, an empty one if
+   needed, so a loss is repaired by replay.
+
+Decisions taken while writing the models:
+
+- A side that comes up on a payload or control flit handles that flit at once.
+- A side that is up answers a repeated init flit with a control flit, because the peer may
+  still be waiting for its own epoch to be echoed.
+- A nak change that arrives when every flit has been acknowledged starts no replay.
+- A replay keeps running over entries freed by an acknowledge in the meantime. They are not
+  rewritten before the replay ends, because fresh flits wait.
+- The PCS leaves low-power idle of a transmit half when its side is reset.
