@@ -7,6 +7,7 @@ set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 enabled=$root/dv/mutants/enabled.txt
+waivers=$root/dv/mutants/waivers.tsv
 cd "$root"
 
 draw() {
@@ -82,6 +83,10 @@ run() {
     [ "$id" = id ] && continue
     grep -qx "$unit" "$enabled" || continue
     [ "$ids" != "  " ] && [[ "$ids" != *" $id "* ]] && continue
+    if cut -f1 "$waivers" | grep -qx "$id"; then
+      echo "WAIVED $id $unit $file:$line ($(awk -F'\t' -v id="$id" '$1 == id {print $2}' "$waivers"))"
+      continue
+    fi
     rows=$((rows + 1))
     run_one "$id" "$unit" "$file" "$line" "$old" "$new" "$test" > "$out/$id" &
     while [ "$(jobs -rp | wc -l)" -ge "${JOBS:-2}" ]; do wait -n; done
@@ -92,6 +97,12 @@ run() {
   killed=$(cat "$out"/* 2>/dev/null | grep -c '^KILLED')
   echo "mutants: $rows run, $killed killed, $((rows - killed)) not killed"
   rm -rf "$out"
+  local waived
+  waived=$(tail -n +2 "$waivers" | wc -l)
+  if [ "$waived" -gt 2 ]; then
+    echo "more than two waived mutants"
+    return 1
+  fi
   [ "$rows" -gt 0 ] && [ "$killed" -eq "$rows" ]
 }
 

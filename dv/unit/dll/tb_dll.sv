@@ -4,6 +4,10 @@ module tb_dll;
 
   localparam int unsigned SIDES = 2;
   localparam int unsigned HALF = 1 << (SEQ_W - 1);
+  localparam int unsigned NAK_INTERVALS = 3;
+  // count register and timer restart, then up to two beats of a flit already being framed
+  localparam int NAK_SLACK = 4;
+  localparam int unsigned PAUSE_AFTER = 50;
 
   typedef struct {
     pay_beat_t  beat;
@@ -58,6 +62,14 @@ module tb_dll;
   int                        duplicated_total;
   wire_t                     last_beat0       [SIDES];
   int                        link_downs       [SIDES];
+  int                        nak_test;
+  int                        nak_pause;
+  int                        base_load;
+  logic                      drop_next_payload[SIDES];
+  logic                      cut              [SIDES];
+  int                        payload_sent     [SIDES];
+  logic        [  NAK_W-1:0] nak_sent         [SIDES];
+  longint                    nak_moves        [SIDES]          [$];
 
   // per-side signals
   logic                      rst_n            [SIDES];
@@ -173,6 +185,19 @@ module tb_dll;
         .i_cfg          (cfg[s]),
         .o_events       (events[s])
     );
+  end
+
+  // link reset only when leaving link up, never from the block's own reset
+  for (genvar s = 0; s < SIDES; s++) begin : g_link_reset
+    logic pulse;
+    logic up_before;
+    assign pulse = link_reset[s];
+    // register the previous cycle by hand, $past of it returned the current value in verilator
+    always_ff @(posedge clk) up_before <= rst_n[s] && link_up[s];
+    // registers hold random values until the first reset edge
+    a_link_reset_leaves_up :
+    assert property (@(posedge clk) disable iff (cycle < 2) pulse |-> rst_n[s] && up_before)
+    else fail($sformatf("side %0d link reset while not leaving link up", s));
   end
 
   function automatic int chance(input int ppm);
@@ -318,6 +343,12 @@ module tb_dll;
       end
       default: fail($sformatf("side %0d flit kind %0d", s, hdr.kind));
     endcase
+    // nak field changes
+    if (hdr.kind != FLIT_INIT && hdr.nak != nak_sent[s]) begin
+      nak_moves[s].push_back(beat0_cycle);
+      nak_sent[s] = hdr.nak;
+    end
+
     // ack never ahead of what the peer has sent
     if (hdr.kind != FLIT_INIT) begin
       int sent;
@@ -398,6 +429,8 @@ module tb_dll;
     duplicated_total = 0;
     if (!$value$plusargs("blackout_at=%d", blackout_at)) blackout_at = 0;
     if (!$value$plusargs("blackout_len=%d", blackout_len)) blackout_len = 0;
+    if (!$value$plusargs("nak_repeat=%d", nak_test)) nak_test = 0;
+    if (!$value$plusargs("nak_pause=%d", nak_pause)) nak_pause = 100;
     max_cycles = traffic_cycles + 40000;
     void'($urandom(seed));
   end
@@ -457,6 +490,10 @@ module tb_dll;
       flip_beat[s]              = -1;
       flip_bit[s]               = 0;
       fec_flit[s]               = 1'b0;
+      drop_next_payload[s]      = 1'b0;
+      cut[s]                    = 1'b0;
+      payload_sent[s]           = 0;
+      nak_sent[s]               = '0;
     end
     window_cycles  = 0;
     max_tx_latency = 0;
@@ -492,6 +529,8 @@ module tb_dll;
       // transmit side: channel entry and flit check
       if (rst_n[s] && tx_valid[s] && tx_ready[s]) begin
         wire_t item;
+        link_hdr_t head;
+        head = link_hdr_t'(tx_data[s][SLOT_W-1:0]);
         if (!tx_last[s]) begin
           if (tx_have0[s]) fail($sformatf("side %0d two beat 0 in a row", s));
           tx_have0[s]       = 1'b1;
@@ -510,6 +549,13 @@ module tb_dll;
               (err_side == 2 || err_side == s)) begin
             drop_flit[s] = 1'b1;
           end
+          if (drop_next_payload[s] && head.kind == FLIT_PAYLOAD) begin
+            drop_flit[s]         = 1'b1;
+            drop_next_payload[s] = 1'b0;
+          end else if (cut[s]) begin
+            drop_flit[s] = 1'b1;
+          end
+          if (!drop_flit[s] && head.kind == FLIT_PAYLOAD) payload_sent[s]++;
           if (drop_flit[s]) dropped_total++;
           if (flip_beat[s] >= 0 || fec_flit[s]) flipped_total++;
         end else begin
@@ -686,7 +732,8 @@ module tb_dll;
     end
     sources_on = 1'b1;
     credits_on = 1'b1;
-    repeat (traffic_cycles) @(posedge clk);
+    if (nak_test != 0) run_nak_repeat();
+    else repeat (traffic_cycles) @(posedge clk);
     credits_on = 1'b0;
     sources_on = 1'b0;
 
@@ -710,6 +757,108 @@ module tb_dll;
     end
     finish_checks();
   end
+
+  // nak repeat, one round per lane mask
+  task automatic run_nak_repeat();
+    base_load = load[1];
+    nak_round(4'b1111, 0, 1'b0);
+    nak_round(4'b0011, 0, 1'b0);
+    nak_round(4'b0001, 0, 1'b0);
+    nak_round(4'b1111, nak_pause, 1'b0);
+    nak_round(4'b1111, 0, 1'b1);
+  endtask
+
+  // Side 1 loses one payload flit and the next one opens a gap at side 0. Every later flit is
+  // then dropped both ways, side 1's own replays included, so the gap is never filled and side
+  // 0 keeps repeating its nak. The spacing of the nak changes side 0 sends is measured.
+  task automatic nak_round(input logic [LANES-1:0] mask, input int pause, input logic disabled);
+    int scale;
+    int want;
+    int interval;
+    int expected;
+    int committed;
+    int flits;
+    longint start;
+    case (mask)
+      4'b0011: scale = 2;
+      4'b0001: scale = 4;
+      default: scale = 1;
+    endcase
+    for (int s = 0; s < SIDES; s++) begin
+      pm_tx[s].mask   <= mask;
+      pm_tx[s].target <= (mask == 4'b0001) ? WIDTH_X1 : (mask == 4'b0011) ? WIDTH_X2 : WIDTH_X4;
+    end
+    if (disabled) cfg[0].replay_timeout <= '0;
+    repeat (200) @(posedge clk);
+
+    // gap, then cut both directions
+    nak_moves[0].delete();
+    drop_next_payload[1] = 1'b1;
+    wait (!drop_next_payload[1]);
+    flits = payload_sent[1];
+    wait (payload_sent[1] != flits);
+    cut[0]  = 1'b1;
+    cut[1]  = 1'b1;
+    load[1] = 0;
+
+    // nak changes, the lanes go down once for the pause round
+    want    = cfg_timeout * scale;
+    start   = cycle;
+    while (nak_moves[0].size() < NAK_INTERVALS + 1 &&
+           cycle < start + (NAK_INTERVALS + 2) * want + pause + delay) begin
+      @(posedge clk);
+      if (pause != 0 && nak_moves[0].size() >= 2) begin
+        if (cycle == nak_moves[0][1] + PAUSE_AFTER) lanes_up[0] <= 1'b0;
+        if (cycle == nak_moves[0][1] + PAUSE_AFTER + pause) lanes_up[0] <= 1'b1;
+      end
+      if (disabled && nak_moves[0].size() > 1) break;
+    end
+    lanes_up[0] <= 1'b1;
+
+    if (disabled) begin
+      $display("repeat disabled: %0d nak changes in %0d cycles", nak_moves[0].size(),
+               cycle - start);
+      if (nak_moves[0].size() != 1) begin
+        fail($sformatf(
+             "nak changed %0d times with the repeat disabled, expected once", nak_moves[0].size()));
+      end
+    end else begin
+      for (int i = 1; i < nak_moves[0].size() && i <= NAK_INTERVALS; i++) begin
+        interval = int'(nak_moves[0][i] - nak_moves[0][i-1]);
+        expected = want + ((i == 2) ? pause : 0);
+        $display("mask %b: nak repeat after %0d cycles, expected %0d", mask, interval, expected);
+        if (interval < expected - NAK_SLACK || interval > expected + NAK_SLACK) begin
+          fail($sformatf(
+               "mask %b: nak repeat after %0d cycles, expected %0d +- %0d",
+               mask,
+               interval,
+               expected,
+               NAK_SLACK
+               ));
+        end
+      end
+      if (nak_moves[0].size() < NAK_INTERVALS + 1) begin
+        fail($sformatf(
+             "mask %b: %0d nak changes in %0d cycles, expected %0d",
+             mask,
+             nak_moves[0].size(),
+             cycle - start,
+             NAK_INTERVALS + 1
+             ));
+      end
+    end
+
+    // reopen and wait for the gap to fill
+    if (disabled) cfg[0].replay_timeout <= 16'(cfg_timeout);
+    cut[0]    = 1'b0;
+    cut[1]    = 1'b0;
+    load[1]   = base_load;
+    committed = delivered[0];
+    start     = cycle;
+    while (delivered[0] == committed && cycle < start + 8 * want + 1000) @(posedge clk);
+    if (delivered[0] == committed) fail($sformatf("mask %b: gap not filled after the cut", mask));
+    repeat (500) @(posedge clk);
+  endtask
 
   task automatic finish_checks();
     for (int s = 0; s < SIDES; s++) begin
