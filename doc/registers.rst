@@ -1,0 +1,235 @@
+Registers
+=========
+
+The registers are reached through a 32-bit APB4 completer with a 12-bit byte address. Every
+access completes with zero wait states, and ``o_apb_pready`` is high in every access phase
+once reset has ended. While ``i_rst_n`` is low ``o_apb_pready`` is low and no write takes
+effect. The register is selected in the setup phase and the read data is captured there, so
+a read of ``STATUS`` or ``IRQ_STATUS`` returns the value of the setup cycle. A write takes
+effect at the end of its access phase.
+
+Address bits 1 and 0 are ignored and ``PPROT`` is not checked. Writes honour ``PSTRB``, and
+only the bytes whose strobe is set are written. Reserved bits read as zero and ignore
+writes. A write to a read-only register is ignored and completes without error. An access
+to an address that is not listed below completes with ``PSLVERR`` set, a read returns zero
+and a write has no effect.
+
+Register map
+------------
+
+Offsets are in bytes. Access types are RO (read-only), RW (read-write) and W1C (a one
+written to a bit clears it, a zero leaves it unchanged).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 10 8 14 34
+
+   * - Offset
+     - Register
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x000
+     - ``ID``
+     - 31:0
+     - RO
+     - 0x4143_0100
+     - block identifier and version
+   * - 0x004
+     - ``CTRL.LINK_EN``
+     - 0
+     - RW
+     - 0
+     - link initialization starts when set
+   * - 0x004
+     - ``CTRL.NODE_ID``
+     - 13:8
+     - RW
+     - 0
+     - own node ID, the source of every request
+   * - 0x008
+     - ``STATUS.LINK_UP``
+     - 0
+     - RO
+     - 0
+     - link initialized
+   * - 0x008
+     - ``STATUS.WIDTH``
+     - 2:1
+     - RO
+     - 0
+     - current width: 0 idle, 1 x1, 2 x2, 3 x4
+   * - 0x008
+     - ``STATUS.LANES_UP``
+     - 3
+     - RO
+     - 0
+     - PCS lanes trained
+   * - 0x010
+     - ``GRANT_REQ_HDR``
+     - 11:0
+     - RW
+     - 128
+     - request header credits granted to the peer
+   * - 0x014
+     - ``GRANT_REQ_DATA``
+     - 11:0
+     - RW
+     - 128
+     - request data granules granted to the peer
+   * - 0x018
+     - ``GRANT_RSP_HDR``
+     - 11:0
+     - RW
+     - 512
+     - response header credits granted to the peer
+   * - 0x01C
+     - ``GRANT_RSP_DATA``
+     - 11:0
+     - RW
+     - 256
+     - response data granules granted to the peer
+   * - 0x020
+     - ``TAG_TIMEOUT``
+     - 15:0
+     - RW
+     - 0
+     - outstanding tag timeout in ticks of 256 cycles, 0 disables it
+   * - 0x024
+     - ``REPLAY_TIMEOUT``
+     - 15:0
+     - RW
+     - 1024
+     - replay timeout of the oldest unacknowledged flit, in cycles
+   * - 0x028
+     - ``REPLAY_LIMIT``
+     - 7:0
+     - RW
+     - 16
+     - replays without progress before the link is taken down
+   * - 0x02C
+     - ``ACK_DELAY``
+     - 7:0
+     - RW
+     - 16
+     - ack and credit coalescing delay, in cycles
+   * - 0x030
+     - ``CTRL_INTERVAL``
+     - 7:0
+     - RW
+     - 64
+     - repeat interval of unanswered link header levels, in cycles
+   * - 0x034
+     - ``RSP_GRANT_LIMIT``
+     - 7:0
+     - RW
+     - 8
+     - consecutive response grants while a request waits
+   * - 0x038
+     - ``ATOMIC_RETRY_LIMIT``
+     - 3:0
+     - RW
+     - 4
+     - retries of a failed exclusive write before SLVERR
+   * - 0x040
+     - ``IRQ_STATUS``
+     - 5:0
+     - W1C
+     - 0
+     - error events, one bit each (see below)
+   * - 0x044
+     - ``IRQ_ENABLE``
+     - 5:0
+     - RW
+     - 0
+     - interrupt enable, same bit layout as ``IRQ_STATUS``
+   * - 0x100 + 4s
+     - ``ADMIT_LIMIT[s]``
+     - 7:0
+     - RW
+     - 128
+     - requests of source node s (0 to 63) in flight to local memory, 0 blocks the source
+   * - 0x400 + 16i
+     - ``WIN_BASE_LO[i]``
+     - 31:0
+     - RW
+     - 0
+     - base address bits 43:12 of window i (0 to 63)
+   * - 0x404 + 16i
+     - ``WIN_BASE_HI[i].BASE``
+     - 3:0
+     - RW
+     - 0
+     - base address bits 47:44
+   * - 0x404 + 16i
+     - ``WIN_BASE_HI[i].DST``
+     - 13:8
+     - RW
+     - 0
+     - destination node of the window
+   * - 0x404 + 16i
+     - ``WIN_BASE_HI[i].ENABLE``
+     - 31
+     - RW
+     - 0
+     - window enabled
+   * - 0x408 + 16i
+     - ``WIN_MASK_LO[i]``
+     - 31:0
+     - RW
+     - 0
+     - mask of address bits 43:12
+   * - 0x40C + 16i
+     - ``WIN_MASK_HI[i]``
+     - 3:0
+     - RW
+     - 0
+     - mask of address bits 47:44
+
+Every other offset from 0x000 to 0xFFC answers ``PSLVERR``. The ranges 0x080 to 0x0FC and
+0x200 to 0x3FC are held for the counters and error logs.
+
+Interrupts
+----------
+
+Each bit of ``IRQ_STATUS`` is set by a one-cycle error event and stays set until software
+writes a one to it. An event in the same cycle as the write that clears its bit leaves the
+bit set. ``o_irq`` is high while any bit that is set in ``IRQ_STATUS``
+is also set in ``IRQ_ENABLE``. It follows a write to either register in the next cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 25 65
+
+   * - Bit
+     - Name
+     - Event
+   * - 0
+     - ``CRC_ERROR``
+     - a received flit failed its CRC or carried the uncorrectable-FEC flag
+   * - 1
+     - ``LINK_DOWN``
+     - the link went down
+   * - 2
+     - ``PEER_RESET``
+     - the peer was seen to reset
+   * - 3
+     - ``TAG_TIMEOUT``
+     - an outstanding request timed out and was answered with SLVERR
+   * - 4
+     - ``LATE_RESPONSE``
+     - a response for a timed-out tag arrived and was dropped
+   * - 5
+     - ``MALFORMED``
+     - a received transaction could not be parsed
+
+Address windows
+---------------
+
+An outbound address hits window i when ``ENABLE`` is set and address bits 47:12, masked by
+the window's mask, equal its base under the same mask. The lowest index that hits is used.
+A request that hits no window is answered with DECERR and never reaches the link. Each
+word of a window takes effect in the cycle after its write. Software should clear
+``ENABLE`` while it rewrites a window that is in use, to avoid matches on a half-written
+window.

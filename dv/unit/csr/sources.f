@@ -1,0 +1,3 @@
+rtl/pkg/acg_pkg.sv
+rtl/csr/acg_csr.sv
+dv/unit/csr/tb_csr.sv

@@ -1,0 +1,373 @@
+module acg_csr
+  import acg_pkg::*;
+#(
+    localparam int unsigned APB_ADDR_W = 12,
+    localparam int unsigned APB_DATA_W = 32,
+    localparam int unsigned APB_STRB_W = APB_DATA_W / 8
+) (
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    input  logic                                      i_apb_psel,
+    input  logic                                      i_apb_penable,
+    input  logic                                      i_apb_pwrite,
+    input  logic       [ APB_ADDR_W-1:0]              i_apb_paddr,
+    input  logic       [ APB_DATA_W-1:0]              i_apb_pwdata,
+    input  logic       [ APB_STRB_W-1:0]              i_apb_pstrb,
+    input  logic       [            2:0]              i_apb_pprot,
+    output logic       [ APB_DATA_W-1:0]              o_apb_prdata,
+    output logic                                      o_apb_pready,
+    output logic                                      o_apb_pslverr,
+    output csr_cfg_t                                  o_cfg,
+    output window_t    [NUM_WINDOWS-1:0]              o_windows,
+    output logic       [NUM_SOURCES-1:0][ADMIT_W-1:0] o_admit_limit,
+    input  csr_event_t                                i_events,
+    input  width_e                                    i_width,
+    input  logic                                      i_link_up,
+    input  logic                                      i_lanes_up,
+    output logic                                      o_irq
+);
+
+  localparam int unsigned WIN_FIELD_W = ADDR_W - WINDOW_LSB;
+  localparam int unsigned WIN_HI_W = WIN_FIELD_W - APB_DATA_W;
+  localparam int unsigned IRQ_W = 6;
+
+  // register offsets
+  localparam logic [APB_ADDR_W-1:0] ADDR_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ADMIT = 12'h100;
+  localparam logic [APB_ADDR_W-1:0] ADDR_WIN = 12'h400;
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4143_0100;
+
+  // plain read-write registers
+  typedef enum int unsigned {
+    R_CTRL,
+    R_GRANT_REQ_HDR,
+    R_GRANT_REQ_DATA,
+    R_GRANT_RSP_HDR,
+    R_GRANT_RSP_DATA,
+    R_TAG_TIMEOUT,
+    R_REPLAY_TIMEOUT,
+    R_REPLAY_LIMIT,
+    R_ACK_DELAY,
+    R_CTRL_INTERVAL,
+    R_RSP_GRANT_LIMIT,
+    R_ATOMIC_RETRY_LIMIT,
+    R_IRQ_ENABLE,
+    NUM_RW
+  } rw_reg_e;
+
+  typedef struct packed {
+    logic [APB_ADDR_W-1:0] addr;
+    logic [APB_DATA_W-1:0] reset;
+    logic [APB_DATA_W-1:0] mask;
+  } rw_desc_t;
+
+  function automatic rw_desc_t rw_desc(input rw_reg_e index);
+    case (index)
+      R_CTRL: return '{12'h004, 32'd0, 32'h0000_3F01};
+      R_GRANT_REQ_HDR: return '{12'h010, 32'(GRANT_REQ_HDR), 32'h0000_0FFF};
+      R_GRANT_REQ_DATA: return '{12'h014, 32'(GRANT_REQ_DATA), 32'h0000_0FFF};
+      R_GRANT_RSP_HDR: return '{12'h018, 32'(GRANT_RSP_HDR), 32'h0000_0FFF};
+      R_GRANT_RSP_DATA: return '{12'h01C, 32'(GRANT_RSP_DATA), 32'h0000_0FFF};
+      R_TAG_TIMEOUT: return '{12'h020, 32'd0, 32'h0000_FFFF};
+      R_REPLAY_TIMEOUT: return '{12'h024, 32'd1024, 32'h0000_FFFF};
+      R_REPLAY_LIMIT: return '{12'h028, 32'd16, 32'h0000_00FF};
+      R_ACK_DELAY: return '{12'h02C, 32'd16, 32'h0000_00FF};
+      R_CTRL_INTERVAL: return '{12'h030, 32'd64, 32'h0000_00FF};
+      R_RSP_GRANT_LIMIT: return '{12'h034, 32'd8, 32'h0000_00FF};
+      R_ATOMIC_RETRY_LIMIT: return '{12'h038, 32'd4, 32'h0000_000F};
+      R_IRQ_ENABLE: return '{12'h044, 32'd0, 32'h0000_003F};
+      default: return '0;
+    endcase
+  endfunction
+
+  // window words
+  typedef enum logic [1:0] {
+    WIN_BASE_LO = 2'd0,
+    WIN_BASE_HI = 2'd1,
+    WIN_MASK_LO = 2'd2,
+    WIN_MASK_HI = 2'd3
+  } win_reg_e;
+
+  localparam int unsigned WIN_DST_LSB = 8;
+  localparam int unsigned WIN_ENABLE_BIT = 31;
+
+  function automatic logic [APB_DATA_W-1:0] merge(input logic [APB_DATA_W-1:0] old_word,
+                                                  input logic [APB_DATA_W-1:0] new_word,
+                                                  input logic [APB_STRB_W-1:0] strobe);
+    logic [APB_DATA_W-1:0] result;
+    for (int unsigned lane = 0; lane < APB_STRB_W; lane++) begin
+      result[lane*8+:8] = strobe[lane] ? new_word[lane*8+:8] : old_word[lane*8+:8];
+    end
+    return result;
+  endfunction
+
+  logic                                                        ready_r;
+  logic                                                        setup;
+  logic                                                        write_access;
+  logic     [ APB_ADDR_W-1:0]                                  word_addr;
+  logic                                                        in_admit;
+  logic                                                        in_window;
+  logic     [   WINDOW_W-1:0]                                  window_index;
+  win_reg_e                                                    window_reg;
+  logic     [     NODE_W-1:0]                                  admit_index;
+  logic     [ APB_DATA_W-1:0]                                  read_word;
+  logic                                                        read_hit;
+  logic     [ APB_DATA_W-1:0]                                  prdata_r;
+  logic                                                        pslverr_r;
+
+  logic     [     NUM_RW-1:0][ APB_DATA_W-1:0]                 rw_r;
+  logic     [     NUM_RW-1:0]                                  rw_write;
+  logic     [      IRQ_W-1:0]                                  irq_status_r;
+  logic     [      IRQ_W-1:0]                                  irq_status_nxt;
+  logic     [      IRQ_W-1:0]                                  irq_set;
+  logic     [      IRQ_W-1:0]                                  irq_clear;
+  logic     [NUM_SOURCES-1:0][    ADMIT_W-1:0]                 admit_r;
+
+  logic     [NUM_WINDOWS-1:0][WIN_FIELD_W-1:0]                 win_base_r;
+  logic     [NUM_WINDOWS-1:0][WIN_FIELD_W-1:0]                 win_mask_r;
+  logic     [NUM_WINDOWS-1:0][     NODE_W-1:0]                 win_dst_r;
+  logic     [NUM_WINDOWS-1:0]                                  win_enable_r;
+  logic     [NUM_WINDOWS-1:0][            3:0][APB_DATA_W-1:0] win_words;
+
+  // apb phases
+  assign setup         = i_apb_psel && !i_apb_penable;
+  assign write_access  = i_apb_psel && i_apb_penable && i_apb_pwrite && ready_r;
+  assign o_apb_pready  = ready_r;
+  assign o_apb_prdata  = prdata_r;
+  assign o_apb_pslverr = pslverr_r;
+
+  // address decode
+  assign word_addr     = {i_apb_paddr[APB_ADDR_W-1:2], 2'b00};
+  assign in_admit      = (word_addr[APB_ADDR_W-1:8] == ADDR_ADMIT[APB_ADDR_W-1:8]);
+  assign in_window     = (word_addr[APB_ADDR_W-1:10] == ADDR_WIN[APB_ADDR_W-1:10]);
+  assign admit_index   = word_addr[2+:NODE_W];
+  assign window_index  = word_addr[4+:WINDOW_W];
+  assign window_reg    = win_reg_e'(word_addr[3:2]);
+
+  // read mux, sampled in the setup phase
+  always_comb begin
+    read_word = '0;
+    read_hit  = 1'b0;
+    if (in_admit) begin
+      read_word = APB_DATA_W'(admit_r[admit_index]);
+      read_hit  = 1'b1;
+    end else if (in_window) begin
+      read_word = win_words[window_index][window_reg];
+      read_hit  = 1'b1;
+    end else begin
+      for (int unsigned index = 0; index < NUM_RW; index++) begin
+        if (word_addr == rw_desc(rw_reg_e'(index)).addr) begin
+          read_word = rw_r[index];
+          read_hit  = 1'b1;
+        end
+      end
+      if (word_addr == ADDR_ID) begin
+        read_word = ID_VALUE;
+        read_hit  = 1'b1;
+      end
+      if (word_addr == ADDR_STATUS) begin
+        read_word = APB_DATA_W'({i_lanes_up, i_width, i_link_up});
+        read_hit  = 1'b1;
+      end
+      if (word_addr == ADDR_IRQ_STATUS) begin
+        read_word = APB_DATA_W'(irq_status_r);
+        read_hit  = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r   <= 1'b0;
+      pslverr_r <= 1'b0;
+    end else begin
+      ready_r <= 1'b1;
+      if (setup) pslverr_r <= !read_hit;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (setup && !i_apb_pwrite) prdata_r <= read_word;
+  end
+
+  // read-write registers
+  for (genvar index = 0; index < NUM_RW; index++) begin : g_rw
+    localparam rw_desc_t DESC = rw_desc(rw_reg_e'(index));
+
+    assign rw_write[index] = write_access && (word_addr == DESC.addr);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        rw_r[index] <= DESC.reset;
+      end else if (rw_write[index]) begin
+        rw_r[index] <= merge(rw_r[index], i_apb_pwdata, i_apb_pstrb) & DESC.mask;
+      end
+    end
+  end
+
+  // interrupt status, write one to clear
+  assign irq_set = {
+    i_events.malformed,
+    i_events.late_response,
+    i_events.tag_timeout,
+    i_events.peer_reset,
+    i_events.link_down,
+    i_events.crc_error
+  };
+  assign irq_clear = (write_access && (word_addr == ADDR_IRQ_STATUS)) ? IRQ_W'(merge(
+      '0, i_apb_pwdata, i_apb_pstrb
+  )) : '0;
+
+  // an event in the cycle of its clear stays set
+  assign irq_status_nxt = (irq_status_r & ~irq_clear) | irq_set;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) irq_status_r <= '0;
+    else irq_status_r <= irq_status_nxt;
+  end
+
+  assign o_irq = |(irq_status_r & rw_r[R_IRQ_ENABLE][IRQ_W-1:0]);
+
+  // admission limits
+  for (genvar source = 0; source < NUM_SOURCES; source++) begin : g_admit
+    logic admit_write;
+
+    assign admit_write = write_access && in_admit && (admit_index == NODE_W'(source));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        admit_r[source] <= ADMIT_W'(128);
+      end else if (admit_write && i_apb_pstrb[0]) begin
+        admit_r[source] <= i_apb_pwdata[ADMIT_W-1:0];
+      end
+    end
+  end
+
+  // window table
+  for (genvar window = 0; window < NUM_WINDOWS; window++) begin : g_window
+    logic [3:0] word_write;
+    logic [3:0][APB_DATA_W-1:0] new_word;
+
+    assign win_words[window][WIN_BASE_LO] = win_base_r[window][APB_DATA_W-1:0];
+    assign win_words[window][WIN_BASE_HI] = {
+      win_enable_r[window],
+      (WIN_ENABLE_BIT - WIN_DST_LSB - NODE_W)'(0),
+      win_dst_r[window],
+      (WIN_DST_LSB - WIN_HI_W)'(0),
+      win_base_r[window][WIN_FIELD_W-1:APB_DATA_W]
+    };
+    assign win_words[window][WIN_MASK_LO] = win_mask_r[window][APB_DATA_W-1:0];
+    assign win_words[window][WIN_MASK_HI] =
+        APB_DATA_W'(win_mask_r[window][WIN_FIELD_W-1:APB_DATA_W]);
+
+    for (genvar word = 0; word < 4; word++) begin : g_word
+      assign word_write[word] = write_access && in_window &&
+          (window_index == WINDOW_W'(window)) && (window_reg == win_reg_e'(word));
+      assign new_word[word] = merge(win_words[window][word], i_apb_pwdata, i_apb_pstrb);
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        win_base_r[window]   <= '0;
+        win_mask_r[window]   <= '0;
+        win_dst_r[window]    <= '0;
+        win_enable_r[window] <= 1'b0;
+      end else begin
+        if (word_write[WIN_BASE_LO]) win_base_r[window][APB_DATA_W-1:0] <= new_word[WIN_BASE_LO];
+        if (word_write[WIN_BASE_HI]) begin
+          win_base_r[window][WIN_FIELD_W-1:APB_DATA_W] <= new_word[WIN_BASE_HI][WIN_HI_W-1:0];
+          win_dst_r[window] <= new_word[WIN_BASE_HI][WIN_DST_LSB+:NODE_W];
+          win_enable_r[window] <= new_word[WIN_BASE_HI][WIN_ENABLE_BIT];
+        end
+        if (word_write[WIN_MASK_LO]) win_mask_r[window][APB_DATA_W-1:0] <= new_word[WIN_MASK_LO];
+        if (word_write[WIN_MASK_HI]) begin
+          win_mask_r[window][WIN_FIELD_W-1:APB_DATA_W] <= new_word[WIN_MASK_HI][WIN_HI_W-1:0];
+        end
+      end
+    end
+
+    assign o_windows[window] = '{
+            enable: win_enable_r[window],
+            dst: win_dst_r[window],
+            mask: win_mask_r[window],
+            base: win_base_r[window]
+        };
+  end
+
+  assign o_admit_limit = admit_r;
+
+  // configuration outputs
+  always_comb begin
+    o_cfg                    = '0;
+    o_cfg.link_enable        = rw_r[R_CTRL][0];
+    o_cfg.node_id            = rw_r[R_CTRL][8+:NODE_W];
+    o_cfg.grant[CR_REQ_HDR]  = rw_r[R_GRANT_REQ_HDR][CREDIT_W-1:0];
+    o_cfg.grant[CR_REQ_DATA] = rw_r[R_GRANT_REQ_DATA][CREDIT_W-1:0];
+    o_cfg.grant[CR_RSP_HDR]  = rw_r[R_GRANT_RSP_HDR][CREDIT_W-1:0];
+    o_cfg.grant[CR_RSP_DATA] = rw_r[R_GRANT_RSP_DATA][CREDIT_W-1:0];
+    o_cfg.tag_timeout        = rw_r[R_TAG_TIMEOUT][15:0];
+    o_cfg.replay_timeout     = rw_r[R_REPLAY_TIMEOUT][15:0];
+    o_cfg.replay_limit       = rw_r[R_REPLAY_LIMIT][7:0];
+    o_cfg.ack_delay          = rw_r[R_ACK_DELAY][7:0];
+    o_cfg.ctrl_interval      = rw_r[R_CTRL_INTERVAL][7:0];
+    o_cfg.rsp_grant_limit    = rw_r[R_RSP_GRANT_LIMIT][7:0];
+    o_cfg.atomic_retry_limit = rw_r[R_ATOMIC_RETRY_LIMIT][3:0];
+  end
+
+  // PPROT is not checked, and the counter events are taken by the counters only
+  logic unused;
+  assign unused = ^{
+    i_apb_pprot,
+    i_events.flit_tx_payload,
+    i_events.flit_tx_control,
+    i_events.flit_tx_init,
+    i_events.flit_rx_payload,
+    i_events.flit_rx_control,
+    i_events.flit_rx_init,
+    i_events.nak_tx,
+    i_events.replay,
+    i_events.decerr_tx,
+    i_events.slverr_tx,
+    i_apb_paddr[1:0]
+  };
+
+`ifndef SYNTHESIS
+  logic [APB_ADDR_W+APB_DATA_W+APB_STRB_W:0] request;
+  logic [APB_ADDR_W+APB_DATA_W+APB_STRB_W:0] request_q;
+  logic ready_q;
+  logic setup_q;
+  logic penable_q;
+  logic irq_clear_write;
+
+  assign request         = {i_apb_paddr, i_apb_pwrite, i_apb_pwdata, i_apb_pstrb};
+  assign irq_clear_write = write_access && (word_addr == ADDR_IRQ_STATUS);
+
+  always_ff @(posedge i_clk) begin
+    ready_q   <= i_rst_n;
+    setup_q   <= setup;
+    penable_q <= i_apb_penable;
+    request_q <= request;
+  end
+
+  a_setup_then_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) setup |=> i_apb_psel && i_apb_penable);
+  a_access_after_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ready_q && i_apb_penable && !penable_q |-> setup_q);
+  a_access_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_apb_psel && i_apb_penable && o_apb_pready |=> !i_apb_penable);
+  a_stable_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ready_q && i_apb_psel && i_apb_penable |-> request == request_q);
+  a_zero_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ready_q && i_apb_psel && i_apb_penable |-> o_apb_pready);
+  a_irq_sticky :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !irq_clear_write |-> (irq_status_nxt & irq_status_r) == irq_status_r);
+`endif
+
+endmodule

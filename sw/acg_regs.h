@@ -1,0 +1,103 @@
+#ifndef ACG_REGS_H
+#define ACG_REGS_H
+
+/* byte offsets from the APB base */
+#define ACG_ID                      0x000u
+#define ACG_CTRL                    0x004u
+#define ACG_STATUS                  0x008u
+#define ACG_GRANT_REQ_HDR           0x010u
+#define ACG_GRANT_REQ_DATA          0x014u
+#define ACG_GRANT_RSP_HDR           0x018u
+#define ACG_GRANT_RSP_DATA          0x01Cu
+#define ACG_TAG_TIMEOUT             0x020u
+#define ACG_REPLAY_TIMEOUT          0x024u
+#define ACG_REPLAY_LIMIT            0x028u
+#define ACG_ACK_DELAY               0x02Cu
+#define ACG_CTRL_INTERVAL           0x030u
+#define ACG_RSP_GRANT_LIMIT         0x034u
+#define ACG_ATOMIC_RETRY_LIMIT      0x038u
+#define ACG_IRQ_STATUS              0x040u
+#define ACG_IRQ_ENABLE              0x044u
+#define ACG_ADMIT_LIMIT(s)          (0x100u + 4u * (s))
+#define ACG_WIN_BASE_LO(i)          (0x400u + 16u * (i))
+#define ACG_WIN_BASE_HI(i)          (0x404u + 16u * (i))
+#define ACG_WIN_MASK_LO(i)          (0x408u + 16u * (i))
+#define ACG_WIN_MASK_HI(i)          (0x40Cu + 16u * (i))
+
+#define ACG_NUM_SOURCES             64u
+#define ACG_NUM_WINDOWS             64u
+
+/* reset values */
+#define ACG_ID_VALUE                0x41430100u
+#define ACG_CTRL_RESET              0x00000000u
+#define ACG_STATUS_RESET            0x00000000u
+#define ACG_GRANT_REQ_HDR_RESET     128u
+#define ACG_GRANT_REQ_DATA_RESET    128u
+#define ACG_GRANT_RSP_HDR_RESET     512u
+#define ACG_GRANT_RSP_DATA_RESET    256u
+#define ACG_TAG_TIMEOUT_RESET       0u
+#define ACG_REPLAY_TIMEOUT_RESET    1024u
+#define ACG_REPLAY_LIMIT_RESET      16u
+#define ACG_ACK_DELAY_RESET         16u
+#define ACG_CTRL_INTERVAL_RESET     64u
+#define ACG_RSP_GRANT_LIMIT_RESET   8u
+#define ACG_ATOMIC_RETRY_LIMIT_RESET 4u
+#define ACG_IRQ_STATUS_RESET        0u
+#define ACG_IRQ_ENABLE_RESET        0u
+#define ACG_ADMIT_LIMIT_RESET       128u
+#define ACG_WIN_RESET               0u
+
+/* CTRL */
+#define ACG_CTRL_LINK_EN_SHIFT      0u
+#define ACG_CTRL_LINK_EN_MASK       0x00000001u
+#define ACG_CTRL_NODE_ID_SHIFT      8u
+#define ACG_CTRL_NODE_ID_MASK       0x00003F00u
+
+/* STATUS */
+#define ACG_STATUS_LINK_UP_SHIFT    0u
+#define ACG_STATUS_LINK_UP_MASK     0x00000001u
+#define ACG_STATUS_WIDTH_SHIFT      1u
+#define ACG_STATUS_WIDTH_MASK       0x00000006u
+#define ACG_STATUS_LANES_UP_SHIFT   3u
+#define ACG_STATUS_LANES_UP_MASK    0x00000008u
+
+/* STATUS.WIDTH codes */
+#define ACG_WIDTH_IDLE              0u
+#define ACG_WIDTH_X1                1u
+#define ACG_WIDTH_X2                2u
+#define ACG_WIDTH_X4                3u
+
+/* single-field registers */
+#define ACG_GRANT_MASK              0x00000FFFu
+#define ACG_TAG_TIMEOUT_MASK        0x0000FFFFu
+#define ACG_REPLAY_TIMEOUT_MASK     0x0000FFFFu
+#define ACG_REPLAY_LIMIT_MASK       0x000000FFu
+#define ACG_ACK_DELAY_MASK          0x000000FFu
+#define ACG_CTRL_INTERVAL_MASK      0x000000FFu
+#define ACG_RSP_GRANT_LIMIT_MASK    0x000000FFu
+#define ACG_ATOMIC_RETRY_LIMIT_MASK 0x0000000Fu
+#define ACG_ADMIT_LIMIT_MASK        0x000000FFu
+
+/* tag timeout tick, cycles */
+#define ACG_TAG_TIMEOUT_TICK        256u
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define ACG_IRQ_CRC_ERROR           (1u << 0)
+#define ACG_IRQ_LINK_DOWN           (1u << 1)
+#define ACG_IRQ_PEER_RESET          (1u << 2)
+#define ACG_IRQ_TAG_TIMEOUT         (1u << 3)
+#define ACG_IRQ_LATE_RESPONSE       (1u << 4)
+#define ACG_IRQ_MALFORMED           (1u << 5)
+#define ACG_IRQ_ALL                 0x0000003Fu
+
+/* window registers; base and mask cover address bits 47:12 */
+#define ACG_WIN_ADDR_SHIFT          12u
+#define ACG_WIN_LO_MASK             0xFFFFFFFFu
+#define ACG_WIN_HI_SHIFT            0u
+#define ACG_WIN_HI_MASK             0x0000000Fu
+#define ACG_WIN_DST_SHIFT           8u
+#define ACG_WIN_DST_MASK            0x00003F00u
+#define ACG_WIN_ENABLE_SHIFT        31u
+#define ACG_WIN_ENABLE_MASK         0x80000000u
+
+#endif
