@@ -1,0 +1,40 @@
+export PLATFORM = asap7
+
+ACG_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+ACG_TOP ?= acg_link_endpoint
+ACG_FILELIST ?= $(ACG_ROOT)/build/syn/$(ACG_TOP)/sources.f
+
+export DESIGN_NAME = $(ACG_TOP)
+export DESIGN_NICKNAME = $(ACG_TOP)
+
+# a flat list of absolute paths, as written by synth.sh
+export VERILOG_FILES = $(shell cat $(ACG_FILELIST)) $(ACG_ROOT)/syn/macros_bb.v
+export VERILOG_DEFINES = -D ACG_MACROS
+export SDC_FILE = $(ACG_ROOT)/syn/constraints.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL ?= 0
+export ADDER_MAP_FILE =
+export TMPDIR = /tmp
+
+# ram macros
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_256x128.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# timing corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.55
+export POST_FLOORPLAN_TCL = $(ACG_ROOT)/syn/time_reset.tcl

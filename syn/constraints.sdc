@@ -1,0 +1,19 @@
+set clk_period 2222
+set clk_port [get_ports i_clk]
+
+create_clock -name core_clock -period $clk_period $clk_port
+set_clock_uncertainty 50 [get_clocks core_clock]
+
+# neighbouring blocks launch and capture on the same clock
+set data_inputs [delete_from_list [all_inputs] $clk_port]
+set_input_delay -max [expr {0.30 * $clk_period}] -clock core_clock $data_inputs
+set_input_delay -min [expr {0.05 * $clk_period}] -clock core_clock $data_inputs
+set_output_delay -max [expr {0.30 * $clk_period}] -clock core_clock [all_outputs]
+set_output_delay -min [expr {0.05 * $clk_period}] -clock core_clock [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2.0 [all_outputs]
+
+# Until placement the reset is one unbuffered net on every flop, so its delay means nothing.
+# Reset paths are left out here, and the floorplan hook removes this exception before placement.
+set_false_path -from [get_ports i_rst_n]

@@ -1,0 +1,76 @@
+#!/usr/bin/env bash
+# usage: syn/synth.sh TOP FILELIST [NAME]
+set -euo pipefail
+top=${1:?top module}
+filelist=${2:?file list}
+root=$(cd "$(dirname "$0")/.." && pwd)
+name=${3:-$top}
+work=$root/build/syn/$name
+flow=${FLOW_HOME:?FLOW_HOME is not set}
+export TMPDIR=/tmp
+
+# -f paths are relative to the repository root, -F contents to the list's own folder
+flatten() {
+  local list=$1 base=$2 option path
+  [ -f "$list" ] || { echo "FAIL synth $name: no file list $list" >&2; exit 1; }
+  while read -r option path; do
+    case "$option" in
+      "" | \#* | //* | +*) ;;
+      -f) flatten "$base/$path" "$root" ;;
+      -F) flatten "$base/$path" "$(dirname "$base/$path")" ;;
+      -*) ;;
+      /*) echo "$option" ;;
+      *) echo "$base/$option" ;;
+    esac
+  done < "$list"
+}
+
+case "$filelist" in /*) ;; *) filelist=$root/$filelist ;; esac
+mkdir -p "$work"
+flatten "$filelist" "$root" > "$work/sources.f"
+
+make_args=(-C "$flow" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work"
+  ACG_TOP="$top" ACG_FILELIST="$work/sources.f")
+# ACG_HIER=1 keeps the units apart, so the report can give cells per unit
+if [ "${ACG_HIER:-0}" = 1 ]; then
+  make_args+=(SYNTH_HIERARCHICAL=1 "SYNTH_KEEP_MODULES=${ACG_KEEP_MODULES:-}")
+fi
+make "${make_args[@]}" clean_synth > "$work/make.log" 2>&1 || true
+if ! make "${make_args[@]}" synth >> "$work/make.log" 2>&1; then
+  tail -30 "$work/make.log"
+  echo "FAIL synth $name: synthesis"
+  exit 1
+fi
+
+results=$work/results/asap7/$top/base
+platform=$flow/platforms/asap7
+export ACG_NETLIST=$results/1_2_yosys.v
+export ACG_SDC=$results/1_synth.sdc
+export ACG_TOP=$top
+export ACG_LIBS="$(ls "$platform"/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*) \
+$platform/lib/NLDM/fakeram_256x128.lib $platform/lib/NLDM/fakeregfile_128x64.lib"
+if ! sta -no_splash -exit "$root/syn/timing.tcl" > "$work/timing.rpt" 2>&1 ||
+  grep -q '^Error' "$work/timing.rpt"; then
+  grep -m5 '^Error' "$work/timing.rpt" || tail -30 "$work/timing.rpt"
+  echo "FAIL synth $name: timing"
+  exit 1
+fi
+
+report=$work/summary.rpt
+{
+  echo "design $top"
+  grep -h -i 'problems' "$work/reports/asap7/$top/base/synth_check.txt" || true
+  sed -n '/^== cells$/,$p' "$work/timing.rpt"
+} > "$report"
+
+status=0
+for section in "== cells" "== area" "== worst setup slack" "== worst paths"; do
+  awk -v s="$section" '$0 == s { found = 1; next }
+    found && NF { ok = ($0 !~ /^==/); exit } END { exit !ok }' "$report" || { echo "missing section: $section"; status=1; }
+done
+cat "$report"
+if [ $status -ne 0 ]; then
+  echo "FAIL synth $name: report incomplete"
+  exit 1
+fi
+echo "PASS synth $name"

@@ -1,0 +1,77 @@
+foreach lib $::env(ACG_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(ACG_NETLIST)
+link_design $::env(ACG_TOP)
+read_sdc $::env(ACG_SDC)
+
+# leaf cells and their area below a hierarchical instance
+proc leaf_stats { pattern } {
+  set count 0
+  set area 0.0
+  foreach cell [get_cells -quiet $pattern] {
+    if { [get_property $cell is_hierarchical] } {
+      lassign [leaf_stats "[get_full_name $cell]/*"] sub_count sub_area
+      incr count $sub_count
+      set area [expr { $area + $sub_area }]
+    } else {
+      incr count
+      set area [expr { $area + [get_property [get_lib_cells -of_objects $cell] area] }]
+    }
+  }
+  return [list $count $area]
+}
+
+proc print_instances { pattern depth } {
+  foreach cell [get_cells -quiet $pattern] {
+    if { ![get_property $cell is_hierarchical] } {
+      continue
+    }
+    set name [get_full_name $cell]
+    lassign [leaf_stats "$name/*"] count area
+    puts [format "%-40s %-28s %9d %12.1f" $name [get_property $cell ref_name] $count $area]
+    if { $depth > 1 } {
+      print_instances "$name/*" [expr { $depth - 1 }]
+    }
+  }
+}
+
+lassign [leaf_stats *] total_count total_area
+puts "== cells"
+puts $total_count
+puts "== area"
+puts [format "%.1f um2" $total_area]
+puts "== cells per instance"
+puts [format "%-40s %-28s %9s %12s" instance module cells area]
+print_instances * 2
+
+puts "== worst setup slack"
+report_worst_slack -max -digits 1
+report_tns -digits 1
+
+# one line per start and end register, bus bits folded
+proc bus_name { name } {
+  regsub -all {\[[0-9]+\]} $name {[*]} name
+  regsub {\$_[A-Z0-9_]+_(/[A-Z]+)?$} $name {} name
+  return $name
+}
+
+puts "== worst paths"
+puts [format "%9s  %-60s %s" slack startpoint endpoint]
+set seen [dict create]
+foreach path [find_timing_paths -path_delay max -group_path_count 10000 -endpoint_path_count 1 \
+    -unique_paths_to_endpoint] {
+  set start [bus_name [get_full_name [get_property $path startpoint]]]
+  set end [bus_name [get_full_name [get_property $path endpoint]]]
+  if { [dict exists $seen "$start $end"] } {
+    continue
+  }
+  dict set seen "$start $end" 1
+  puts [format "%9.1f  %-60s %s" [get_property $path slack] $start $end]
+  if { [dict size $seen] >= 25 } {
+    break
+  }
+}
+
+puts "== worst path detail"
+report_checks -path_delay max -group_path_count 3 -fields {fanout} -digits 1
