@@ -23,10 +23,12 @@ Clock and reset
 Every port is synchronous to ``i_clk`` (450 MHz). ``i_rst_n`` is a synchronous active-low
 reset. While ``i_rst_n`` is low every ready and valid output is held low, so no port accepts
 or offers a transfer, ``o_pcs_req`` and ``o_irq`` are low, and the flit transmitter sends
-nothing. The cycle in which ``i_rst_n`` is first seen high at a rising edge is the first
-cycle after reset; an AXI or APB access presented in that cycle is accepted normally.
+nothing. Ready outputs rise at the earliest in the first cycle after reset. An AXI access
+presented in that cycle is held by the manager as AXI requires and accepted in a later cycle,
+and an APB access in that cycle completes normally.
 
-A reset clears every transaction, credit, sequence number and register. The peer sees the
+A reset clears every transaction, credit, sequence number and register. A flit cut in half by
+the reset reaches the peer as a CRC error, which is counted there. The peer sees the
 link fall silent and then receive initialization flits with an unknown epoch, which it
 treats as a peer reset (see *Link layer protocol*). Responses owed to the reset node are
 discarded by the peer, and every request the peer had outstanding to the reset node
@@ -158,15 +160,18 @@ Ports
      - 32, 1, 1
      - zero wait states; PSLVERR for an unmapped address
 
-The two beats of a flit are always offered in consecutive ``o_tx_valid`` handshakes, beat
-0 first. The receiver expects ``i_rx_last`` low on beat 0 and high on beat 1.
+The two beats of a flit are offered in consecutive ``o_tx_valid`` handshakes, beat 0 first,
+and ``o_tx_data`` and ``o_tx_last`` are stable while ``o_tx_valid`` waits for ``i_tx_ready``.
+The receiver expects ``i_rx_last`` low on beat 0 and high on beat 1. A beat 1 without a
+beat 0 is counted as a CRC error.
 
 PCS lane handshake
 ~~~~~~~~~~~~~~~~~~
 
 After ``CTRL.LINK_EN`` is set, the block raises ``o_pcs_req`` with ``o_pcs_lane_mask =
 4'b1111``, waits for ``i_pcs_ack`` high, lowers ``o_pcs_req`` and waits for ``i_pcs_ack``
-low. The lanes are then trained at x4 and link initialization starts. The PCS keeps
+low. The lanes are then trained at x4. Initialization flits may be offered before the
+acknowledge, and the PCS holds them back with ``i_tx_ready``. The PCS keeps
 ``i_tx_ready`` low while lanes are training, raises it every cycle at x4, one cycle in two
 at x2 (mask 4'b0011) and one cycle in four at x1 (mask 4'b0001). A lane-count change is
 trained jointly, so the PCS acknowledges both sides only after both have requested the
@@ -205,7 +210,9 @@ lanes are ignored.
 Responses
 ~~~~~~~~~
 
-R beats of a burst are returned in order with RLAST on the last beat. Each R beat carries the
+R beats of a burst are returned in order with RLAST on the last beat. The beats of one piece
+are returned back to back, and R beats of different IDs can interleave at piece boundaries, as
+AXI4 allows. Each R beat carries the
 whole 128-byte word that contains the beat's address, so a narrow beat finds its bytes on
 their natural lanes. A read piece whose remote status is OKAY returns data; with SLVERR or
 DECERR its beats carry zero data and that status, and other pieces of the same burst keep
@@ -233,11 +240,16 @@ Inbound requests
 A request from the peer is checked, buffered in a per-source queue and issued to local
 memory. Requests addressed to another node (destination field not equal to
 ``CTRL.NODE_ID``) are answered with DECERR and do not reach local memory. A request that
-cannot be parsed is answered with SLVERR. Both are counted.
+cannot be parsed is answered with SLVERR: an opcode outside the request set, a chunk range
+that does not match the address and length or leaves the 256-byte block, a ``has_data`` or
+``has_mask`` flag that does not fit the opcode, an atomic with an illegal size, operation or
+alignment, and a request whose data was cut off by a link reset. Both are counted.
 
 Each source node has an admission limit (``ADMIT_LIMIT``). A request is issued only while
-its source has fewer requests in flight to local memory than its limit; zero stops the
-source. A source that waits never delays another source's requests.
+its source has fewer requests in flight than its limit, counting from issue until the
+response has been built; zero stops the source. A source that waits at its limit does not
+delay another source's requests at the scheduler, but its waiting requests keep their header
+buffer entries (see the known issues in the README).
 
 Local memory transactions use the following IDs and shapes:
 
@@ -263,7 +275,9 @@ data uses the worst status of its beats.
 Atomics are executed by the completer as an exclusive read, the operation, and an
 exclusive write. If the exclusive write is answered OKAY after an EXOKAY read, the
 reservation was lost and the sequence is retried, up to ``ATOMIC_RETRY_LIMIT`` times,
-after which the atomic answers SLVERR. If the exclusive read is answered OKAY, local memory
+after which the atomic answers SLVERR. A successful atomic answers OKAY even where local
+memory answered EXOKAY. An AtomicCompare whose compare value does not match writes nothing and
+answers OKAY with the original value. If the exclusive read is answered OKAY, local memory
 has no exclusive support. The write is then issued as a normal write and never retried,
 because a retry would apply the operation twice, and the operation is atomic only against
 other traffic through this completer.
@@ -290,6 +304,8 @@ Ordering and conflicts
    * - a read sent after a write to the same 256-byte block from the same source node
      - the read is issued after the write has completed at local memory and returns the
        written data
+   * - a read sent before a write to the same block from the same source node
+     - order free; the write does not wait for the read, which returns the old or the new data
    * - a read and a write to the same block from different source nodes
      - order free; the read returns the old or the new data
    * - an atomic and a write to the same 256-byte block from the same source node

@@ -254,6 +254,26 @@ Errors are injected at random in one test only, so sequence wraparound during re
 credit return and a CRC error on the last ack before a width change are not aimed at by a
 directed test yet. Width changes are not forced, because no register requests one, so the
 PCS lane-count handshake runs only if the design changes width by itself, and the flood of
-short transactions runs at x4 only. A reset of one node alone, tag timeouts and late responses are not tested. The
-same-cycle retire and arrival race of the reorder unit's ready queue is internal and is not
+short transactions runs at x4 only. A reset of one node alone, tag timeouts and late
+responses are not tested at the top level. The same-cycle retire and arrival race of the reorder unit's ready queue is internal and is not
 visible at the ports.
+
+Unit testbenches
+----------------
+
+The link layer, the packer and unpacker pair, and the reorder unit have testbenches of their
+own, each with a model written in the testbench. The request engine, the completer, the
+register block and the power manager have smaller ones. They are in ``dv/unit`` and run under
+``make test`` with the two-node tests.
+
+Planted faults
+--------------
+
+``dv/mutants/mutants.tsv`` lists deliberate test bugs: one-line faults on RTL lines drawn with
+``shuf`` from a fixed seed per unit, about half in control logic, each with its old text, its
+new text and the test that must catch it. ``make mutants`` applies each row of the units
+listed in ``dv/mutants/enabled.txt`` to a copy of the tree, never to the product, and runs the
+row's test there. A row passes only when its test fails. A build error or a wall-clock
+time-out is not a kill, and a row that does not build is removed from the table. Rows that
+cannot be caught because the fault changes no behaviour are listed in
+``dv/mutants/waivers.tsv`` with the reason; at most two are allowed.

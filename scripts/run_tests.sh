@@ -21,27 +21,34 @@ verilator --binary --timing --assert -j "${JOBS:-2}" \
   echo "FAIL $name: build"
   exit 1
 }
-fail=0
-count=0
-while read -r test args; do
-  case "$test" in ""|\#*) continue ;; esac
-  [ -n "$only" ] && [ "$test" != "$only" ] && continue
-  count=$((count + 1))
-  log="$build/$test.log"
+run_one() {
+  local test=$1 args=$2 log="$build/$1.log"
   # shellcheck disable=SC2086
   timeout "${TEST_TIMEOUT:-900}" "$build/obj/$top" +verilator+seed+1 +verilator+rand+reset+2 \
     +test=$test $args > "$log" 2>&1
-  rc=$?
+  local rc=$?
   if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log"; then
     echo "PASS $name/$test"
   else
     echo "FAIL $name/$test (exit $rc, log $log)"
     tail -20 "$log"
-    fail=1
   fi
+}
+
+count=0
+results=$build/results.txt
+: > "$results"
+while read -r test args; do
+  case "$test" in ""|\#*) continue ;; esac
+  [ -n "$only" ] && [ "$test" != "$only" ] && continue
+  count=$((count + 1))
+  run_one "$test" "$args" >> "$results" &
+  while [ "$(jobs -rp | wc -l)" -ge "${JOBS:-2}" ]; do wait -n; done
 done < "$dir/tests.txt"
+wait
+cat "$results"
 if [ $count -eq 0 ]; then
   echo "FAIL $name: no test ran"
   exit 1
 fi
-exit $fail
+! grep -q "^FAIL" "$results"

@@ -1,0 +1,167 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the requirements and the
+plan. Each row gives a case that broke the plan, its severity, the fix that the design carries
+and the test or run that covers it. Tests are named as ``testbench/test``; ``top`` is the
+two-node testbench in ``dv/top`` and the others are unit testbenches in ``dv/unit``. A row
+whose test is marked *not yet built* belongs to a later part of the design.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR1
+     - A beat packed with seven short headers reaches a receiver that takes one header per
+       cycle and cannot stall, so headers are lost.
+     - high
+     - At most one header per virtual channel starts in a beat. The reorder unit's write
+       staging takes every word write of a beat ahead of reads.
+     - ``top/flood``; ``txprxu/short_flood_x4``, ``txprxu/short_flood_x1`` with the packer's
+       header-per-beat assertion; ``rob/short_flood`` with the staging overflow assertion
+   * - DR2
+     - The tag table's single update port carries allocation, response and release, 1.18
+       updates per cycle at the 90% read rate.
+     - high
+     - Allocation and release write the tag state on their own paths; the update port carries
+       only response arrival and timeout.
+     - ``top/bandwidth``; ``rob/bandwidth``
+   * - DR3
+     - Completer header entries are held until local memory answers, so reads cap near 67%.
+     - high
+     - Headers and their credits are released at issue; the response context moves to the
+       issued-request table.
+     - ``top/bandwidth``; ``ibc/bandwidth``
+   * - DR4
+     - Two atomics from one source share an AXI ID and break each other's reservation; without
+       exclusive support a retry applies the operation twice.
+     - high
+     - One pool ID per atomic in flight; an exclusive read answered OKAY leads to a normal
+       write that is never retried.
+     - ``top/atomics``, ``top/atomics_noexcl``; ``ibc/atomic_b2b``,
+       ``ibc/atomic_b2b_noexcl``, ``ibc/atomic_retry_fail``
+   * - DR5
+     - ID 5 has tags T1 then T2; T2 completes first, T1 completes and drains, and ID 5 is never
+       queued again, so T2 hangs.
+     - high
+     - An ID is queued whenever its head can send and it is not queued, checked at arrival and
+       at retire, including the same-cycle race.
+     - ``rob/dr5`` (hits the same-cycle race); ``top/ooo``
+   * - DR6
+     - A response spans two flits, the second is lost, the tag times out during the replay and
+       is reused, and the replayed tail corrupts the new owner's granule.
+     - high
+     - A response header moves its tag to a filling state that the timeout scanner skips; only a
+       link reset fails a filling tag.
+     - ``rob/dr6``; the two-node test with a dropped second flit is not yet built
+   * - DR7
+     - Repeated init flits from a resetting peer are each taken as a new peer reset.
+     - high
+     - Init flits carry the sender's epoch and the echo of the peer's; only a different epoch is
+       a peer reset.
+     - ``dll/peer_reset``, ``dll/peer_reset_dup_drop``, ``dll/peer_reset_side_a``; the
+       two-node test is not yet built
+   * - DR8
+     - The width-agreement control flit is lost on a quiet link and nothing repeats it.
+     - high
+     - Every unanswered level is repeated on a control flit at the ``CTRL_INTERVAL`` period.
+     - not yet built (width changes)
+   * - DR9
+     - A nak read as a level restarts the replay at every flit; read as an edge, its repeat has
+       no effect.
+     - high
+     - A 2-bit nak count, one replay per change, one nak outstanding, a repeat timer longer than
+       the ack round trip.
+     - ``dll/crc_errors``, ``dll/drops_and_fec``, ``dll/x1_errors``; the message model of the
+       link protocol
+   * - DR10
+     - The ack of the last flit before a downshift is lost; the replayed flit is dropped as a
+       duplicate and never acked.
+     - medium
+     - A dropped duplicate schedules an ack.
+     - ``dll/lost_acks_duplicates``; the downshift case is not yet built
+   * - DR11
+     - A 256-byte response spans two flits, so RVALID comes 11 cycles after the first flit.
+     - medium
+     - Per-word valid bits; R beat 0 leaves once its word is written.
+     - ``top/latency``; ``rob/latency``, ``rob/straddle``
+   * - DR12
+     - Both sides are idle, one asks the PCS for 0001, and the PCS waits for the peer, which
+       never asks.
+     - high
+     - Idle is per side, and its acknowledge needs no peer.
+     - not yet built (idle)
+   * - DR13
+     - Stored as whole beats, 32 KB holds 128 flits, short of the round trip, and the bandwidth
+       target is missed at the longest channel delay.
+     - medium
+     - Payload-only storage of 910 bits a word, 144 flits.
+     - ``dll/x4_both_full`` at a 100-cycle channel; the bandwidth run at the largest channel
+       delay is not yet built
+
+Two points were settled without being faults. The power proxy is taken per wide register, and
+the largest share is reported. A forced width written by software does not wait for the
+predictor's dwell time.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or status
+     - Covered by
+   * - SR1
+     - Local memory interleaves R beats of two reads with different IDs, and a response
+       leaves with a beat of the other read.
+     - high
+     - Every normal read uses one ARID, so local memory returns read bursts in order and never
+       interleaves them. Atomic reads use their own pool IDs and single beats, and never enter
+       the read response path.
+     - ``ibc`` tests with an interleaving memory model; ``top`` tests, whose memory model
+       interleaves beats of different IDs
+   * - SR2
+     - The link epoch does not survive reset, so a node reset alone announces the same epoch
+       again and the peer takes it for a repeated init.
+     - high
+     - After reset a side announces epoch 0 (unknown) and adopts the epoch that the peer last
+       received from it, plus one.
+     - ``dll/peer_reset_side_a``, ``dll/x1_peer_reset``; the two-node test of one node reset
+       alone is not yet built
+   * - SR3
+     - A write's tag fails before its W data arrives, so B precedes WLAST.
+     - high
+     - A write piece takes its tag only once all of its W data is held; a window-miss write is
+       answered after WLAST.
+     - ``ore/w_stall`` and the request-engine testbench's allocation assertion
+   * - SR4
+     - Re-initialization grants write-data granules that old writes still occupy.
+     - high
+     - Init flits are withheld while the completer still holds granules or requests of an older
+       epoch.
+     - ``dll/init_waits_for_store``; the two-node test is not yet built
+   * - SR5
+     - One throttled source fills the shared header buffer and blocks every other source.
+     - high
+     - Open. The completer's admission limit does not bound buffered headers, so isolation
+       holds only within the shared credits.
+     - listed in the known issues
+   * - SR6
+     - A peer reset in the middle of a width change leaves the other side waiting for a joint
+       lane acknowledge.
+     - high
+     - Init flits carry the pending lane mask, and a reset side requests that mask before either
+       side resumes payload (see *Link layer protocol*).
+     - not yet built (width changes)
