@@ -586,7 +586,11 @@ link initialization and wrapping at 4096. The completer returns a request-header
 when the request is issued to local memory and a request-data credit when its data has been
 read out. The reorder unit returns a response-header credit when it takes the header and a
 response-data credit when the granule is freed. Because every field is cumulative, a
-lost or corrupted flit loses no credit; the next good flit carries the total.
+lost or corrupted flit loses no credit as long as another flit follows. A credit return is
+owed until a payload flit has carried it, because payload flits are acknowledged and replayed
+and control flits are not. When a return is still owed ``ACK_DELAY`` cycles after it arose
+and no payload flit is ready, the link layer sends a payload flit whose slots are all empty.
+This is the only payload flit without a transaction slot.
 
 The available credit of a pool is the grant plus the credits returned minus those used. It
 never falls below zero and never exceeds the grant.

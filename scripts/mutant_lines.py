@@ -15,7 +15,7 @@ SKIP = re.compile(r"^\s*(//|logic\b|localparam\b|parameter\b|input\b|output\b|ty
                   r"for\s*\(|import\b|`|end|begin|module\b|function\b)")
 CONTROL = re.compile(r"valid|ready|state|count|ptr|credit|full|empty|grant|busy|pending|"
                      r"\bif\b|case|enable|load|push|pop|stall|hold")
-NBA = re.compile(r"(^\s*|\)\s*|\belse\s+)[\w\[\]\.:']+\s*<=")
+NBA = re.compile(r"(^\s*|\)\s*|\belse\s+)[\w\[\]\.:'+-]+\s*<=")
 
 
 def lines_of(path):

@@ -43,6 +43,8 @@ module acg_tb_flit_mon
   logic [CREDIT_W-1:0] returned[NUM_CREDITS];
   logic [CREDIT_W-1:0] grant[NUM_CREDITS];
   bit grant_known;
+  credit_vec_t payload_credit;
+  int unsigned flits_blank;
 
   initial begin
     have_first = 0;
@@ -62,6 +64,8 @@ module acg_tb_flit_mon
     rule_checks = 0;
     max_headers_per_beat = 0;
     grant_known = 0;
+    payload_credit = '0;
+    flits_blank = 0;
     foreach (used[i]) used[i] = 0;
     foreach (returned[i]) returned[i] = '0;
     foreach (grant[i]) grant[i] = '0;
@@ -173,11 +177,16 @@ module acg_tb_flit_mon
       end
     end
     if (pending_slots != 0) cover_hit("transaction_across_flits");
+    // the link layer sends a blank payload flit only for a credit return that no payload flit
+    // has carried yet
     if (filled == 0) begin
-      tb_error($sformatf("monitor %0d seq %0d: payload flit with every slot empty", MONITOR,
-                         link.seq));
-      if ($test$plusargs("trace_link"))
-        $display("  beat0 %h\n  beat1 %h", beat0, beat1);
+      flits_blank++;
+      if (transmit_side && link.credit == payload_credit) begin
+        tb_error($sformatf("monitor %0d seq %0d: blank payload flit without a new credit return",
+                           MONITOR, link.seq));
+        if ($test$plusargs("trace_link"))
+          $display("  beat0 %h\n  beat1 %h", beat0, beat1);
+      end
     end
   endfunction
 
@@ -207,6 +216,7 @@ module acg_tb_flit_mon
     if (link.rsvd != '0 || trailer.rsvd != '0)
       tb_error($sformatf("monitor %0d: reserved link header or trailer bits set", MONITOR));
     if (link.kind == FLIT_INIT) begin
+      payload_credit = '0;
       foreach (used[i]) used[i] = 0;
       foreach (returned[i]) returned[i] = '0;
       foreach (grant[i]) grant[i] = link.credit[i];
@@ -225,6 +235,7 @@ module acg_tb_flit_mon
         if (link.seq == seq_expected) begin
           seq_expected = link.seq + 1'b1;
           check_slots(beat0, beat1, at);
+          payload_credit = link.credit;
         end else if (transmit_side) begin
           logic [SEQ_W-1:0] ahead;
           ahead = link.seq - seq_expected;
@@ -233,6 +244,7 @@ module acg_tb_flit_mon
             tb_error($sformatf("monitor %0d: sequence %0d sent while %0d is next", MONITOR,
                                link.seq, seq_expected));
           flits_replayed++;
+          payload_credit = link.credit;
         end else begin
           flits_replayed++;
         end

@@ -59,6 +59,11 @@ module acg_dll
   logic                    accept;
   logic                    malformed;
   logic                    malformed_r;
+  logic                    quiet_r;
+  logic      [       15:0] quiet_timer_r;
+  logic                    rx_open_r;
+  logic                    rx_open;
+  logic                    rx_valid;
 
   // receive side
   logic                    flit_valid;
@@ -96,7 +101,25 @@ module acg_dll
   logic                    ev_control;
   logic                    ev_init;
 
-  assign flush = !link_up;
+  assign flush    = !link_up;
+
+  // Received beats are dropped for REPLAY_TIMEOUT cycles after reset. Flits sent before the
+  // reset, and answers to them, could otherwise hand the restarted side its old epoch. The
+  // quiet time ends between flits, so that no half flit reaches the receiver.
+  assign rx_open  = i_rx_valid ? !i_rx_last : rx_open_r;
+  assign rx_valid = i_rx_valid && !quiet_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      quiet_r       <= 1'b1;
+      quiet_timer_r <= '0;
+      rx_open_r     <= 1'b0;
+    end else begin
+      rx_open_r <= rx_open;
+      if (quiet_r && (quiet_timer_r < i_cfg.replay_timeout)) quiet_timer_r <= quiet_timer_r + 1'b1;
+      else if (quiet_r && !rx_open) quiet_r <= 1'b0;
+    end
+  end
 
   acg_dll_init u_init (
       .i_clk          (i_clk),
@@ -130,7 +153,7 @@ module acg_dll
       .i_replay_timeout(i_cfg.replay_timeout),
       .i_lane_mask     (i_pm_tx.mask),
       .i_lanes_up      (i_lanes_up),
-      .i_rx_valid      (i_rx_valid),
+      .i_rx_valid      (rx_valid),
       .i_rx_data       (i_rx_data),
       .i_rx_last       (i_rx_last),
       .i_rx_fec_err    (i_rx_fec_err),
@@ -259,5 +282,10 @@ module acg_dll
     o_events.peer_reset      = peer_reset;
     o_events.malformed       = malformed_r;
   end
+
+`ifndef SYNTHESIS
+  a_quiet_not_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) quiet_r |-> !link_up && !flit_valid);
+`endif
 
 endmodule

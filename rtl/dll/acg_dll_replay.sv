@@ -37,7 +37,6 @@ module acg_dll_replay
   localparam int unsigned FLIT_IDX_W = $clog2(REPLAY_FLITS);
   localparam int unsigned WORD_IDX_W = $clog2(REPLAY_WORDS);
   localparam int unsigned COUNT_W = $clog2(REPLAY_WORDS + 1);
-  localparam int unsigned FIFO_DEPTH = 2;
 
   logic      [     SEQ_W-1:0] next_seq_r;
   logic      [     SEQ_W-1:0] ack_seq_r;
@@ -52,6 +51,7 @@ module acg_dll_replay
   logic      [     SEQ_W-1:0] ack_value_r;
   logic      [     SEQ_W-1:0] ack_delta_r;
   logic                       ack_apply;
+  logic                       acked_all;
   logic      [  FLIT_IDX_W:0] tail_sum;
   logic                       progress;
 
@@ -61,13 +61,13 @@ module acg_dll_replay
   logic                       start;
   logic                       trigger;
   logic      [WORD_IDX_W-1:0] read_word_r;
-  logic      [   COUNT_W-1:0] issue_left_r;
-  logic      [   COUNT_W-1:0] pop_left_r;
+  logic      [WORD_IDX_W-1:0] read_next_r;
+  logic      [WORD_IDX_W-1:0] read_addr;
+  logic      [   COUNT_W-1:0] words_left_r;
+  logic                       last_word;
   logic      [     SEQ_W-1:0] word_seq_r;
   logic                       issue;
   logic                       issued_r;
-  logic      [           1:0] fifo_count;
-  logic                       fifo_ready;
   logic      [          17:0] timer_r;
   logic      [          17:0] timer_limit;
   logic                       timer_run;
@@ -78,6 +78,10 @@ module acg_dll_replay
   logic                       ram_en;
   logic      [WORD_IDX_W-1:0] ram_addr;
   pay_beat_t                  ram_rdata;
+
+  function automatic logic [WORD_IDX_W-1:0] word_inc(input logic [WORD_IDX_W-1:0] word);
+    return (word == WORD_IDX_W'(REPLAY_WORDS - 1)) ? '0 : word + 1'b1;
+  endfunction
 
   // occupancy is counted so that full and empty come from a register
   assign unacked    = SEQ_W'(count_r);
@@ -100,6 +104,7 @@ module acg_dll_replay
 
   // ack check, then release
   assign ack_apply = ack_check_r && (ack_delta_r != '0) && (ack_delta_r <= unacked);
+  assign acked_all = ack_check_r && (ack_delta_r == unacked);
   assign tail_sum = {1'b0, tail_r} + ack_delta_r[FLIT_IDX_W:0];
   assign progress = ack_apply;
   assign count_nxt = count_r + (FLIT_IDX_W + 1)'(i_write && i_write_last) -
@@ -131,16 +136,18 @@ module acg_dll_replay
     end
   end
 
-  // replay triggers, a nak after its own ack
+  // replay triggers
   always_comb begin
     timer_limit = {2'b00, i_replay_timeout};
     if (i_lane_mask == 4'b0011) timer_limit = {1'b0, i_replay_timeout, 1'b0};
     else if (i_lane_mask == 4'b0001) timer_limit = {i_replay_timeout, 2'b00};
   end
 
+  // A nak whose own ack frees every flit starts nothing. The nak repeat can race the commit
+  // of the replayed flit, and the flit that carries both needs no further replay.
   assign timer_run = i_link_up && i_lanes_up && !o_empty && !o_busy;
   assign timeout   = timer_run && (i_replay_timeout != '0) && (timer_r >= timer_limit);
-  assign trigger   = timeout || nak_change_r;
+  assign trigger   = timeout || (nak_change_r && !acked_all);
   assign start     = pending_r && i_boundary && !i_write;
   assign give_up   = trigger && (i_replay_limit != '0) && (attempts_r >= i_replay_limit);
 
@@ -154,20 +161,23 @@ module acg_dll_replay
       if (!timer_run || progress || timeout) timer_r <= '0;
       else timer_r <= timer_r + 1'b1;
       if (progress) attempts_r <= '0;
-      else if (start && (attempts_r != '1)) attempts_r <= attempts_r + 1'b1;
+      else if (start && !o_empty && (attempts_r != '1)) attempts_r <= attempts_r + 1'b1;
     end
   end
 
-  // read engine
-  assign issue = active_r && !start && (issue_left_r != '0) && !i_write &&
-      ((fifo_count + 2'(issued_r)) < 2'(FIFO_DEPTH));
+  // Replay words are read one cycle ahead of the header stage, and read again at the same
+  // address while that stage is stalled, so that no register has to hold them.
+  assign last_word = (words_left_r == COUNT_W'(1'b1));
+  assign read_addr = i_word_pop ? read_next_r : read_word_r;
+  assign issue = active_r && !start && !i_write && (words_left_r != '0) &&
+      !(i_word_pop && last_word);
 
+  // replay end fixed at start, acks in the meantime do not shorten it
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       pending_r    <= 1'b0;
       active_r     <= 1'b0;
-      issue_left_r <= '0;
-      pop_left_r   <= '0;
+      words_left_r <= '0;
       issued_r     <= 1'b0;
     end else begin
       issued_r <= issue;
@@ -175,12 +185,10 @@ module acg_dll_replay
       else if (start) pending_r <= 1'b0;
       if (start) begin
         active_r     <= !o_empty;
-        issue_left_r <= COUNT_W'({unacked, 1'b0});
-        pop_left_r   <= COUNT_W'({unacked, 1'b0});
-      end else begin
-        if (issue) issue_left_r <= issue_left_r - 1'b1;
-        if (i_word_pop) pop_left_r <= pop_left_r - 1'b1;
-        if (i_word_pop && (pop_left_r == COUNT_W'(1'b1))) active_r <= 1'b0;
+        words_left_r <= COUNT_W'({unacked, 1'b0});
+      end else if (i_word_pop) begin
+        words_left_r <= words_left_r - 1'b1;
+        if (last_word) active_r <= 1'b0;
       end
     end
   end
@@ -188,22 +196,24 @@ module acg_dll_replay
   always_ff @(posedge i_clk) begin
     if (start) begin
       read_word_r <= {tail_r, 1'b0};
+      read_next_r <= {tail_r, 1'b1};
       word_seq_r  <= ack_seq_r;
-    end else begin
-      if (issue) begin
-        read_word_r <= (read_word_r == WORD_IDX_W'(REPLAY_WORDS - 1)) ? '0 : read_word_r + 1'b1;
-      end
-      if (i_word_pop && i_word_last) word_seq_r <= word_seq_r + 1'b1;
+    end else if (i_word_pop) begin
+      read_word_r <= read_next_r;
+      read_next_r <= word_inc(read_next_r);
+      if (i_word_last) word_seq_r <= word_seq_r + 1'b1;
     end
   end
 
-  assign o_word_seq  = word_seq_r;
-  assign o_replay    = start && !o_empty;
-  assign o_link_down = give_up;
+  assign o_word_valid = issued_r;
+  assign o_word       = ram_rdata;
+  assign o_word_seq   = word_seq_r;
+  assign o_replay     = start && !o_empty;
+  assign o_link_down  = give_up;
 
   // payload store, fresh writes and replay reads never share a cycle
-  assign ram_en      = i_write || issue;
-  assign ram_addr    = i_write ? {head_r, i_write_last} : read_word_r;
+  assign ram_en       = i_write || issue;
+  assign ram_addr     = i_write ? {head_r, i_write_last} : read_addr;
 
   acg_ram_sp #(
       .DEPTH (REPLAY_WORDS),
@@ -219,22 +229,6 @@ module acg_dll_replay
       .o_rdata(ram_rdata)
   );
 
-  acg_fifo #(
-      .WIDTH($bits(pay_beat_t)),
-      .DEPTH(FIFO_DEPTH)
-  ) u_read_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_flush(i_flush || start),
-      .i_valid(issued_r),
-      .o_ready(fifo_ready),
-      .i_data (ram_rdata),
-      .o_valid(o_word_valid),
-      .i_ready(i_word_pop),
-      .o_data (o_word),
-      .o_count(fifo_count)
-  );
-
 `ifndef SYNTHESIS
   a_occupancy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= (FLIT_IDX_W + 1)'(REPLAY_FLITS));
@@ -243,6 +237,8 @@ module acg_dll_replay
   a_no_write_when_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_write && !i_write_last |-> !o_full && !o_busy);
+  a_no_write_in_replay :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write |-> !active_r && !issued_r);
   logic [FLIT_IDX_W:0] pointer_span;
   assign pointer_span = (head_r >= tail_r) ? (FLIT_IDX_W + 1)'(head_r - tail_r) :
       (FLIT_IDX_W + 1)'(head_r) + (FLIT_IDX_W + 1)'(REPLAY_FLITS) - (FLIT_IDX_W + 1)'(tail_r);
@@ -251,11 +247,19 @@ module acg_dll_replay
       (pointer_span == count_r) || ((pointer_span == '0) && o_full));
   a_pop_has_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_word_pop |-> o_word_valid);
+  a_pop_in_replay :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_word_pop |-> active_r);
   a_ack_not_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       ack_check_r |-> ack_delta_r <= unacked);
-  a_no_fifo_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issued_r |-> fifo_ready);
+  // the word read last cycle is the one at the head of the replay
+  logic [WORD_IDX_W-1:0] read_addr_r;
+  always_ff @(posedge i_clk) if (issue) read_addr_r <= read_addr;
+  a_word_matches_address :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      o_word_valid && active_r && !start |-> read_addr_r == read_word_r);
+  a_start_at_boundary :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> i_boundary && !i_write);
 `endif
 
 endmodule

@@ -57,7 +57,8 @@ module acg_dll_tx
   typedef enum logic [1:0] {
     SRC_FRESH  = 2'd0,
     SRC_REPLAY = 2'd1,
-    SRC_EMPTY  = 2'd2
+    SRC_EMPTY  = 2'd2,
+    SRC_BLANK  = 2'd3
   } source_e;
 
   // packer beats
@@ -75,6 +76,8 @@ module acg_dll_tx
   logic                     out_free;
   logic                     start_ok;
   logic                     fresh_ok;
+  logic                     payload_ok;
+  logic                     blank_go;
   logic                     init_go;
   logic                     replay_go;
   logic                     fresh_go;
@@ -110,12 +113,16 @@ module acg_dll_tx
   // ack, credit and repeat scheduling
   logic        [ SEQ_W-1:0] ack_sent_r;
   logic        [ NAK_W-1:0] nak_sent_r;
-  credit_vec_t              credit_sent_r;
   pm_fields_t               pm_sent_r;
   logic                     force_r;
   logic                     answer_r;
   logic        [       7:0] owe_timer_r;
   logic        [       7:0] idle_timer_r;
+  credit_vec_t              credit_carried_r;
+  logic        [       7:0] credit_timer_r;
+  logic                     credit_owed;
+  logic                     credit_due;
+  logic                     payload_stamp;
   logic                     owe_late;
   logic                     owe_now;
   logic                     owed;
@@ -155,14 +162,15 @@ module acg_dll_tx
   // be heard, and the pcs paces them with ready
   assign start_ok = a_free && !in_flit_r;
   assign init_go = start_ok && i_init_req;
-  assign fresh_ok = start_ok && i_lanes_up && !i_init_req && i_link_up && !i_flush &&
-      !i_replay_busy && !i_store_full && !i_pay_hold;
-  assign replay_go = start_ok && i_lanes_up && !i_init_req && i_link_up && !i_flush &&
-      !i_pay_hold && i_replay_running && i_replay_valid;
+  assign payload_ok = start_ok && i_lanes_up && !i_init_req && i_link_up && !i_flush && !i_pay_hold;
+  assign fresh_ok = payload_ok && !i_replay_busy && !i_store_full;
+  assign replay_go = payload_ok && i_replay_running && i_replay_valid;
   assign fresh_go = fresh_ok && queued_valid;
+  // a blank flit yields to a beat that the packer offers, so that it never delays a fresh flit
+  assign blank_go = fresh_ok && !queued_valid && !i_pay_valid && credit_due;
   assign control_go = start_ok && !i_init_req && i_link_up && !i_flush && control_due &&
-      !fresh_go && !replay_go;
-  assign first_load = init_go || replay_go || fresh_go || control_go;
+      !fresh_go && !replay_go && !blank_go;
+  assign first_load = init_go || replay_go || fresh_go || blank_go || control_go;
   assign second_load = in_flit_r && a_free && ((source_r != SRC_REPLAY) || i_replay_valid);
   assign a_load = first_load || second_load;
   assign stamp = first_load;
@@ -219,6 +227,7 @@ module acg_dll_tx
       source_nxt  = SRC_EMPTY;
       if (fresh_go) source_nxt = SRC_FRESH;
       else if (replay_go) source_nxt = SRC_REPLAY;
+      else if (blank_go) source_nxt = SRC_BLANK;
     end else if (second_load) begin
       in_flit_nxt = 1'b0;
     end
@@ -239,14 +248,15 @@ module acg_dll_tx
 
   assign o_pay_stopped = pay_stopped_r;
 
-  // replay store write, fresh beats only
-  assign o_store_write = fresh_go || (second_load && (source_r == SRC_FRESH) && !i_flush);
-  assign o_store_last  = in_flit_r;
-  assign o_store_data  = load_word;
+  // replay store write, fresh and blank flits
+  assign o_store_write = fresh_go || blank_go ||
+      (second_load && ((source_r == SRC_FRESH) || (source_r == SRC_BLANK)) && !i_flush);
+  assign o_store_last = in_flit_r;
+  assign o_store_data = load_word;
 
   // pipeline advance
-  assign b_load        = a_valid_r && b_free;
-  assign out_load      = b_valid_r && out_free;
+  assign b_load = a_valid_r && b_free;
+  assign out_load = b_valid_r && out_free;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -318,37 +328,45 @@ module acg_dll_tx
     endcase
   end
 
-  assign handshake   = i_pm_tx.quiesced || (target_mask != i_pm_tx.mask);
+  assign handshake     = i_pm_tx.quiesced || (target_mask != i_pm_tx.mask);
 
   // owed fields
-  assign owe_late    = (i_ack != ack_sent_r) || (i_credit_cum != credit_sent_r) || force_r;
-  assign owe_now     = (i_nak_count != nak_sent_r) || (i_pm_tx != pm_sent_r) || answer_r;
-  assign owed        = owe_late || owe_now;
-  assign control_due = (owe_late && (owe_timer_r >= i_ack_delay)) || owe_now || repeat_due;
-  assign repeat_due  = (i_nak_wait || handshake) && (idle_timer_r >= i_ctrl_interval);
+  // Credit returns are owed until a payload flit carries them, with a blank payload flit if
+  // nothing else goes. A lost control flit is never repeated, so it cannot be relied on.
+  assign payload_stamp = replay_go || fresh_go || blank_go;
+  assign credit_owed   = (i_credit_cum != credit_carried_r);
+  assign credit_due    = credit_owed && (credit_timer_r >= i_ack_delay);
+  assign owe_late      = (i_ack != ack_sent_r) || force_r;
+  assign owe_now       = (i_nak_count != nak_sent_r) || (i_pm_tx != pm_sent_r) || answer_r;
+  assign owed          = owe_late || owe_now || credit_owed;
+  assign control_due   = (owe_late && (owe_timer_r >= i_ack_delay)) || owe_now || repeat_due;
+  assign repeat_due    = (i_nak_wait || handshake) && (idle_timer_r >= i_ctrl_interval);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      ack_sent_r    <= '1;
-      nak_sent_r    <= '0;
-      credit_sent_r <= '0;
-      pm_sent_r     <= '0;
-      force_r       <= 1'b0;
-      answer_r      <= 1'b0;
-      owe_timer_r   <= '0;
-      idle_timer_r  <= '0;
+      ack_sent_r       <= '1;
+      nak_sent_r       <= '0;
+      credit_carried_r <= '0;
+      credit_timer_r   <= '0;
+      pm_sent_r        <= '0;
+      force_r          <= 1'b0;
+      answer_r         <= 1'b0;
+      owe_timer_r      <= '0;
+      idle_timer_r     <= '0;
     end else begin
       if (stamp && !init_go) begin
-        ack_sent_r    <= header.ack;
-        nak_sent_r    <= header.nak;
-        credit_sent_r <= header.credit;
-        pm_sent_r     <= header.pm;
+        ack_sent_r <= header.ack;
+        nak_sent_r <= header.nak;
+        pm_sent_r  <= header.pm;
       end
+      if (payload_stamp) credit_carried_r <= header.credit;
+      if (payload_stamp || !credit_owed) credit_timer_r <= '0;
+      else if (credit_timer_r != '1) credit_timer_r <= credit_timer_r + 1'b1;
       if (stamp && !init_go) force_r <= 1'b0;
       else if (i_ack_force) force_r <= 1'b1;
       if (stamp && !init_go) answer_r <= 1'b0;
       else if (i_answer) answer_r <= 1'b1;
-      if ((stamp && !init_go) || !owed) owe_timer_r <= '0;
+      if ((stamp && !init_go) || !(owe_late || owe_now)) owe_timer_r <= '0;
       else if (owe_timer_r != '1) owe_timer_r <= owe_timer_r + 1'b1;
       if (stamp) idle_timer_r <= '0;
       else if (idle_timer_r != '1) idle_timer_r <= idle_timer_r + 1'b1;
@@ -358,7 +376,7 @@ module acg_dll_tx
   assign o_init_sent = init_go;
   assign o_tx_quiet = i_store_empty && !owed && !force_r && !i_replay_busy && !i_nak_wait &&
       (queued_count == '0) && !a_valid_r && !b_valid_r && !out_valid_r && !in_flit_r;
-  assign o_ev_payload = fresh_go || replay_go;
+  assign o_ev_payload = payload_stamp;
   assign o_ev_control = control_go;
   assign o_ev_init = init_go;
 
@@ -377,12 +395,15 @@ module acg_dll_tx
   end
   a_beat1_follows_beat0 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tx_valid |-> o_tx_last == expect_last_r);
-  logic [3:0] starts;
-  assign starts = {init_go, replay_go, fresh_go, control_go};
+  logic [4:0] starts;
+  assign starts = {init_go, replay_go, fresh_go, blank_go, control_go};
   a_single_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(starts));
   a_store_not_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fresh_go |-> !i_store_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fresh_go || blank_go |-> !i_store_full);
+  a_blank_is_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_store_write && (blank_go || (in_flit_r && (source_r == SRC_BLANK))) |-> o_store_data == '0);
 `endif
 
 endmodule

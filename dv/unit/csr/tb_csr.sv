@@ -78,6 +78,13 @@ module tb_csr;
   );
 
   // watchdog
+  // no transfer is accepted once reset has been seen at an edge
+  logic rst_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n && rst_seen && pready) fail("PREADY high while in reset");
+    rst_seen <= !rst_n && cycle > 0;
+  end
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: test %s did not finish", test_name);

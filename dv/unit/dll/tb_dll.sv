@@ -8,6 +8,8 @@ module tb_dll;
   // count register and timer restart, then up to two beats of a flit already being framed
   localparam int NAK_SLACK = 4;
   localparam int unsigned PAUSE_AFTER = 50;
+  localparam int unsigned CREDIT_BURST = 8;
+  localparam int unsigned CREDIT_SPACING = 5;
 
   typedef struct {
     pay_beat_t  beat;
@@ -69,6 +71,20 @@ module tb_dll;
   logic                      cut              [SIDES];
   int                        payload_sent     [SIDES];
   logic        [  NAK_W-1:0] nak_sent         [SIDES];
+  int                        credit_lost;
+  int                        stale_reset;
+  int                        dup_lag;
+  int                        blank_flits      [SIDES];
+  credit_vec_t               payload_credit   [SIDES];
+  logic                      corrupt_armed    [SIDES];
+  credit_vec_t               corrupt_credit   [SIDES];
+  int                        corrupted_kind   [SIDES];
+  longint                    reset_cycle      [SIDES];
+  longint                    deliver_floor    [SIDES];
+  logic                      stale_armed;
+  longint                    second_reset_at;
+  int                        stale_resets;
+  logic        [EPOCH_W-1:0] old_epochs       [    $];
   longint                    nak_moves        [SIDES]          [$];
 
   // per-side signals
@@ -269,6 +285,7 @@ module tb_dll;
     case (hdr.kind)
       FLIT_INIT: begin
         init_flits[s]++;
+        payload_credit[s] = '0;
         if (hdr.credit !== cfg[s].grant) fail($sformatf("side %0d init grants", s));
         if (hdr.seq !== '0) fail($sformatf("side %0d init seq", s));
         if (first !== '0 || second !== '0) fail($sformatf("side %0d init flit with payload", s));
@@ -328,6 +345,15 @@ module tb_dll;
           history0[key] = first;
           history1[key] = second;
           fresh_flits[s]++;
+        end else if (first === '0 && second === '0 &&
+                     int'(hdr.seq) == (fresh_next[own_key] % (1 << SEQ_W))) begin
+          // blank flit of the link layer, only for a return no payload flit has carried
+          if (hdr.credit === payload_credit[s])
+            fail($sformatf("side %0d blank flit seq %0d without a new credit return", s, hdr.seq));
+          fresh_next[own_key] = fresh_next[own_key] + 1;
+          history0[key]       = first;
+          history1[key]       = second;
+          blank_flits[s]++;
         end else begin
           // replayed flit
           replay_flits[s]++;
@@ -343,6 +369,7 @@ module tb_dll;
       end
       default: fail($sformatf("side %0d flit kind %0d", s, hdr.kind));
     endcase
+    if (hdr.kind == FLIT_PAYLOAD) payload_credit[s] = hdr.credit;
     // nak field changes
     if (hdr.kind != FLIT_INIT && hdr.nak != nak_sent[s]) begin
       nak_moves[s].push_back(beat0_cycle);
@@ -389,6 +416,13 @@ module tb_dll;
       fail($sformatf("side %0d delivered a beat that was never sent or was already delivered", s));
       return;
     end
+    if (accepted[p][found].cycle < deliver_floor[s]) begin
+      fail($sformatf(
+           "side %0d delivered beat %0d, accepted before the peer's reset",
+           s,
+           accepted[p][found].beat.slots[31:0]
+           ));
+    end
     for (int i = 0; i < found; i++) begin
       if (accepted[p][i].epoch == accepted[p][found].epoch) begin
         fail(
@@ -430,6 +464,9 @@ module tb_dll;
     if (!$value$plusargs("blackout_at=%d", blackout_at)) blackout_at = 0;
     if (!$value$plusargs("blackout_len=%d", blackout_len)) blackout_len = 0;
     if (!$value$plusargs("nak_repeat=%d", nak_test)) nak_test = 0;
+    if (!$value$plusargs("credit_lost=%d", credit_lost)) credit_lost = 0;
+    if (!$value$plusargs("stale_reset=%d", stale_reset)) stale_reset = 0;
+    if (!$value$plusargs("dup_lag=%d", dup_lag)) dup_lag = 0;
     if (!$value$plusargs("nak_pause=%d", nak_pause)) nak_pause = 100;
     max_cycles = traffic_cycles + 40000;
     void'($urandom(seed));
@@ -494,14 +531,24 @@ module tb_dll;
       cut[s]                    = 1'b0;
       payload_sent[s]           = 0;
       nak_sent[s]               = '0;
+      blank_flits[s]            = 0;
+      payload_credit[s]         = '0;
+      corrupt_armed[s]          = 1'b0;
+      corrupt_credit[s]         = '0;
+      corrupted_kind[s]         = -1;
+      reset_cycle[s]            = 0;
+      deliver_floor[s]          = 0;
     end
-    window_cycles  = 0;
-    max_tx_latency = 0;
-    max_rx_latency = 0;
-    dropped_total  = 0;
-    flipped_total  = 0;
-    sources_on     = 1'b0;
-    credits_on     = 1'b0;
+    window_cycles   = 0;
+    max_tx_latency  = 0;
+    max_rx_latency  = 0;
+    dropped_total   = 0;
+    flipped_total   = 0;
+    sources_on      = 1'b0;
+    credits_on      = 1'b0;
+    stale_armed     = 1'b0;
+    second_reset_at = -1;
+    stale_resets    = 0;
   end
 
   // main loop
@@ -514,10 +561,22 @@ module tb_dll;
       if (cycle == 4 + lanes_delay) lanes_up[s] <= 1'b1;
     end
     if (reset_at != 0 && cycle == reset_at) begin
+      if (stale_reset != 0) old_epochs.push_back(epoch[reset_side]);
       rst_n[reset_side] <= 1'b0;
+      reset_cycle[reset_side] = cycle;
       reset_side_models(reset_side);
     end
-    if (reset_at != 0 && cycle == reset_at + reset_len) rst_n[reset_side] <= 1'b1;
+    if (reset_at != 0 && cycle == reset_at + reset_len) begin
+      rst_n[reset_side] <= 1'b1;
+      stale_armed = stale_reset != 0;
+    end
+    if (cycle == second_reset_at) begin
+      rst_n[reset_side] <= 1'b0;
+      reset_cycle[reset_side] = cycle;
+      reset_side_models(reset_side);
+      stale_resets++;
+    end
+    if (second_reset_at > 0 && cycle == second_reset_at + reset_len) rst_n[reset_side] <= 1'b1;
 
     for (int s = 0; s < SIDES; s++) begin
       int p;
@@ -555,6 +614,19 @@ module tb_dll;
           end else if (cut[s]) begin
             drop_flit[s] = 1'b1;
           end
+          if (corrupt_armed[s] && head.kind != FLIT_INIT && head.credit === corrupt_credit[s]) begin
+            corrupt_armed[s]  = 1'b0;
+            corrupted_kind[s] = int'(head.kind);
+            flip_beat[s]      = 0;
+            flip_bit[s]       = SLOT_W + 3;
+          end
+          if (stale_armed && s == reset_side && head.kind == FLIT_INIT && head.epoch != '0 &&
+              head.peer_epoch != '0) begin
+            // reset again while this init flit and the peer's duplicated ones are in flight
+            stale_armed     = 1'b0;
+            second_reset_at = cycle + 1;
+            old_epochs.push_back(head.epoch);
+          end
           if (!drop_flit[s] && head.kind == FLIT_PAYLOAD) payload_sent[s]++;
           if (drop_flit[s]) dropped_total++;
           if (flip_beat[s] >= 0 || fec_flit[s]) flipped_total++;
@@ -576,8 +648,17 @@ module tb_dll;
           end else if (chance(
                   dup_ppm
               ) != 0 || (dup_init != 0 && last_beat0[s].data[1:0] == FLIT_INIT)) begin
-            channel[s].push_back(last_beat0[s]);
-            channel[s].push_back(item);
+            wire_t copy0;
+            wire_t copy1;
+            copy0 = last_beat0[s];
+            copy1 = item;
+            // a duplicated init flit may trail its original, holding up the flits behind it
+            if (copy0.data[1:0] == FLIT_INIT) begin
+              copy0.due = copy0.due + dup_lag;
+              copy1.due = copy1.due + dup_lag;
+            end
+            channel[s].push_back(copy0);
+            channel[s].push_back(copy1);
             duplicated_total++;
           end
         end
@@ -688,6 +769,7 @@ module tb_dll;
       end
       if (rst_n[s] && link_reset[s]) begin
         resets_seen[s]++;
+        deliver_floor[s] = reset_cycle[p];
         // beats of the closed session that were never committed are lost
         rx_flit_cycle[s].delete();
       end
@@ -733,6 +815,7 @@ module tb_dll;
     sources_on = 1'b1;
     credits_on = 1'b1;
     if (nak_test != 0) run_nak_repeat();
+    else if (credit_lost != 0) run_credit_lost();
     else repeat (traffic_cycles) @(posedge clk);
     credits_on = 1'b0;
     sources_on = 1'b0;
@@ -860,6 +943,39 @@ module tb_dll;
     repeat (500) @(posedge clk);
   endtask
 
+  // Side 1 returns a burst of credits while neither side has payload to send, and the first
+  // flit that carries the last of them is corrupted. Side 0 must still receive that return.
+  task automatic run_credit_lost();
+    credit_vec_t final_credit;
+    longint start;
+    credits_on = 1'b0;
+    repeat (300) @(posedge clk);
+    for (int i = 0; i < CREDIT_BURST; i++) begin
+      credit_model[1][i%NUM_CREDITS] = credit_model[1][i%NUM_CREDITS] + 1'b1;
+      repeat (CREDIT_SPACING) @(posedge clk);
+    end
+    final_credit      = credit_model[1];
+    corrupt_credit[1] = final_credit;
+    corrupt_armed[1]  = 1'b1;
+    start             = cycle;
+    while (corrupt_armed[1] && cycle < start + 2000) @(posedge clk);
+    if (corrupt_armed[1]) begin
+      fail("no flit carried the last credit return");
+      corrupt_armed[1] = 1'b0;
+    end
+    start = cycle;
+    while (credit_peer[0] !== final_credit && cycle < start + 3 * cfg_timeout + 8 * delay) begin
+      @(posedge clk);
+    end
+    if (credit_peer[0] !== final_credit) begin
+      fail($sformatf("credit return %h lost, side 0 holds %h", final_credit, credit_peer[0]));
+    end else begin
+      $display("credit return reached side 0 %0d cycles after the corrupted flit (kind %0d)",
+               cycle - start, corrupted_kind[1]);
+    end
+    repeat (500) @(posedge clk);
+  endtask
+
   task automatic finish_checks();
     for (int s = 0; s < SIDES; s++) begin
       int p;
@@ -888,8 +1004,13 @@ module tb_dll;
       if (delivered[s] == 0 && (latency_mode != 0 ? p == 0 : load[p] != 0)) begin
         fail($sformatf("side %0d received nothing", s));
       end
-      if (up_count[s] != ((reset_at != 0 || expect_down != 0) ? 2 : 1)) begin
-        fail($sformatf("side %0d came up %0d times", s, up_count[s]));
+      begin
+        int ups;
+        ups = (reset_at != 0 || expect_down != 0) ? 2 : 1;
+        // the peer may come up once on the stale init flit, then must see the second reset
+        if (stale_reset != 0 && s != reset_side) ups = 3;
+        if (up_count[s] != ups)
+          fail($sformatf("side %0d came up %0d times, expected %0d", s, up_count[s], ups));
       end
       $display(
           "side %0d: delivered %0d beats (%0d empty), fresh %0d, replayed %0d, control %0d, init %0d, crc errors %0d, replays %0d, link resets %0d, up %0d",
@@ -928,9 +1049,32 @@ module tb_dll;
       fail("errors were injected but nothing was replayed");
     end
     if (reset_at != 0 && resets_seen[1-reset_side] == 0) fail("peer reset not seen");
+    $display("blank flits: %0d %0d", blank_flits[0], blank_flits[1]);
+    if (stale_reset != 0) check_stale();
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
     $display("TEST PASSED");
     $finish;
+  endtask
+
+  // every restart of the reset side picks a new epoch, and the peer saw both resets
+  task automatic check_stale();
+    int p;
+    p = 1 - reset_side;
+    $display("stale test: epochs before the resets %p, final %0d, peer resets seen %0d",
+             old_epochs, epoch[reset_side], resets_seen[p]);
+    if (stale_resets != 1) fail("second reset not applied");
+    if (resets_seen[p] != 2) fail($sformatf("peer saw %0d resets, expected 2", resets_seen[p]));
+    foreach (old_epochs[i]) begin
+      if (old_epochs[i] == epoch[reset_side])
+        fail($sformatf("restarted side took epoch %0d of an earlier incarnation", old_epochs[i]));
+    end
+    if (reset_side == 0) begin
+      if (g_side[1].u_dll.u_init.rec_r != epoch[0] || g_side[0].u_dll.u_init.rec_r != epoch[1])
+        fail("final session epochs disagree");
+    end else begin
+      if (g_side[0].u_dll.u_init.rec_r != epoch[1] || g_side[1].u_dll.u_init.rec_r != epoch[0])
+        fail("final session epochs disagree");
+    end
   endtask
 
   // watchdog
