@@ -277,3 +277,34 @@ row's test there. A row passes only when its test fails. A build error or a wall
 time-out is not a kill, and a row that does not build is removed from the table. Rows that
 cannot be caught because the fault changes no behaviour are listed in
 ``dv/mutants/waivers.tsv`` with the reason; at most two are allowed.
+
+Planned tests
+-------------
+
+These cases belong to parts that are not built yet. Their rules are in the specification,
+and each will become a directed two-node test when its part is built.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Expected
+   * - peer reset in the middle of a width change
+     - node B starts x4 to x1, node A agrees and raises its PCS request with mask 0001, then
+       node B is reset before raising its own
+     - node B learns the pending mask from node A's init flits, requests it, the PCS
+       acknowledges both, and payload resumes on both sides
+   * - agreement flit lost on a quiet link
+     - a width change with the agreement control flit dropped and no traffic
+     - the agreement is repeated after ``CTRL_INTERVAL`` and the change completes
+   * - both sides idle, then one read
+     - both nodes enter idle, then node A receives one AR
+     - node A wakes alone, its PCS acknowledges without node B, and the read is answered
+   * - CRC error on the flit with the last ack before a downshift
+     - the flit carrying the last ack before a width change is corrupted
+     - the replayed flit is dropped as a duplicate, an ack is scheduled, and nothing is lost
+   * - one node reset alone under traffic
+     - node B is reset in mid-traffic and accessed in its first cycle after reset
+     - every request node A had outstanding to node B completes once, with SLVERR or with its
+       result, and the link comes back up once
