@@ -26,8 +26,8 @@ module acg_rob_list
 
   localparam int unsigned PORT_CLAIM = 0;
   localparam int unsigned PORT_FAIL = 1;
-  localparam int unsigned PORT_RETIRE = 2;
-  localparam int unsigned PORT_APPEND = 3;
+  localparam int unsigned PORT_APPEND = 2;
+  localparam int unsigned PORT_RETIRE = 3;
   localparam int unsigned PORTS = 4;
 
   logic [NUM_IDS-1:0][TAG_W-1:0] head_r;
@@ -41,6 +41,9 @@ module acg_rob_list
   logic [TAG_W-1:0] picked_tag_r;
   logic [TAG_W-1:0] next_known;
   logic next_valid;
+  logic check_valid_r;
+  logic [ID_W-1:0] check_id_r;
+  logic [TAG_W-1:0] check_tag_r;
   logic retire_last;
   logic same_id;
   logic append_linked;
@@ -64,10 +67,25 @@ module acg_rob_list
           !queued_r[i_event_id[event_idx]];
       push_tag[event_idx] = i_event_tag[event_idx];
     end
-    push[PORT_RETIRE]     = next_valid && i_next_sendable;
-    push_tag[PORT_RETIRE] = o_next_tag;
     push[PORT_APPEND]     = i_append_valid && !nonempty_r[i_append_id] && i_append_done;
     push_tag[PORT_APPEND] = i_append_tag;
+    push[PORT_RETIRE]     = check_valid_r && i_next_sendable;
+    push_tag[PORT_RETIRE] = check_tag_r;
+  end
+
+  // the new head is checked a cycle after its retire, which keeps the id and tag lookups out
+  // of the queue write path. the id stays queued until the check, and the probe then sees an
+  // arrival in either cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) check_valid_r <= 1'b0;
+    else check_valid_r <= next_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (next_valid) begin
+      check_id_r  <= i_retire_id;
+      check_tag_r <= o_next_tag;
+    end
   end
 
   // head, tail and queued state
@@ -79,9 +97,10 @@ module acg_rob_list
       for (int unsigned event_idx = 0; event_idx < EVENTS; event_idx++) begin
         if (push[event_idx]) queued_r[i_event_id[event_idx]] <= 1'b1;
       end
-      if (i_retire_valid) begin
-        queued_r[i_retire_id] <= push[PORT_RETIRE];
-        if (!next_valid) nonempty_r[i_retire_id] <= 1'b0;
+      if (check_valid_r) queued_r[check_id_r] <= push[PORT_RETIRE];
+      if (i_retire_valid && !next_valid) begin
+        queued_r[i_retire_id]   <= 1'b0;
+        nonempty_r[i_retire_id] <= 1'b0;
       end
       if (i_append_valid) begin
         nonempty_r[i_append_id] <= 1'b1;
@@ -163,9 +182,19 @@ module acg_rob_list
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(push[PORT_CLAIM] && push[PORT_FAIL] &&
         (i_event_id[PORT_CLAIM] == i_event_id[PORT_FAIL])));
+  a_check_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      check_valid_r |-> nonempty_r[check_id_r] && queued_r[check_id_r] &&
+      (head_r[check_id_r] == check_tag_r));
+  a_check_not_retired :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      check_valid_r |-> !(i_retire_valid && (i_retire_id == check_id_r)));
   c_retire_meets_claim :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       next_valid && i_event_valid[PORT_CLAIM] && (i_event_tag[PORT_CLAIM] == o_next_tag));
+  c_check_meets_claim :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      check_valid_r && i_event_valid[PORT_CLAIM] && (i_event_tag[PORT_CLAIM] == check_tag_r));
 `endif
 
 endmodule

@@ -84,6 +84,7 @@ module acg_rob_tags
   logic fail_valid;
   logic r_release_free;
   logic b_release_free;
+  logic [PROBES-1:0][TAG_W-1:0] probe_tag_r;
 
   // claim resolution
   assign o_claim_accept = i_claim_valid && (state_r[i_claim_tag] == TAG_WAITING) &&
@@ -154,14 +155,18 @@ module acg_rob_tags
       .i_wdata(now_r)
   );
 
-  // sendable probes see this cycle's updates
+  // sendable probes answer a cycle later and see that cycle's updates
+  always_ff @(posedge i_clk) begin
+    probe_tag_r <= i_probe_tag;
+  end
+
   always_comb begin
     for (int unsigned probe = 0; probe < PROBES; probe++) begin
-      o_probe_sendable[probe] = (state_r[i_probe_tag[probe]] == TAG_FILLING) ||
-          (state_r[i_probe_tag[probe]] == TAG_DONE) ||
-          (o_claim_accept && (i_claim_tag == i_probe_tag[probe])) ||
-          (fail_valid && (check_tag_r == i_probe_tag[probe])) ||
-          (i_alloc_valid && i_alloc_done && (i_alloc_tag == i_probe_tag[probe]));
+      o_probe_sendable[probe] = (state_r[probe_tag_r[probe]] == TAG_FILLING) ||
+          (state_r[probe_tag_r[probe]] == TAG_DONE) ||
+          (o_claim_accept && (i_claim_tag == probe_tag_r[probe])) ||
+          (fail_valid && (check_tag_r == probe_tag_r[probe])) ||
+          (i_alloc_valid && i_alloc_done && (i_alloc_tag == probe_tag_r[probe]));
     end
   end
 
