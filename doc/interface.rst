@@ -315,6 +315,9 @@ Ordering and conflicts
        earlier atomic to the same block and an atomic waits for an earlier write or atomic
    * - an atomic and a read to the same block
      - the read waits for an earlier atomic; an atomic waits for no read
+   * - a read that overlaps a FIXED write burst in flight
+     - the read returns the value of any one beat of the burst, or the old value, because
+       every beat of a FIXED burst is its own remote write
    * - requests from different source nodes to one block, otherwise
      - served in the order the completer takes them, which is free
    * - a write whose B the manager has received, then a read to the same address
