@@ -56,7 +56,7 @@ PCS with 256-byte flits. The block is written in SystemVerilog and runs on one 4
 | `make elab` | Yosys reads the whole design and checks for latches, loops and driver faults |
 | `make test` | every unit testbench and the two-node top-level testbench |
 | `make mutants` | the planted-fault table for the units that have joined it |
-| `make ci` | the four targets above; this is the test command that CI runs |
+| `make ci` | the four targets above; this is the test command that CI runs (about 30 minutes on 8 cores) |
 | `make model` | the Murphi models of the link protocol (not in CI) |
 | `make synth` | ASAP7 synthesis and slow-corner timing of the endpoint (not in CI) |
 
@@ -83,7 +83,7 @@ zlib's development package is needed for the CRC reference (`.ci/run` installs i
 | width change x4 to x1 and back under traffic | at most 2,000 cycles each way | not measured, width changes are not built | |
 | link at x1 or idle at 5% load | at least 80% of the time | not measured, idle and narrow widths are not built | |
 | wide register enable activity at 5% load | at most 10% of cycles | not measured | |
-| setup slack at 450 MHz, ASAP7 slow corner, before placement | no negative slack | -647 ps (four paths in the reorder unit's ready queue), 1.17 million cells | `make synth` |
+| setup slack at 450 MHz, ASAP7 slow corner, before placement | no negative slack | -647 ps (four paths in the reorder unit's ready queue), 1.17 million cells, on the revision before the reorder unit's retire-side check was registered; not yet re-run | `make synth` |
 
 The bandwidth figure is the ceiling of the flit format. A 256-byte read response takes 17
 slots (its header and 16 data chunks), so 256-byte reads can fill at most 16/17 (94.1%) of
@@ -96,8 +96,11 @@ timing-oriented mapping did not finish in an hour on the whole design.
   power manager brings the lanes up at x4 and holds them. The width-change and power targets
   are therefore not measured.
 - The completer-only variant, the counters and the error logs are not built.
-- Timing is not met: four paths in the reorder unit from the B-drain lookup and the piece RAM
-  into the ready-queue FIFO miss by up to 647 ps at the slow corner before placement.
+- Timing is not shown to be met. The one full synthesis so far found four paths in the reorder
+  unit, from the B-drain lookup and the piece RAM into the ready-queue FIFO, missing by up to
+  647 ps at the slow corner before placement. The retire-side head check has since been
+  registered, which removes those paths; a partial estimate puts the new worst path near the
+  clock period, and the full synthesis has not been re-run.
 - The design is about 1.17 million cells after synthesis. Large register arrays in the reorder
   unit (tag state), the completer's intake and the packer's transaction queues dominate; they
   have not been moved into RAM wrappers. Layout has not been run.
@@ -111,6 +114,11 @@ timing-oriented mapping did not finish in an hour on the whole design.
   response has arrived.
 - The tag generation is 3 bits, so a response that arrives eight timeouts late on the same tag
   would be accepted.
+- The power manager resets its lane mask to 0000; the link-layer rules require 1111 with the
+  request low, which matters once idle is built.
+- The two-node reference model accepts only the final value of a FIXED write burst for an
+  overlapping read, while the specification allows the value of any beat. No current test
+  fails on it, but a timing change can expose it.
 - Error injection runs in one top-level test (`top/link_errors`); the directed corner cases
   (sequence wraparound during replay, a lost credit return, a CRC error on the last ack before
   a downshift, a response to a timed-out tag, a reset of one node alone) are not yet run at the
