@@ -56,7 +56,7 @@ PCS with 256-byte flits. The block is written in SystemVerilog and runs on one 4
 | `make elab` | Yosys reads the whole design and checks for latches, loops and driver faults |
 | `make test` | every unit testbench and the two-node top-level testbench |
 | `make mutants` | the planted-fault table for the units that have joined it |
-| `make ci` | the four targets above; this is the test command that CI runs (about 30 minutes on 8 cores) |
+| `make ci` | the four targets above; this is the test command that CI runs (17 minutes on 8 cores, about 56 CPU-minutes in all) |
 | `make model` | the Murphi models of the link protocol (not in CI) |
 | `make synth` | ASAP7 synthesis and slow-corner timing of the endpoint (not in CI) |
 
