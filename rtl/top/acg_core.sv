@@ -486,7 +486,7 @@ module acg_core
     events.late_response = rob_late_rsp;
     events.decerr_tx = ibc_decerr || ore_decerr;
     events.slverr_tx = ibc_slverr;
-    events.malformed = malformed;
+    events.malformed = dll_events.malformed || malformed;
   end
 
   acg_csr u_csr (
