@@ -16,6 +16,36 @@ module acg_tb_channel
     output logic              o_fec_err
 );
 
+  `include "dv/common/acg_crc_dpi.svh"
+
+  localparam int SENDER = 1 - DIRECTION;
+  localparam int RECEIVER = DIRECTION;
+  localparam int unsigned SEQ_SPACE = 1 << SEQ_W;
+  localparam int unsigned CRC_LSB = BEAT_W - CRC_W;
+  localparam int unsigned TRAILER_LSB = BEAT_W - SLOT_W;
+  localparam int unsigned MAP0_LSB = 108;
+  localparam int unsigned DIRECTIVES = 8;
+
+  typedef enum int {
+    FIELD_LINK_HEADER,
+    FIELD_SLOT_MAP,
+    FIELD_TXN_HEADER,
+    FIELD_CRC,
+    FIELD_COUNT
+  } field_e;
+
+  typedef enum int {
+    MALFORM_OFF,
+    MALFORM_KIND3,
+    MALFORM_GAP,
+    MALFORM_HEADER
+  } malform_e;
+
+  typedef enum int {
+    ACT_DROP,
+    ACT_CORRUPT
+  } action_e;
+
   typedef struct {
     longint unsigned due;
     logic [BEAT_W-1:0] data;
@@ -23,21 +53,48 @@ module acg_tb_channel
     logic fec;
   } beat_entry_t;
 
-  // knobs, all off by default
+  // payload flits with one sequence number, skipped then hit a number of times
+  typedef struct {
+    action_e action;
+    logic [SEQ_W-1:0] seq;
+    int unsigned skip;
+    int unsigned times;
+  } directive_t;
+
+  // random impairments, all off by default
   int unsigned delay;
   int unsigned extra_delay;
   int unsigned drop_pct;
   int unsigned flip_pct;
   int unsigned fec_pct;
   int unsigned dup_pct;
+  int unsigned init_drop_pct;
+  int unsigned init_dup_pct;
+  int unsigned field_pct;
+  int unsigned field_enable;
+  int unsigned credit_loss_pct;
+  bit credit_loss_payload;
 
-  beat_entry_t line[$];
-  beat_entry_t held;
-  bit holding;
-  bit drop_flit;
-  bit dup_flit;
-  bit fec_flit;
-  int unsigned flip_beat;
+  // aimed impairments
+  directive_t directives[$];
+  int unsigned straddle_drops;
+  bit straddle_blackout;
+  bit blackout;
+  malform_e malform_mode;
+  int unsigned malform_after;
+
+  // what the aimed impairments hit
+  int unsigned straddle_seen;
+  logic [SEQ_W-1:0] straddle_seq;
+  txn_hdr_t straddle_header;
+  longint unsigned straddle_cycle;
+  int unsigned malformed_count;
+  longint unsigned malformed_cycle;
+  logic [SEQ_W-1:0] malformed_seq;
+  int unsigned directive_hits;
+  int unsigned blackout_drops;
+
+  // counters of impairments
   int unsigned flits_in;
   int unsigned flits_dropped;
   int unsigned flits_flipped;
@@ -45,7 +102,38 @@ module acg_tb_channel
   int unsigned flits_duplicated;
   int unsigned beats_out;
   int unsigned flits_truncated;
+  int unsigned init_in;
+  int unsigned init_dropped;
+  int unsigned init_duplicated;
+  int unsigned field_flips[FIELD_COUNT];
+  int unsigned credit_flits_lost[2];
+
+  // the sender's stream as it leaves its port
+  int unsigned fresh_flits;
+  int unsigned replayed_flits;
+  int unsigned replay_runs;
+  int unsigned replay_wraps;
+  int unsigned nak_changes;
+  int unsigned request_headers;
+  int unsigned response_headers;
+  int unsigned credit_changes;
+  logic [EPOCH_W-1:0] init_epochs[$];
+
+  beat_entry_t line[$];
+  beat_entry_t held;
+  longint unsigned held_cycle;
+  bit holding;
   bit first_in_reset;
+  bit seq_known;
+  logic [SEQ_W-1:0] seq_newest;
+  logic [SEQ_W-1:0] seq_previous;
+  bit previous_replayed;
+  logic [NAK_W-1:0] nak_last;
+  credit_vec_t credit_last;
+  credit_vec_t credit_last_payload;
+  int unsigned open_slots;
+  logic open_vc;
+  txn_hdr_t open_header;
 
   initial begin
     delay = 100;
@@ -54,11 +142,22 @@ module acg_tb_channel
     flip_pct = 0;
     fec_pct = 0;
     dup_pct = 0;
-    holding = 0;
-    drop_flit = 0;
-    dup_flit = 0;
-    fec_flit = 0;
-    flip_beat = 0;
+    init_drop_pct = 0;
+    init_dup_pct = 0;
+    field_pct = 0;
+    field_enable = (1 << FIELD_COUNT) - 1;
+    credit_loss_pct = 0;
+    credit_loss_payload = 0;
+    straddle_drops = 0;
+    straddle_blackout = 0;
+    blackout = 0;
+    malform_mode = MALFORM_OFF;
+    malform_after = 0;
+    straddle_seen = 0;
+    malformed_count = 0;
+    malformed_cycle = NEVER;
+    directive_hits = 0;
+    blackout_drops = 0;
     flits_in = 0;
     flits_dropped = 0;
     flits_flipped = 0;
@@ -66,15 +165,444 @@ module acg_tb_channel
     flits_duplicated = 0;
     beats_out = 0;
     flits_truncated = 0;
+    init_in = 0;
+    init_dropped = 0;
+    init_duplicated = 0;
+    foreach (field_flips[i]) field_flips[i] = 0;
+    credit_flits_lost[0] = 0;
+    credit_flits_lost[1] = 0;
+    fresh_flits = 0;
+    replayed_flits = 0;
+    replay_runs = 0;
+    replay_wraps = 0;
+    nak_changes = 0;
+    request_headers = 0;
+    response_headers = 0;
+    credit_changes = 0;
+    holding = 0;
     first_in_reset = 0;
+    forget_stream();
   end
 
-  function automatic void push(beat_entry_t entry);
+  function automatic void forget_stream();
+    seq_known = 0;
+    previous_replayed = 0;
+    nak_last = '0;
+    credit_last = '0;
+    credit_last_payload = '0;
+    open_slots = 0;
+    open_vc = VC_REQ;
+  endfunction
+
+  function automatic void add_drop(logic [SEQ_W-1:0] seq, int unsigned skip, int unsigned times);
+    directive_t directive;
+    directive.action = ACT_DROP;
+    directive.seq = seq;
+    directive.skip = skip;
+    directive.times = times;
+    directives.push_back(directive);
+  endfunction
+
+  function automatic void add_corrupt(logic [SEQ_W-1:0] seq, int unsigned skip,
+                                      int unsigned times);
+    directive_t directive;
+    directive.action = ACT_CORRUPT;
+    directive.seq = seq;
+    directive.skip = skip;
+    directive.times = times;
+    directives.push_back(directive);
+  endfunction
+
+  function automatic int unsigned slot_offset(int unsigned beat_index, int unsigned slot);
+    return (beat_index == 0 ? slot + 1 : slot) * SLOT_W;
+  endfunction
+
+  function automatic logic [SLOT_MAP_W-1:0] slot_map_of(logic [BEAT_W-1:0] beat0,
+                                                        logic [BEAT_W-1:0] beat1,
+                                                        int unsigned beat_index);
+    if (beat_index == 0) return beat0[MAP0_LSB+:SLOT_MAP_W];
+    return beat1[TRAILER_LSB+:SLOT_MAP_W];
+  endfunction
+
+  function automatic txn_hdr_t header_at(logic [BEAT_W-1:0] beat0, logic [BEAT_W-1:0] beat1,
+                                         int unsigned beat_index, int unsigned slot);
+    logic [BEAT_W-1:0] beat;
+    beat = (beat_index == 0 ? beat0 : beat1) >> slot_offset(beat_index, slot);
+    return txn_hdr_t'(beat[SLOT_W-1:0]);
+  endfunction
+
+  function automatic int unsigned slots_after_header(txn_hdr_t header);
+    if (!header.has_data) return 0;
+    return int'(header.last_chunk) - int'(header.first_chunk) + 1 +
+        (header.has_mask ? MASK_SLOTS : 0);
+  endfunction
+
+  // slots of a fresh payload flit: headers, tags and a response left open at its end
+  function automatic void follow_slots(logic [BEAT_W-1:0] beat0, logic [BEAT_W-1:0] beat1,
+                                       logic [SEQ_W-1:0] seq);
+    for (int unsigned beat_index = 0; beat_index < FLIT_BEATS; beat_index++) begin
+      logic [SLOT_MAP_W-1:0] map;
+      map = slot_map_of(beat0, beat1, beat_index);
+      for (int unsigned slot = 0; slot < PAY_SLOTS; slot++) begin
+        txn_hdr_t header;
+        if (open_slots != 0) begin
+          open_slots--;
+          continue;
+        end
+        if (slot_kind(map, slot) != SLOT_HEADER) continue;
+        header = header_at(beat0, beat1, beat_index, slot);
+        open_slots = slots_after_header(header);
+        open_vc = header.vc;
+        open_header = header;
+        if ($test$plusargs("trace_tags"))
+          $display("[%0d] chan %0d seq %0d beat %0d slot %0d vc %0d op %h tag %0d addr %h", cycle,
+                   DIRECTION, seq, beat_index, slot, header.vc, header.opcode, header.tag,
+                   header.addr);
+        if (header.vc == VC_REQ) begin
+          request_headers++;
+          if (tag_busy[SENDER][header.tag]) begin
+            tag_reuse_errors++;
+            tb_error($sformatf("node %0d sent tag %0d again before its response came back",
+                               SENDER, header.tag));
+          end
+          tag_busy[SENDER][header.tag] = 1;
+        end else begin
+          response_headers++;
+          tag_busy[RECEIVER][header.tag] = 0;
+        end
+      end
+    end
+    if (open_slots != 0 && open_vc == VC_RSP) begin
+      straddle_seen++;
+      straddle_seq = seq;
+      straddle_header = open_header;
+      straddle_cycle = cycle;
+      if (straddle_drops != 0) begin
+        add_drop(seq + 1'b1, 0, straddle_drops);
+        straddle_drops = 0;
+      end
+      if (straddle_blackout) begin
+        straddle_blackout = 0;
+        blackout = 1;
+      end
+    end
+  endfunction
+
+  // sequence, replay, nak and credit bookkeeping of the sender's stream
+  function automatic bit follow_stream(logic [BEAT_W-1:0] beat0, logic [BEAT_W-1:0] beat1);
+    link_hdr_t link;
+    bit fresh;
+    link = link_hdr_t'(beat0[SLOT_W-1:0]);
+    fresh = 0;
+    if (link.kind == FLIT_INIT) begin
+      init_in++;
+      forget_stream();
+      ack_known[SENDER] = 0;
+      ack_arrivals[RECEIVER] = {};
+      foreach (tag_busy[SENDER][tag]) tag_busy[SENDER][tag] = 0;
+      if (link.epoch != '0) begin
+        bit known;
+        known = 0;
+        foreach (init_epochs[i]) if (init_epochs[i] == link.epoch) known = 1;
+        if (!known) init_epochs.push_back(link.epoch);
+      end
+      return 0;
+    end
+    if (link.nak != nak_last) nak_changes++;
+    nak_last = link.nak;
+    if (link.credit != credit_last) credit_changes++;
+    if (link.kind != FLIT_PAYLOAD) return 0;
+    fresh = !seq_known || link.seq == seq_newest + 1'b1;
+    if (fresh) begin
+      fresh_flits++;
+      seq_known = 1;
+      seq_newest = link.seq;
+      seq_sent_at[SENDER][link.seq] = cycle;
+      unacked_count(link.seq);
+    end else begin
+      replayed_flits++;
+      if (!previous_replayed || link.seq != seq_previous + 1'b1) replay_runs++;
+      if (previous_replayed && seq_previous == '1 && link.seq == '0) replay_wraps++;
+    end
+    seq_previous = link.seq;
+    previous_replayed = !fresh;
+    return fresh;
+  endfunction
+
+  // flits of the sender not yet acknowledged at its receive port
+  function automatic void unacked_count(logic [SEQ_W-1:0] seq);
+    logic [SEQ_W-1:0] unacked;
+    while (ack_arrivals[SENDER].size() != 0 && ack_arrivals[SENDER][0].due <= cycle) begin
+      ack_at_rx[SENDER] = ack_arrivals[SENDER][0].ack;
+      void'(ack_arrivals[SENDER].pop_front());
+    end
+    unacked = seq - ack_at_rx[SENDER];
+    if (unacked < SEQ_SPACE / 2 && unacked > unacked_max[SENDER]) unacked_max[SENDER] = unacked;
+  endfunction
+
+  // acks in this flit reach the receiver's flits at their due cycle
+  function automatic void follow_acks(logic [BEAT_W-1:0] beat0, longint unsigned due);
+    link_hdr_t link;
+    logic [SEQ_W-1:0] seq;
+    link = link_hdr_t'(beat0[SLOT_W-1:0]);
+    if (link.kind == FLIT_INIT) return;
+    if (!ack_known[RECEIVER]) begin
+      ack_known[RECEIVER] = 1;
+      ack_at_rx[RECEIVER] = link.ack;
+    end
+    ack_arrivals[RECEIVER].push_back('{due: due, ack: link.ack});
+    seq = ack_at_rx[RECEIVER];
+    // round trip of the newest flit this ack frees
+    if (link.ack != seq && SEQ_W'(link.ack - seq) < SEQ_SPACE / 2) begin
+      longint unsigned sent;
+      sent = seq_sent_at[RECEIVER][link.ack];
+      if (sent != 0 && sent < due && due - sent > ack_round_trip_max[RECEIVER])
+        ack_round_trip_max[RECEIVER] = due - sent;
+    end
+  endfunction
+
+  function automatic void flip_bit(inout logic [BEAT_W-1:0] beat0,
+                                   inout logic [BEAT_W-1:0] beat1, input int unsigned beat_index,
+                                   input int unsigned position);
+    if (beat_index == 0) beat0[position] = ~beat0[position];
+    else beat1[position] = ~beat1[position];
+  endfunction
+
+  // one bit of the chosen field, so the CRC catches it
+  function automatic void flip_field(inout logic [BEAT_W-1:0] beat0,
+                                     inout logic [BEAT_W-1:0] beat1, input field_e field);
+    int unsigned pick;
+    int unsigned headers[$];
+    if (field == FIELD_TXN_HEADER) begin
+      for (int unsigned beat_index = 0; beat_index < FLIT_BEATS; beat_index++) begin
+        logic [SLOT_MAP_W-1:0] map;
+        map = slot_map_of(beat0, beat1, beat_index);
+        for (int unsigned slot = 0; slot < PAY_SLOTS; slot++)
+          if (slot_kind(map, slot) == SLOT_HEADER)
+            headers.push_back(beat_index * BEAT_W + slot_offset(beat_index, slot));
+      end
+      if (headers.size() == 0) field = FIELD_LINK_HEADER;
+    end
+    field_flips[field]++;
+    flits_flipped++;
+    case (field)
+      FIELD_LINK_HEADER: flip_bit(beat0, beat1, 0, $urandom % (MAP0_LSB + SLOT_MAP_W));
+      FIELD_SLOT_MAP: begin
+        pick = $urandom % (2 * SLOT_MAP_W);
+        if (pick < SLOT_MAP_W) flip_bit(beat0, beat1, 0, MAP0_LSB + pick);
+        else flip_bit(beat0, beat1, 1, TRAILER_LSB + pick - SLOT_MAP_W);
+      end
+      FIELD_TXN_HEADER: begin
+        pick = headers[$urandom%headers.size()] + $urandom % SLOT_W;
+        flip_bit(beat0, beat1, pick / BEAT_W, pick % BEAT_W);
+      end
+      default: flip_bit(beat0, beat1, 1, CRC_LSB + $urandom % CRC_W);
+    endcase
+  endfunction
+
+  function automatic field_e random_field();
+    for (int tries = 0; tries < 32; tries++) begin
+      int unsigned field;
+      field = $urandom % FIELD_COUNT;
+      if (field_enable[field]) return field_e'(field);
+    end
+    return FIELD_CRC;
+  endfunction
+
+  // break the slot rules of a fresh payload flit and give it a good CRC again
+  function automatic bit malform(inout logic [BEAT_W-1:0] beat0, inout logic [BEAT_W-1:0] beat1);
+    int unsigned candidates[$];
+    int unsigned pick;
+    int unsigned beat_index;
+    int unsigned slot;
+    int unsigned pending;
+    malformed_flit_t record;
+    record.good0 = beat0;
+    record.good1 = beat1;
+    pending = open_slots;
+    for (int unsigned index = 0; index < FLIT_BEATS * PAY_SLOTS; index++) begin
+      logic [SLOT_KIND_W-1:0] kind;
+      beat_index = index / PAY_SLOTS;
+      slot = index % PAY_SLOTS;
+      kind = slot_kind(slot_map_of(beat0, beat1, beat_index), slot);
+      case (malform_mode)
+        MALFORM_KIND3: candidates.push_back(index);
+        MALFORM_GAP: if (kind == SLOT_DATA) candidates.push_back(index);
+        default: begin
+          // a header whose transaction ends inside this flit, with a slot after its own
+          if (pending == 0 && kind == SLOT_HEADER) begin
+            txn_hdr_t header;
+            header = header_at(beat0, beat1, beat_index, slot);
+            if (index + slots_after_header(header) < FLIT_BEATS * PAY_SLOTS - 1)
+              candidates.push_back(index);
+          end
+        end
+      endcase
+      if (pending != 0) pending--;
+      else if (kind == SLOT_HEADER) begin
+        txn_hdr_t header;
+        header = header_at(beat0, beat1, beat_index, slot);
+        pending = slots_after_header(header);
+      end
+    end
+    if (candidates.size() == 0) return 0;
+    pick = candidates[$urandom%candidates.size()];
+    beat_index = pick / PAY_SLOTS;
+    slot = pick % PAY_SLOTS;
+    case (malform_mode)
+      MALFORM_KIND3, MALFORM_GAP: begin
+        logic [SLOT_KIND_W-1:0] kind;
+        kind = (malform_mode == MALFORM_KIND3) ? 2'd3 : SLOT_EMPTY;
+        if (beat_index == 0) beat0[MAP0_LSB+slot*SLOT_KIND_W+:SLOT_KIND_W] = kind;
+        else beat1[TRAILER_LSB+slot*SLOT_KIND_W+:SLOT_KIND_W] = kind;
+      end
+      default: begin
+        txn_hdr_t header;
+        int unsigned offset;
+        offset = slot_offset(beat_index, slot);
+        header = header_at(beat0, beat1, beat_index, slot);
+        // one data slot fewer or one more than the slot map carries
+        if (header.has_data && header.last_chunk > header.first_chunk) begin
+          header.last_chunk = header.last_chunk - 1'b1;
+        end else if (header.has_data) begin
+          header.has_data = 1'b0;
+          header.has_mask = 1'b0;
+        end else begin
+          header.has_data = 1'b1;
+          header.first_chunk = '0;
+          header.last_chunk = '0;
+        end
+        if (beat_index == 0) beat0[offset+:SLOT_W] = header;
+        else beat1[offset+:SLOT_W] = header;
+      end
+    endcase
+    beat1[CRC_LSB+:CRC_W] = acg_zlib_crc32({beat1[CRC_LSB-1:0], beat0});
+    record.bad0 = beat0;
+    record.bad1 = beat1;
+    malformed_flits.push_back(record);
+    return 1;
+  endfunction
+
+  function automatic void push(beat_entry_t entry, longint unsigned arrival);
     longint unsigned due;
-    due = cycle + delay + extra_delay;
+    due = arrival + delay + extra_delay;
     if (line.size() != 0 && line[line.size()-1].due >= due) due = line[line.size()-1].due + 1;
     entry.due = due;
     line.push_back(entry);
+  endfunction
+
+  // a whole flit, as sent, is impaired and queued
+  function automatic void take_flit(beat_entry_t first, longint unsigned first_cycle,
+                                    beat_entry_t second);
+    link_hdr_t link;
+    logic [BEAT_W-1:0] beat0;
+    logic [BEAT_W-1:0] beat1;
+    bit fresh;
+    bit drop;
+    bit dup;
+    bit fec;
+    bit corrupt;
+    int unsigned flip_beat;
+    beat0 = first.data;
+    beat1 = second.data;
+    link = link_hdr_t'(beat0[SLOT_W-1:0]);
+    flits_in++;
+
+    // random impairments, drawn in a fixed order per flit
+    drop = chance(drop_pct);
+    dup = chance(dup_pct);
+    flip_beat = chance(flip_pct) ? 1 + ($urandom % 2) : 0;
+    fec = chance(fec_pct);
+    corrupt = 0;
+    if (link.kind == FLIT_INIT) begin
+      if (chance(init_drop_pct)) drop = 1;
+      if (chance(init_dup_pct)) dup = 1;
+    end
+
+    // credit returns in a flit that the receiver then loses
+    if (link.kind != FLIT_INIT && credit_loss_pct != 0 &&
+        link.credit != (credit_loss_payload ? credit_last_payload : credit_last) &&
+        (!credit_loss_payload || link.kind == FLIT_PAYLOAD) && chance(credit_loss_pct)) begin
+      corrupt = 1;
+      credit_flits_lost[link.kind == FLIT_PAYLOAD]++;
+    end
+
+    fresh = follow_stream(beat0, beat1);
+    if (link.kind != FLIT_INIT) credit_last = link.credit;
+    if (link.kind == FLIT_PAYLOAD) credit_last_payload = link.credit;
+
+    // aimed at one sequence number
+    if (link.kind == FLIT_PAYLOAD) begin
+      foreach (directives[i]) begin
+        if (directives[i].times == 0 || directives[i].seq != link.seq) continue;
+        if (directives[i].skip != 0) begin
+          directives[i].skip--;
+          continue;
+        end
+        directives[i].times--;
+        directive_hits++;
+        if (directives[i].action == ACT_DROP) drop = 1;
+        else corrupt = 1;
+      end
+    end
+
+    // a malformed flit must arrive, so it is not dropped or damaged otherwise
+    if (fresh && malform_mode != MALFORM_OFF) begin
+      logic [BEAT_W-1:0] bad0;
+      logic [BEAT_W-1:0] bad1;
+      bad0 = beat0;
+      bad1 = beat1;
+      if (malform_after != 0) begin
+        malform_after--;
+      end else if (malform(bad0, bad1)) begin
+        malformed_count++;
+        malformed_cycle = cycle;
+        malformed_seq = link.seq;
+        malform_mode = MALFORM_OFF;
+        $display("[%0d] channel into node %0d: flit seq %0d malformed with a good CRC", cycle,
+                 RECEIVER, link.seq);
+        follow_slots(beat0, beat1, link.seq);
+        beat0 = bad0;
+        beat1 = bad1;
+        drop = 0;
+        dup = 0;
+        fec = 0;
+        corrupt = 0;
+        flip_beat = 0;
+        fresh = 0;
+      end
+    end
+    if (fresh) follow_slots(beat0, beat1, link.seq);
+
+    if (blackout) begin
+      drop = 1;
+      blackout_drops++;
+    end
+    if (flip_beat != 0) begin
+      flits_flipped++;
+      flip_bit(beat0, beat1, flip_beat - 1, $urandom % BEAT_W);
+    end
+    if (field_pct != 0 && chance(field_pct)) flip_field(beat0, beat1, random_field());
+    if (corrupt) flip_field(beat0, beat1, FIELD_CRC);
+    if (fec) flits_fec++;
+    if (drop) begin
+      flits_dropped++;
+      if (link.kind == FLIT_INIT) init_dropped++;
+      return;
+    end
+
+    first.data = beat0;
+    second.data = beat1;
+    second.fec = fec;
+    push(first, first_cycle);
+    push(second, cycle);
+    follow_acks(first.data, line[line.size()-1].due);
+    if (dup) begin
+      flits_duplicated++;
+      if (link.kind == FLIT_INIT) init_duplicated++;
+      push(first, cycle);
+      push(second, cycle);
+    end
   endfunction
 
   always @(posedge i_clk) begin
@@ -82,42 +610,23 @@ module acg_tb_channel
     if (!i_src_rst_n && holding) begin
       holding = 0;
       flits_truncated++;
+      push(held, held_cycle);
     end
     if (i_valid) begin
       beat_entry_t entry;
       entry.data = i_data;
       entry.last = i_last;
-      entry.fec = 1'b0;
-
-      // impairments are chosen per flit at its first beat
-      if (!holding) begin
-        drop_flit = chance(drop_pct);
-        dup_flit = chance(dup_pct);
-        flip_beat = chance(flip_pct) ? 1 + ($urandom % 2) : 0;
-        fec_flit = chance(fec_pct);
-      end
-      if (flip_beat == (i_last ? 2 : 1)) begin
-        int unsigned position;
-        position = $urandom % BEAT_W;
-        entry.data[position] = ~entry.data[position];
-      end
-      if (i_last && fec_flit) entry.fec = 1'b1;
-      if (!drop_flit) push(entry);
-
+      entry.fec  = 1'b0;
       if (!i_last) begin
+        if (holding) push(held, held_cycle);
         held = entry;
+        held_cycle = cycle;
         holding = 1;
-      end else begin
-        flits_in++;
+      end else if (holding) begin
         holding = 0;
-        if (drop_flit) flits_dropped++;
-        if (flip_beat != 0) flits_flipped++;
-        if (fec_flit) flits_fec++;
-        if (dup_flit && !drop_flit) begin
-          flits_duplicated++;
-          push(held);
-          push(entry);
-        end
+        take_flit(held, held_cycle, entry);
+      end else begin
+        push(entry, cycle);
       end
     end
 

@@ -196,6 +196,7 @@ module acg_tb_flit_mon
     link_trl_t trailer;
     logic [2015:0] covered;
     logic [CRC_W-1:0] expected;
+    if (!transmit_side) restore_malformed(beat0, beat1);
     covered = {beat1[BEAT_W-CRC_W-1:0], beat0};
     expected = acg_zlib_crc32(covered);
     trailer = link_trl_t'(beat1[BEAT_W-1-:SLOT_W]);

@@ -179,6 +179,8 @@ package acg_tb_pkg;
     logic [AXI_RESP_W-1:0] bresp;
     bit got_b;
     bit abandoned;
+    bit may_fail;
+    bit must_fail;
     longint unsigned t_issue;
     longint unsigned t_accept;
     longint unsigned t_done;
@@ -333,7 +335,10 @@ package acg_tb_pkg;
             ambiguous_bytes++;
             return result;
           end
-          foreach (record.vals[addr][k]) result.push_back(record.vals[addr][k]);
+          // every beat of a FIXED burst is a candidate until its B, and the last one after it
+          if (record.last_vals.exists(addr) && record.t_done != NEVER && record.t_done < t_start)
+            result.push_back(record.last_vals[addr]);
+          else foreach (record.vals[addr][k]) result.push_back(record.vals[addr][k]);
         end
       end
       if (init_ok) result.push_back(init_byte(addr));
@@ -394,6 +399,7 @@ package acg_tb_pkg;
     // request accepted on AR or AW
     function void accepted(acg_tb_txn txn);
       txn.order = next_order++;
+      if (fault_window[txn.node]) txn.may_fail = 1;
       cover_request(txn);
       txn.dst = lookup(txn.node, txn.addr);
       if (txn.dst < 0) cover_hit("window_miss");
@@ -494,7 +500,23 @@ package acg_tb_pkg;
     function logic [AXI_RESP_W-1:0] expected_resp(acg_tb_txn txn);
       if (txn.dst == -1 || txn.dst == -2) return RESP_DECERR;
       if (txn.kind == TXN_ATOMIC && !atomic_legal(txn)) return RESP_SLVERR;
+      if (txn.must_fail) return RESP_SLVERR;
       return RESP_OKAY;
+    endfunction
+
+    int unsigned fault_responses;
+
+    // a request cut off by a link fault or a timeout may answer SLVERR in place of OKAY
+    function bit resp_ok(acg_tb_txn txn, logic [AXI_RESP_W-1:0] want,
+                         logic [AXI_RESP_W-1:0] got);
+      if (got == want) return 1;
+      return txn.may_fail && want == RESP_OKAY && got == RESP_SLVERR;
+    endfunction
+
+    // a remote request answered SLVERR after a fault may still have executed at the peer
+    function bit fault_outcome(acg_tb_txn txn, logic [AXI_RESP_W-1:0] got);
+      return got == RESP_SLVERR && expected_resp(txn) != RESP_DECERR &&
+          (txn.must_fail || txn.may_fail) && (txn.kind != TXN_ATOMIC || atomic_legal(txn));
     endfunction
 
     // read or data-returning atomic finished
@@ -511,9 +533,15 @@ package acg_tb_pkg;
         int unsigned low;
         int unsigned high;
         longint unsigned line;
-        tb_check(txn.rresp[beat] == want,
+        tb_check(resp_ok(txn, want, txn.rresp[beat]),
                  $sformatf("%s beat %0d: RRESP %0d, expected %0d", txn.describe(), beat,
                            txn.rresp[beat], want));
+        if (fault_outcome(txn, txn.rresp[beat])) begin
+          fault_responses++;
+          tb_check(txn.rdata[beat] == '0, $sformatf("%s beat %0d: error beat with data",
+                                                    txn.describe(), beat));
+          continue;
+        end
         if (want != RESP_OKAY) begin
           tb_check(txn.rdata[beat] == '0, $sformatf("%s beat %0d: error beat with data",
                                                     txn.describe(), beat));
@@ -543,15 +571,18 @@ package acg_tb_pkg;
       writes_checked++;
       want = expected_resp(txn);
       if (want == RESP_DECERR) decerr_checked++;
-      tb_check(txn.bresp == want,
+      tb_check(resp_ok(txn, want, txn.bresp),
                $sformatf("%s: BRESP %0d, expected %0d", txn.describe(), txn.bresp, want));
       if (txn_records.exists(txn.uid)) begin
         acg_tb_wrec record;
         record = txn_records[txn.uid];
+        // a write that failed after a fault stays open, as if it could still land
+        if (fault_outcome(txn, txn.bresp)) begin
+          fault_responses++;
+          return;
+        end
         record.t_done = txn.t_done;
         if (txn.bresp != RESP_OKAY) record.no_effect = 1;
-        // a finished FIXED burst leaves its last beat
-        foreach (record.last_vals[at]) record.vals[at] = '{record.last_vals[at]};
       end
     endfunction
 
@@ -571,6 +602,22 @@ package acg_tb_pkg;
       if (!txn.got_b || (txn.expects_r() && txn.rdata.size() == 0)) return;
       atomics_checked++;
       want = expected_resp(txn);
+      if (fault_outcome(txn, txn.bresp)) begin
+        fault_responses++;
+        if (txn.expects_r()) begin
+          tb_check(txn.rresp[0] == RESP_SLVERR,
+                   $sformatf("%s: RRESP %0d, BRESP SLVERR", txn.describe(), txn.rresp[0]));
+          tb_check(txn.rdata[0] == '0, $sformatf("%s: error beat with data", txn.describe()));
+        end
+        // it may have run at the peer with any old value, so its bytes are left open
+        if (txn_records.exists(txn.uid)) begin
+          record = txn_records[txn.uid];
+          foreach (record.vals[at]) record.vals[at] = {};
+          record.resolved = 1;
+          ambiguous_bytes++;
+        end
+        return;
+      end
       if (retry_can_fail && want == RESP_OKAY && txn.bresp == RESP_SLVERR) begin
         cover_hit("atomic_retries_exhausted");
         want = RESP_SLVERR;
@@ -767,5 +814,50 @@ package acg_tb_pkg;
 
   hdr_event_t hdr_events[$];
   bit record_headers;
+
+  // requests accepted while a node's link is being lost may end in SLVERR
+  bit fault_window[NODES];
+
+  // error events a test expects in IRQ_STATUS at the end
+  bit [31:0] irq_allowed[NODES];
+
+  // flits that the channel broke on purpose, with a good CRC, and their original beats
+  typedef struct {
+    logic [BEAT_W-1:0] bad0;
+    logic [BEAT_W-1:0] bad1;
+    logic [BEAT_W-1:0] good0;
+    logic [BEAT_W-1:0] good1;
+  } malformed_flit_t;
+
+  malformed_flit_t malformed_flits[$];
+
+  // a receive-side monitor checks the slot rules on what the sender meant to send
+  function automatic void restore_malformed(inout logic [BEAT_W-1:0] beat0,
+                                            inout logic [BEAT_W-1:0] beat1);
+    foreach (malformed_flits[i]) begin
+      if (malformed_flits[i].bad0 == beat0 && malformed_flits[i].bad1 == beat1) begin
+        beat0 = malformed_flits[i].good0;
+        beat1 = malformed_flits[i].good1;
+        return;
+      end
+    end
+  endfunction
+
+  // requests on the wire whose response has not come back, per requesting node
+  bit tag_busy[NODES][NUM_TAGS];
+  int unsigned tag_reuse_errors;
+
+  // fresh payload flits by sequence number, and acks on their way back
+  typedef struct {
+    longint unsigned due;
+    logic [SEQ_W-1:0] ack;
+  } ack_arrival_t;
+
+  longint unsigned seq_sent_at[NODES][1 << SEQ_W];
+  ack_arrival_t ack_arrivals[NODES][$];
+  bit [SEQ_W-1:0] ack_at_rx[NODES];
+  bit ack_known[NODES];
+  int unsigned unacked_max[NODES];
+  longint unsigned ack_round_trip_max[NODES];
 
 endpackage

@@ -585,6 +585,7 @@ module tb_top;
     if (node == 1 && g_node[1].u_chan.flits_truncated + g_node[1].u_chan.flits_flipped +
         g_node[1].u_chan.flits_fec != 0)
       allowed = 32'h1;
+    allowed |= irq_allowed[node];
     apb_access(node, 1'b0, REG_IRQ_STATUS, '0, status, error);
     tb_check((status & ~allowed) == 0 && !error,
              $sformatf("node %0d IRQ_STATUS %h at the end", node, status));
