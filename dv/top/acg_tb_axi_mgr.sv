@@ -78,6 +78,7 @@ module acg_tb_axi_mgr
   longint unsigned first_r_cycle;
   longint unsigned last_r_cycle;
   longint unsigned last_progress;
+  int unsigned slverr_count;
   bit keep_done;
   bit hold;
 
@@ -105,6 +106,7 @@ module acg_tb_axi_mgr
     keep_done = 0;
     hold = 0;
     last_progress = 0;
+    slverr_count = 0;
     w_beat = 0;
     foreach (id_users[i]) id_users[i] = 0;
     foreach (r_beat[i]) r_beat[i] = 0;
@@ -197,6 +199,10 @@ module acg_tb_axi_mgr
   end
 
   function automatic void finish(acg_tb_txn txn);
+    bit slverr;
+    slverr = txn.expects_b() && txn.bresp == RESP_SLVERR;
+    foreach (txn.rresp[i]) if (txn.rresp[i] == RESP_SLVERR) slverr = 1;
+    if (slverr) slverr_count++;
     outstanding--;
     completed_count++;
     last_progress = cycle;
@@ -290,6 +296,21 @@ module acg_tb_axi_mgr
   task automatic wait_idle();
     while (outstanding != 0) @(posedge i_clk);
   endtask
+
+  // requests open now may be cut off by a link fault
+  function automatic void mark_may_fail();
+    for (int id = 0; id < ID_COUNT; id++) begin
+      foreach (reads_open[id][i]) reads_open[id][i].may_fail = 1;
+      foreach (writes_open[id][i]) writes_open[id][i].may_fail = 1;
+    end
+  endfunction
+
+  function automatic int unsigned open_writes();
+    int unsigned count;
+    count = 0;
+    for (int id = 0; id < ID_COUNT; id++) count += writes_open[id].size();
+    return count;
+  endfunction
 
   // drop everything that a reset of the node has cancelled
   function automatic void reset_state();

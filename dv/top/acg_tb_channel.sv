@@ -57,6 +57,7 @@ module acg_tb_channel
   typedef struct {
     action_e action;
     logic [SEQ_W-1:0] seq;
+    bit replay_only;
     int unsigned skip;
     int unsigned times;
   } directive_t;
@@ -80,7 +81,7 @@ module acg_tb_channel
   int unsigned straddle_drops;
   bit straddle_blackout;
   bit blackout;
-  malform_e malform_mode;
+  int unsigned malform_mode;
   int unsigned malform_after;
 
   // what the aimed impairments hit
@@ -107,6 +108,7 @@ module acg_tb_channel
   int unsigned init_duplicated;
   int unsigned field_flips[FIELD_COUNT];
   int unsigned credit_flits_lost[2];
+  int unsigned credit_blank_lost;
 
   // the sender's stream as it leaves its port
   int unsigned fresh_flits;
@@ -171,6 +173,7 @@ module acg_tb_channel
     foreach (field_flips[i]) field_flips[i] = 0;
     credit_flits_lost[0] = 0;
     credit_flits_lost[1] = 0;
+    credit_blank_lost = 0;
     fresh_flits = 0;
     replayed_flits = 0;
     replay_runs = 0;
@@ -194,23 +197,36 @@ module acg_tb_channel
     open_vc = VC_REQ;
   endfunction
 
-  function automatic void add_drop(logic [SEQ_W-1:0] seq, int unsigned skip, int unsigned times);
+  function automatic void add_directive(action_e action, logic [SEQ_W-1:0] seq,
+                                        bit replay_only, int unsigned skip, int unsigned times);
     directive_t directive;
-    directive.action = ACT_DROP;
+    directive.action = action;
     directive.seq = seq;
+    directive.replay_only = replay_only;
     directive.skip = skip;
     directive.times = times;
     directives.push_back(directive);
   endfunction
 
+  function automatic void add_drop(logic [SEQ_W-1:0] seq, int unsigned skip, int unsigned times);
+    add_directive(ACT_DROP, seq, 0, skip, times);
+  endfunction
+
   function automatic void add_corrupt(logic [SEQ_W-1:0] seq, int unsigned skip,
                                       int unsigned times);
-    directive_t directive;
-    directive.action = ACT_CORRUPT;
-    directive.seq = seq;
-    directive.skip = skip;
-    directive.times = times;
-    directives.push_back(directive);
+    add_directive(ACT_CORRUPT, seq, 0, skip, times);
+  endfunction
+
+  // hits only transmissions that the sender replays
+  function automatic void add_replay_drop(logic [SEQ_W-1:0] seq, int unsigned times);
+    add_directive(ACT_DROP, seq, 1, 0, times);
+  endfunction
+
+  function automatic int unsigned directives_left();
+    int unsigned left;
+    left = 0;
+    foreach (directives[i]) left += directives[i].times;
+    return left;
   endfunction
 
   function automatic int unsigned slot_offset(int unsigned beat_index, int unsigned slot);
@@ -274,9 +290,12 @@ module acg_tb_channel
     end
     if (open_slots != 0 && open_vc == VC_RSP) begin
       straddle_seen++;
-      straddle_seq = seq;
-      straddle_header = open_header;
-      straddle_cycle = cycle;
+      // the response that an aimed drop or cut hits
+      if (straddle_drops != 0 || straddle_blackout) begin
+        straddle_seq = seq;
+        straddle_header = open_header;
+        straddle_cycle = cycle;
+      end
       if (straddle_drops != 0) begin
         add_drop(seq + 1'b1, 0, straddle_drops);
         straddle_drops = 0;
@@ -297,7 +316,7 @@ module acg_tb_channel
     if (link.kind == FLIT_INIT) begin
       init_in++;
       forget_stream();
-      ack_known[SENDER] = 0;
+      ack_known[RECEIVER] = 0;
       ack_arrivals[RECEIVER] = {};
       foreach (tag_busy[SENDER][tag]) tag_busy[SENDER][tag] = 0;
       if (link.epoch != '0) begin
@@ -426,7 +445,7 @@ module acg_tb_channel
       slot = index % PAY_SLOTS;
       kind = slot_kind(slot_map_of(beat0, beat1, beat_index), slot);
       case (malform_mode)
-        MALFORM_KIND3: candidates.push_back(index);
+        MALFORM_KIND3: if (kind != SLOT_EMPTY) candidates.push_back(index);
         MALFORM_GAP: if (kind == SLOT_DATA) candidates.push_back(index);
         default: begin
           // a header whose transaction ends inside this flit, with a slot after its own
@@ -525,6 +544,9 @@ module acg_tb_channel
         (!credit_loss_payload || link.kind == FLIT_PAYLOAD) && chance(credit_loss_pct)) begin
       corrupt = 1;
       credit_flits_lost[link.kind == FLIT_PAYLOAD]++;
+      if (link.kind == FLIT_PAYLOAD && slot_map_of(beat0, beat1, 0) == '0 &&
+          slot_map_of(beat0, beat1, 1) == '0)
+        credit_blank_lost++;
     end
 
     fresh = follow_stream(beat0, beat1);
@@ -535,6 +557,7 @@ module acg_tb_channel
     if (link.kind == FLIT_PAYLOAD) begin
       foreach (directives[i]) begin
         if (directives[i].times == 0 || directives[i].seq != link.seq) continue;
+        if (directives[i].replay_only && fresh) continue;
         if (directives[i].skip != 0) begin
           directives[i].skip--;
           continue;

@@ -815,6 +815,18 @@ package acg_tb_pkg;
   hdr_event_t hdr_events[$];
   bit record_headers;
 
+  // registers and interrupt bits that the link tests use
+  localparam logic [11:0] REG_GRANT_REQ_HDR = 12'h010;
+  localparam logic [11:0] REG_GRANT_REQ_DATA = 12'h014;
+  localparam logic [11:0] REG_TAG_TIMEOUT = 12'h020;
+  localparam logic [11:0] REG_REPLAY_TIMEOUT = 12'h024;
+  localparam int unsigned IRQ_CRC_ERROR = 0;
+  localparam int unsigned IRQ_LINK_DOWN = 1;
+  localparam int unsigned IRQ_PEER_RESET = 2;
+  localparam int unsigned IRQ_TAG_TIMEOUT = 3;
+  localparam int unsigned IRQ_LATE_RESPONSE = 4;
+  localparam int unsigned IRQ_MALFORMED = 5;
+
   // requests accepted while a node's link is being lost may end in SLVERR
   bit fault_window[NODES];
 

@@ -1032,6 +1032,8 @@ module tb_top;
                                            per_cycle));
   endtask
 
+  `include "dv/top/acg_tb_tests_link.svh"
+
   // occupancy seen at the ports
   int unsigned max_requests_open[2];
   longint unsigned credit_in_use_max[2][NUM_CREDITS];
@@ -1197,6 +1199,12 @@ module tb_top;
 
     case (test_name)
       "smoke": test_smoke();
+      "seq_wrap", "credit_loss", "credit_loss_payload", "tag_timeout", "compare_race",
+          "compare_race_noexcl", "timeout_during_replay", "reset_alone_a", "reset_alone_b",
+          "peer_reset_init_loss", "single_loss", "bandwidth_far", "malformed_kind",
+          "malformed_gap", "malformed_header", "malformed_no_timeout", "malformed_wready",
+          "straddle_reset", "soak_1", "soak_2", "soak_3", "fixed_overlap":
+      run_link_test(test_name);
       "random", "flood", "link_errors": traffic_both(plusarg_int("traffic", 600));
       "atomics", "atomics_noexcl": test_atomics();
       "decerr": test_decerr();
