@@ -30,8 +30,9 @@ Testbench
    * - ``acg_tb_pcs``
      - paces ``i_tx_ready`` by lane mask and answers the four-phase lane handshake
    * - ``acg_tb_channel``
-     - one direction of the switch; fixed delay, bit flips, dropped, duplicated and
-       FEC-flagged flits, and extra delay on the return path
+     - one direction of the switch; fixed delay, random and aimed impairments of whole flits,
+       extra delay on the return path, and bookkeeping of the sender's flit stream (see
+       *Channel model*)
    * - ``acg_tb_flit_mon``
      - checks each flit's CRC and slot rules and counts flits, on both transmit ports and
        both receive ports
@@ -55,8 +56,57 @@ The PCS model starts untrained. A request from untrained lanes or to or from idl
 acknowledged after the wake delay (200 cycles). A lane-count change is acknowledged on both
 nodes only after both have requested the same mask and the lane delay (1,000 cycles) has
 passed. Training starts at a flit boundary and holds ``i_tx_ready`` low until the
-acknowledge. The channel delay is 100 cycles in each direction. Every test except
-``link_errors`` runs with a clean channel.
+acknowledge. The channel delay is 100 cycles in each direction. The channel is clean unless
+a test below says otherwise.
+
+Channel model
+-------------
+
+Each direction of the switch takes a whole flit from the sender before it decides what to do
+with it, and then queues both beats with their own arrival times plus the delay. A sender
+reset between the two beats puts beat 0 on the wire alone. Every impairment is drawn from the
+simulation seed, so a test line always sees the same flits damaged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Impairment
+     - Effect
+   * - random
+     - a flit is dropped, duplicated, given one flipped bit anywhere in either beat, or marked
+       with the FEC flag, each with its own probability
+   * - field flips
+     - one bit is flipped in the link header, a slot map, a transaction header slot or the
+       CRC, the field chosen at random among those enabled
+   * - init flits
+     - init flits are dropped or duplicated with their own probabilities
+   * - aimed
+     - payload flits with a given sequence number are dropped or damaged a set number of
+       times, after a set number of transmissions are let through, counting either every
+       transmission or replays only
+   * - straddle
+     - the first fresh flit that ends inside a response arms an action on it: its next flit is
+       dropped a set number of times, or every later flit is dropped until the test clears it
+   * - credit loss
+     - a flit whose credit-return fields differ from those of the previous flit (or the
+       previous payload flit) is damaged with a set probability
+   * - malformed
+     - a fresh payload flit that carries a transaction is given a slot of kind 3, a data slot
+       turned empty, or a transaction header that claims one data slot more or fewer than the
+       slot map carries, and its CRC is computed again with zlib ``crc32``
+
+A malformed flit is recorded with its original beats, and the receive-side flit monitor checks
+the slot rules on the original, so that only the design sees the broken flit.
+
+The channel follows the sender's stream as it leaves the transmit port. It counts fresh and
+replayed payload flits, replay runs (a payload flit whose sequence number is not one more
+than the previous one), replays that pass from sequence 4095 to 0, changes of the nak count,
+changes of the credit-return fields, and the distinct nonzero epochs of init flits. It
+records the sending cycle of every fresh flit and the arrival of every acknowledge at the
+far port, which gives the acknowledge round trip and the largest number of flits sent and
+not yet acknowledged. It also keeps the tag of every request header until a response header
+with that tag comes back, and a tag sent again before that is an error. An init flit from
+the sender clears its tags.
 
 Reference model
 ---------------
@@ -85,9 +135,18 @@ predicts SLVERR, and everything else predicts OKAY. When the memory model fails 
 writes at random, an atomic may also end in SLVERR after its retries, and then it has
 written nothing.
 
-The beats of a FIXED burst are separate writes at the destination, so each of them is a
-possible value until its B arrives, and the last one afterwards. A local write by the
-accelerator is a record of its own source, accepted and completed in one cycle.
+The beats of a FIXED burst are separate writes at the destination. A read accepted before
+the burst's B arrives may return the value of any beat, or an older value, and a read
+accepted after it returns the last beat or newer data. A local write by the accelerator is a
+record of its own source, accepted and completed in one cycle.
+
+A request that a link fault may cut off (a reset of the peer, a link down, a malformed flit,
+or a tag timeout in a test that allows one) is marked when the fault starts, together with
+every request accepted until both nodes are seen up again. A marked request may answer
+SLVERR with zero data in place of OKAY. A marked write or atomic that answers SLVERR may
+still have executed at the peer, so it stays in the history as a write that never completes,
+and an atomic's bytes may then hold any value. A test that requires a timeout marks its
+requests so that only SLVERR is accepted. Every request must still be answered exactly once.
 
 The manager model checks the AXI rules that need no memory contents. R beats are matched to
 the oldest open read of their ID, so any reordering within one ID shows up as a data
@@ -132,11 +191,19 @@ Checks
    * - no ready or valid output, PCS request or interrupt while reset is held
      - concurrent assertions in ``tb_top``
    * - ``IRQ_STATUS`` zero at the end of every test, except ``CRC_ERROR`` when the channel
-       damaged a flit or a reset cut one; ``o_irq`` low after the clear; an unmapped address
-       answered with PSLVERR and zero data
+       damaged a flit or a reset cut one and the events that the test provokes; ``o_irq``
+       low after the clear; an unmapped address answered with PSLVERR and zero data
      - ``tb_top``
    * - PCS request held until acknowledged and its mask stable
      - concurrent assertions in the PCS model
+   * - a request tag is not sent again until a response with that tag has come back, which
+       covers the quarantine of timed-out tags
+     - channel model, every request header of a fresh flit
+   * - the link comes up exactly once on each node after a reset or a malformed flit, and
+       each node uses one new nonzero epoch in its init flits
+     - ``STATUS.LINK_UP`` polled every few cycles on both nodes, and the channel model
+   * - the error events that a test provokes are set in ``IRQ_STATUS``
+     - the test, after the fault
 
 A cycle watchdog (400,000 cycles unless a test sets another limit) ends a hung test as a
 failure.
@@ -213,10 +280,121 @@ and random initial state. A test passes when it ends with no error and prints
      - 4,000 256-byte reads from node A with up to 512 open, local memory latency 215
        cycles, channel 100 cycles each way, no backpressure
      - read data bytes per cycle at node A's R port after 1,500 cycles of warm-up
+   * - ``bandwidth_far``
+     - as ``bandwidth`` with a channel of 131 cycles each way
+     - the bandwidth target, with fewer than 144 of node B's flits unacknowledged at its
+       ports at any time
+   * - ``seq_wrap``
+     - 256-byte writes and reads from node A and 256-byte reads from node B at full rate,
+       until both nodes have sent 400 fresh flits past sequence 4095; node A's fresh flit
+       4090 is dropped, its flit 4094 is dropped once more on its first replay, and node B's
+       flit 4093 arrives with a bad CRC
+     - a replay of each node passes from sequence 4095 to 0, node A restarts its replay, and
+       every aimed impairment meets its flit
+   * - ``credit_loss``
+     - both nodes start again with grants of 4 request headers and 2 request data granules;
+       12 rounds of 16 random requests per node, each followed by 3,000 quiet cycles; half of
+       the flits that first carry a changed credit return are damaged
+     - control and payload flits carrying a credit return are lost in each direction, no
+       pool exceeds its grant, and every request is answered
+   * - ``credit_loss_payload``
+     - as ``credit_loss``, with the loss aimed at the first payload flit that carries each
+       change
+     - blank payload flits, which carry only a credit return, are lost in each direction and
+       repaired by replay
+   * - ``tag_timeout``
+     - ``TAG_TIMEOUT`` of 1 tick on node A and a memory latency of 3,000 cycles at node B;
+       eight 256-byte reads and eight 256-byte writes from node A; then reads of the written
+       blocks with a latency of 10 to 60 cycles and a timeout of 8 ticks, and 200 random
+       requests per node
+     - each of the 16 requests answered SLVERR exactly once within 2,000 cycles, all 16 late
+       responses seen on the link and dropped, ``TAG_TIMEOUT`` and ``LATE_RESPONSE`` set, no
+       tag reused before its late response, and the later reads answered OKAY
+   * - ``compare_race``
+     - 32 rounds of an 8-byte AtomicCompare from node A; in half of them a plain 8-byte
+       write from node A on another AXI ID to the same bytes, issued before or after the
+       atomic; in the other half a local write into node B's memory 1 to 8 cycles or 100 to
+       300 cycles after the atomic's exclusive read; the compare value equals the old or the
+       new value
+     - with one source, the outcome of the AW order; with two sources, one of the two serial
+       orders, and both orders are reached; the final memory and a read-back through the link
+       as the model predicts
+   * - ``compare_race_noexcl``
+     - as ``compare_race`` with the exclusive monitor off
+     - as ``compare_race``, except that the local write may be lost
+   * - ``timeout_during_replay``
+     - channel of 40 cycles each way and ``TAG_TIMEOUT`` of 2 ticks on node A; 16 reads on a
+       clean link, then 120 reads of 64 to 256 bytes, one every 30 cycles, while the flit
+       after the first response that straddles two flits is dropped three times; then every
+       block is read again with the timeout off
+     - no timeout on the clean link; the straddling read is answered exactly once, with its
+       data or with SLVERR; ``TAG_TIMEOUT`` is set; every read is answered once, and the
+       reads that follow return the data the model allows
+   * - ``reset_alone_a``, ``reset_alone_b``
+     - random traffic in both directions; node A (or B) alone is held in reset for 16 cycles
+       with its manager and memory models while each node has at least four requests open;
+       an AR, an AW with its W beat and an APB read are presented in the first cycle after
+       the reset, and the node is programmed again
+     - the AR and AW are answered DECERR because the window table was cleared, the APB read
+       returns the ID register, every request of the other node is answered once, the link
+       comes up exactly once on each node with one new epoch each, and the other node shows
+       ``PEER_RESET``
+   * - ``peer_reset_init_loss``
+     - as ``reset_alone_b``, with 30% of init flits dropped and 30% duplicated in each
+       direction
+     - as ``reset_alone_b``, with init flits dropped and duplicated in both directions
+   * - ``single_loss``
+     - as ``flood`` with 3,000 requests per node; six times, 1,500 cycles apart, one fresh
+       flit of node A is dropped
+     - exactly six changes of node B's nak count and six replay runs by node A, and none in
+       the other direction
+   * - ``malformed_kind``, ``malformed_gap``, ``malformed_header``
+     - random traffic in both directions with ``TAG_TIMEOUT`` of 4 ticks; one fresh flit of
+       node A that carries a transaction reaches node B with a slot of kind 3, with a data
+       slot turned empty, or with a header that claims one data slot more or fewer, and a
+       good CRC
+     - node B sets ``MALFORMED`` and ``LINK_DOWN`` and takes the link down, node A sets
+       ``PEER_RESET``, the link comes up exactly once on each node, and every request is
+       answered once with its result or SLVERR
+   * - ``malformed_no_timeout``
+     - as ``malformed_header`` with the tag timeout off
+     - as ``malformed_header``, so that no request can wait for a timeout
+   * - ``malformed_wready``
+     - as ``malformed_kind`` with the timeout off and mostly writes, while node B's memory
+       holds WREADY low from 1,500 cycles before the flit until 4,000 cycles after it
+     - as ``malformed_kind``; node B does not come up while WREADY is held with 16 or more
+       writes open, and the writes after the link comes back complete as predicted
+   * - ``straddle_reset``
+     - node B reads 256-byte blocks of node A every 20 cycles while node A runs random
+       traffic; every flit of node A after the first response that straddles two flits is
+       dropped, and 40 cycles later node A is reset alone and programmed again
+     - the read whose response was cut is answered once with SLVERR, node B shows
+       ``PEER_RESET``, and the traffic that follows is correct
+   * - ``soak_1``, ``soak_2``, ``soak_3``
+     - random traffic of 800 requests per node (600 in ``soak_3``) on seeds 11, 12 and 13;
+       in each direction 1% of flits get a random bit flip, 2% a field flip, 1% are
+       dropped, 1% duplicated and 1% flagged by the FEC, and the return path to node A takes
+       40 extra cycles; ``soak_3`` also resets node A alone in mid-traffic with 20% of init
+       flits dropped and 20% duplicated
+     - every field damaged and replays in both directions, every response and the memory
+       images as predicted, and the counts of impairments, replays, naks and CRC errors
+       printed
+   * - ``fixed_overlap``
+     - 40 rounds of an 8-beat FIXED write of 8 bytes from node A, with four 8-byte reads of
+       the same address on other IDs issued 0 to 23 cycles apart
+     - at least one read returns a beat other than the last, and every read returns a value
+       the model allows
 
 The bandwidth target is 90% of the x4 payload capacity (403.2 Gb/s), which is 362.9 Gb/s or
 100.8 read data bytes per cycle at 450 MHz. A 256-byte read response takes 17 slots, so the
 best possible figure is 105.4 bytes per cycle.
+
+Each cycle of one-way channel delay adds one flit in flight at full rate, so the replay
+buffer covers a channel while fewer than 144 flits wait for their acknowledge. The largest
+such channel was found by running ``bandwidth_far`` at several delays. It is 131 cycles, where
+node B has at most 143 flits unacknowledged and reads reach 105.2 bytes per cycle. From 132
+cycles the buffer fills, and the target still holds up to 136 cycles (101.4 bytes per cycle)
+because of the margin between 94.1% and 90%, but not at 140 cycles (98.8 bytes per cycle).
 
 Figures
 -------
@@ -243,6 +421,27 @@ Every test prints its figures as ``FIGURE`` lines and its cover points as ``COVE
      - largest number of reads open at each node's local memory
    * - ``headers_per_channel_per_beat_max``
      - must be 1
+   * - ``channel_into_A``, ``channel_into_B``
+     - flits through each direction of the switch and what the channel did to them
+   * - ``sender_into_A``, ``sender_into_B``
+     - the sender's fresh and replayed flits, replay runs, replays across sequence 0, nak
+       count changes and credit-return changes, and the CRC errors seen at the receiver
+   * - ``ack_round_trip_cycles``, ``replay_flits_unacked_max``,
+       ``replay_buffer_covers_one_way_delay``
+     - ``bandwidth_far``, from a flit's transmit port to the arrival of its acknowledge at
+       the same node
+   * - ``late_responses``
+     - ``tag_timeout``, responses that arrived for timed-out tags
+   * - ``credit_returns_lost``
+     - ``credit_loss`` tests, flits carrying a credit return that were damaged
+   * - ``compare_race``
+     - how often each serial order was seen
+   * - ``single_loss``
+     - losses, naks and replays
+   * - ``reset_alone``, ``malformed``
+     - link rises on each node and new epochs in init flits after the fault
+   * - ``fixed_overlap``
+     - reads that returned a beat other than the last
 
 Tag, granule and issued-request table occupancy are not visible at the ports. The figures
 above bound them from outside.
@@ -250,13 +449,13 @@ above bound them from outside.
 Not covered
 -----------
 
-Errors are injected at random in one test only, so sequence wraparound during replay, a lost
-credit return and a CRC error on the last ack before a width change are not aimed at by a
-directed test yet. Width changes are not forced, because no register requests one, so the
-PCS lane-count handshake runs only if the design changes width by itself, and the flood of
-short transactions runs at x4 only. A reset of one node alone, tag timeouts and late
-responses are not tested at the top level. The same-cycle retire and arrival race of the reorder unit's ready queue is internal and is not
-visible at the ports.
+A CRC error on the last ack before a width change is not aimed at yet. Width changes are
+not forced, because no register requests one, so the PCS lane-count handshake runs only if
+the design changes width by itself, and the flood of short transactions runs at x4 only.
+The counters and error logs are not built, so the counts of replays, naks and CRC errors are
+taken from the channel model, and the failing header of a malformed flit is not checked. No
+test aims a received beat at the first cycle after a reset. The same-cycle retire and
+arrival race of the reorder unit's ready queue is internal and is not visible at the ports.
 
 Unit testbenches
 ----------------
@@ -304,7 +503,3 @@ and each will become a directed two-node test when its part is built.
    * - CRC error on the flit with the last ack before a downshift
      - the flit carrying the last ack before a width change is corrupted
      - the replayed flit is dropped as a duplicate, an ack is scheduled, and nothing is lost
-   * - one node reset alone under traffic
-     - node B is reset in mid-traffic and accessed in its first cycle after reset
-     - every request node A had outstanding to node B completes once, with SLVERR or with its
-       result, and the link comes back up once
