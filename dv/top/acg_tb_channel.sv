@@ -138,73 +138,73 @@ module acg_tb_channel
   txn_hdr_t open_header;
 
   initial begin
-    delay = 100;
-    extra_delay = 0;
-    drop_pct = 0;
-    flip_pct = 0;
-    fec_pct = 0;
-    dup_pct = 0;
-    init_drop_pct = 0;
-    init_dup_pct = 0;
-    field_pct = 0;
-    field_enable = (1 << FIELD_COUNT) - 1;
-    credit_loss_pct = 0;
+    delay               = 100;
+    extra_delay         = 0;
+    drop_pct            = 0;
+    flip_pct            = 0;
+    fec_pct             = 0;
+    dup_pct             = 0;
+    init_drop_pct       = 0;
+    init_dup_pct        = 0;
+    field_pct           = 0;
+    field_enable        = (1 << FIELD_COUNT) - 1;
+    credit_loss_pct     = 0;
     credit_loss_payload = 0;
-    straddle_drops = 0;
-    straddle_blackout = 0;
-    blackout = 0;
-    malform_mode = MALFORM_OFF;
-    malform_after = 0;
-    straddle_seen = 0;
-    malformed_count = 0;
-    malformed_cycle = NEVER;
-    directive_hits = 0;
-    blackout_drops = 0;
-    flits_in = 0;
-    flits_dropped = 0;
-    flits_flipped = 0;
-    flits_fec = 0;
-    flits_duplicated = 0;
-    beats_out = 0;
-    flits_truncated = 0;
-    init_in = 0;
-    init_dropped = 0;
-    init_duplicated = 0;
+    straddle_drops      = 0;
+    straddle_blackout   = 0;
+    blackout            = 0;
+    malform_mode        = MALFORM_OFF;
+    malform_after       = 0;
+    straddle_seen       = 0;
+    malformed_count     = 0;
+    malformed_cycle     = NEVER;
+    directive_hits      = 0;
+    blackout_drops      = 0;
+    flits_in            = 0;
+    flits_dropped       = 0;
+    flits_flipped       = 0;
+    flits_fec           = 0;
+    flits_duplicated    = 0;
+    beats_out           = 0;
+    flits_truncated     = 0;
+    init_in             = 0;
+    init_dropped        = 0;
+    init_duplicated     = 0;
     foreach (field_flips[i]) field_flips[i] = 0;
     credit_flits_lost[0] = 0;
     credit_flits_lost[1] = 0;
-    credit_blank_lost = 0;
-    fresh_flits = 0;
-    replayed_flits = 0;
-    replay_runs = 0;
-    replay_wraps = 0;
-    nak_changes = 0;
-    request_headers = 0;
-    response_headers = 0;
-    credit_changes = 0;
-    holding = 0;
-    first_in_reset = 0;
+    credit_blank_lost    = 0;
+    fresh_flits          = 0;
+    replayed_flits       = 0;
+    replay_runs          = 0;
+    replay_wraps         = 0;
+    nak_changes          = 0;
+    request_headers      = 0;
+    response_headers     = 0;
+    credit_changes       = 0;
+    holding              = 0;
+    first_in_reset       = 0;
     forget_stream();
   end
 
   function automatic void forget_stream();
-    seq_known = 0;
-    previous_replayed = 0;
-    nak_last = '0;
-    credit_last = '0;
+    seq_known           = 0;
+    previous_replayed   = 0;
+    nak_last            = '0;
+    credit_last         = '0;
     credit_last_payload = '0;
-    open_slots = 0;
-    open_vc = VC_REQ;
+    open_slots          = 0;
+    open_vc             = VC_REQ;
   endfunction
 
-  function automatic void add_directive(action_e action, logic [SEQ_W-1:0] seq,
-                                        bit replay_only, int unsigned skip, int unsigned times);
+  function automatic void add_directive(action_e action, logic [SEQ_W-1:0] seq, bit replay_only,
+                                        int unsigned skip, int unsigned times);
     directive_t directive;
-    directive.action = action;
-    directive.seq = seq;
+    directive.action      = action;
+    directive.seq         = seq;
     directive.replay_only = replay_only;
-    directive.skip = skip;
-    directive.times = times;
+    directive.skip        = skip;
+    directive.times       = times;
     directives.push_back(directive);
   endfunction
 
@@ -212,8 +212,7 @@ module acg_tb_channel
     add_directive(ACT_DROP, seq, 0, skip, times);
   endfunction
 
-  function automatic void add_corrupt(logic [SEQ_W-1:0] seq, int unsigned skip,
-                                      int unsigned times);
+  function automatic void add_corrupt(logic [SEQ_W-1:0] seq, int unsigned skip, int unsigned times);
     add_directive(ACT_CORRUPT, seq, 0, skip, times);
   endfunction
 
@@ -233,9 +232,8 @@ module acg_tb_channel
     return (beat_index == 0 ? slot + 1 : slot) * SLOT_W;
   endfunction
 
-  function automatic logic [SLOT_MAP_W-1:0] slot_map_of(logic [BEAT_W-1:0] beat0,
-                                                        logic [BEAT_W-1:0] beat1,
-                                                        int unsigned beat_index);
+  function automatic logic [SLOT_MAP_W-1:0] slot_map_of(
+      logic [BEAT_W-1:0] beat0, logic [BEAT_W-1:0] beat1, int unsigned beat_index);
     if (beat_index == 0) return beat0[MAP0_LSB+:SLOT_MAP_W];
     return beat1[TRAILER_LSB+:SLOT_MAP_W];
   endfunction
@@ -266,20 +264,30 @@ module acg_tb_channel
           continue;
         end
         if (slot_kind(map, slot) != SLOT_HEADER) continue;
-        header = header_at(beat0, beat1, beat_index, slot);
-        open_slots = slots_after_header(header);
-        open_vc = header.vc;
+        header      = header_at(beat0, beat1, beat_index, slot);
+        open_slots  = slots_after_header(header);
+        open_vc     = header.vc;
         open_header = header;
         if ($test$plusargs("trace_tags"))
-          $display("[%0d] chan %0d seq %0d beat %0d slot %0d vc %0d op %h tag %0d addr %h", cycle,
-                   DIRECTION, seq, beat_index, slot, header.vc, header.opcode, header.tag,
-                   header.addr);
+          $display(
+              "[%0d] chan %0d seq %0d beat %0d slot %0d vc %0d op %h tag %0d addr %h",
+              cycle,
+              DIRECTION,
+              seq,
+              beat_index,
+              slot,
+              header.vc,
+              header.opcode,
+              header.tag,
+              header.addr
+          );
         if (header.vc == VC_REQ) begin
           request_headers++;
           if (tag_busy[SENDER][header.tag]) begin
             tag_reuse_errors++;
-            tb_error($sformatf("node %0d sent tag %0d again before its response came back",
-                               SENDER, header.tag));
+            tb_error($sformatf(
+                     "node %0d sent tag %0d again before its response came back", SENDER, header.tag
+                     ));
           end
           tag_busy[SENDER][header.tag] = 1;
         end else begin
@@ -292,9 +300,9 @@ module acg_tb_channel
       straddle_seen++;
       // the response that an aimed drop or cut hits
       if (straddle_drops != 0 || straddle_blackout) begin
-        straddle_seq = seq;
+        straddle_seq    = seq;
         straddle_header = open_header;
-        straddle_cycle = cycle;
+        straddle_cycle  = cycle;
       end
       if (straddle_drops != 0) begin
         add_drop(seq + 1'b1, 0, straddle_drops);
@@ -302,7 +310,7 @@ module acg_tb_channel
       end
       if (straddle_blackout) begin
         straddle_blackout = 0;
-        blackout = 1;
+        blackout          = 1;
       end
     end
   endfunction
@@ -311,12 +319,12 @@ module acg_tb_channel
   function automatic bit follow_stream(logic [BEAT_W-1:0] beat0, logic [BEAT_W-1:0] beat1);
     link_hdr_t link;
     bit fresh;
-    link = link_hdr_t'(beat0[SLOT_W-1:0]);
+    link  = link_hdr_t'(beat0[SLOT_W-1:0]);
     fresh = 0;
     if (link.kind == FLIT_INIT) begin
       init_in++;
       forget_stream();
-      ack_known[RECEIVER] = 0;
+      ack_known[RECEIVER]    = 0;
       ack_arrivals[RECEIVER] = {};
       foreach (tag_busy[SENDER][tag]) tag_busy[SENDER][tag] = 0;
       if (link.epoch != '0) begin
@@ -334,8 +342,8 @@ module acg_tb_channel
     fresh = !seq_known || link.seq == seq_newest + 1'b1;
     if (fresh) begin
       fresh_flits++;
-      seq_known = 1;
-      seq_newest = link.seq;
+      seq_known                     = 1;
+      seq_newest                    = link.seq;
       seq_sent_at[SENDER][link.seq] = cycle;
       unacked_count(link.seq);
     end else begin
@@ -343,7 +351,7 @@ module acg_tb_channel
       if (!previous_replayed || link.seq != seq_previous + 1'b1) replay_runs++;
       if (previous_replayed && seq_previous == '1 && link.seq == '0) replay_wraps++;
     end
-    seq_previous = link.seq;
+    seq_previous      = link.seq;
     previous_replayed = !fresh;
     return fresh;
   endfunction
@@ -380,16 +388,15 @@ module acg_tb_channel
     end
   endfunction
 
-  function automatic void flip_bit(inout logic [BEAT_W-1:0] beat0,
-                                   inout logic [BEAT_W-1:0] beat1, input int unsigned beat_index,
-                                   input int unsigned position);
+  function automatic void flip_bit(inout logic [BEAT_W-1:0] beat0, inout logic [BEAT_W-1:0] beat1,
+                                   input int unsigned beat_index, input int unsigned position);
     if (beat_index == 0) beat0[position] = ~beat0[position];
     else beat1[position] = ~beat1[position];
   endfunction
 
   // one bit of the chosen field, so the CRC catches it
-  function automatic void flip_field(inout logic [BEAT_W-1:0] beat0,
-                                     inout logic [BEAT_W-1:0] beat1, input field_e field);
+  function automatic void flip_field(inout logic [BEAT_W-1:0] beat0, inout logic [BEAT_W-1:0] beat1,
+                                     input field_e field);
     int unsigned pick;
     int unsigned headers[$];
     if (field == FIELD_TXN_HEADER) begin
@@ -397,8 +404,8 @@ module acg_tb_channel
         logic [SLOT_MAP_W-1:0] map;
         map = slot_map_of(beat0, beat1, beat_index);
         for (int unsigned slot = 0; slot < PAY_SLOTS; slot++)
-          if (slot_kind(map, slot) == SLOT_HEADER)
-            headers.push_back(beat_index * BEAT_W + slot_offset(beat_index, slot));
+        if (slot_kind(map, slot) == SLOT_HEADER)
+          headers.push_back(beat_index * BEAT_W + slot_offset(beat_index, slot));
       end
       if (headers.size() == 0) field = FIELD_LINK_HEADER;
     end
@@ -438,15 +445,15 @@ module acg_tb_channel
     malformed_flit_t record;
     record.good0 = beat0;
     record.good1 = beat1;
-    pending = open_slots;
+    pending      = open_slots;
     for (int unsigned index = 0; index < FLIT_BEATS * PAY_SLOTS; index++) begin
       logic [SLOT_KIND_W-1:0] kind;
       beat_index = index / PAY_SLOTS;
-      slot = index % PAY_SLOTS;
-      kind = slot_kind(slot_map_of(beat0, beat1, beat_index), slot);
+      slot       = index % PAY_SLOTS;
+      kind       = slot_kind(slot_map_of(beat0, beat1, beat_index), slot);
       case (malform_mode)
         MALFORM_KIND3: if (kind != SLOT_EMPTY) candidates.push_back(index);
-        MALFORM_GAP: if (kind == SLOT_DATA) candidates.push_back(index);
+        MALFORM_GAP:   if (kind == SLOT_DATA) candidates.push_back(index);
         default: begin
           // a header whose transaction ends inside this flit, with a slot after its own
           if (pending == 0 && kind == SLOT_HEADER) begin
@@ -460,14 +467,14 @@ module acg_tb_channel
       if (pending != 0) pending--;
       else if (kind == SLOT_HEADER) begin
         txn_hdr_t header;
-        header = header_at(beat0, beat1, beat_index, slot);
+        header  = header_at(beat0, beat1, beat_index, slot);
         pending = slots_after_header(header);
       end
     end
     if (candidates.size() == 0) return 0;
-    pick = candidates[$urandom%candidates.size()];
+    pick       = candidates[$urandom%candidates.size()];
     beat_index = pick / PAY_SLOTS;
-    slot = pick % PAY_SLOTS;
+    slot       = pick % PAY_SLOTS;
     case (malform_mode)
       MALFORM_KIND3, MALFORM_GAP: begin
         logic [SLOT_KIND_W-1:0] kind;
@@ -487,17 +494,17 @@ module acg_tb_channel
           header.has_data = 1'b0;
           header.has_mask = 1'b0;
         end else begin
-          header.has_data = 1'b1;
+          header.has_data    = 1'b1;
           header.first_chunk = '0;
-          header.last_chunk = '0;
+          header.last_chunk  = '0;
         end
         if (beat_index == 0) beat0[offset+:SLOT_W] = header;
         else beat1[offset+:SLOT_W] = header;
       end
     endcase
     beat1[CRC_LSB+:CRC_W] = acg_zlib_crc32({beat1[CRC_LSB-1:0], beat0});
-    record.bad0 = beat0;
-    record.bad1 = beat1;
+    record.bad0           = beat0;
+    record.bad1           = beat1;
     malformed_flits.push_back(record);
     return 1;
   endfunction
@@ -524,15 +531,15 @@ module acg_tb_channel
     int unsigned flip_beat;
     beat0 = first.data;
     beat1 = second.data;
-    link = link_hdr_t'(beat0[SLOT_W-1:0]);
+    link  = link_hdr_t'(beat0[SLOT_W-1:0]);
     flits_in++;
 
     // random impairments, drawn in a fixed order per flit
-    drop = chance(drop_pct);
-    dup = chance(dup_pct);
+    drop      = chance(drop_pct);
+    dup       = chance(dup_pct);
     flip_beat = chance(flip_pct) ? 1 + ($urandom % 2) : 0;
-    fec = chance(fec_pct);
-    corrupt = 0;
+    fec       = chance(fec_pct);
+    corrupt   = 0;
     if (link.kind == FLIT_INIT) begin
       if (chance(init_drop_pct)) drop = 1;
       if (chance(init_dup_pct)) dup = 1;
@@ -541,11 +548,16 @@ module acg_tb_channel
     // credit returns in a flit that the receiver then loses
     if (link.kind != FLIT_INIT && credit_loss_pct != 0 &&
         link.credit != (credit_loss_payload ? credit_last_payload : credit_last) &&
-        (!credit_loss_payload || link.kind == FLIT_PAYLOAD) && chance(credit_loss_pct)) begin
+        (!credit_loss_payload || link.kind == FLIT_PAYLOAD) && chance(
+            credit_loss_pct
+        )) begin
       corrupt = 1;
-      credit_flits_lost[link.kind == FLIT_PAYLOAD]++;
-      if (link.kind == FLIT_PAYLOAD && slot_map_of(beat0, beat1, 0) == '0 &&
-          slot_map_of(beat0, beat1, 1) == '0)
+      credit_flits_lost[link.kind==FLIT_PAYLOAD]++;
+      if (link.kind == FLIT_PAYLOAD && slot_map_of(
+              beat0, beat1, 0
+          ) == '0 && slot_map_of(
+              beat0, beat1, 1
+          ) == '0)
         credit_blank_lost++;
     end
 
@@ -580,19 +592,19 @@ module acg_tb_channel
       end else if (malform(bad0, bad1)) begin
         malformed_count++;
         malformed_cycle = cycle;
-        malformed_seq = link.seq;
-        malform_mode = MALFORM_OFF;
+        malformed_seq   = link.seq;
+        malform_mode    = MALFORM_OFF;
         $display("[%0d] channel into node %0d: flit seq %0d malformed with a good CRC", cycle,
                  RECEIVER, link.seq);
         follow_slots(beat0, beat1, link.seq);
-        beat0 = bad0;
-        beat1 = bad1;
-        drop = 0;
-        dup = 0;
-        fec = 0;
-        corrupt = 0;
+        beat0     = bad0;
+        beat1     = bad1;
+        drop      = 0;
+        dup       = 0;
+        fec       = 0;
+        corrupt   = 0;
         flip_beat = 0;
-        fresh = 0;
+        fresh     = 0;
       end
     end
     if (fresh) follow_slots(beat0, beat1, link.seq);
@@ -614,9 +626,9 @@ module acg_tb_channel
       return;
     end
 
-    first.data = beat0;
+    first.data  = beat0;
     second.data = beat1;
-    second.fec = fec;
+    second.fec  = fec;
     push(first, first_cycle);
     push(second, cycle);
     follow_acks(first.data, line[line.size()-1].due);
@@ -642,9 +654,9 @@ module acg_tb_channel
       entry.fec  = 1'b0;
       if (!i_last) begin
         if (holding) push(held, held_cycle);
-        held = entry;
+        held       = entry;
         held_cycle = cycle;
-        holding = 1;
+        holding    = 1;
       end else if (holding) begin
         holding = 0;
         take_flit(held, held_cycle, entry);
@@ -671,9 +683,9 @@ module acg_tb_channel
   end
 
   initial begin
-    o_valid = 1'b0;
-    o_data = '0;
-    o_last = 1'b0;
+    o_valid   = 1'b0;
+    o_data    = '0;
+    o_last    = 1'b0;
     o_fec_err = 1'b0;
   end
 
