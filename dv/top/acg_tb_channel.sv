@@ -528,6 +528,9 @@ module acg_tb_channel
     bit dup;
     bit fec;
     bit corrupt;
+    bit damaged;
+    bit credit_new;
+    bit blank;
     int unsigned flip_beat;
     beat0 = first.data;
     beat1 = second.data;
@@ -540,25 +543,22 @@ module acg_tb_channel
     flip_beat = chance(flip_pct) ? 1 + ($urandom % 2) : 0;
     fec       = chance(fec_pct);
     corrupt   = 0;
+    damaged   = 0;
     if (link.kind == FLIT_INIT) begin
       if (chance(init_drop_pct)) drop = 1;
       if (chance(init_dup_pct)) dup = 1;
     end
 
     // credit returns in a flit that the receiver then loses
-    if (link.kind != FLIT_INIT && credit_loss_pct != 0 &&
-        link.credit != (credit_loss_payload ? credit_last_payload : credit_last) &&
+    credit_new = link.credit != (credit_loss_payload ? credit_last_payload : credit_last);
+    blank      = slot_map_of(beat0, beat1, 0) == '0 && slot_map_of(beat0, beat1, 1) == '0;
+    if (link.kind != FLIT_INIT && credit_loss_pct != 0 && credit_new &&
         (!credit_loss_payload || link.kind == FLIT_PAYLOAD) && chance(
             credit_loss_pct
         )) begin
       corrupt = 1;
       credit_flits_lost[link.kind==FLIT_PAYLOAD]++;
-      if (link.kind == FLIT_PAYLOAD && slot_map_of(
-              beat0, beat1, 0
-          ) == '0 && slot_map_of(
-              beat0, beat1, 1
-          ) == '0)
-        credit_blank_lost++;
+      if (link.kind == FLIT_PAYLOAD && blank) credit_blank_lost++;
     end
 
     fresh = follow_stream(beat0, beat1);
@@ -617,7 +617,10 @@ module acg_tb_channel
       flits_flipped++;
       flip_bit(beat0, beat1, flip_beat - 1, $urandom % BEAT_W);
     end
-    if (field_pct != 0 && chance(field_pct)) flip_field(beat0, beat1, random_field());
+    if (field_pct != 0 && chance(field_pct)) begin
+      flip_field(beat0, beat1, random_field());
+      damaged = 1;
+    end
     if (corrupt) flip_field(beat0, beat1, FIELD_CRC);
     if (fec) flits_fec++;
     if (drop) begin
@@ -631,7 +634,9 @@ module acg_tb_channel
     second.fec  = fec;
     push(first, first_cycle);
     push(second, cycle);
-    follow_acks(first.data, line[line.size()-1].due);
+    // the receiver takes nothing from a flit that fails its CRC or carries the FEC flag
+    if (flip_beat == 0 && !damaged && !corrupt && !fec)
+      follow_acks(first.data, line[line.size()-1].due);
     if (dup) begin
       flits_duplicated++;
       if (link.kind == FLIT_INIT) init_duplicated++;

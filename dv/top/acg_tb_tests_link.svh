@@ -489,6 +489,7 @@
         pause_poll(node);
         $display("[%0d] reset of node %0d alone", cycle, node);
         `ACG_TB_ON_NODE(node, u_mgr.hold = 1)
+        `ACG_TB_ON_NODE(node, u_mgr.valid_gap_pct = 0)
         fault_begin(peer);
         g_node[0].u_chan.init_epochs = {};
         g_node[1].u_chan.init_epochs = {};
@@ -511,6 +512,13 @@
           end
         join
         $display("[%0d] reset released, first cycle after reset is %0d", cycle, cycle + 1);
+        fork
+          begin
+            @(posedge clk);
+            tb_check(`ACG_TB_NODE_VALUE(node, s_arvalid) && `ACG_TB_NODE_VALUE(node, s_awvalid),
+                     "AR and AW not presented in the first cycle after reset");
+          end
+        join_none
         apb_access(node, 1'b0, REG_ID, '0, value, error);
         tb_check(value == ID_VALUE && !error,
                  $sformatf("APB read in the first cycle after reset: %h error %0d", value, error));
@@ -521,6 +529,7 @@
                  "AW in the first cycle after reset got no response");
         $display("[%0d] first AR accepted at %0d, first AW at %0d", cycle, first_read.t_accept,
                  first_write.t_accept);
+        `ACG_TB_ON_NODE(node, u_mgr.valid_gap_pct = plusarg_int("axi_gap", 20))
         program_node(node);
         resume_poll(node);
         wait_relink(rises[0], rises[1], 40000, "reset_alone");
