@@ -134,22 +134,106 @@ written to a bit clears it, a zero leaves it unchanged).
      - retries of a failed exclusive write before SLVERR
    * - 0x040
      - ``IRQ_STATUS``
-     - 5:0
+     - 6:0
      - W1C
      - 0
      - error events, one bit each (see below)
    * - 0x044
      - ``IRQ_ENABLE``
-     - 5:0
+     - 6:0
      - RW
      - 0
      - interrupt enable, same bit layout as ``IRQ_STATUS``
+   * - 0x048
+     - ``PM_CTRL.PREDICT``
+     - 0
+     - RW
+     - 1
+     - the traffic predictor chooses the width
+   * - 0x048
+     - ``PM_CTRL.IDLE``
+     - 1
+     - RW
+     - 1
+     - idle may be entered from x1
+   * - 0x048
+     - ``PM_CTRL.FORCE``
+     - 4
+     - RW
+     - 0
+     - the width is forced to ``PM_CTRL.FORCE_WIDTH``
+   * - 0x048
+     - ``PM_CTRL.FORCE_WIDTH``
+     - 6:5
+     - RW
+     - 0
+     - forced width: 1 x1, 2 x2, 3 x4
+   * - 0x04C
+     - ``PM_WINDOW``
+     - 15:0
+     - RW
+     - 1024
+     - predictor window, in cycles
+   * - 0x050
+     - ``PM_THRESHOLD.LOWER``
+     - 15:0
+     - RW
+     - 64
+     - beats per window below which a window counts as quiet
+   * - 0x050
+     - ``PM_THRESHOLD.UPPER``
+     - 31:16
+     - RW
+     - 512
+     - beats per window above which a window counts as busy
+   * - 0x054
+     - ``PM_BACKLOG``
+     - 7:0
+     - RW
+     - 16
+     - transmit backlog that asks for x4 at once
+   * - 0x058
+     - ``PM_DWELL``
+     - 15:0
+     - RW
+     - 2048
+     - minimum time at a width chosen by the predictor, in cycles
+   * - 0x05C
+     - ``PM_IDLE``
+     - 7:0
+     - RW
+     - 4
+     - windows without traffic before idle is entered
    * - 0x100 + 4s
      - ``ADMIT_LIMIT[s]``
      - 7:0
      - RW
      - 128
      - requests of source node s (0 to 63) in flight to local memory, 0 blocks the source
+   * - 0x200 + 4d
+     - ``DST_LIMIT[d].REQ``
+     - 9:0
+     - RW
+     - 256
+     - remote requests in flight to destination node d (0 to 63)
+   * - 0x200 + 4d
+     - ``DST_LIMIT[d].WRITE``
+     - 23:16
+     - RW
+     - 128
+     - write pieces in flight to destination node d
+   * - 0x300 + 4s
+     - ``HOLD_LIMIT[s].HDR``
+     - 9:0
+     - RW
+     - 512
+     - request header entries that source node s may hold in the completer
+   * - 0x300 + 4s
+     - ``HOLD_LIMIT[s].GRANULE``
+     - 23:16
+     - RW
+     - 128
+     - write-data granules that source node s may hold in the completer
    * - 0x400 + 16i
      - ``WIN_BASE_LO[i]``
      - 31:0
@@ -188,7 +272,7 @@ written to a bit clears it, a zero leaves it unchanged).
      - mask of address bits 47:44
 
 Every other offset from 0x000 to 0xFFC answers ``PSLVERR``. The ranges 0x080 to 0x0FC and
-0x200 to 0x3FC are held for the counters and error logs.
+0x800 to 0xFFC are held for the counters and error logs.
 
 Interrupts
 ----------
@@ -223,6 +307,9 @@ is also set in ``IRQ_ENABLE``. It follows a write to either register in the next
    * - 5
      - ``MALFORMED``
      - a received transaction could not be parsed
+   * - 6
+     - ``HOLD_EXCESS``
+     - a source held more header entries or granules in the completer than its hold limit
 
 Address windows
 ---------------

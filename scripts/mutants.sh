@@ -38,8 +38,12 @@ apply() {
 import sys
 path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 text = open(path).read().split('\n')
-if text[line - 1] != old:
-    sys.exit(3)
+# a line that has only moved is found by its text, if that text is unique in the file
+if line > len(text) or text[line - 1] != old:
+    hits = [index for index, item in enumerate(text) if item == old]
+    if len(hits) != 1:
+        sys.exit(3)
+    line = hits[0] + 1
 text[line - 1] = new
 open(path, 'w').write('\n'.join(text))
 PY

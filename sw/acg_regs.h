@@ -18,7 +18,15 @@
 #define ACG_ATOMIC_RETRY_LIMIT      0x038u
 #define ACG_IRQ_STATUS              0x040u
 #define ACG_IRQ_ENABLE              0x044u
+#define ACG_PM_CTRL                 0x048u
+#define ACG_PM_WINDOW               0x04Cu
+#define ACG_PM_THRESHOLD            0x050u
+#define ACG_PM_BACKLOG              0x054u
+#define ACG_PM_DWELL                0x058u
+#define ACG_PM_IDLE                 0x05Cu
 #define ACG_ADMIT_LIMIT(s)          (0x100u + 4u * (s))
+#define ACG_DST_LIMIT(d)            (0x200u + 4u * (d))
+#define ACG_HOLD_LIMIT(s)           (0x300u + 4u * (s))
 #define ACG_WIN_BASE_LO(i)          (0x400u + 16u * (i))
 #define ACG_WIN_BASE_HI(i)          (0x404u + 16u * (i))
 #define ACG_WIN_MASK_LO(i)          (0x408u + 16u * (i))
@@ -44,6 +52,14 @@
 #define ACG_ATOMIC_RETRY_LIMIT_RESET 4u
 #define ACG_IRQ_STATUS_RESET        0u
 #define ACG_IRQ_ENABLE_RESET        0u
+#define ACG_PM_CTRL_RESET           0x00000003u
+#define ACG_PM_WINDOW_RESET         1024u
+#define ACG_PM_THRESHOLD_RESET      0x02000040u
+#define ACG_PM_BACKLOG_RESET        16u
+#define ACG_PM_DWELL_RESET          2048u
+#define ACG_PM_IDLE_RESET           4u
+#define ACG_DST_LIMIT_RESET         0x00800100u
+#define ACG_HOLD_LIMIT_RESET        0x00800200u
 #define ACG_ADMIT_LIMIT_RESET       128u
 #define ACG_WIN_RESET               0u
 
@@ -78,6 +94,25 @@
 #define ACG_ATOMIC_RETRY_LIMIT_MASK 0x0000000Fu
 #define ACG_ADMIT_LIMIT_MASK        0x000000FFu
 
+/* PM_CTRL */
+#define ACG_PM_CTRL_PREDICT         (1u << 0)
+#define ACG_PM_CTRL_IDLE            (1u << 1)
+#define ACG_PM_CTRL_FORCE           (1u << 4)
+#define ACG_PM_CTRL_FORCE_WIDTH_SHIFT 5u
+#define ACG_PM_CTRL_FORCE_WIDTH_MASK 0x00000060u
+
+/* PM_THRESHOLD */
+#define ACG_PM_THRESHOLD_LOWER_MASK 0x0000FFFFu
+#define ACG_PM_THRESHOLD_UPPER_SHIFT 16u
+
+/* DST_LIMIT and HOLD_LIMIT: a count in bits 9:0, a second count in bits 23:16 */
+#define ACG_DST_LIMIT_REQ_MASK      0x000003FFu
+#define ACG_DST_LIMIT_WRITE_SHIFT   16u
+#define ACG_DST_LIMIT_WRITE_MASK    0x00FF0000u
+#define ACG_HOLD_LIMIT_HDR_MASK     0x000003FFu
+#define ACG_HOLD_LIMIT_GRANULE_SHIFT 16u
+#define ACG_HOLD_LIMIT_GRANULE_MASK 0x00FF0000u
+
 /* tag timeout tick, cycles */
 #define ACG_TAG_TIMEOUT_TICK        256u
 
@@ -88,7 +123,8 @@
 #define ACG_IRQ_TAG_TIMEOUT         (1u << 3)
 #define ACG_IRQ_LATE_RESPONSE       (1u << 4)
 #define ACG_IRQ_MALFORMED           (1u << 5)
-#define ACG_IRQ_ALL                 0x0000003Fu
+#define ACG_IRQ_HOLD_EXCESS         (1u << 6)
+#define ACG_IRQ_ALL                 0x0000007Fu
 
 /* window registers; base and mask cover address bits 47:12 */
 #define ACG_WIN_ADDR_SHIFT          12u

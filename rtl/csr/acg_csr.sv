@@ -5,37 +5,41 @@ module acg_csr
     localparam int unsigned APB_DATA_W = 32,
     localparam int unsigned APB_STRB_W = APB_DATA_W / 8
 ) (
-    input  logic                                      i_clk,
-    input  logic                                      i_rst_n,
-    input  logic                                      i_apb_psel,
-    input  logic                                      i_apb_penable,
-    input  logic                                      i_apb_pwrite,
-    input  logic       [ APB_ADDR_W-1:0]              i_apb_paddr,
-    input  logic       [ APB_DATA_W-1:0]              i_apb_pwdata,
-    input  logic       [ APB_STRB_W-1:0]              i_apb_pstrb,
-    input  logic       [            2:0]              i_apb_pprot,
-    output logic       [ APB_DATA_W-1:0]              o_apb_prdata,
-    output logic                                      o_apb_pready,
-    output logic                                      o_apb_pslverr,
-    output csr_cfg_t                                  o_cfg,
-    output window_t    [NUM_WINDOWS-1:0]              o_windows,
-    output logic       [NUM_SOURCES-1:0][ADMIT_W-1:0] o_admit_limit,
-    input  csr_event_t                                i_events,
-    input  width_e                                    i_width,
-    input  logic                                      i_link_up,
-    input  logic                                      i_lanes_up,
-    output logic                                      o_irq
+    input  logic                                       i_clk,
+    input  logic                                       i_rst_n,
+    input  logic                                       i_apb_psel,
+    input  logic                                       i_apb_penable,
+    input  logic                                       i_apb_pwrite,
+    input  logic        [ APB_ADDR_W-1:0]              i_apb_paddr,
+    input  logic        [ APB_DATA_W-1:0]              i_apb_pwdata,
+    input  logic        [ APB_STRB_W-1:0]              i_apb_pstrb,
+    input  logic        [            2:0]              i_apb_pprot,
+    output logic        [ APB_DATA_W-1:0]              o_apb_prdata,
+    output logic                                       o_apb_pready,
+    output logic                                       o_apb_pslverr,
+    output csr_cfg_t                                   o_cfg,
+    output window_t     [NUM_WINDOWS-1:0]              o_windows,
+    output logic        [NUM_SOURCES-1:0][ADMIT_W-1:0] o_admit_limit,
+    output dst_limit_t  [  NUM_NODES-1:0]              o_dst_limit,
+    output hold_limit_t [NUM_SOURCES-1:0]              o_hold_limit,
+    input  csr_event_t                                 i_events,
+    input  width_e                                     i_width,
+    input  logic                                       i_link_up,
+    input  logic                                       i_lanes_up,
+    output logic                                       o_irq
 );
 
   localparam int unsigned WIN_FIELD_W = ADDR_W - WINDOW_LSB;
   localparam int unsigned WIN_HI_W = WIN_FIELD_W - APB_DATA_W;
-  localparam int unsigned IRQ_W = 6;
+  localparam int unsigned IRQ_W = 7;
 
   // register offsets
   localparam logic [APB_ADDR_W-1:0] ADDR_ID = 12'h000;
   localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 12'h008;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 12'h040;
   localparam logic [APB_ADDR_W-1:0] ADDR_ADMIT = 12'h100;
+  localparam logic [APB_ADDR_W-1:0] ADDR_DST_LIMIT = 12'h200;
+  localparam logic [APB_ADDR_W-1:0] ADDR_HOLD_LIMIT = 12'h300;
   localparam logic [APB_ADDR_W-1:0] ADDR_WIN = 12'h400;
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4143_0100;
 
@@ -54,6 +58,12 @@ module acg_csr
     R_RSP_GRANT_LIMIT,
     R_ATOMIC_RETRY_LIMIT,
     R_IRQ_ENABLE,
+    R_PM_CTRL,
+    R_PM_WINDOW,
+    R_PM_THRESHOLD,
+    R_PM_BACKLOG,
+    R_PM_DWELL,
+    R_PM_IDLE,
     NUM_RW
   } rw_reg_e;
 
@@ -77,7 +87,13 @@ module acg_csr
       R_CTRL_INTERVAL: return '{12'h030, 32'd64, 32'h0000_00FF};
       R_RSP_GRANT_LIMIT: return '{12'h034, 32'd8, 32'h0000_00FF};
       R_ATOMIC_RETRY_LIMIT: return '{12'h038, 32'd4, 32'h0000_000F};
-      R_IRQ_ENABLE: return '{12'h044, 32'd0, 32'h0000_003F};
+      R_IRQ_ENABLE: return '{12'h044, 32'd0, 32'h0000_007F};
+      R_PM_CTRL: return '{12'h048, 32'h0000_0003, 32'h0000_0073};
+      R_PM_WINDOW: return '{12'h04C, 32'd1024, 32'h0000_FFFF};
+      R_PM_THRESHOLD: return '{12'h050, {16'd512, 16'd64}, 32'hFFFF_FFFF};
+      R_PM_BACKLOG: return '{12'h054, 32'd16, 32'h0000_00FF};
+      R_PM_DWELL: return '{12'h058, 32'd2048, 32'h0000_FFFF};
+      R_PM_IDLE: return '{12'h05C, 32'd4, 32'h0000_00FF};
       default: return '0;
     endcase
   endfunction
@@ -103,33 +119,43 @@ module acg_csr
     return result;
   endfunction
 
-  logic                                                        ready_r;
-  logic                                                        setup;
-  logic                                                        write_access;
-  logic     [ APB_ADDR_W-1:0]                                  word_addr;
-  logic                                                        in_admit;
-  logic                                                        in_window;
-  logic     [   WINDOW_W-1:0]                                  window_index;
-  win_reg_e                                                    window_reg;
-  logic     [     NODE_W-1:0]                                  admit_index;
-  logic     [ APB_DATA_W-1:0]                                  read_word;
-  logic                                                        read_hit;
-  logic     [ APB_DATA_W-1:0]                                  prdata_r;
-  logic                                                        pslverr_r;
+  // limit tables: count in bits 9:0, second count in bits 23:16
+  function automatic logic [APB_DATA_W-1:0] limit_word(input logic [9:0] low,
+                                                       input logic [7:0] high);
+    return {8'd0, high, 6'd0, low};
+  endfunction
 
-  logic     [     NUM_RW-1:0][ APB_DATA_W-1:0]                 rw_r;
-  logic     [     NUM_RW-1:0]                                  rw_write;
-  logic     [      IRQ_W-1:0]                                  irq_status_r;
-  logic     [      IRQ_W-1:0]                                  irq_status_nxt;
-  logic     [      IRQ_W-1:0]                                  irq_set;
-  logic     [      IRQ_W-1:0]                                  irq_clear;
-  logic     [NUM_SOURCES-1:0][    ADMIT_W-1:0]                 admit_r;
+  logic                                                           ready_r;
+  logic                                                           setup;
+  logic                                                           write_access;
+  logic        [ APB_ADDR_W-1:0]                                  word_addr;
+  logic                                                           in_admit;
+  logic                                                           in_dst_limit;
+  logic                                                           in_hold_limit;
+  logic                                                           in_window;
+  logic        [   WINDOW_W-1:0]                                  window_index;
+  win_reg_e                                                       window_reg;
+  logic        [     NODE_W-1:0]                                  admit_index;
+  logic        [ APB_DATA_W-1:0]                                  read_word;
+  logic                                                           read_hit;
+  logic        [ APB_DATA_W-1:0]                                  prdata_r;
+  logic                                                           pslverr_r;
 
-  logic     [NUM_WINDOWS-1:0][WIN_FIELD_W-1:0]                 win_base_r;
-  logic     [NUM_WINDOWS-1:0][WIN_FIELD_W-1:0]                 win_mask_r;
-  logic     [NUM_WINDOWS-1:0][     NODE_W-1:0]                 win_dst_r;
-  logic     [NUM_WINDOWS-1:0]                                  win_enable_r;
-  logic     [NUM_WINDOWS-1:0][            3:0][APB_DATA_W-1:0] win_words;
+  logic        [     NUM_RW-1:0][ APB_DATA_W-1:0]                 rw_r;
+  logic        [     NUM_RW-1:0]                                  rw_write;
+  logic        [      IRQ_W-1:0]                                  irq_status_r;
+  logic        [      IRQ_W-1:0]                                  irq_status_nxt;
+  logic        [      IRQ_W-1:0]                                  irq_set;
+  logic        [      IRQ_W-1:0]                                  irq_clear;
+  logic        [NUM_SOURCES-1:0][    ADMIT_W-1:0]                 admit_r;
+  dst_limit_t  [  NUM_NODES-1:0]                                  dst_limit_r;
+  hold_limit_t [NUM_SOURCES-1:0]                                  hold_limit_r;
+
+  logic        [NUM_WINDOWS-1:0][WIN_FIELD_W-1:0]                 win_base_r;
+  logic        [NUM_WINDOWS-1:0][WIN_FIELD_W-1:0]                 win_mask_r;
+  logic        [NUM_WINDOWS-1:0][     NODE_W-1:0]                 win_dst_r;
+  logic        [NUM_WINDOWS-1:0]                                  win_enable_r;
+  logic        [NUM_WINDOWS-1:0][            3:0][APB_DATA_W-1:0] win_words;
 
   // apb phases
   assign setup         = i_apb_psel && !i_apb_penable;
@@ -142,6 +168,8 @@ module acg_csr
   assign word_addr     = {i_apb_paddr[APB_ADDR_W-1:2], 2'b00};
   assign in_admit      = (word_addr[APB_ADDR_W-1:8] == ADDR_ADMIT[APB_ADDR_W-1:8]);
   assign in_window     = (word_addr[APB_ADDR_W-1:10] == ADDR_WIN[APB_ADDR_W-1:10]);
+  assign in_dst_limit  = (word_addr[APB_ADDR_W-1:8] == ADDR_DST_LIMIT[APB_ADDR_W-1:8]);
+  assign in_hold_limit = (word_addr[APB_ADDR_W-1:8] == ADDR_HOLD_LIMIT[APB_ADDR_W-1:8]);
   assign admit_index   = word_addr[2+:NODE_W];
   assign window_index  = word_addr[4+:WINDOW_W];
   assign window_reg    = win_reg_e'(word_addr[3:2]);
@@ -152,6 +180,12 @@ module acg_csr
     read_hit  = 1'b0;
     if (in_admit) begin
       read_word = APB_DATA_W'(admit_r[admit_index]);
+      read_hit  = 1'b1;
+    end else if (in_dst_limit) begin
+      read_word = limit_word(dst_limit_r[admit_index].req, dst_limit_r[admit_index].write);
+      read_hit  = 1'b1;
+    end else if (in_hold_limit) begin
+      read_word = limit_word(hold_limit_r[admit_index].hdr, hold_limit_r[admit_index].granule);
       read_hit  = 1'b1;
     end else if (in_window) begin
       read_word = win_words[window_index][window_reg];
@@ -209,6 +243,7 @@ module acg_csr
 
   // interrupt status, write one to clear
   assign irq_set = {
+    i_events.hold_excess,
     i_events.malformed,
     i_events.late_response,
     i_events.tag_timeout,
@@ -298,6 +333,51 @@ module acg_csr
 
   assign o_admit_limit = admit_r;
 
+  // requester limits per destination and completer hold limits per source
+  for (genvar node = 0; node < NUM_NODES; node++) begin : g_limit
+    logic dst_write;
+    logic hold_write;
+    // verilator lint_off UNUSEDSIGNAL
+    logic [APB_DATA_W-1:0] dst_word;
+    logic [APB_DATA_W-1:0] hold_word;
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign dst_write = write_access && in_dst_limit && (admit_index == NODE_W'(node));
+    assign hold_write = write_access && in_hold_limit && (admit_index == NODE_W'(node));
+    assign dst_word = merge(
+        limit_word(dst_limit_r[node].req, dst_limit_r[node].write), i_apb_pwdata, i_apb_pstrb
+    );
+    assign hold_word = merge(
+        limit_word(hold_limit_r[node].hdr, hold_limit_r[node].granule), i_apb_pwdata, i_apb_pstrb
+    );
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        dst_limit_r[node] <= '{
+            write: WR_LIMIT_W'(DST_WRITE_LIMIT),
+            req: REQ_LIMIT_W'(DST_REQ_LIMIT)
+        };
+        hold_limit_r[node] <= '{
+            granule: HOLD_GRANULE_W'(HOLD_GRANULE_LIMIT),
+            hdr: HOLD_HDR_W'(HOLD_HDR_LIMIT)
+        };
+      end else begin
+        if (dst_write) begin
+          dst_limit_r[node] <= '{write: dst_word[16+:WR_LIMIT_W], req: dst_word[0+:REQ_LIMIT_W]};
+        end
+        if (hold_write) begin
+          hold_limit_r[node] <= '{
+              granule: hold_word[16+:HOLD_GRANULE_W],
+              hdr: hold_word[0+:HOLD_HDR_W]
+          };
+        end
+      end
+    end
+  end
+
+  assign o_dst_limit  = dst_limit_r;
+  assign o_hold_limit = hold_limit_r;
+
   // configuration outputs
   always_comb begin
     o_cfg                    = '0;
@@ -314,6 +394,16 @@ module acg_csr
     o_cfg.ctrl_interval      = rw_r[R_CTRL_INTERVAL][7:0];
     o_cfg.rsp_grant_limit    = rw_r[R_RSP_GRANT_LIMIT][7:0];
     o_cfg.atomic_retry_limit = rw_r[R_ATOMIC_RETRY_LIMIT][3:0];
+    o_cfg.pm.predict_enable  = rw_r[R_PM_CTRL][0];
+    o_cfg.pm.idle_enable     = rw_r[R_PM_CTRL][1];
+    o_cfg.pm.force_enable    = rw_r[R_PM_CTRL][4];
+    o_cfg.pm.force_width     = width_e'(rw_r[R_PM_CTRL][6:5]);
+    o_cfg.pm.window          = rw_r[R_PM_WINDOW][15:0];
+    o_cfg.pm.lower           = rw_r[R_PM_THRESHOLD][15:0];
+    o_cfg.pm.upper           = rw_r[R_PM_THRESHOLD][31:16];
+    o_cfg.pm.backlog         = rw_r[R_PM_BACKLOG][7:0];
+    o_cfg.pm.dwell           = rw_r[R_PM_DWELL][15:0];
+    o_cfg.pm.idle_windows    = rw_r[R_PM_IDLE][7:0];
   end
 
   // PPROT is not checked, and the counter events are taken by the counters only

@@ -50,6 +50,10 @@ module acg_ibc
     output logic                                          o_credit_req_data,
     input  logic           [     NODE_W-1:0]              i_node_id,
     input  logic           [NUM_SOURCES-1:0][ADMIT_W-1:0] i_admit_limit,
+    // verilator lint_off UNUSEDSIGNAL
+    input  hold_limit_t    [NUM_SOURCES-1:0]              i_hold_limit,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                                          o_hold_excess,
     input  logic           [            3:0]              i_atomic_retry_limit,
     input  logic           [    EPOCH_W-1:0]              i_epoch,
     input  logic                                          i_link_reset,
@@ -270,6 +274,9 @@ module acg_ibc
   );
 
   assign {o_m_arid, o_m_araddr, o_m_arlen, o_m_arlock} = ar_out;
+  // hold limits are not enforced yet
+  assign o_hold_excess = 1'b0;
+
   assign o_m_arsize = AXI_SIZE_W'(7);
   assign o_m_arburst = BURST_INCR;
   assign o_m_arcache = 4'b0011;

@@ -4,6 +4,9 @@ module acg_lpm
     input  logic                   i_clk,
     input  logic                   i_rst_n,
     input  logic                   i_link_enable,
+    // verilator lint_off UNUSEDSIGNAL
+    input  pm_cfg_t                i_cfg,
+    // verilator lint_on UNUSEDSIGNAL
     output logic       [LANES-1:0] o_pcs_lane_mask,
     output logic                   o_pcs_req,
     input  logic                   i_pcs_ack,

@@ -26,6 +26,9 @@ module acg_ore
     input  logic    [  AXI_BURST_W-1:0] i_s_arburst,
     input  logic    [       NODE_W-1:0] i_node_id,
     input  window_t [  NUM_WINDOWS-1:0] i_windows,
+    // verilator lint_off UNUSEDSIGNAL
+    input  dst_limit_t [NUM_NODES-1:0]  i_dst_limit,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic                        i_tag_valid,
     input  logic    [        TAG_W-1:0] i_tag,
     input  logic    [        GEN_W-1:0] i_tag_gen,

@@ -65,12 +65,22 @@ package acg_pkg;
   localparam int unsigned WINDOW_LSB = 12;
   localparam int unsigned NUM_SOURCES = NUM_NODES;
   localparam int unsigned ADMIT_W = 8;
+  localparam int unsigned REQ_LIMIT_W = 10;
+  localparam int unsigned WR_LIMIT_W = 8;
+  localparam int unsigned HOLD_HDR_W = 10;
+  localparam int unsigned HOLD_GRANULE_W = 8;
 
   // default credit grants advertised in init flits
   localparam logic [CREDIT_W-1:0] GRANT_REQ_HDR = CREDIT_W'(IBC_HDR_ENTRIES);
   localparam logic [CREDIT_W-1:0] GRANT_REQ_DATA = CREDIT_W'(IBC_GRANULES);
   localparam logic [CREDIT_W-1:0] GRANT_RSP_HDR = CREDIT_W'(NUM_TAGS);
   localparam logic [CREDIT_W-1:0] GRANT_RSP_DATA = CREDIT_W'(ROB_GRANULES);
+
+  // reset values of the limit tables
+  localparam int unsigned DST_REQ_LIMIT = 256;
+  localparam int unsigned DST_WRITE_LIMIT = 128;
+  localparam int unsigned HOLD_HDR_LIMIT = 512;
+  localparam int unsigned HOLD_GRANULE_LIMIT = 128;
 
   // local manager ids
   localparam logic [M_ID_W-1:0] MID_READ = 8'h00;
@@ -212,9 +222,9 @@ package acg_pkg;
 
   // link trailer, slot 7 of beat 1
   typedef struct packed {
-    logic [CRC_W-1:0]                    crc;
-    logic [SLOT_W-CRC_W-SLOT_MAP_W-1:0]  rsvd;
-    logic [SLOT_MAP_W-1:0]               slot_map;
+    logic [CRC_W-1:0]                   crc;
+    logic [SLOT_W-CRC_W-SLOT_MAP_W-1:0] rsvd;
+    logic [SLOT_MAP_W-1:0]              slot_map;
   } link_trl_t;
 
   // one payload beat: seven slots and their kinds
@@ -264,18 +274,45 @@ package acg_pkg;
     logic [ADDR_W-WINDOW_LSB-1:0] base;
   } window_t;
 
+  // requester limits toward one destination node
+  typedef struct packed {
+    logic [WR_LIMIT_W-1:0]  write;
+    logic [REQ_LIMIT_W-1:0] req;
+  } dst_limit_t;
+
+  // completer hold limits for one source node
+  typedef struct packed {
+    logic [HOLD_GRANULE_W-1:0] granule;
+    logic [HOLD_HDR_W-1:0]     hdr;
+  } hold_limit_t;
+
+  // power manager settings
+  typedef struct packed {
+    logic        predict_enable;
+    logic        idle_enable;
+    logic        force_enable;
+    width_e      force_width;
+    logic [15:0] window;
+    logic [15:0] upper;
+    logic [15:0] lower;
+    logic [7:0]  backlog;
+    logic [15:0] dwell;
+    logic [7:0]  idle_windows;
+  } pm_cfg_t;
+
   // settings from the register block
   typedef struct packed {
-    logic [NODE_W-1:0]   node_id;
-    logic                link_enable;
-    credit_vec_t         grant;
-    logic [15:0]         tag_timeout;
-    logic [7:0]          replay_limit;
-    logic [15:0]         replay_timeout;
-    logic [7:0]          ack_delay;
-    logic [7:0]          ctrl_interval;
-    logic [7:0]          rsp_grant_limit;
-    logic [3:0]          atomic_retry_limit;
+    pm_cfg_t           pm;
+    logic [NODE_W-1:0] node_id;
+    logic              link_enable;
+    credit_vec_t       grant;
+    logic [15:0]       tag_timeout;
+    logic [7:0]        replay_limit;
+    logic [15:0]       replay_timeout;
+    logic [7:0]        ack_delay;
+    logic [7:0]        ctrl_interval;
+    logic [7:0]        rsp_grant_limit;
+    logic [3:0]        atomic_retry_limit;
   } csr_cfg_t;
 
   // one-cycle event pulses to the counters
@@ -296,6 +333,7 @@ package acg_pkg;
     logic decerr_tx;
     logic slverr_tx;
     logic malformed;
+    logic hold_excess;
   } csr_event_t;
 
   function automatic logic [SLOT_KIND_W-1:0] slot_kind(input logic [SLOT_MAP_W-1:0] map,

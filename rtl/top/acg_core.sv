@@ -143,6 +143,8 @@ module acg_core
   csr_cfg_t cfg;
   window_t [NUM_WINDOWS-1:0] windows;
   logic [NUM_SOURCES-1:0][ADMIT_W-1:0] admit_limit;
+  dst_limit_t [NUM_NODES-1:0] dst_limit;
+  hold_limit_t [NUM_SOURCES-1:0] hold_limit;
   csr_event_t events;
   csr_event_t dll_events;
   width_e width;
@@ -216,6 +218,7 @@ module acg_core
   logic ibc_decerr;
   logic ibc_slverr;
   logic ibc_store_busy;
+  logic ibc_hold_excess;
 
   // subordinate ids are carried at full width inside
   logic [AXI_ID_MAX_W-1:0] s_bid;
@@ -247,6 +250,7 @@ module acg_core
         .i_s_arburst    (i_s_arburst),
         .i_node_id      (cfg.node_id),
         .i_windows      (windows),
+        .i_dst_limit    (dst_limit),
         .i_tag_valid    (tag_valid),
         .i_tag          (tag),
         .i_tag_gen      (tag_gen),
@@ -372,6 +376,8 @@ module acg_core
       .o_credit_req_data   (credit_req_data),
       .i_node_id           (cfg.node_id),
       .i_admit_limit       (admit_limit),
+      .i_hold_limit        (hold_limit),
+      .o_hold_excess       (ibc_hold_excess),
       .i_atomic_retry_limit(cfg.atomic_retry_limit),
       .i_epoch             (epoch),
       .i_link_reset        (link_reset),
@@ -463,6 +469,7 @@ module acg_core
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_link_enable  (cfg.link_enable),
+      .i_cfg          (cfg.pm),
       .o_pcs_lane_mask(o_pcs_lane_mask),
       .o_pcs_req      (pcs_req_int),
       .i_pcs_ack      (i_pcs_ack),
@@ -487,6 +494,7 @@ module acg_core
     events.decerr_tx = ibc_decerr || ore_decerr;
     events.slverr_tx = ibc_slverr;
     events.malformed = dll_events.malformed || malformed;
+    events.hold_excess = ibc_hold_excess;
   end
 
   acg_csr u_csr (
@@ -505,6 +513,8 @@ module acg_core
       .o_cfg        (cfg),
       .o_windows    (windows),
       .o_admit_limit(admit_limit),
+      .o_dst_limit  (dst_limit),
+      .o_hold_limit (hold_limit),
       .i_events     (events),
       .i_width      (width),
       .i_link_up    (link_up),

@@ -36,6 +36,8 @@ module tb_csr;
   csr_cfg_t cfg;
   window_t [NUM_WINDOWS-1:0] windows;
   logic [NUM_SOURCES-1:0][ADMIT_W-1:0] admit_limit;
+  dst_limit_t [NUM_NODES-1:0] dst_limit;
+  hold_limit_t [NUM_SOURCES-1:0] hold_limit;
   csr_event_t events = '0;
   width_e width = WIDTH_IDLE;
   logic link_up = 1'b0;
@@ -44,7 +46,10 @@ module tb_csr;
 
   reg_desc_t regs[int unsigned];
   logic [31:0] expected[int unsigned];
-  logic [5:0] model_irq;
+  localparam int unsigned IRQ_BITS = 7;
+  localparam logic [31:0] IRQ_ALL = 32'h7F;
+
+  logic [IRQ_BITS-1:0] model_irq;
   int unsigned cycle = 0;
   int unsigned errors = 0;
   int unsigned checks = 0;
@@ -70,6 +75,8 @@ module tb_csr;
       .o_cfg        (cfg),
       .o_windows    (windows),
       .o_admit_limit(admit_limit),
+      .o_dst_limit  (dst_limit),
+      .o_hold_limit (hold_limit),
       .i_events     (events),
       .i_width      (width),
       .i_link_up    (link_up),
@@ -111,10 +118,20 @@ module tb_csr;
     add_reg('h030, "CTRL_INTERVAL", KIND_RW, 32'd64, 32'h0000_00FF);
     add_reg('h034, "RSP_GRANT_LIMIT", KIND_RW, 32'd8, 32'h0000_00FF);
     add_reg('h038, "ATOMIC_RETRY_LIMIT", KIND_RW, 32'd4, 32'h0000_000F);
-    add_reg(IRQ_STATUS_ADDR, "IRQ_STATUS", KIND_W1C, 32'd0, 32'h0000_003F);
-    add_reg(IRQ_ENABLE_ADDR, "IRQ_ENABLE", KIND_RW, 32'd0, 32'h0000_003F);
+    add_reg(IRQ_STATUS_ADDR, "IRQ_STATUS", KIND_W1C, 32'd0, IRQ_ALL);
+    add_reg(IRQ_ENABLE_ADDR, "IRQ_ENABLE", KIND_RW, 32'd0, IRQ_ALL);
+    add_reg('h048, "PM_CTRL", KIND_RW, 32'h3, 32'h0000_0073);
+    add_reg('h04C, "PM_WINDOW", KIND_RW, 32'd1024, 32'h0000_FFFF);
+    add_reg('h050, "PM_THRESHOLD", KIND_RW, 32'h0200_0040, 32'hFFFF_FFFF);
+    add_reg('h054, "PM_BACKLOG", KIND_RW, 32'd16, 32'h0000_00FF);
+    add_reg('h058, "PM_DWELL", KIND_RW, 32'd2048, 32'h0000_FFFF);
+    add_reg('h05C, "PM_IDLE", KIND_RW, 32'd4, 32'h0000_00FF);
     for (int unsigned s = 0; s < 64; s++) begin
       add_reg('h100 + 4 * s, $sformatf("ADMIT_LIMIT[%0d]", s), KIND_RW, 32'd128, 32'h0000_00FF);
+      add_reg('h200 + 4 * s, $sformatf("DST_LIMIT[%0d]", s), KIND_RW, 32'h0080_0100,
+              32'h00FF_03FF);
+      add_reg('h300 + 4 * s, $sformatf("HOLD_LIMIT[%0d]", s), KIND_RW, 32'h0080_0200,
+              32'h00FF_03FF);
     end
     for (int unsigned i = 0; i < 64; i++) begin
       add_reg('h400 + 16 * i, $sformatf("WIN_BASE_LO[%0d]", i), KIND_RW, 32'h0, 32'hFFFF_FFFF);
@@ -152,8 +169,9 @@ module tb_csr;
     if (!rst_n) begin
       model_irq <= '0;
     end else begin
-      model_irq <= (model_irq & ~(irq_clear_now ? pwdata[5:0] & byte_mask(pstrb) [5:0] : 6'h0)) |
-          {events.malformed, events.late_response, events.tag_timeout, events.peer_reset,
+      model_irq <= (model_irq & ~(irq_clear_now ?
+          pwdata[IRQ_BITS-1:0] & byte_mask(pstrb) [IRQ_BITS-1:0] : '0)) |
+          {events.hold_excess, events.malformed, events.late_response, events.tag_timeout, events.peer_reset,
            events.link_down, events.crc_error};
     end
   end
@@ -161,7 +179,7 @@ module tb_csr;
   // apb manager, driven and sampled on the falling edge
   task automatic apb_transfer(input logic write, input logic [11:0] addr, input logic [31:0] data,
                               input logic [3:0] strobe, output logic [31:0] rdata,
-                              output logic error, output logic [5:0] irq_at_setup);
+                              output logic error, output logic [IRQ_BITS-1:0] irq_at_setup);
     int unsigned waits = 0;
     transfer_aborted = 1'b0;
     psel             = 1'b1;
@@ -200,7 +218,7 @@ module tb_csr;
   task automatic do_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strobe = 4'hF);
     logic [31:0] rdata;
     logic error;
-    logic [5:0] irq_snapshot;
+    logic [IRQ_BITS-1:0] irq_snapshot;
     int unsigned word = int'(addr) & ~3;
     apb_transfer(1'b1, addr, data, strobe, rdata, error, irq_snapshot);
     if (transfer_aborted) return;
@@ -218,7 +236,7 @@ module tb_csr;
 
   task automatic do_read(logic [11:0] addr, output logic [31:0] rdata);
     logic error;
-    logic [5:0] irq_snapshot;
+    logic [IRQ_BITS-1:0] irq_snapshot;
     logic [31:0] want;
     int unsigned word = int'(addr) & ~3;
     apb_transfer(1'b0, addr, 32'h0, 4'h0, rdata, error, irq_snapshot);
@@ -265,6 +283,14 @@ module tb_csr;
     if (cfg.atomic_retry_limit !== expected['h038][3:0]) fail("cfg.atomic_retry_limit");
     for (int unsigned s = 0; s < 64; s++) begin
       if (admit_limit[s] !== expected['h100+4*s][7:0]) fail($sformatf("admit limit %0d", s));
+      if (dst_limit[s].req !== expected['h200+4*s][9:0]) fail($sformatf("request limit %0d", s));
+      if (dst_limit[s].write !== expected['h200+4*s][23:16]) begin
+        fail($sformatf("write limit %0d", s));
+      end
+      if (hold_limit[s].hdr !== expected['h300+4*s][9:0]) fail($sformatf("hold limit %0d", s));
+      if (hold_limit[s].granule !== expected['h300+4*s][23:16]) begin
+        fail($sformatf("granule hold limit %0d", s));
+      end
     end
     for (int unsigned i = 0; i < 64; i++) begin
       base = {expected['h404+16*i][3:0], expected['h400+16*i]};
@@ -274,7 +300,17 @@ module tb_csr;
       if (windows[i].dst !== expected['h404+16*i][13:8]) fail($sformatf("window %0d dst", i));
       if (windows[i].enable !== expected['h404+16*i][31]) fail($sformatf("window %0d enable", i));
     end
-    if (irq !== |(model_irq & expected[IRQ_ENABLE_ADDR][5:0])) fail("o_irq");
+    if (cfg.pm.predict_enable !== expected['h048][0]) fail("cfg.pm.predict_enable");
+    if (cfg.pm.idle_enable !== expected['h048][1]) fail("cfg.pm.idle_enable");
+    if (cfg.pm.force_enable !== expected['h048][4]) fail("cfg.pm.force_enable");
+    if (cfg.pm.force_width !== expected['h048][6:5]) fail("cfg.pm.force_width");
+    if (cfg.pm.window !== expected['h04C][15:0]) fail("cfg.pm.window");
+    if (cfg.pm.lower !== expected['h050][15:0]) fail("cfg.pm.lower");
+    if (cfg.pm.upper !== expected['h050][31:16]) fail("cfg.pm.upper");
+    if (cfg.pm.backlog !== expected['h054][7:0]) fail("cfg.pm.backlog");
+    if (cfg.pm.dwell !== expected['h058][15:0]) fail("cfg.pm.dwell");
+    if (cfg.pm.idle_windows !== expected['h05C][7:0]) fail("cfg.pm.idle_windows");
+    if (irq !== |(model_irq & expected[IRQ_ENABLE_ADDR][IRQ_BITS-1:0])) fail("o_irq");
   endtask
 
   task automatic check_all_registers();
@@ -306,7 +342,8 @@ module tb_csr;
       2: pulse.peer_reset = 1'b1;
       3: pulse.tag_timeout = 1'b1;
       4: pulse.late_response = 1'b1;
-      default: pulse.malformed = 1'b1;
+      5: pulse.malformed = 1'b1;
+      default: pulse.hold_excess = 1'b1;
     endcase
     return pulse;
   endfunction
@@ -358,14 +395,14 @@ module tb_csr;
   task automatic test_irq();
     logic [31:0] rdata;
     // status sets without an enable, and the line stays low
-    for (int unsigned bit_index = 0; bit_index < 6; bit_index++) begin
+    for (int unsigned bit_index = 0; bit_index < IRQ_BITS; bit_index++) begin
       pulse_event(event_bit(bit_index));
       check_read(12'(IRQ_STATUS_ADDR));
-      if (model_irq != 6'((1 << (bit_index + 1)) - 1)) fail("event did not set its bit");
+      if (model_irq != IRQ_BITS'((1 << (bit_index + 1)) - 1)) fail("event did not set its bit");
       if (irq !== 1'b0) fail("irq raised while disabled");
     end
     // counter events leave the status alone
-    do_write(12'(IRQ_STATUS_ADDR), 32'h3F);
+    do_write(12'(IRQ_STATUS_ADDR), IRQ_ALL);
     begin
       csr_event_t counting = '0;
       counting.flit_tx_payload = 1'b1;
@@ -379,11 +416,11 @@ module tb_csr;
     do_read(12'(IRQ_STATUS_ADDR), rdata);
     if (rdata !== 32'h0) fail("counter events set interrupt status");
     // enable one bit at a time
-    for (int unsigned bit_index = 0; bit_index < 6; bit_index++) begin
+    for (int unsigned bit_index = 0; bit_index < IRQ_BITS; bit_index++) begin
       do_write(12'(IRQ_ENABLE_ADDR), 32'(1 << bit_index));
-      pulse_event(event_bit((bit_index + 1) % 6));
+      pulse_event(event_bit((bit_index + 1) % IRQ_BITS));
       @(negedge clk);
-      if (irq !== 1'b0) fail($sformatf("irq from a disabled bit %0d", (bit_index + 1) % 6));
+      if (irq !== 1'b0) fail($sformatf("irq from a disabled bit %0d", (bit_index + 1) % IRQ_BITS));
       pulse_event(event_bit(bit_index));
       @(negedge clk);
       if (irq !== 1'b1) fail($sformatf("irq missing for bit %0d", bit_index));
@@ -395,23 +432,23 @@ module tb_csr;
       @(negedge clk);
       if (irq !== 1'b0) fail($sformatf("irq stuck after clearing bit %0d", bit_index));
       check_read(12'(IRQ_STATUS_ADDR));
-      do_write(12'(IRQ_STATUS_ADDR), 32'h3F, 4'h2);
+      do_write(12'(IRQ_STATUS_ADDR), IRQ_ALL, 4'h2);
       check_read(12'(IRQ_STATUS_ADDR));
-      do_write(12'(IRQ_STATUS_ADDR), 32'h3F);
+      do_write(12'(IRQ_STATUS_ADDR), IRQ_ALL);
       check_read(12'(IRQ_STATUS_ADDR));
     end
     // an event in the cycle of its clear survives
-    do_write(12'(IRQ_ENABLE_ADDR), 32'h3F);
+    do_write(12'(IRQ_ENABLE_ADDR), IRQ_ALL);
     pulse_event(event_bit(2));
     fork
-      do_write(12'(IRQ_STATUS_ADDR), 32'h3F);
+      do_write(12'(IRQ_STATUS_ADDR), IRQ_ALL);
       begin
         @(negedge clk);
         pulse_event(event_bit(2));
       end
     join
     @(negedge clk);
-    if (model_irq !== 6'h04) fail("model lost the racing event");
+    if (model_irq !== IRQ_BITS'(4)) fail("model lost the racing event");
     check_read(12'(IRQ_STATUS_ADDR));
     if (irq !== 1'b1) fail("event racing its clear was lost");
     check_outputs();
@@ -430,7 +467,7 @@ module tb_csr;
     for (int unsigned round = 0; round < 4; round++) begin
       do_write(12'h004, 32'h0000_2A01);
       do_write(12'h400, 32'h1234_5678);
-      do_write(12'(IRQ_ENABLE_ADDR), 32'h3F);
+      do_write(12'(IRQ_ENABLE_ADDR), IRQ_ALL);
       pulse_event(event_bit(round));
       apply_reset(1 + round);
       // setup phase in the first cycle after reset
