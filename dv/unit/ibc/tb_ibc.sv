@@ -18,6 +18,10 @@ module tb_ibc;
   int unsigned num_requests;
   int unsigned mem_latency;
   int unsigned mem_jitter;
+  int unsigned mem_channels;
+  int unsigned channel_step;
+  int unsigned isolation_mode;
+  int unsigned source_cap;
   int unsigned ready_pct;
   int unsigned rsp_ready_pct;
   int unsigned idle_pct;
@@ -377,6 +381,10 @@ module tb_ibc;
     if (shared_mode) kind = 2;
 
     block = region_of(src) + 256 * $urandom_range(0, num_blocks - 1);
+    // the first source reads only the fastest channel and the others only the slowest
+    if (isolation_mode)
+      block = region_of(src) + 256 * (mem_channels * $urandom_range(0, num_blocks - 1) +
+                                      ((src == sources[0]) ? 0 : mem_channels - 1));
     if (b2b_mode) block = region_of(src) + 256 * (generated % num_blocks);
     if (pct_memerr != 0 && $urandom_range(0, 99) < pct_memerr)
       block = ($urandom_range(
@@ -609,6 +617,20 @@ module tb_ibc;
     generated++;
   endfunction
 
+  // a source at its cap sends nothing more until one of its responses returns, as the
+  // requester's own limit would hold it
+  function automatic bit source_open();
+    if (source_cap == 0) return 1;
+    for (int unsigned n = 0; n < sources.size(); n++) begin
+      int unsigned open;
+      open = 0;
+      foreach (expected[key]) if (key / NUM_TAGS == sources[src_turn]) open++;
+      if (open < source_cap) return 1;
+      src_turn = (src_turn + 1) % sources.size();
+    end
+    return 0;
+  endfunction
+
   // unpacker model
   typedef struct {
     bit                 is_mask;
@@ -672,7 +694,7 @@ module tb_ibc;
         pos++;
       end
       if (open_items.size() == 0 && gap_pct != 0 && $urandom_range(0, 99) < gap_pct) pos++;
-      if (!next_req.valid && !gen_paused && generated < num_requests) begin
+      if (!next_req.valid && !gen_paused && generated < num_requests && source_open()) begin
         make_request(next_req.txn);
         next_req.valid  = 1;
         next_req.broken = made_broken;
@@ -682,8 +704,10 @@ module tb_ibc;
               next_req.txn.hdr.addr & ~64'hFF
           ) && outstanding_reads[next_req.txn.hdr.addr&~64'hFF] != 0) &&
               (!next_req.txn.hdr.has_data || data_credits > 0)) begin
-        hdr_valid                = 1;
-        hdr                      = next_req.txn.hdr;
+        hdr_valid = 1;
+        hdr       = next_req.txn.hdr;
+        if (expected.exists(key_of(hdr.src, hdr.tag)))
+          expected[key_of(hdr.src, hdr.tag)].sent_cycle = cycle;
         beat[SLOT_W*pos+:SLOT_W] = next_req.txn.hdr;
         hdr_credits--;
         if (next_req.txn.hdr.has_data) data_credits--;
@@ -727,6 +751,8 @@ module tb_ibc;
     int unsigned            due;
     logic [1:0][BEAT_W-1:0] data;
     logic [AXI_RESP_W-1:0]  resp;
+    int unsigned            sent;
+    longint unsigned        order;
   } axreq_t;
 
   // a write waits here with its data and takes effect when its b is sent
@@ -737,16 +763,20 @@ module tb_ibc;
     int unsigned                due;
   } bresp_t;
 
-  axreq_t read_queue[$];
-  axreq_t atomic_reads[$];
+  // reads wait per id and leave each id in order, while ids are free to pass each other
+  axreq_t read_q[1<<M_ID_W][$];
+  int unsigned read_ids[$];
+  bit r_locked;
+  int unsigned r_cur_id;
+  longint unsigned read_order;
+  longint unsigned open_orders[$];
+  int unsigned reads_out_of_order;
+  int unsigned beats_interleaved;
   axreq_t aw_queue[$];
   bresp_t b_queue[$];
   logic [BEAT_W-1:0] w_data_q[$];
   logic [AXI_STRB_W-1:0] w_strb_q[$];
   bit w_last_q[$];
-  int unsigned read_beat;
-  bit read_active;
-  axreq_t read_cur;
   bit monitor_valid[int unsigned];
   longint unsigned monitor_addr[int unsigned];
   int unsigned last_b_due[int unsigned];
@@ -769,8 +799,14 @@ module tb_ibc;
     return NUM_SOURCES;
   endfunction
 
-  function automatic int unsigned delay();
-    return mem_latency + ((mem_jitter != 0) ? $urandom_range(0, mem_jitter) : 0);
+  // blocks are spread over channels by address, each with its own extra latency
+  function automatic int unsigned channel_of(input longint unsigned addr);
+    return (addr >> BLOCK_OFS_W) % mem_channels;
+  endfunction
+
+  function automatic int unsigned delay(input longint unsigned addr);
+    return mem_latency + channel_of(addr) * channel_step +
+        ((mem_jitter != 0) ? $urandom_range(0, mem_jitter) : 0);
   endfunction
 
   function automatic bit coin(input int unsigned pct);
@@ -791,7 +827,7 @@ module tb_ibc;
       last         = w_last_q.pop_front();
       if (last != (beat == aw.beats - 1)) fail("wlast does not match awlen");
     end
-    due = cycle + delay();
+    due = cycle + delay(aw.addr);
     if (last_b_due.exists(aw.id) && due < last_b_due[aw.id]) due = last_b_due[aw.id];
     last_b_due[aw.id] = due;
     b.due             = due;
@@ -863,10 +899,10 @@ module tb_ibc;
       m_wready  <= 0;
       m_rvalid  <= 0;
       m_bvalid  <= 0;
-      read_active = 0;
-      read_beat   = 0;
-      read_queue.delete();
-      atomic_reads.delete();
+      foreach (read_q[id]) read_q[id].delete();
+      read_ids.delete();
+      open_orders.delete();
+      r_locked = 0;
       aw_queue.delete();
       b_queue.delete();
       w_data_q.delete();
@@ -885,22 +921,25 @@ module tb_ibc;
         ar.addr  = m_araddr;
         ar.beats = m_arlen + 1;
         ar.lock  = m_arlock;
-        ar.due   = cycle + delay();
+        ar.due   = cycle + delay(m_araddr);
+        ar.sent  = 0;
+        ar.order = read_order++;
         mem_snapshot(ar);
-        if (m_arid == MID_READ) begin
+        // every read owns its id until its last beat, so no id ever has two reads open
+        if (read_q[m_arid].size() != 0) fail($sformatf("arid %h reused while a read is open", m_arid));
+        if (m_arid < MID_ATOMIC_BASE) begin
           if (m_arlock) fail("normal read with arlock");
-          read_queue.push_back(ar);
           reads_in_flight++;
           if (reads_in_flight > max_reads_in_flight) max_reads_in_flight = reads_in_flight;
           if (src_of(ar.addr) < NUM_SOURCES) src_in_flight[src_of(ar.addr)]++;
         end else begin
-          if (m_arid < MID_ATOMIC_BASE || m_arid >= MID_ATOMIC_BASE + ATOMIC_POOL)
-            fail($sformatf("bad arid %h", m_arid));
+          if (m_arid >= MID_ATOMIC_BASE + ATOMIC_POOL) fail($sformatf("bad arid %h", m_arid));
           if (!m_arlock) fail("atomic read without arlock");
           if (m_arlen != 0) fail("atomic read longer than one beat");
-          foreach (atomic_reads[i]) if (atomic_reads[i].id == m_arid) fail("atomic id reused");
-          atomic_reads.push_back(ar);
         end
+        if (read_q[m_arid].size() == 0) read_ids.push_back(m_arid);
+        read_q[m_arid].push_back(ar);
+        open_orders.push_back(ar.order);
       end
       if (m_awvalid && m_awready) begin
         axreq_t aw;
@@ -958,42 +997,55 @@ module tb_ibc;
         end
       end
 
-      // r channel with id 0 bursts in order and whole, atomic beats slipping between their beats
+      // r channel: any id whose head is due may send, and beats of different ids interleave
       if (m_rvalid && m_rready) begin
         m_rvalid <= 0;
-        if (m_rid == MID_READ && m_rlast) reads_in_flight--;
+        read_q[r_cur_id][0].sent++;
+        if (m_rlast) begin
+          axreq_t done;
+          done = read_q[r_cur_id].pop_front();
+          // a read that ends while an older one is still open has passed it
+          if (open_orders[0] != done.order) reads_out_of_order++;
+          foreach (open_orders[i]) begin
+            if (open_orders[i] == done.order) begin
+              open_orders.delete(i);
+              break;
+            end
+          end
+          if (read_q[r_cur_id].size() == 0) begin
+            foreach (read_ids[i]) begin
+              if (read_ids[i] == r_cur_id) begin
+                read_ids.delete(i);
+                break;
+              end
+            end
+          end
+          if (r_cur_id < MID_ATOMIC_BASE) reads_in_flight--;
+          r_locked = 0;
+        end else begin
+          r_locked = !interleave;
+        end
       end
       if (!m_rvalid || m_rready) begin
-        int atomic_pick;
-        bit read_ready;
-        atomic_pick = -1;
-        foreach (atomic_reads[i])
-        if (atomic_pick < 0 && atomic_reads[i].due <= cycle) atomic_pick = i;
-        read_ready = read_active || (read_queue.size() > 0 && read_queue[0].due <= cycle);
-        if (atomic_pick >= 0 && (!read_active || (interleave && coin(50)) || !read_ready)) begin
-          axreq_t ar;
-          ar = atomic_reads[atomic_pick];
-          if (coin(ready_pct)) begin
-            atomic_reads.delete(atomic_pick);
-            m_rvalid <= 1;
-            m_rid    <= ar.id;
-            m_rresp  <= ar.resp;
-            m_rlast  <= 1;
-            m_rdata  <= ar.data[0];
-          end
-        end else if (read_ready && coin(ready_pct)) begin
-          if (!read_active) begin
-            read_cur    = read_queue.pop_front();
-            read_active = 1;
-            read_beat   = 0;
-          end
+        int unsigned ready_ids[$];
+        ready_ids.delete();
+        if (r_locked) ready_ids.push_back(r_cur_id);
+        else begin
+          foreach (read_ids[i]) if (read_q[read_ids[i]][0].due <= cycle) ready_ids.push_back(read_ids[i]);
+        end
+        if (ready_ids.size() != 0 && coin(ready_pct)) begin
+          int unsigned id;
+          axreq_t head;
+          id = ready_ids[$urandom_range(0, ready_ids.size() - 1)];
+          if (id != r_cur_id && read_q[r_cur_id].size() != 0 && read_q[r_cur_id][0].sent != 0)
+            beats_interleaved++;
+          r_cur_id = id;
+          head     = read_q[id][0];
           m_rvalid <= 1;
-          m_rid    <= MID_READ;
-          m_rresp  <= read_cur.resp;
-          m_rlast  <= (read_beat == read_cur.beats - 1);
-          m_rdata  <= read_cur.data[read_beat];
-          read_beat++;
-          if (read_beat == read_cur.beats) read_active = 0;
+          m_rid    <= M_ID_W'(id);
+          m_rresp  <= head.resp;
+          m_rlast  <= (head.sent == head.beats - 1);
+          m_rdata  <= head.data[head.sent];
         end
       end
 
@@ -1005,6 +1057,9 @@ module tb_ibc;
 
   // response checker
   int unsigned rsp_cycles[$];
+  longint unsigned latency_sum[NUM_SOURCES];
+  int unsigned latency_count[NUM_SOURCES];
+  bit rst_n_q;
   bit rsp_seen_valid;
   bit rsp_seen_taken;
   int unsigned hdr_pulses;
@@ -1015,6 +1070,12 @@ module tb_ibc;
   int unsigned want_decerr;
   int unsigned want_slverr;
   int unsigned slverr_pulses;
+
+  // rready stays high from the cycle after reset, so local memory never waits on the link
+  always @(posedge clk) begin
+    rst_n_q <= rst_n;
+    if (rst_n && rst_n_q && !m_rready) fail("rready low");
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -1047,6 +1108,8 @@ module tb_ibc;
         end else begin
           expect_t exp;
           exp = expected[key];
+          latency_sum[got.dst] += cycle - exp.sent_cycle;
+          latency_count[got.dst]++;
           if (exp.old)
             fail($sformatf("response of an older epoch dst %0d tag %0d", got.dst, got.tag));
           if (exp.shared) begin
@@ -1161,6 +1224,9 @@ module tb_ibc;
     end
   endtask
 
+  longint unsigned alone_sum;
+  int unsigned alone_count;
+
   initial begin
     int unsigned seed;
     int unsigned nsrc;
@@ -1168,6 +1234,10 @@ module tb_ibc;
     if (!$value$plusargs("n=%d", num_requests)) num_requests = 400;
     if (!$value$plusargs("lat=%d", mem_latency)) mem_latency = 20;
     if (!$value$plusargs("jitter=%d", mem_jitter)) mem_jitter = 30;
+    if (!$value$plusargs("chans=%d", mem_channels)) mem_channels = 4;
+    if (!$value$plusargs("chanstep=%d", channel_step)) channel_step = 30;
+    if (!$value$plusargs("isolation=%d", isolation_mode)) isolation_mode = 0;
+    if (!$value$plusargs("cap=%d", source_cap)) source_cap = 0;
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 70;
     if (!$value$plusargs("rspready=%d", rsp_ready_pct)) rsp_ready_pct = 70;
     if (!$value$plusargs("idle=%d", idle_pct)) idle_pct = 10;
@@ -1232,6 +1302,26 @@ module tb_ibc;
     repeat (5) @(posedge clk);
     rst_n <= 1;
     @(posedge clk);
+
+    if (isolation_mode) begin
+      // the fast source runs alone first, then beside a source that reads the slowest channel
+      int unsigned both[$];
+      int unsigned total;
+      both         = sources;
+      total        = num_requests;
+      sources      = '{both[0]};
+      num_requests = total / 2;
+      wait_idle(timeout_cycles);
+      alone_sum   = latency_sum[both[0]];
+      alone_count = latency_count[both[0]];
+      foreach (latency_sum[i]) begin
+        latency_sum[i]   = 0;
+        latency_count[i] = 0;
+      end
+      sources      = both;
+      src_turn     = 0;
+      num_requests = total;
+    end
 
     if (reset_mode) begin
       // reset in mid-traffic, where memory keeps what was written and all in flight is dropped
@@ -1368,8 +1458,41 @@ module tb_ibc;
             "bandwidth below one 256-byte response per %0.2f cycles", real'(max_cycles_x100) / 100.0
             ));
     end
+    if (isolation_mode) begin
+      int unsigned fast;
+      int unsigned slow;
+      real alone;
+      real beside;
+      real slow_mean;
+      fast = sources[0];
+      slow = sources[1];
+      if (alone_count == 0 || latency_count[fast] == 0 || latency_count[slow] == 0) begin
+        fail("an isolation phase has no reads");
+      end else begin
+        alone     = real'(alone_sum) / real'(alone_count);
+        beside    = real'(latency_sum[fast]) / real'(latency_count[fast]);
+        slow_mean = real'(latency_sum[slow]) / real'(latency_count[slow]);
+        $display({"isolation: fast source %0.1f cycles alone (%0d reads), %0.1f beside the slow",
+                  " source (%0d reads); slow source %0.1f cycles (%0d reads)"}, alone, alone_count,
+                 beside, latency_count[fast], slow_mean, latency_count[slow]);
+        // the slow source shares only one-per-cycle paths with the fast one and sends one
+        // request in tens of cycles, so it may cost the fast source 10% and a few cycles
+        if (beside > alone * 1.1 + 5.0)
+          fail($sformatf("fast source slowed from %0.1f to %0.1f cycles by the slow source", alone,
+                         beside));
+        if (slow_mean < real'(channel_step * (mem_channels - 1)))
+          fail("the slow source never waited on the slow channel");
+      end
+    end
     $display("reads %0d writes %0d atomics %0d errors %0d", kind_count[0], kind_count[1],
              kind_count[2], kind_count[3]);
+    $display("reads returned out of issue order %0d, r beats interleaved %0d",
+             reads_out_of_order, beats_interleaved);
+    if (mem_channels > 1 && channel_step != 0 && max_reads_in_flight > 1 &&
+        kind_count[0] >= 200 && reads_out_of_order == 0)
+      fail("no read returned out of issue order");
+    if (interleave && kind_count[0] >= 200 && beats_interleaved == 0)
+      fail("no r beats of different ids interleaved");
     $display("requests %0d responses %0d decerr %0d slverr %0d broken %0d cycles %0d", generated,
              responses, decerr_pulses, slverr_pulses, broken_sent, cycle);
     if (!epoch_mode && !reset_mode &&
