@@ -1472,9 +1472,11 @@ module tb_ibc;
         alone     = real'(alone_sum) / real'(alone_count);
         beside    = real'(latency_sum[fast]) / real'(latency_count[fast]);
         slow_mean = real'(latency_sum[slow]) / real'(latency_count[slow]);
-        $display({"isolation: fast source %0.1f cycles alone (%0d reads), %0.1f beside the slow",
-                  " source (%0d reads); slow source %0.1f cycles (%0d reads)"}, alone, alone_count,
-                 beside, latency_count[fast], slow_mean, latency_count[slow]);
+        $display("isolation: fast source alone %0.1f cycles over %0d reads", alone, alone_count);
+        $display("isolation: fast source beside the slow one %0.1f cycles over %0d reads", beside,
+                 latency_count[fast]);
+        $display("isolation: slow source %0.1f cycles over %0d reads", slow_mean,
+                 latency_count[slow]);
         // the slow source shares only one-per-cycle paths with the fast one and sends one
         // request in tens of cycles, so it may cost the fast source 10% and a few cycles
         if (beside > alone * 1.1 + 5.0)
