@@ -37,6 +37,7 @@ rtl/ibc/acg_ibc_fifo2.sv
 rtl/ibc/acg_ibc_freelist.sv
 rtl/ibc/acg_ibc_hazard.sv
 rtl/ibc/acg_ibc_intake.sv
+rtl/ibc/acg_ibc_rbuf.sv
 rtl/ibc/acg_ibc_rsp.sv
 rtl/ibc/acg_ibc_sched.sv
 rtl/ibc/acg_ibc_wbuf.sv

@@ -187,6 +187,9 @@ module acg_tb_axi_mem
       end
     end
     job.ready_at = ready_time(i_arid);
+    // the completer gives every open read its own id
+    tb_check(read_jobs[i_arid].size() == 0,
+             $sformatf("node %0d manager ARID %h reused while open", NODE, i_arid));
     read_jobs[i_arid].push_back(job);
   endfunction
 
@@ -374,8 +377,8 @@ module acg_tb_axi_mem
                $sformatf("node %0d manager AR size %0d burst %0d", NODE, i_arsize, i_arburst));
       tb_check(i_arlen <= 1, $sformatf("node %0d manager AR with %0d beats", NODE, i_arlen + 1));
       tb_check(i_arlock ? (i_arid >= MID_ATOMIC_BASE && i_arid < MID_ATOMIC_BASE + ATOMIC_POOL) :
-               i_arid == MID_READ, $sformatf("node %0d manager ARID %h lock %0d", NODE, i_arid,
-                                             i_arlock));
+               (i_arid >= MID_READ_BASE && i_arid < MID_READ_BASE + IBC_IRT_ENTRIES),
+               $sformatf("node %0d manager ARID %h lock %0d", NODE, i_arid, i_arlock));
       tb_check(i_araddr[BLOCK_OFS_W-1:0] + (i_arlen + 1) * 128 <= BLOCK_BYTES + i_araddr[6:0],
                $sformatf("node %0d manager AR crosses a 256-byte block at %h", NODE, i_araddr));
     end

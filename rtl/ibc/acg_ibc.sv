@@ -258,7 +258,7 @@ module acg_ibc
 
   assign ar_in = atomic_ar_req ?
       {MID_ATOMIC_BASE + M_ID_W'(atomic_ar_slot), atomic_ar_addr, AXI_LEN_W'(0), 1'b1} :
-      {MID_READ, sched_ar_addr, AXI_LEN_W'(sched_ar_len), 1'b0};
+      {MID_READ_BASE | M_ID_W'(irt_idx), sched_ar_addr, AXI_LEN_W'(sched_ar_len), 1'b0};
 
   acg_skid #(
       .WIDTH(AX_W)
@@ -394,6 +394,7 @@ module acg_ibc
       .i_irt_alloc        (irt_alloc),
       .i_irt_ctx          (irt_ctx),
       .i_read_issue       (sched_ar_valid),
+      .i_read_len         (sched_ar_len),
       .i_write_issue      (sched_aw_valid),
       .i_write_src        (sched_aw_src),
       .i_err_valid        (err_valid),
@@ -450,7 +451,7 @@ module acg_ibc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(atomic_aw_grant && sched_aw_valid));
   a_read_ids :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_m_arvalid && !o_m_arlock |-> o_m_arid == MID_READ);
+      o_m_arvalid && !o_m_arlock |-> o_m_arid[M_ID_W-1:IRT_W] == MID_READ_BASE[M_ID_W-1:IRT_W]);
   a_credit_hdr_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_credit_req_hdr |-> hdr_used != '0);
   a_credit_data_held :

@@ -12,6 +12,7 @@ module acg_ibc_rsp
     input  logic                       i_irt_alloc,
     input  ctx_t                       i_irt_ctx,
     input  logic                       i_read_issue,
+    input  logic                       i_read_len,
     input  logic                       i_write_issue,
     input  logic     [      SRC_W-1:0] i_write_src,
     input  logic                       i_err_valid,
@@ -68,7 +69,6 @@ module acg_ibc_rsp
   done_kind_e                  c1_kind_r;
   logic       [     IRT_W-1:0] c1_idx_r;
   logic       [AXI_RESP_W-1:0] c1_resp_r;
-  logic                        c1_slot_r;
   logic       [    SLOT_W-1:0] c1_chunk_r;
   logic                        c1_keep;
   logic                        out_free;
@@ -106,45 +106,23 @@ module acg_ibc_rsp
       .i_wdata(i_irt_ctx)
   );
 
-  // reads share one id, so they complete in issue order
-  logic                           rdq_valid;
-  logic [              IRT_W-1:0] rdq_idx;
-  logic                           rdq_pop;
-  logic                           rdq_ready;
-  logic [                IRT_W:0] rdq_count;
-  logic [  $clog2(B_DEPTH+1)-1:0] b_count;
-  logic [$clog2(ERR_DEPTH+1)-1:0] err_count;
-
-  acg_fifo #(
-      .WIDTH(IRT_W),
-      .DEPTH(IBC_IRT_ENTRIES)
-  ) u_read_order (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_flush(1'b0),
-      .i_valid(i_read_issue),
-      .o_ready(rdq_ready),
-      .i_data (o_irt_idx),
-      .o_valid(rdq_valid),
-      .i_ready(rdq_pop),
-      .o_data (rdq_idx),
-      .o_count(rdq_count)
-  );
+  logic [  $clog2(B_DEPTH+1)-1:0]                   b_count;
+  logic [$clog2(ERR_DEPTH+1)-1:0]                   err_count;
 
   // writes of one source share one id, so each source keeps its own list
-  logic [    NUM_SOURCES-1:0][       IRT_W-1:0] whead_r;
-  logic [    NUM_SOURCES-1:0][       IRT_W-1:0] wtail_r;
-  logic [    NUM_SOURCES-1:0][LIST_COUNT_W-1:0] wcount_r;
-  logic [IBC_IRT_ENTRIES-1:0][       IRT_W-1:0] wnext_r;
-  logic                                         wlist_pop;
-  logic [          SRC_W-1:0]                   wlist_pop_src;
+  logic [        NUM_SOURCES-1:0][       IRT_W-1:0] whead_r;
+  logic [        NUM_SOURCES-1:0][       IRT_W-1:0] wtail_r;
+  logic [        NUM_SOURCES-1:0][LIST_COUNT_W-1:0] wcount_r;
+  logic [    IBC_IRT_ENTRIES-1:0][       IRT_W-1:0] wnext_r;
+  logic                                             wlist_pop;
+  logic [              SRC_W-1:0]                   wlist_pop_src;
 
   // b channel
-  logic                                         b_valid;
-  logic [         M_ID_W-1:0]                   b_id;
-  logic [     AXI_RESP_W-1:0]                   b_resp;
-  logic                                         b_atomic;
-  logic                                         b_pop;
+  logic                                             b_valid;
+  logic [             M_ID_W-1:0]                   b_id;
+  logic [         AXI_RESP_W-1:0]                   b_resp;
+  logic                                             b_atomic;
+  logic                                             b_pop;
 
   acg_fifo #(
       .WIDTH(M_ID_W + AXI_RESP_W),
@@ -190,25 +168,46 @@ module acg_ibc_rsp
       .o_count(err_count)
   );
 
-  // read data, two bursts in flight between r and the output
-  logic [1:0]                                 asm_full_r;
-  logic [1:0][           1:0][AXI_DATA_W-1:0] asm_data_r;
-  logic [1:0][AXI_RESP_W-1:0]                 asm_resp_r;
-  logic                                       asm_beat_r;
-  logic                                       fill_r;
-  logic                                       drain_r;
-  logic                                       r_take;
-  logic                                       r_read;
-  logic                                       r_atomic;
+  // read data, one buffer entry per issued-request entry, which is also the read's id
+  logic                                  r_take;
+  logic                                  r_is_read;
+  logic                                  r_read;
+  logic                                  r_atomic;
+  logic                                  rb_valid;
+  logic [     IRT_W-1:0]                 rb_idx;
+  logic [AXI_RESP_W-1:0]                 rb_resp;
+  logic                                  rb_pop;
+  logic [           1:0][AXI_DATA_W-1:0] rb_data;
 
-  assign o_m_rready       = !asm_full_r[fill_r];
   assign r_take           = i_m_rvalid && o_m_rready;
-  assign r_read           = r_take && (i_m_rid == MID_READ);
-  assign r_atomic         = r_take && (i_m_rid[M_ID_W-1] == 1'b1);
+  assign r_is_read        = i_m_rid[M_ID_W-1:IRT_W] == MID_READ_BASE[M_ID_W-1:IRT_W];
+  assign r_read           = r_take && r_is_read;
+  assign r_atomic         = r_take && !r_is_read;
   assign o_atomic_r_valid = r_atomic;
   assign o_atomic_r_slot  = i_m_rid[SLOT_IDX_W-1:0];
 
-  assign c0_req[C_READ]   = asm_full_r[drain_r];
+  acg_ibc_rbuf u_rbuf (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_open      (i_read_issue),
+      .i_open_idx  (o_irt_idx),
+      .i_open_len  (i_read_len),
+      .o_m_rready  (o_m_rready),
+      .i_r_valid   (r_read),
+      .i_r_idx     (i_m_rid[IRT_W-1:0]),
+      .i_r_data    (i_m_rdata),
+      .i_r_resp    (i_m_rresp),
+      .i_r_last    (i_m_rlast),
+      .o_done_valid(rb_valid),
+      .o_done_idx  (rb_idx),
+      .o_done_resp (rb_resp),
+      .i_done_pop  (rb_pop),
+      .i_read      (rb_pop),
+      .i_read_idx  (rb_idx),
+      .o_read_data (rb_data)
+  );
+
+  assign c0_req[C_READ]   = rb_valid;
   assign c0_req[C_WRITE]  = b_valid && !b_atomic;
   assign c0_req[C_ATOMIC] = i_atomic_done_valid;
   assign c0_req[C_ERROR]  = err_valid;
@@ -229,14 +228,14 @@ module acg_ibc_rsp
 
   always_comb begin
     case (done_kind_e'(c0_kind))
-      C_READ:   c0_idx = rdq_idx;
+      C_READ:   c0_idx = rb_idx;
       C_WRITE:  c0_idx = whead_r[wlist_pop_src];
       C_ATOMIC: c0_idx = i_atomic_done_irt;
       default:  c0_idx = err_idx;
     endcase
   end
 
-  assign rdq_pop             = c0_go && c0_grant[C_READ];
+  assign rb_pop              = c0_go && c0_grant[C_READ];
   assign wlist_pop           = c0_go && c0_grant[C_WRITE];
   assign b_pop               = wlist_pop || o_atomic_b_valid;
   assign o_atomic_done_ready = c0_go && c0_grant[C_ATOMIC];
@@ -300,9 +299,8 @@ module acg_ibc_rsp
     first_word = ctx.first_chunk[CHUNK_W-1];
     rsp_data   = '0;
     if (c1_kind_r == C_READ) begin
-      rsp_data[WORD_GROUPS-1:0] = asm_data_r[c1_slot_r][0];
-      rsp_data[BLOCK_CHUNKS-1:WORD_GROUPS] = first_word ? asm_data_r[c1_slot_r][0] :
-          asm_data_r[c1_slot_r][1];
+      rsp_data[WORD_GROUPS-1:0]            = rb_data[0];
+      rsp_data[BLOCK_CHUNKS-1:WORD_GROUPS] = first_word ? rb_data[0] : rb_data[1];
     end else begin
       rsp_data[ctx.addr[BLOCK_OFS_W-1-:CHUNK_W]] = c1_chunk_r;
     end
@@ -335,15 +333,13 @@ module acg_ibc_rsp
       c1_kind_r  <= C_READ;
       c1_idx_r   <= '0;
       c1_resp_r  <= '0;
-      c1_slot_r  <= 1'b0;
     end else begin
       if (c0_go) begin
         c1_valid_r <= 1'b1;
         c1_kind_r  <= done_kind_e'(c0_kind);
         c1_idx_r   <= c0_idx;
-        c1_slot_r  <= drain_r;
         case (done_kind_e'(c0_kind))
-          C_READ:   c1_resp_r <= asm_resp_r[drain_r];
+          C_READ:   c1_resp_r <= rb_resp;
           C_WRITE:  c1_resp_r <= b_resp;
           C_ATOMIC: c1_resp_r <= i_atomic_done_resp;
           default:  c1_resp_r <= err_resp;
@@ -356,32 +352,6 @@ module acg_ibc_rsp
 
   always_ff @(posedge i_clk) begin
     if (c0_go && c0_grant[C_ATOMIC]) c1_chunk_r <= i_atomic_done_data;
-  end
-
-  // read assembly slots
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      asm_full_r <= '0;
-      asm_resp_r <= '0;
-      asm_beat_r <= 1'b0;
-      fill_r     <= 1'b0;
-      drain_r    <= 1'b0;
-    end else begin
-      if (r_read) begin
-        asm_resp_r[fill_r] <= asm_beat_r ? worst_resp(asm_resp_r[fill_r], i_m_rresp) : i_m_rresp;
-        asm_beat_r         <= !i_m_rlast;
-        if (i_m_rlast) begin
-          asm_full_r[fill_r] <= 1'b1;
-          fill_r             <= !fill_r;
-        end
-      end
-      if (rdq_pop) drain_r <= !drain_r;
-      if (c1_finish && c1_kind_r == C_READ) asm_full_r[c1_slot_r] <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (r_read) asm_data_r[fill_r][asm_beat_r] <= i_m_rdata;
   end
 
   // write lists
@@ -419,19 +389,10 @@ module acg_ibc_rsp
 `ifndef SYNTHESIS
   a_r_known_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_m_rvalid |-> i_m_rid == MID_READ ||
+      i_m_rvalid |-> r_is_read ||
       (i_m_rid >= MID_ATOMIC_BASE && i_m_rid < MID_ATOMIC_BASE + M_ID_W'(ATOMIC_POOL)));
-  a_r_read_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_read |-> rdq_valid);
-  // an atomic beat never lands in a read slot, and a read burst never splits around it
   a_r_atomic_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r_atomic |-> i_m_rlast);
-  a_r_not_mixed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_atomic |=> $stable(
-      asm_beat_r
-  ) && $stable(
-      fill_r
-  ));
   a_b_known_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_m_bvalid |-> i_m_bid[M_ID_W-1-:2] == 2'b01 ||
@@ -444,19 +405,13 @@ module acg_ibc_rsp
       o_rsp_valid && !i_rsp_ready && !i_link_reset |=> o_rsp_valid && $stable(
       o_rsp_txn
   ));
-  a_read_order_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_read_issue |-> rdq_ready);
-  a_read_order_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rdq_count <= o_irt_used);
   a_queue_counts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(b_count) <= B_DEPTH && 32'(err_count) <= ERR_DEPTH);
   a_err_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_err_valid |-> o_err_ready);
-  c_rready_low :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_m_rvalid && !o_m_rready);
-  c_atomic_inside_burst :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) r_atomic && asm_beat_r);
+  c_atomic_beside_read :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) r_atomic && rb_valid);
   c_discard_old_epoch :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) c1_finish && !c1_keep);
 `endif

@@ -83,7 +83,7 @@ package acg_pkg;
   localparam int unsigned HOLD_GRANULE_LIMIT = 128;
 
   // local manager ids
-  localparam logic [M_ID_W-1:0] MID_READ = 8'h00;
+  localparam logic [M_ID_W-1:0] MID_READ_BASE = 8'h00;
   localparam logic [M_ID_W-1:0] MID_WRITE_BASE = 8'h40;
   localparam logic [M_ID_W-1:0] MID_ATOMIC_BASE = 8'h80;
   localparam int unsigned ATOMIC_POOL = 8;

@@ -14,6 +14,7 @@ rtl/ibc/acg_ibc_sched.sv
 rtl/ibc/acg_ibc_feeder.sv
 rtl/ibc/acg_ibc_alu.sv
 rtl/ibc/acg_ibc_atomic.sv
+rtl/ibc/acg_ibc_rbuf.sv
 rtl/ibc/acg_ibc_rsp.sv
 rtl/ibc/acg_ibc.sv
 dv/unit/ibc/tb_ibc.sv

@@ -1,0 +1,181 @@
+module acg_ibc_rbuf
+  import acg_pkg::*;
+  import acg_ibc_pkg::*;
+(
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  logic                                  i_open,
+    input  logic [     IRT_W-1:0]                 i_open_idx,
+    input  logic                                  i_open_len,
+    output logic                                  o_m_rready,
+    input  logic                                  i_r_valid,
+    input  logic [     IRT_W-1:0]                 i_r_idx,
+    input  logic [AXI_DATA_W-1:0]                 i_r_data,
+    input  logic [AXI_RESP_W-1:0]                 i_r_resp,
+    input  logic                                  i_r_last,
+    output logic                                  o_done_valid,
+    output logic [     IRT_W-1:0]                 o_done_idx,
+    output logic [AXI_RESP_W-1:0]                 o_done_resp,
+    input  logic                                  i_done_pop,
+    input  logic                                  i_read,
+    input  logic [     IRT_W-1:0]                 i_read_idx,
+    output logic [           1:0][AXI_DATA_W-1:0] o_read_data
+);
+
+  typedef enum logic [1:0] {
+    RB_FREE   = 2'd0,
+    RB_OPEN   = 2'd1,
+    RB_QUEUED = 2'd2
+  } rb_state_e;
+
+  // entry state
+  rb_state_e [          IBC_IRT_ENTRIES-1:0]                 state_r;
+  logic      [          IBC_IRT_ENTRIES-1:0]                 beat_r;
+  logic      [          IBC_IRT_ENTRIES-1:0]                 len_r;
+  logic      [          IBC_IRT_ENTRIES-1:0][AXI_RESP_W-1:0] resp_r;
+
+  // r beat register
+  logic                                                      ready_r;
+  logic                                                      in_valid_r;
+  logic      [                    IRT_W-1:0]                 in_idx_r;
+  logic      [               AXI_DATA_W-1:0]                 in_data_r;
+  logic      [               AXI_RESP_W-1:0]                 in_resp_r;
+  logic                                                      in_last_r;
+  logic                                                      in_beat;
+  logic      [               AXI_RESP_W-1:0]                 in_resp_sum;
+  logic                                                      push;
+  logic                                                      done_ready;
+  logic      [$clog2(IBC_IRT_ENTRIES+1)-1:0]                 done_count;
+
+  // rready rises in the first cycle after reset and then never falls
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) ready_r <= 1'b0;
+    else ready_r <= 1'b1;
+  end
+
+  assign o_m_rready = ready_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_valid_r <= 1'b0;
+      in_idx_r   <= '0;
+      in_resp_r  <= '0;
+      in_last_r  <= 1'b0;
+    end else begin
+      in_valid_r <= i_r_valid;
+      if (i_r_valid) begin
+        in_idx_r  <= i_r_idx;
+        in_resp_r <= i_r_resp;
+        in_last_r <= i_r_last;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_r_valid) in_data_r <= i_r_data;
+  end
+
+  // beat store
+  assign in_beat     = beat_r[in_idx_r];
+  assign in_resp_sum = in_beat ? worst_resp(resp_r[in_idx_r], in_resp_r) : in_resp_r;
+  assign push        = in_valid_r && in_last_r;
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    acg_ram_1r1w #(
+        .DEPTH(IBC_IRT_ENTRIES),
+        .WIDTH(AXI_DATA_W)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_ren  (i_read),
+        .i_raddr(i_read_idx),
+        .o_rdata(o_read_data[bank]),
+        .i_wen  (in_valid_r && (in_beat == 1'(bank))),
+        .i_waddr(in_idx_r),
+        .i_wdata(in_data_r)
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= {IBC_IRT_ENTRIES{RB_FREE}};
+      beat_r  <= '0;
+      len_r   <= '0;
+      resp_r  <= '0;
+    end else begin
+      if (i_open) begin
+        state_r[i_open_idx] <= RB_OPEN;
+        beat_r[i_open_idx]  <= 1'b0;
+        len_r[i_open_idx]   <= i_open_len;
+      end
+      if (in_valid_r) begin
+        beat_r[in_idx_r] <= 1'b1;
+        resp_r[in_idx_r] <= in_resp_sum;
+        if (in_last_r) state_r[in_idx_r] <= RB_QUEUED;
+      end
+      if (i_done_pop) state_r[o_done_idx] <= RB_FREE;
+    end
+  end
+
+  // completion order
+  acg_fifo #(
+      .WIDTH(IRT_W),
+      .DEPTH(IBC_IRT_ENTRIES)
+  ) u_done (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
+      .i_valid(push),
+      .o_ready(done_ready),
+      .i_data (in_idx_r),
+      .o_valid(o_done_valid),
+      .i_ready(i_done_pop),
+      .o_data (o_done_idx),
+      .o_count(done_count)
+  );
+
+  assign o_done_resp = resp_r[o_done_idx];
+
+`ifndef SYNTHESIS
+  logic mid_r;
+  logic [IRT_W-1:0] mid_idx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) mid_r <= 1'b0;
+    else if (in_valid_r) mid_r <= !in_last_r;
+    if (in_valid_r) mid_idx_r <= in_idx_r;
+  end
+
+  initial begin
+    assert (IBC_IRT_ENTRIES <= 32'(MID_ATOMIC_BASE - MID_READ_BASE))
+    else $fatal(1, "acg_ibc_rbuf: read ids run into the atomic ids");
+  end
+  a_rready_high :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> o_m_rready);
+  a_beat_has_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      in_valid_r |-> state_r[in_idx_r] == RB_OPEN);
+  a_beat_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      in_valid_r |-> in_last_r == (beat_r[in_idx_r] == len_r[in_idx_r]));
+  a_open_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_open |-> state_r[i_open_idx] == RB_FREE);
+  a_queue_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      push |-> done_ready && state_r[in_idx_r] != RB_QUEUED);
+  a_pop_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_done_pop |-> o_done_valid && state_r[o_done_idx] == RB_QUEUED);
+  a_done_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(done_count) <= IBC_IRT_ENTRIES);
+  a_read_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_read |-> state_r[i_read_idx] == RB_QUEUED);
+  c_interleaved :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      in_valid_r && mid_r && (in_idx_r != mid_idx_r));
+  c_queue_deep :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) done_count > 4);
+`endif
+
+endmodule
