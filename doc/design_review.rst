@@ -127,11 +127,12 @@ Second review
      - Local memory interleaves R beats of two reads with different IDs, and a response
        leaves with a beat of the other read.
      - high
-     - Every normal read uses one ARID, so local memory returns read bursts in order and never
-       interleaves them. Atomic reads use their own pool IDs and single beats, and never enter
-       the read response path.
-     - ``ibc`` tests with an interleaving memory model; ``top`` tests, whose memory model
-       interleaves beats of different IDs
+     - Every read uses its issued-request entry as ARID, and each R beat is stored in that
+       entry's space of the read-return buffer, so interleaved beats cannot mix. Atomic reads
+       use their own pool IDs and single beats, and do not enter the read-return buffer.
+     - ``ibc/read_reorder``, ``ibc/isolation`` and the other ``ibc`` tests, whose memory model
+       returns IDs out of order and interleaves their beats; ``top`` tests, whose memory
+       model interleaves beats of different IDs
    * - SR2
      - The link epoch does not survive reset, so a node reset alone announces the same epoch
        again and the peer takes it for a repeated init.

@@ -259,7 +259,8 @@ Local memory transactions use the following IDs and shapes:
    * - Request
      - Local transaction
    * - read
-     - ARID 0x00, one or two 128-byte beats covering the chunks of the range
+     - ARID 0x00 + issued-request entry (0 to 127), one or two 128-byte beats covering the
+       chunks of the range
    * - write
      - AWID 0x40 + source node, one or two 128-byte beats; WSTRB from the byte mask, or
        the bytes of the range when no mask was sent
@@ -267,10 +268,31 @@ Local memory transactions use the following IDs and shapes:
      - exclusive read and exclusive write (ARLOCK, AWLOCK) with ID 0x80 + pool index (0 to 7),
        one beat each
 
-All normal reads share one ID, so local memory returns them in order and does not
-interleave their beats. Beats of different IDs may interleave freely. Responses are sent in
-the order local memory completes them, with local memory's status; a response that carries
-data uses the worst status of its beats.
+Responses are sent in the order local memory completes them, with local memory's status. A
+response that carries data uses the worst status of its beats.
+
+Read return
+~~~~~~~~~~~
+
+A read takes an entry of the 128-entry issued-request table when it is issued, and the
+entry's index is its ARID. The entry is held until the response has been built, so no two
+open reads share an ARID, whether they come from one source or from two. One ID per entry
+is used rather than one ID per source because a multi-channel memory can then return each
+read as soon as its own channel answers. With one ID per source, the reads of a source would
+still wait behind its slowest channel.
+
+Local memory may return reads in any order and may interleave the R beats of different IDs,
+including the single beats of atomic reads, at any beat. The beats of one read must arrive
+in order with RLAST on the last. ``o_m_rready`` is high in every cycle from the first cycle
+after reset, so local memory does not wait on the R channel. Each table entry owns 256 bytes
+of a 32 KB read-return buffer, which stores one R beat per cycle, and a read's response is
+queued for the link when its RLAST beat has been stored. Because that space is reserved at
+issue, a response channel held up by the link does not reach back into local memory. A source
+whose reads wait on a slow memory channel holds at most its admission limit of entries, and
+the reads of other sources complete at the speed of their own channels.
+
+Read and write IDs are separate AXI ID spaces. The read IDs 0x40 to 0x7F imply no order
+against writes that use the same values as AWID.
 
 Atomics are executed by the completer as an exclusive read, the operation, and an
 exclusive write. If the exclusive write is answered OKAY after an EXOKAY read, the

@@ -123,9 +123,9 @@ Checks
    * - credits in use stay between zero and the peer's grant in all four pools
      - ``tb_top``, from transmitted headers and the cumulative returns received
    * - manager port shape: size 7, INCR, one or two beats inside one 256-byte block,
-       ARID 0x00 for reads, AWID 0x40 plus the source node for writes, ID 0x80 to 0x87 for
-       atomics (with the lock bit, except the normal write that follows an exclusive read
-       answered OKAY)
+       ARID 0x00 to 0x7F for reads, AWID 0x40 plus the source node for writes, ID 0x80 to
+       0x87 for atomics (with the lock bit, except the normal write that follows an exclusive
+       read answered OKAY), and no ARID reused while a read on it is open
      - memory model
    * - valid and payload held until ready on every AXI, APB and transmit handshake
      - concurrent assertions in the port models and ``tb_top``
@@ -265,6 +265,14 @@ The link layer, the packer and unpacker pair, and the reorder unit have testbenc
 own, each with a model written in the testbench. The request engine, the completer, the
 register block and the power manager have smaller ones. They are in ``dv/unit`` and run under
 ``make test`` with the two-node tests.
+
+The completer testbench's local memory spreads 256-byte blocks over four channels with
+different latencies, returns reads of different IDs out of order and interleaves their beats.
+Its ``isolation`` test first runs one source alone on the fastest channel and then beside a
+second source that reads only the slowest channel, with at most eight requests open per
+source. The first source's mean read latency, from request header to response, may grow by at
+most 10% plus 5 cycles. A completer that issues every read on one ARID fails it, because
+local memory must then return the fast reads behind the slow ones.
 
 Planted faults
 --------------
