@@ -753,6 +753,7 @@ module tb_ibc;
     logic [AXI_RESP_W-1:0]  resp;
     int unsigned            sent;
     longint unsigned        order;
+    bit [1:0]               bad_beat;
   } axreq_t;
 
   // a write waits here with its data and takes effect when its b is sent
@@ -877,8 +878,11 @@ module tb_ibc;
 
   // reads see memory as it is when their address is taken
   function automatic void mem_snapshot(ref axreq_t ar);
-    ar.resp = region_resp(ar.addr);
-    ar.data = '0;
+    ar.resp     = region_resp(ar.addr);
+    ar.data     = '0;
+    // an error may sit on one beat of two, and the response must still carry it
+    ar.bad_beat = 2'b11;
+    if (ar.beats == 2) ar.bad_beat = 2'($urandom_range(1, 3));
     if (ar.resp == RESP_OKAY) begin
       for (int unsigned beat = 0; beat < ar.beats; beat++)
       ar.data[beat] = mem_get((ar.addr >> 7) + beat);
@@ -1043,7 +1047,7 @@ module tb_ibc;
           head     = read_q[id][0];
           m_rvalid <= 1;
           m_rid    <= M_ID_W'(id);
-          m_rresp  <= head.resp;
+          m_rresp  <= head.bad_beat[head.sent] ? head.resp : RESP_OKAY;
           m_rlast  <= (head.sent == head.beats - 1);
           m_rdata  <= head.data[head.sent];
         end
