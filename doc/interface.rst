@@ -283,8 +283,8 @@ still wait behind its slowest channel.
 
 Local memory may return reads in any order and may interleave the R beats of different IDs,
 including the single beats of atomic reads, at any beat. The beats of one read must arrive
-in order with RLAST on the last. ``o_m_rready`` is high in every cycle from the first cycle
-after reset, so local memory does not wait on the R channel. Each table entry owns 256 bytes
+in order with RLAST on the last. ``o_m_rready`` rises one cycle after reset is released and
+stays high, so local memory does not wait on the R channel. Each table entry owns 256 bytes
 of a 32 KB read-return buffer, which stores one R beat per cycle, and a read's response is
 queued for the link when its RLAST beat has been stored. Because that space is reserved at
 issue, a response channel held up by the link does not reach back into local memory. A source

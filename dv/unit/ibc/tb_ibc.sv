@@ -383,8 +383,11 @@ module tb_ibc;
     block = region_of(src) + 256 * $urandom_range(0, num_blocks - 1);
     // the first source reads only the fastest channel and the others only the slowest
     if (isolation_mode)
-      block = region_of(src) + 256 * (mem_channels * $urandom_range(0, num_blocks - 1) +
-                                      ((src == sources[0]) ? 0 : mem_channels - 1));
+      block = region_of(
+          src
+      ) + 256 * (mem_channels * $urandom_range(
+          0, num_blocks - 1
+      ) + ((src == sources[0]) ? 0 : mem_channels - 1));
     if (b2b_mode) block = region_of(src) + 256 * (generated % num_blocks);
     if (pct_memerr != 0 && $urandom_range(0, 99) < pct_memerr)
       block = ($urandom_range(
@@ -930,7 +933,8 @@ module tb_ibc;
         ar.order = read_order++;
         mem_snapshot(ar);
         // every read owns its id until its last beat, so no id ever has two reads open
-        if (read_q[m_arid].size() != 0) fail($sformatf("arid %h reused while a read is open", m_arid));
+        if (read_q[m_arid].size() != 0)
+          fail($sformatf("arid %h reused while a read is open", m_arid));
         if (m_arid < MID_ATOMIC_BASE) begin
           if (m_arlock) fail("normal read with arlock");
           reads_in_flight++;
@@ -1035,12 +1039,13 @@ module tb_ibc;
         ready_ids.delete();
         if (r_locked) ready_ids.push_back(r_cur_id);
         else begin
-          foreach (read_ids[i]) if (read_q[read_ids[i]][0].due <= cycle) ready_ids.push_back(read_ids[i]);
+          foreach (read_ids[i])
+          if (read_q[read_ids[i]][0].due <= cycle) ready_ids.push_back(read_ids[i]);
         end
         if (ready_ids.size() != 0 && coin(ready_pct)) begin
           int unsigned id;
           axreq_t head;
-          id = ready_ids[$urandom_range(0, ready_ids.size() - 1)];
+          id = ready_ids[$urandom_range(0, ready_ids.size()-1)];
           if (id != r_cur_id && read_q[r_cur_id].size() != 0 && read_q[r_cur_id][0].sent != 0)
             beats_interleaved++;
           r_cur_id = id;
@@ -1309,7 +1314,7 @@ module tb_ibc;
 
     if (isolation_mode) begin
       // the fast source runs alone first, then beside a source that reads the slowest channel
-      int unsigned both[$];
+      int unsigned both  [$];
       int unsigned total;
       both         = sources;
       total        = num_requests;
@@ -1484,16 +1489,16 @@ module tb_ibc;
         // the slow source shares only one-per-cycle paths with the fast one and sends one
         // request in tens of cycles, so it may cost the fast source 10% and a few cycles
         if (beside > alone * 1.1 + 5.0)
-          fail($sformatf("fast source slowed from %0.1f to %0.1f cycles by the slow source", alone,
-                         beside));
+          fail($sformatf(
+               "fast source slowed from %0.1f to %0.1f cycles by the slow source", alone, beside));
         if (slow_mean < real'(channel_step * (mem_channels - 1)))
           fail("the slow source never waited on the slow channel");
       end
     end
     $display("reads %0d writes %0d atomics %0d errors %0d", kind_count[0], kind_count[1],
              kind_count[2], kind_count[3]);
-    $display("reads returned out of issue order %0d, r beats interleaved %0d",
-             reads_out_of_order, beats_interleaved);
+    $display("reads returned out of issue order %0d, r beats interleaved %0d", reads_out_of_order,
+             beats_interleaved);
     if (mem_channels > 1 && channel_step != 0 && max_reads_in_flight > 1 &&
         kind_count[0] >= 200 && reads_out_of_order == 0)
       fail("no read returned out of issue order");
