@@ -71,6 +71,8 @@ module acg_tb_channel
   int unsigned dup_pct;
   int unsigned init_drop_pct;
   int unsigned init_dup_pct;
+  int unsigned init_drop_next;
+  int unsigned init_dup_next;
   int unsigned field_pct;
   int unsigned field_enable;
   int unsigned credit_loss_pct;
@@ -146,6 +148,8 @@ module acg_tb_channel
     dup_pct             = 0;
     init_drop_pct       = 0;
     init_dup_pct        = 0;
+    init_drop_next      = 0;
+    init_dup_next       = 0;
     field_pct           = 0;
     field_enable        = (1 << FIELD_COUNT) - 1;
     credit_loss_pct     = 0;
@@ -547,6 +551,14 @@ module acg_tb_channel
     if (link.kind == FLIT_INIT) begin
       if (chance(init_drop_pct)) drop = 1;
       if (chance(init_dup_pct)) dup = 1;
+      // the next init flits are dropped, then the ones after them duplicated
+      if (init_drop_next != 0) begin
+        init_drop_next--;
+        drop = 1;
+      end else if (init_dup_next != 0) begin
+        init_dup_next--;
+        dup = 1;
+      end
     end
 
     // credit returns in a flit that the receiver then loses

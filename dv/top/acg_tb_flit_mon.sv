@@ -258,7 +258,9 @@ module acg_tb_flit_mon
       end
       FLIT_INIT: begin
         flits_init++;
-        seq_known = 0;
+        // the first payload flit of the next link is sequence 0, even if the channel loses it
+        seq_known = 1;
+        seq_expected = '0;
         pending_slots = 0;
       end
       default: tb_error($sformatf("monitor %0d: reserved flit kind %0d", MONITOR, link.kind));

@@ -493,6 +493,12 @@
         fault_begin(peer);
         g_node[0].u_chan.init_epochs = {};
         g_node[1].u_chan.init_epochs = {};
+        if (plusarg_int("init_drop", 0) != 0) begin
+          g_node[0].u_chan.init_drop_next = 2;
+          g_node[0].u_chan.init_dup_next = 2;
+          g_node[1].u_chan.init_drop_next = 2;
+          g_node[1].u_chan.init_dup_next = 2;
+        end
         rises[0] = link_rises[0];
         rises[1] = link_rises[1];
         falls_peer = link_falls[peer];
