@@ -91,9 +91,10 @@ simulation seed, so a test line always sees the same flits damaged.
      - a flit whose credit-return fields differ from those of the previous flit (or the
        previous payload flit) is damaged with a set probability
    * - malformed
-     - a fresh payload flit that carries a transaction is given a slot of kind 3, a data slot
-       turned empty, or a transaction header that claims one data slot more or fewer than the
-       slot map carries, and its CRC is computed again with zlib ``crc32``
+     - a fresh payload flit that carries a transaction of the chosen channel is given a slot
+       of kind 3, a data slot turned empty, or a transaction header that claims one data slot
+       more or fewer than the slot map carries, and its CRC is computed again with zlib
+       ``crc32``
 
 A malformed flit is recorded with its original beats, and the receive-side flit monitor checks
 the slot rules on the original, so that only the design sees the broken flit.
@@ -350,18 +351,19 @@ and random initial state. A test passes when it ends with no error and prints
        the other direction
    * - ``malformed_kind``, ``malformed_gap``, ``malformed_header``
      - random traffic in both directions with ``TAG_TIMEOUT`` of 4 ticks; one fresh flit of
-       node A that carries a transaction reaches node B with a slot of kind 3, with a data
-       slot turned empty, or with a header that claims one data slot more or fewer, and a
-       good CRC
+       node A reaches node B with a good CRC and a slot of kind 3 inside a request, a data
+       slot of a response turned empty, or a request header that claims one data slot more
+       or fewer than the slot map carries
      - node B sets ``MALFORMED`` and ``LINK_DOWN`` and takes the link down, node A sets
        ``PEER_RESET``, the link comes up exactly once on each node, and every request is
        answered once with its result or SLVERR
    * - ``malformed_no_timeout``
-     - as ``malformed_header`` with the tag timeout off
+     - as ``malformed_header`` with a response header and the tag timeout off
      - as ``malformed_header``, so that no request can wait for a timeout
    * - ``malformed_wready``
-     - as ``malformed_kind`` with the timeout off and mostly writes, while node B's memory
-       holds WREADY low from 1,500 cycles before the flit until 4,000 cycles after it
+     - as ``malformed_kind`` with the timeout off and mostly writes; node B's memory holds
+       WREADY low from before the flit (once node A has 16 writes open, or after 1,500
+       cycles) until 4,000 cycles after it
      - as ``malformed_kind``; node B does not come up while WREADY is held with 16 or more
        writes open, and the writes after the link comes back complete as predicted
    * - ``straddle_reset``

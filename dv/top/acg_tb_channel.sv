@@ -85,6 +85,7 @@ module acg_tb_channel
   bit blackout;
   int unsigned malform_mode;
   int unsigned malform_after;
+  int unsigned malform_vc;
 
   // what the aimed impairments hit
   int unsigned straddle_seen;
@@ -94,6 +95,8 @@ module acg_tb_channel
   int unsigned malformed_count;
   longint unsigned malformed_cycle;
   logic [SEQ_W-1:0] malformed_seq;
+  int unsigned malformed_slot;
+  txn_hdr_t malformed_owner;
   int unsigned directive_hits;
   int unsigned blackout_drops;
 
@@ -159,6 +162,7 @@ module acg_tb_channel
     blackout            = 0;
     malform_mode        = MALFORM_OFF;
     malform_after       = 0;
+    malform_vc          = 2;
     straddle_seen       = 0;
     malformed_count     = 0;
     malformed_cycle     = NEVER;
@@ -446,39 +450,42 @@ module acg_tb_channel
     int unsigned beat_index;
     int unsigned slot;
     int unsigned pending;
+    txn_hdr_t owners[FLIT_BEATS*PAY_SLOTS];
+    txn_hdr_t owner;
     malformed_flit_t record;
     record.good0 = beat0;
     record.good1 = beat1;
     pending      = open_slots;
+    owner        = open_header;
     for (int unsigned index = 0; index < FLIT_BEATS * PAY_SLOTS; index++) begin
       logic [SLOT_KIND_W-1:0] kind;
+      bit starts;
+      bit wanted;
       beat_index = index / PAY_SLOTS;
       slot       = index % PAY_SLOTS;
       kind       = slot_kind(slot_map_of(beat0, beat1, beat_index), slot);
+      starts     = pending == 0 && kind == SLOT_HEADER;
+      if (starts) owner = header_at(beat0, beat1, beat_index, slot);
+      wanted = malform_vc > 1 || owner.vc == malform_vc[0];
       case (malform_mode)
-        MALFORM_KIND3: if (kind != SLOT_EMPTY) candidates.push_back(index);
-        MALFORM_GAP:   if (kind == SLOT_DATA) candidates.push_back(index);
+        MALFORM_KIND3: if (kind != SLOT_EMPTY && wanted) candidates.push_back(index);
+        MALFORM_GAP:   if (kind == SLOT_DATA && wanted) candidates.push_back(index);
+        // a header whose transaction ends inside this flit, with a slot after its own
         default: begin
-          // a header whose transaction ends inside this flit, with a slot after its own
-          if (pending == 0 && kind == SLOT_HEADER) begin
-            txn_hdr_t header;
-            header = header_at(beat0, beat1, beat_index, slot);
-            if (index + slots_after_header(header) < FLIT_BEATS * PAY_SLOTS - 1)
-              candidates.push_back(index);
-          end
+          if (starts && wanted && index + slots_after_header(owner) < FLIT_BEATS * PAY_SLOTS - 1)
+            candidates.push_back(index);
         end
       endcase
       if (pending != 0) pending--;
-      else if (kind == SLOT_HEADER) begin
-        txn_hdr_t header;
-        header  = header_at(beat0, beat1, beat_index, slot);
-        pending = slots_after_header(header);
-      end
+      else if (starts) pending = slots_after_header(owner);
+      owners[index] = owner;
     end
     if (candidates.size() == 0) return 0;
-    pick       = candidates[$urandom%candidates.size()];
-    beat_index = pick / PAY_SLOTS;
-    slot       = pick % PAY_SLOTS;
+    pick            = candidates[$urandom%candidates.size()];
+    beat_index      = pick / PAY_SLOTS;
+    slot            = pick % PAY_SLOTS;
+    malformed_slot  = pick;
+    malformed_owner = owners[pick];
     case (malform_mode)
       MALFORM_KIND3, MALFORM_GAP: begin
         logic [SLOT_KIND_W-1:0] kind;
@@ -606,8 +613,11 @@ module acg_tb_channel
         malformed_cycle = cycle;
         malformed_seq   = link.seq;
         malform_mode    = MALFORM_OFF;
-        $display("[%0d] channel into node %0d: flit seq %0d malformed with a good CRC", cycle,
-                 RECEIVER, link.seq);
+        $display("[%0d] channel into node %0d: flit seq %0d malformed at payload slot %0d", cycle,
+                 RECEIVER, link.seq, malformed_slot);
+        $display("  in a transaction on channel %0d, opcode %h, tag %0d, address %h",
+                 malformed_owner.vc, malformed_owner.opcode, malformed_owner.tag,
+                 malformed_owner.addr);
         follow_slots(beat0, beat1, link.seq);
         beat0     = bad0;
         beat1     = bad1;

@@ -641,9 +641,14 @@
       begin
         repeat (plusarg_int("malform_at", 2500)) @(posedge clk);
         if (hold) begin
-          // local memory stops taking write data while old writes still hold granules
+          longint unsigned start;
+          // local memory stops taking write data while old writes still hold granules, and the
+          // flit is armed while the sender still has request traffic
           `ACG_TB_ON_NODE(into, u_mem.hold_wready = 1)
-          repeat (plusarg_int("hold_before", 1500)) @(posedge clk);
+          start = cycle;
+          while (`ACG_TB_NODE_VALUE(sender, u_mgr.open_writes()) < 16 &&
+                 cycle - start < plusarg_int("hold_before", 1500))
+            @(posedge clk);
         end
         fault_begin(0);
         fault_begin(1);
@@ -653,6 +658,7 @@
         g_node[1].u_chan.init_epochs = {};
         writes_held = `ACG_TB_NODE_VALUE(sender, u_mgr.open_writes());
         `ACG_TB_ON_NODE(into, u_chan.malform_after = 2)
+        `ACG_TB_ON_NODE(into, u_chan.malform_vc = plusarg_int("malform_vc", 2))
         `ACG_TB_ON_NODE(into, u_chan.malform_mode = plusarg_int("malform", 1))
         while (`ACG_TB_NODE_VALUE(into, u_chan.malformed_count) == 0) @(posedge clk);
         fork
