@@ -1,5 +1,3 @@
-  // link tests: replay, errors, timeouts, resets of one node and malformed flits
-
   `define ACG_TB_ON_NODE(NODE, STMT) \
     if ((NODE) == 0) g_node[0].STMT; \
     else g_node[1].STMT;
@@ -68,7 +66,7 @@
              link_seen_up[1])) begin
       @(posedge clk);
       if (cycle - start > limit) begin
-        tb_error($sformatf("%s: link did not go down and come up again on both nodes within %0d cycles (rises %0d %0d)",
+        tb_error($sformatf("%s: link not down and up again within %0d cycles (rises %0d %0d)",
                            what, limit, link_rises[0], link_rises[1]));
         return;
       end
@@ -128,12 +126,12 @@
                `ACG_TB_NODE_VALUE(into, u_chan.flits_duplicated),
                `ACG_TB_NODE_VALUE(into, u_chan.flits_fec),
                `ACG_TB_NODE_VALUE(into, u_chan.flits_flipped));
-      $display("FIGURE channel_into_%s flips link header %0d slot map %0d transaction header %0d crc %0d",
+      $display("FIGURE channel_into_%s flips link header %0d slot map %0d txn header %0d crc %0d",
                name, `ACG_TB_NODE_VALUE(into, u_chan.field_flips[0]),
                `ACG_TB_NODE_VALUE(into, u_chan.field_flips[1]),
                `ACG_TB_NODE_VALUE(into, u_chan.field_flips[2]),
                `ACG_TB_NODE_VALUE(into, u_chan.field_flips[3]));
-      $display("FIGURE channel_into_%s malformed %0d truncated %0d init %0d dropped %0d duplicated %0d",
+      $display("FIGURE channel_into_%s malformed %0d truncated %0d init %0d dropped %0d dup %0d",
                name, `ACG_TB_NODE_VALUE(into, u_chan.malformed_count),
                `ACG_TB_NODE_VALUE(into, u_chan.flits_truncated),
                `ACG_TB_NODE_VALUE(into, u_chan.init_in),
@@ -221,13 +219,18 @@
       control_lost = `ACG_TB_NODE_VALUE(into, u_chan.credit_flits_lost[0]);
       payload_lost = `ACG_TB_NODE_VALUE(into, u_chan.credit_flits_lost[1]);
       blank_lost = `ACG_TB_NODE_VALUE(into, u_chan.credit_blank_lost);
-      $display("FIGURE credit_returns_lost into node %0d: control flits %0d payload flits %0d (blank %0d)",
+      $display("FIGURE credit_returns_lost into node %0d: control %0d payload %0d (blank %0d)",
                into, control_lost, payload_lost, blank_lost);
-      tb_check(payload_lost != 0, $sformatf("credit_loss: no payload flit carrying a credit return was lost into node %0d", into));
+      tb_check(payload_lost != 0,
+               $sformatf("credit_loss: no payload flit with a credit return lost into node %0d",
+                         into));
       if (plusarg_int("credit_loss_payload", 0) != 0)
-        tb_check(blank_lost != 0, $sformatf("credit_loss: no blank payload flit was lost into node %0d", into));
+        tb_check(blank_lost != 0,
+                 $sformatf("credit_loss: no blank payload flit lost into node %0d", into));
       else
-        tb_check(control_lost != 0, $sformatf("credit_loss: no control flit carrying a credit return was lost into node %0d", into));
+        tb_check(control_lost != 0,
+                 $sformatf("credit_loss: no control flit with a credit return lost into node %0d",
+                           into));
     end
   endtask
 
@@ -368,25 +371,28 @@
       if (other_first) begin
         orders[two_sources*2+1]++;
         tb_check(old == other && final_value == (other == compare ? swap : other),
-                 $sformatf("compare_race round %0d (write first): old %h memory %h, write %h compare %h swap %h",
-                           round, old, final_value, other, compare, swap));
-      end else if (two_sources && !exclusive && final_value == (original == compare ? swap : original)) begin
+                 $sformatf("compare_race round %0d, write first: old %h memory %h, write %h",
+                           round, old, final_value, other));
+      end else if (two_sources && !exclusive &&
+                   final_value == (original == compare ? swap : original)) begin
         // without exclusive support the local write may be lost
         cover_hit("race_local_write_lost");
-        tb_check(old == original, $sformatf("compare_race round %0d: old %h, original %h", round, old,
-                                          original));
+        tb_check(old == original,
+                 $sformatf("compare_race round %0d: old %h, original %h", round, old, original));
       end else begin
         orders[two_sources*2]++;
         tb_check(old == original && final_value == other,
-                 $sformatf("compare_race round %0d (compare first): old %h memory %h, original %h write %h",
-                           round, old, final_value, original, other));
+                 $sformatf("compare_race round %0d, compare first: old %h memory %h, original %h",
+                           round, old, final_value, original));
       end
     end
-    $display("FIGURE compare_race orders: one source compare first %0d write first %0d, two sources compare first %0d write first %0d",
-             orders[0], orders[1], orders[2], orders[3]);
-    tb_check(orders[0] != 0 && orders[1] != 0, "compare_race: both orders from one source not seen");
-    tb_check(orders[2] != 0 && orders[3] != 0 || !exclusive,
-             "compare_race: both orders from two sources not seen");
+    $display("FIGURE compare_race one source: compare first %0d, write first %0d", orders[0],
+             orders[1]);
+    $display("FIGURE compare_race two sources: compare first %0d, write first %0d", orders[2],
+             orders[3]);
+    tb_check(orders[0] != 0 && orders[1] != 0, "compare_race: one order from one source missing");
+    tb_check((orders[2] != 0 && orders[3] != 0) || !exclusive,
+             "compare_race: one order from two sources missing");
 
     // read the blocks back through the link
     for (int block = 0; block < 8; block++) begin
@@ -419,7 +425,8 @@
     end
     wait_idle(0, 20000);
     expect_irq(0, 0, "timeout_during_replay warm-up");
-    tb_check(g_node[0].u_mgr.slverr_count == 0, "timeout_during_replay: a read timed out with the link clean");
+    tb_check(g_node[0].u_mgr.slverr_count == 0,
+             "timeout_during_replay: a read timed out with the link clean");
 
     g_node[0].u_chan.straddle_drops = plusarg_int("straddle_drops", 3);
     fault_begin(0);
@@ -438,7 +445,8 @@
     wait_idle(0, 40000);
     fault_end(0);
     report_channels();
-    tb_check(g_node[0].u_chan.straddle_seen != 0, "timeout_during_replay: no response straddled two flits");
+    tb_check(g_node[0].u_chan.straddle_seen != 0,
+             "timeout_during_replay: no response straddled two flits");
     tb_check(g_node[0].u_chan.directive_hits == plusarg_int("straddle_drops", 3),
              $sformatf("timeout_during_replay: the second flit was dropped %0d times",
                        g_node[0].u_chan.directive_hits));
@@ -666,7 +674,7 @@
             repeat (plusarg_int("hold_after", 4000)) @(posedge clk);
             // the node must not have advertised its write buffer while it was held
             tb_check(link_rises[into] == rises[into] || writes_held < 16,
-                     $sformatf("malformed: node %0d came up while its memory held WREADY low with %0d writes open",
+                     $sformatf("malformed: node %0d came up with WREADY held and %0d writes open",
                                into, writes_held));
             `ACG_TB_ON_NODE(into, u_mem.hold_wready = 0)
             released = cycle;
