@@ -85,8 +85,8 @@ simulation seed, so a test line always sees the same flits damaged.
        times, after a set number of transmissions are let through, counting either every
        transmission or replays only
    * - straddle
-     - the first fresh flit that ends inside a response arms an action on it: its next flit is
-       dropped a set number of times, or every later flit is dropped until the test clears it
+     - the first fresh flit that ends inside a response triggers an action, which drops its
+       next flit a set number of times, or every later flit until the test clears it
    * - credit loss
      - a flit whose credit-return fields differ from those of the previous flit (or the
        previous payload flit) is damaged with a set probability
@@ -153,7 +153,7 @@ The manager model checks the AXI rules that need no memory contents. R beats are
 the oldest open read of their ID, so any reordering within one ID shows up as a data
 mismatch. RLAST must be set on exactly the last beat, and a B must arrive exactly once per
 write burst and only after its last W beat. A response with no open request of its ID is an
-error. Requests that a reset of both nodes cancels are removed from the bookkeeping, and
+error. Requests that a reset of their own node cancels are removed from the bookkeeping, and
 the writes among them stay in the history as writes that may or may not have happened.
 
 Checks
