@@ -40,6 +40,8 @@ module acg_tb_axi_mem
 );
 
   localparam int unsigned ID_COUNT = 1 << M_ID_W;
+  localparam int unsigned CLASSES = 4;
+  localparam int unsigned CLASS_LSB = 8;
 
   typedef struct {
     longint unsigned ready_at;
@@ -70,6 +72,8 @@ module acg_tb_axi_mem
   // knobs
   int unsigned latency_min;
   int unsigned latency_max;
+  int unsigned class_step;
+  bit stall;
   int unsigned ready_pct;
   int unsigned valid_pct;
   bit exclusive_enable;
@@ -101,10 +105,18 @@ module acg_tb_axi_mem
   int unsigned exclusive_fails;
   int unsigned open_reads;
   int unsigned max_open_reads;
+  longint unsigned class_reads[CLASSES];
+  longint unsigned class_latency[CLASSES];
+  longint unsigned stall_cycles;
 
   initial begin
     latency_min = 20;
     latency_max = 60;
+    class_step = 0;
+    stall = 0;
+    stall_cycles = 0;
+    foreach (class_reads[i]) class_reads[i] = 0;
+    foreach (class_latency[i]) class_latency[i] = 0;
     ready_pct = 80;
     valid_pct = 80;
     exclusive_enable = 1;
@@ -128,9 +140,23 @@ module acg_tb_axi_mem
     foreach (reservations[i]) reservations[i].valid = 0;
   end
 
-  function automatic longint unsigned ready_time(int unsigned id);
+  // four memory channels interleaved on 256-byte blocks, with latencies spread evenly about the
+  // configured range so that the mean over all channels stays the same
+  function automatic int unsigned channel_of(longint unsigned addr);
+    return int'((addr >> CLASS_LSB) % CLASSES);
+  endfunction
+
+  function automatic int unsigned latency_of(longint unsigned addr);
+    int latency;
+    latency = int'(rand_range(latency_min, latency_max)) + int'(channel_of(addr)) * int'(class_step) -
+        (int'(CLASSES - 1) * int'(class_step)) / 2;
+    return latency < 1 ? 1 : latency;
+  endfunction
+
+  // one id returns in request order, so a fast channel waits behind a slow one of the same id
+  function automatic longint unsigned ready_time(int unsigned id, longint unsigned addr);
     longint unsigned at;
-    at = cycle + rand_range(latency_min, latency_max);
+    at = cycle + latency_of(addr);
     if (at <= last_ready[id]) at = last_ready[id] + 1;
     last_ready[id] = at;
     return at;
@@ -186,7 +212,9 @@ module acg_tb_axi_mem
         job.resp = RESP_EXOKAY;
       end
     end
-    job.ready_at = ready_time(i_arid);
+    job.ready_at = ready_time(i_arid, i_araddr);
+    class_reads[channel_of(i_araddr)]++;
+    class_latency[channel_of(i_araddr)] += job.ready_at - cycle;
     read_jobs[i_arid].push_back(job);
   endfunction
 
@@ -248,7 +276,7 @@ module acg_tb_axi_mem
       end
       clear_overlapping(job.id, low, high);
     end
-    b_jobs[job.id].push_back(ready_time(job.id));
+    b_jobs[job.id].push_back(ready_time(job.id, job.addr));
     b_resps[job.id].push_back(resp);
   endfunction
 
@@ -313,9 +341,11 @@ module acg_tb_axi_mem
           void'(write_jobs.pop_front());
         end
       end
-      o_arready <= chance(ready_pct);
-      o_awready <= chance(ready_pct);
-      o_wready  <= (write_jobs.size() != 0) && chance(ready_pct);
+      // a stalled memory takes nothing and answers nothing
+      if (stall) stall_cycles++;
+      o_arready <= !stall && chance(ready_pct);
+      o_awready <= !stall && chance(ready_pct);
+      o_wready  <= !stall && (write_jobs.size() != 0) && chance(ready_pct);
 
       // read data
       if (o_rvalid && i_rready) begin
@@ -331,7 +361,7 @@ module acg_tb_axi_mem
       if (!r_stall) begin
         int id;
         id = r_locked ? int'(r_current) : pick_ready_id(1);
-        if (id >= 0 && chance(valid_pct)) begin
+        if (id >= 0 && !stall && chance(valid_pct)) begin
           if (id != r_current && read_jobs[r_current].size() != 0 &&
               read_jobs[r_current][0].sent != 0)
             cover_hit("memory_r_interleaved");
@@ -355,7 +385,7 @@ module acg_tb_axi_mem
       if (!b_stall) begin
         int id;
         id = pick_ready_id(0);
-        if (id >= 0 && chance(valid_pct)) begin
+        if (id >= 0 && !stall && chance(valid_pct)) begin
           o_bvalid <= 1'b1;
           o_bid    <= M_ID_W'(id);
           o_bresp  <= b_resps[id][0];

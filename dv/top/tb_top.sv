@@ -37,6 +37,8 @@ module tb_top;
   // cycle count moves on the falling edge so every process sees one value per rising edge
   always @(negedge clk) cycle++;
 
+  `include "dv/top/acg_tb_tests_power.svh"
+
   for (genvar n = 0; n < 2; n++) begin : g_node
     logic s_awvalid;
     logic s_awready;
@@ -117,6 +119,7 @@ module tb_top;
     logic pcs_req;
     logic pcs_ack;
     logic [LANES-1:0] pcs_lanes;
+    logic pcs_stopped;
 
     logic apb_psel;
     logic apb_penable;
@@ -213,8 +216,8 @@ module tb_top;
         .i_tx_ready     (tx_ready),
         .o_tx_data      (tx_data),
         .o_tx_last      (tx_last),
-        .i_rx_valid     (rx_valid),
-        .i_rx_data      (rx_data),
+        .i_rx_valid     (rx_valid && !tap_drop[n]),
+        .i_rx_data      (rx_data ^ tap_flip[n]),
         .i_rx_last      (rx_last),
         .i_rx_fec_err   (rx_fec_err),
         .o_pcs_lane_mask(pcs_lane_mask),
@@ -334,10 +337,12 @@ module tb_top;
         .i_mask     (pcs_lane_mask),
         .i_peer_req (g_node[1-n].pcs_req),
         .i_peer_mask(g_node[1-n].pcs_lane_mask),
+        .i_peer_stopped(g_node[1-n].pcs_stopped),
         .i_tx_valid (tx_valid),
         .i_tx_last  (tx_last),
         .o_tx_ready (tx_ready),
         .o_ack      (pcs_ack),
+        .o_stopped  (pcs_stopped),
         .o_lanes    (pcs_lanes)
     );
 
@@ -373,8 +378,8 @@ module tb_top;
     ) u_mon_rx (
         .i_clk    (clk),
         .i_rst_n  (rst_n[1-n]),
-        .i_valid  (rx_valid),
-        .i_data   (rx_data),
+        .i_valid  (rx_valid && !tap_drop[n]),
+        .i_data   (rx_data ^ tap_flip[n]),
         .i_last   (rx_last),
         .i_fec_err(rx_fec_err)
     );
@@ -657,6 +662,7 @@ module tb_top;
       g_node[N].u_mgr.short_only = plusarg_int("short", 0); \
       g_node[N].u_mem.latency_min = plusarg_int("mem_lat_min", 10); \
       g_node[N].u_mem.latency_max = plusarg_int("mem_lat_max", 60); \
+      g_node[N].u_mem.class_step = plusarg_int("mem_class_step", 0); \
       g_node[N].u_mem.ready_pct = plusarg_int("mem_ready", 80); \
       g_node[N].u_mem.valid_pct = plusarg_int("mem_valid", 80); \
       g_node[N].u_mem.exclusive_enable = plusarg_int("excl", 1) != 0; \
@@ -1203,6 +1209,9 @@ module tb_top;
       "reset": test_reset();
       "latency": test_latency();
       "bandwidth": test_bandwidth();
+      "width_change", "power", "width_collision", "width_agree_lost", "idle_wake", "idle_race",
+          "width_replay", "width_last_ack", "width_peer_reset":
+      run_power_test();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
