@@ -22,13 +22,18 @@ Testbench
      - AXI4 manager on the subordinate port of each node; random and directed requests,
        response bookkeeping per ID, random RREADY and BREADY
    * - ``acg_tb_axi_mem``
-     - local memory on the manager port of each node; latency range, random ready and valid
-       on every channel, exclusive monitor that can be switched off, interleaving of R beats
-       of different IDs
+     - local memory on the manager port of each node; latency range, four memory channels
+       with their own latencies, random ready and valid on every channel, exclusive monitor
+       that can be switched off, interleaving of R beats of different IDs, and a stall that
+       takes and answers nothing
    * - ``acg_tb_apb``
      - APB4 accesses that program node IDs and windows and enable the link
    * - ``acg_tb_pcs``
-     - paces ``i_tx_ready`` by lane mask and answers the four-phase lane handshake
+     - paces ``i_tx_ready`` by lane mask, trains lane-count changes jointly with the other
+       node's PCS model, answers idle and wake per side, and checks the four-phase handshake
+   * - ``acg_tb_power_probe``
+     - counts, for every design register of 128 bits or more, the cycles in which its load
+       enable is active
    * - ``acg_tb_channel``
      - one direction of the switch; fixed delay, bit flips, dropped, duplicated and
        FEC-flagged flits, and extra delay on the return path
@@ -51,12 +56,54 @@ accelerator: on request it writes a few bytes straight into memory a set number 
 after an exclusive read to that address, which clears every reservation that the write
 overlaps.
 
-The PCS model starts untrained. A request from untrained lanes or to or from idle is
-acknowledged after the wake delay (200 cycles). A lane-count change is acknowledged on both
-nodes only after both have requested the same mask and the lane delay (1,000 cycles) has
-passed. Training starts at a flit boundary and holds ``i_tx_ready`` low until the
-acknowledge. The channel delay is 100 cycles in each direction. Every test except
-``link_errors`` runs with a clean channel.
+The channel delay is 100 cycles in each direction. Every test except ``link_errors`` runs
+with a clean channel.
+
+PCS model
+---------
+
+The two PCS models share the lanes of the link, which start untrained and stay trained
+through a reset of either node. A reset only takes its side out of idle and drops its open
+request. Requests are answered as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Acknowledged
+     - Transmitter
+   * - any mask, lanes untrained
+     - after the wake delay (200 cycles), by this side alone
+     - held, lanes not trained
+   * - the mask the lanes already have
+     - after 16 cycles, by this side alone
+     - keeps sending
+   * - 0000 from x1 (idle)
+     - after the wake delay, by this side alone
+     - held from the next flit boundary, then idle
+   * - 0001 from idle (wake)
+     - after the wake delay, by this side alone
+     - idle until the acknowledge
+   * - another lane count
+     - on both sides in the same cycle, once both have requested the same mask, the lane
+       delay (1,000 cycles) has passed since then, and both transmitters are held
+     - keeps sending until both have requested, then held from its next flit boundary
+
+A side whose peer is reset during joint training stops training, sends again at the old
+lanes and waits for the peer's new request. ``i_tx_ready`` is high in every cycle at x4, in
+one cycle in two at x2 and in one in four at x1. A flit is never cut. The model reports as
+an error a request dropped before its acknowledge, a mask that changes while requested, a
+request raised before the acknowledge fell, a mask other than 0000, 0001, 0011 and 1111, idle
+requested at another width than x1, any request from idle other than 0001, and two sides that
+wait for each other with different lane counts. The testbench also checks that both models
+always agree on the lanes of the link.
+
+A receive tap between each channel and its node can drop a chosen flit or flip a bit of its
+CRC. The directed power tests aim it by flit contents: the first flit that carries
+``pm.agree``, the first payload flit, or every flit that brings a new acknowledge. Node
+A's memory and node B's memory can spread 256-byte blocks over four channels, chosen by
+address bits 9 and 8, whose latencies lie evenly about the configured range, so the mean
+latency does not change. Reads of one ID still return in request order.
 
 Reference model
 ---------------
@@ -210,9 +257,56 @@ and random initial state. A test passes when it ends with no error and prints
      - replayed flits and received CRC errors; every response and the memory images are
        still as predicted
    * - ``bandwidth``
-     - 4,000 256-byte reads from node A with up to 512 open, local memory latency 215
-       cycles, channel 100 cycles each way, no backpressure
+     - 4,000 256-byte reads from node A with up to 512 open, local memory on four channels
+       of 155, 195, 235 and 275 cycles (215 on average), channel 100 cycles each way, no
+       backpressure
      - read data bytes per cycle at node A's R port after 1,500 cycles of warm-up
+   * - ``width_change``
+     - 256-byte reads and writes in both directions with up to 256 open per node and no
+       backpressure; node B follows and node A is forced to x1 through ``PM_CTRL``, held
+       there 4,000 cycles and forced back to x4, with neither node predicting
+     - each change at most 2,000 cycles from the first flit of node A that advertises the
+       new ``pm.target`` to the first payload flit at the new lanes on the later node; payload
+       sent at x1 by both nodes
+   * - ``power``
+     - 150,000 cycles of 256-byte reads and writes from both nodes at random intervals, 5% of
+       the x4 payload capacity in each direction, power manager at its reset settings
+     - each node at x1 or idle, by its PCS lanes, at least 80% of the cycles from the start
+       of the traffic; ``STATUS.WIDTH`` equal to the lanes whenever no lane request is open;
+       every wide register's enable active in at most 10% of the cycles
+   * - ``width_collision``
+     - traffic at 20% of capacity; both nodes forced in the same cycle to x1 and x2, then from
+       x2 to x4 and x1; the forces are lifted once both nodes request the same mask
+     - the link settles at the wider width, no node requests the narrower one, and it stays
+       there 3,000 cycles
+   * - ``width_agree_lost``
+     - a quiet link, node A forced to x1, the first flit from node B that carries
+       ``pm.agree`` dropped; then 40 requests per node and a forced return to x4
+     - the change completes after the repeat, and the time is reported
+   * - ``idle_wake``
+     - ``PM_WINDOW`` 256, no traffic until both nodes are idle, then one 256-byte read from
+       node A; again with the read from node B
+     - the read is answered, and both nodes wake with 0001 on their own
+   * - ``idle_race``
+     - ``PM_WINDOW`` 256; ten rounds in which node A sends a read or a write 0 to 250 cycles
+       after node B requests idle
+     - every request is answered
+   * - ``width_replay``
+     - as ``width_change``, with the first payload flit that node B receives after node A
+       advertised x1 dropped, and on the return to x4 the first payload flit node A receives
+       after node B agreed
+     - both changes complete, the lost flits are replayed and nothing is lost or repeated
+   * - ``width_last_ack``
+     - node B reads from node A at 30% of capacity, stops, and node A is forced to x1; from
+       node A's lane request until node B's acknowledge, every flit that brings node A a new
+       acknowledge gets a CRC error
+     - the change completes, the link stays up, every response arrives; ``CRC_ERROR`` set on
+       node A
+   * - ``width_peer_reset``
+     - a quiet link; node B is forced to x1 and reset as soon as node A requests 0001, then
+       programmed again
+     - the link comes up again, both nodes end at 0001, ``PEER_RESET`` on node A, traffic
+       in both directions, and a forced return to x4
 
 The bandwidth target is 90% of the x4 payload capacity (403.2 Gb/s), which is 362.9 Gb/s or
 100.8 read data bytes per cycle at 450 MHz. A 256-byte read response takes 17 slots, so the
@@ -243,6 +337,18 @@ Every test prints its figures as ``FIGURE`` lines and its cover points as ``COVE
      - largest number of reads open at each node's local memory
    * - ``headers_per_channel_per_beat_max``
      - must be 1
+   * - ``width_change_x4_to_x1_cycles``, ``width_change_x1_to_x4_cycles``
+     - width change test, target at most 2,000 each
+   * - ``narrow_or_idle_pct``, ``offered_load_pct``
+     - power test, per node; target at least 80
+   * - ``register_enable_pct``, ``register_enable_max_pct``
+     - power test, per wide register and the largest; target at most 10
+   * - ``width_change_agreement_lost_cycles``, ``width_change_with_replay_cycles``,
+       ``width_change_last_ack_lost_cycles``, ``idle_wake_read_cycles``
+     - the directed power tests, reported without a target
+   * - ``pcs_cycles``, ``pcs_stopped_cycles``, ``memory_channel``
+     - cycles per lane count, cycles with the transmitter held, and reads and mean latency
+       per memory channel
 
 Tag, granule and issued-request table occupancy are not visible at the ports. The figures
 above bound them from outside.
@@ -250,11 +356,9 @@ above bound them from outside.
 Not covered
 -----------
 
-Errors are injected at random in one test only, so sequence wraparound during replay, a lost
-credit return and a CRC error on the last ack before a width change are not aimed at by a
-directed test yet. Width changes are not forced, because no register requests one, so the
-PCS lane-count handshake runs only if the design changes width by itself, and the flood of
-short transactions runs at x4 only. A reset of one node alone, tag timeouts and late
+Errors are injected at random in one test only, so sequence wraparound during replay and a
+lost credit return are not aimed at by a directed test yet. The flood of short transactions
+runs at x4 only, and x2 is reached only by the collision test. A reset of one node alone, tag timeouts and late
 responses are not tested at the top level. The same-cycle retire and arrival race of the reorder unit's ready queue is internal and is not
 visible at the ports.
 
@@ -298,20 +402,6 @@ and each will become a directed two-node test when its part is built.
    * - Case
      - Stimulus
      - Expected
-   * - peer reset in the middle of a width change
-     - node B starts x4 to x1, node A agrees and raises its PCS request with mask 0001, then
-       node B is reset before raising its own
-     - node B learns the pending mask from node A's init flits, requests it, the PCS
-       acknowledges both, and payload resumes on both sides
-   * - agreement flit lost on a quiet link
-     - a width change with the agreement control flit dropped and no traffic
-     - the agreement is repeated after ``CTRL_INTERVAL`` and the change completes
-   * - both sides idle, then one read
-     - both nodes enter idle, then node A receives one AR
-     - node A wakes alone, its PCS acknowledges without node B, and the read is answered
-   * - CRC error on the flit with the last ack before a downshift
-     - the flit carrying the last ack before a width change is corrupted
-     - the replayed flit is dropped as a duplicate, an ack is scheduled, and nothing is lost
    * - one node reset alone under traffic
      - node B is reset in mid-traffic and accessed in its first cycle after reset
      - every request node A had outstanding to node B completes once, with SLVERR or with its
