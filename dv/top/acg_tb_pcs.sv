@@ -158,6 +158,33 @@ module acg_tb_pcs
     end
   endtask
 
+  task automatic joint_step();
+    if (i_peer_req && i_peer_mask == target) begin
+      if (!timing) begin
+        timing = 1;
+        timer_from = cycle;
+        stop_wanted = 1'b1;
+      end else if (cycle - timer_from >= lane_delay && o_stopped && i_peer_stopped) begin
+        acknowledge();
+      end
+    end else begin
+      // the peer was reset in the middle of training; wait for its new request
+      if (timing) begin
+        joint_cancels++;
+        timing = 0;
+        stop_wanted = 1'b0;
+        o_stopped <= 1'b0;
+        $display("[%0d] node %0d PCS: peer request withdrawn by reset, training stopped", cycle,
+                 NODE);
+      end
+      if (i_peer_req && i_peer_mask != lanes && i_peer_mask != 4'b0000 && !collision_seen) begin
+        collision_seen = 1;
+        violation($sformatf("lane requests %b and %b (peer) wait for each other", target,
+                            i_peer_mask));
+      end
+    end
+  endtask
+
   always @(posedge i_clk) begin
     logic in_flit_next;
     pace <= pace + 2'd1;
@@ -179,38 +206,16 @@ module acg_tb_pcs
       // a flit in progress always finishes before the transmitter is held
       if (stop_wanted && !in_flit_next) o_stopped <= 1'b1;
       case (state)
-        REQ_NONE: if (i_req) take_request();
+        REQ_NONE: begin
+          // a side that joins a waiting peer starts the joint timer in the same cycle as the peer
+          if (i_req) take_request();
+          if (state == REQ_JOINT) joint_step();
+        end
         REQ_SAME: if (cycle - timer_from >= same_delay) acknowledge();
         REQ_SOLO: begin
           if (cycle - timer_from >= wake_delay && (!stop_wanted || o_stopped)) acknowledge();
         end
-        REQ_JOINT: begin
-          if (i_peer_req && i_peer_mask == target) begin
-            if (!timing) begin
-              timing = 1;
-              timer_from = cycle;
-              stop_wanted = 1'b1;
-            end else if (cycle - timer_from >= lane_delay && o_stopped && i_peer_stopped) begin
-              acknowledge();
-            end
-          end else begin
-            // the peer was reset in the middle of training; wait for its new request
-            if (timing) begin
-              joint_cancels++;
-              timing = 0;
-              stop_wanted = 1'b0;
-              o_stopped <= 1'b0;
-              $display("[%0d] node %0d PCS: peer request withdrawn by reset, training stopped",
-                       cycle, NODE);
-            end
-            if (i_peer_req && i_peer_mask != lanes && i_peer_mask != 4'b0000 && !collision_seen)
-            begin
-              collision_seen = 1;
-              violation($sformatf("lane requests %b and %b (peer) wait for each other", target,
-                                  i_peer_mask));
-            end
-          end
-        end
+        REQ_JOINT: joint_step();
         default: begin
           if (!i_req) begin
             o_ack <= 1'b0;
