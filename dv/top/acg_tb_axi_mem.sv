@@ -87,6 +87,7 @@ module acg_tb_axi_mem
   longint unsigned race_due;
   bit race_armed;
   bit race_done;
+  bit hold_wready;
   longint unsigned watch_addr;
 
   read_job_t read_jobs[ID_COUNT][$];
@@ -126,6 +127,7 @@ module acg_tb_axi_mem
     race_armed = 0;
     race_done = 0;
     race_due = NEVER;
+    hold_wready = 0;
     if (!$value$plusargs("watch=%h", watch_addr)) watch_addr = NEVER;
     r_locked = 0;
     r_beat = 0;
@@ -348,7 +350,7 @@ module acg_tb_axi_mem
       if (stall) stall_cycles++;
       o_arready <= !stall && chance(ready_pct);
       o_awready <= !stall && chance(ready_pct);
-      o_wready  <= !stall && (write_jobs.size() != 0) && chance(ready_pct);
+      o_wready  <= !stall && (write_jobs.size() != 0) && chance(ready_pct) && !hold_wready;
 
       // read data
       if (o_rvalid && i_rready) begin

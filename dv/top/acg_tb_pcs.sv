@@ -62,22 +62,22 @@ module acg_tb_pcs
   ack_record_t acks[$];
 
   initial begin
-    lane_delay = 1000;
-    wake_delay = 200;
-    same_delay = 16;
-    lanes = '0;
-    tx_idle = 1'b0;
-    in_flit = 1'b0;
-    stop_wanted = 1'b0;
-    o_stopped = 1'b0;
-    o_ack = 1'b0;
-    pace = '0;
-    state = REQ_NONE;
-    timing = 0;
+    lane_delay     = 1000;
+    wake_delay     = 200;
+    same_delay     = 16;
+    lanes          = '0;
+    tx_idle        = 1'b0;
+    in_flit        = 1'b0;
+    stop_wanted    = 1'b0;
+    o_stopped      = 1'b0;
+    o_ack          = 1'b0;
+    pace           = '0;
+    state          = REQ_NONE;
+    timing         = 0;
     collision_seen = 0;
-    changes = 0;
-    violations = 0;
-    joint_cancels = 0;
+    changes        = 0;
+    violations     = 0;
+    joint_cancels  = 0;
     stopped_cycles = 0;
     foreach (lane_cycles[i]) lane_cycles[i] = 0;
   end
@@ -108,11 +108,11 @@ module acg_tb_pcs
 
   task automatic acknowledge();
     ack_record_t record;
-    record.cycle = cycle;
+    record.cycle     = cycle;
     record.requested = requested_at;
-    record.from = o_lanes;
-    record.to = target;
-    record.kind = state;
+    record.from      = o_lanes;
+    record.to        = target;
+    record.kind      = state;
     acks.push_back(record);
     case (state)
       REQ_SOLO: begin
@@ -126,21 +126,21 @@ module acg_tb_pcs
       end
       default: ;
     endcase
-    o_ack <= 1'b1;
+    o_ack     <= 1'b1;
     o_stopped <= 1'b0;
     stop_wanted = 1'b0;
-    timing = 0;
-    state = REQ_DONE;
+    timing      = 0;
+    state       = REQ_DONE;
     $display("[%0d] node %0d PCS %b -> %b acknowledged %0d cycles after the request", cycle, NODE,
              record.from, target, cycle - requested_at);
   endtask
 
   // a new request is classified against the lanes it finds
   task automatic take_request();
-    target = i_mask;
+    target       = i_mask;
     requested_at = cycle;
-    timer_from = cycle;
-    timing = 0;
+    timer_from   = cycle;
+    timing       = 0;
     if (!legal_mask(i_mask)) violation($sformatf("lane request with mask %b", i_mask));
     if (tx_idle) begin
       if (i_mask != 4'b0001) violation($sformatf("request for %b from idle", i_mask));
@@ -151,7 +151,7 @@ module acg_tb_pcs
       state = REQ_SAME;
     end else if (i_mask == 4'b0000) begin
       if (lanes != 4'b0001) violation($sformatf("idle requested at lanes %b", lanes));
-      state = REQ_SOLO;
+      state       = REQ_SOLO;
       stop_wanted = 1'b1;
     end else begin
       state = REQ_JOINT;
@@ -161,8 +161,8 @@ module acg_tb_pcs
   task automatic joint_step();
     if (i_peer_req && i_peer_mask == target) begin
       if (!timing) begin
-        timing = 1;
-        timer_from = cycle;
+        timing      = 1;
+        timer_from  = cycle;
         stop_wanted = 1'b1;
       end else if (cycle - timer_from >= lane_delay && o_stopped && i_peer_stopped) begin
         acknowledge();
@@ -171,7 +171,7 @@ module acg_tb_pcs
       // the peer was reset in the middle of training; wait for its new request
       if (timing) begin
         joint_cancels++;
-        timing = 0;
+        timing      = 0;
         stop_wanted = 1'b0;
         o_stopped <= 1'b0;
         $display("[%0d] node %0d PCS: peer request withdrawn by reset, training stopped", cycle,
@@ -179,8 +179,8 @@ module acg_tb_pcs
       end
       if (i_peer_req && i_peer_mask != lanes && i_peer_mask != 4'b0000 && !collision_seen) begin
         collision_seen = 1;
-        violation($sformatf("lane requests %b and %b (peer) wait for each other", target,
-                            i_peer_mask));
+        violation($sformatf(
+                  "lane requests %b and %b (peer) wait for each other", target, i_peer_mask));
       end
     end
   endtask
@@ -194,13 +194,13 @@ module acg_tb_pcs
     if (i_tx_valid && o_tx_ready) in_flit_next = !i_tx_last;
     if (!i_rst_n) begin
       // the lanes stay trained and a transmit half leaves idle when its side is reset
-      o_ack <= 1'b0;
+      o_ack     <= 1'b0;
       o_stopped <= 1'b0;
-      tx_idle <= 1'b0;
-      in_flit <= 1'b0;
+      tx_idle   <= 1'b0;
+      in_flit   <= 1'b0;
       stop_wanted = 1'b0;
-      timing = 0;
-      state = REQ_NONE;
+      timing      = 0;
+      state       = REQ_NONE;
     end else begin
       in_flit <= in_flit_next;
       // a flit in progress always finishes before the transmitter is held
@@ -211,7 +211,7 @@ module acg_tb_pcs
           if (i_req) take_request();
           if (state == REQ_JOINT) joint_step();
         end
-        REQ_SAME: if (cycle - timer_from >= same_delay) acknowledge();
+        REQ_SAME:  if (cycle - timer_from >= same_delay) acknowledge();
         REQ_SOLO: begin
           if (cycle - timer_from >= wake_delay && (!stop_wanted || o_stopped)) acknowledge();
         end
