@@ -308,6 +308,19 @@ and random initial state. A test passes when it ends with no error and prints
      - the link comes up again, both nodes end at 0001, ``PEER_RESET`` on node A, traffic
        in both directions, and a forced return to x4
 
+The power test measures the width share from the PCS lanes of each node, counting the cycles
+at mask 0001 or with the transmit half idle, and a lane-count change as the old width until its
+acknowledge. The register enables are counted by ``acg_tb_power_probe``, which binds a counter
+into the design modules for every register of 128 bits or more. Its list was taken from the
+elaborated design (Verilator's JSON output), with each register's load condition as the
+design's clocked and next-value logic writes it. A register that is loaded only in entries
+narrower than 128 bits, such as the tag and list tables, is a set of narrow registers and is
+not counted. An array of wide entries written at an index gets one counter per entry, and a
+register loaded in parts gets one counter per part with its own condition. The RAMs behind the
+wrappers are macros and are left out. The list must be taken again when a wide register is
+added or its load condition changes. The share is counted from the start of the traffic,
+including the time the predictor needs to leave x4 after link-up.
+
 The bandwidth target is 90% of the x4 payload capacity (403.2 Gb/s), which is 362.9 Gb/s or
 100.8 read data bytes per cycle at 450 MHz. A 256-byte read response takes 17 slots, so the
 best possible figure is 105.4 bytes per cycle.
