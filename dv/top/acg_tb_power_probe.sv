@@ -685,41 +685,9 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 );
 
 bind acg_ibc_rsp acg_tb_power_probe_site #(
-    .LABEL("asm_data_r[1023:0]"),
-    .BITS ($bits(asm_data_r) == 4096 ? 1024 : 0)
-) u_power_probe_80 (
-    .i_clk(i_clk),
-    .i_enable(((((r_read)) && ((((((fill_r << 32'hb) >> 32'h0) & {12{1'b1}}) + (((asm_beat_r << 32'ha) >> 32'h0) & {11{1'b1}}))) == 0))) != 0)
-);
-
-bind acg_ibc_rsp acg_tb_power_probe_site #(
-    .LABEL("asm_data_r[2047:1024]"),
-    .BITS ($bits(asm_data_r) == 4096 ? 1024 : 0)
-) u_power_probe_81 (
-    .i_clk(i_clk),
-    .i_enable(((((r_read)) && ((((((fill_r << 32'hb) >> 32'h0) & {12{1'b1}}) + (((asm_beat_r << 32'ha) >> 32'h0) & {11{1'b1}}))) == 1024))) != 0)
-);
-
-bind acg_ibc_rsp acg_tb_power_probe_site #(
-    .LABEL("asm_data_r[3071:2048]"),
-    .BITS ($bits(asm_data_r) == 4096 ? 1024 : 0)
-) u_power_probe_82 (
-    .i_clk(i_clk),
-    .i_enable(((((r_read)) && ((((((fill_r << 32'hb) >> 32'h0) & {12{1'b1}}) + (((asm_beat_r << 32'ha) >> 32'h0) & {11{1'b1}}))) == 2048))) != 0)
-);
-
-bind acg_ibc_rsp acg_tb_power_probe_site #(
-    .LABEL("asm_data_r[4095:3072]"),
-    .BITS ($bits(asm_data_r) == 4096 ? 1024 : 0)
-) u_power_probe_83 (
-    .i_clk(i_clk),
-    .i_enable(((((r_read)) && ((((((fill_r << 32'hb) >> 32'h0) & {12{1'b1}}) + (((asm_beat_r << 32'ha) >> 32'h0) & {11{1'b1}}))) == 3072))) != 0)
-);
-
-bind acg_ibc_rsp acg_tb_power_probe_site #(
     .LABEL("c1_chunk_r"),
     .BITS ($bits(c1_chunk_r) == 128 ? 128 : 0)
-) u_power_probe_84 (
+) u_power_probe_80 (
     .i_clk   (i_clk),
     .i_enable(((((c0_go & ((c0_grant >> 2'h2) & {1{1'b1}}))))) != 0)
 );
@@ -727,7 +695,7 @@ bind acg_ibc_rsp acg_tb_power_probe_site #(
 bind acg_ibc_rsp acg_tb_power_probe_site #(
     .LABEL("out_data_r"),
     .BITS ($bits(out_data_r) == 2048 ? 2048 : 0)
-) u_power_probe_85 (
+) u_power_probe_81 (
     .i_clk   (i_clk),
     .i_enable(((((out_load & ((rsp_hdr >> 32'h5d) & {1{1'b1}}))))) != 0)
 );
@@ -735,7 +703,7 @@ bind acg_ibc_rsp acg_tb_power_probe_site #(
 bind acg_ibc_rsp acg_tb_power_probe_site #(
     .LABEL("out_hdr_r"),
     .BITS ($bits(out_hdr_r) == 128 ? 128 : 0)
-) u_power_probe_86 (
+) u_power_probe_82 (
     .i_clk   (i_clk),
     .i_enable((((out_load))) != 0)
 );
@@ -743,7 +711,7 @@ bind acg_ibc_rsp acg_tb_power_probe_site #(
 bind acg_ibc_alu acg_tb_power_probe_site #(
     .LABEL("s1_opnd_r"),
     .BITS ($bits(s1_opnd_r) == 256 ? 256 : 0)
-) u_power_probe_87 (
+) u_power_probe_83 (
     .i_clk   (i_clk),
     .i_enable((((i_valid))) != 0)
 );
@@ -751,7 +719,7 @@ bind acg_ibc_alu acg_tb_power_probe_site #(
 bind acg_ibc_alu acg_tb_power_probe_site #(
     .LABEL("s1_orig_r"),
     .BITS ($bits(s1_orig_r) == 256 ? 256 : 0)
-) u_power_probe_88 (
+) u_power_probe_84 (
     .i_clk   (i_clk),
     .i_enable((((i_valid))) != 0)
 );
@@ -759,15 +727,23 @@ bind acg_ibc_alu acg_tb_power_probe_site #(
 bind acg_ibc_alu acg_tb_power_probe_site #(
     .LABEL("s2_result_r"),
     .BITS ($bits(s2_result_r) == 256 ? 256 : 0)
-) u_power_probe_89 (
+) u_power_probe_85 (
     .i_clk   (i_clk),
     .i_enable((((s1_valid_r))) != 0)
+);
+
+bind acg_ibc_rbuf acg_tb_power_probe_site #(
+    .LABEL("in_data_r"),
+    .BITS ($bits(in_data_r) == 1024 ? 1024 : 0)
+) u_power_probe_86 (
+    .i_clk   (i_clk),
+    .i_enable((((i_r_valid))) != 0)
 );
 
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .LABEL("store_r[1167:0]"),
     .BITS ($bits(store_r) == 3504 ? 1168 : 0)
-) u_power_probe_90 (
+) u_power_probe_87 (
     .i_clk(i_clk),
     .i_enable(((((i_push_first)) && (((((32'h490 * wr_ptr_r) >> 32'h0) & {12{1'b1}})) == 0)) || (((i_push_second) && (i_push_first)) && (((((32'h490 * wr_next) >> 32'h0) & {12{1'b1}})) == 0)) || (((i_push_second) && (!(i_push_first))) && (((((32'h490 * wr_ptr_r) >> 32'h0) & {12{1'b1}})) == 0))) != 0)
 );
@@ -775,7 +751,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .LABEL("store_r[2335:1168]"),
     .BITS ($bits(store_r) == 3504 ? 1168 : 0)
-) u_power_probe_91 (
+) u_power_probe_88 (
     .i_clk(i_clk),
     .i_enable(((((i_push_first)) && (((((32'h490 * wr_ptr_r) >> 32'h0) & {12{1'b1}})) == 1168)) || (((i_push_second) && (i_push_first)) && (((((32'h490 * wr_next) >> 32'h0) & {12{1'b1}})) == 1168)) || (((i_push_second) && (!(i_push_first))) && (((((32'h490 * wr_ptr_r) >> 32'h0) & {12{1'b1}})) == 1168))) != 0)
 );
@@ -783,7 +759,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .LABEL("store_r[3503:2336]"),
     .BITS ($bits(store_r) == 3504 ? 1168 : 0)
-) u_power_probe_92 (
+) u_power_probe_89 (
     .i_clk(i_clk),
     .i_enable(((((i_push_first)) && (((((32'h490 * wr_ptr_r) >> 32'h0) & {12{1'b1}})) == 2336)) || (((i_push_second) && (i_push_first)) && (((((32'h490 * wr_next) >> 32'h0) & {12{1'b1}})) == 2336)) || (((i_push_second) && (!(i_push_first))) && (((((32'h490 * wr_ptr_r) >> 32'h0) & {12{1'b1}})) == 2336))) != 0)
 );
@@ -791,7 +767,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .LABEL("store_r[1023:0]"),
     .BITS ($bits(store_r) == 4096 ? 1024 : 0)
-) u_power_probe_93 (
+) u_power_probe_90 (
     .i_clk(i_clk),
     .i_enable(((((i_push_first)) && (((((wr_ptr_r << 32'ha) >> 32'h0) & {12{1'b1}})) == 0)) || (((i_push_second) && (i_push_first)) && (((((wr_next << 32'ha) >> 32'h0) & {12{1'b1}})) == 0)) || (((i_push_second) && (!(i_push_first))) && (((((wr_ptr_r << 32'ha) >> 32'h0) & {12{1'b1}})) == 0))) != 0)
 );
@@ -799,7 +775,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .LABEL("store_r[2047:1024]"),
     .BITS ($bits(store_r) == 4096 ? 1024 : 0)
-) u_power_probe_94 (
+) u_power_probe_91 (
     .i_clk(i_clk),
     .i_enable(((((i_push_first)) && (((((wr_ptr_r << 32'ha) >> 32'h0) & {12{1'b1}})) == 1024)) || (((i_push_second) && (i_push_first)) && (((((wr_next << 32'ha) >> 32'h0) & {12{1'b1}})) == 1024)) || (((i_push_second) && (!(i_push_first))) && (((((wr_ptr_r << 32'ha) >> 32'h0) & {12{1'b1}})) == 1024))) != 0)
 );
@@ -807,7 +783,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .LABEL("store_r[3071:2048]"),
     .BITS ($bits(store_r) == 4096 ? 1024 : 0)
-) u_power_probe_95 (
+) u_power_probe_92 (
     .i_clk(i_clk),
     .i_enable(((((i_push_first)) && (((((wr_ptr_r << 32'ha) >> 32'h0) & {12{1'b1}})) == 2048)) || (((i_push_second) && (i_push_first)) && (((((wr_next << 32'ha) >> 32'h0) & {12{1'b1}})) == 2048)) || (((i_push_second) && (!(i_push_first))) && (((((wr_ptr_r << 32'ha) >> 32'h0) & {12{1'b1}})) == 2048))) != 0)
 );
@@ -815,7 +791,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .LABEL("store_r[4095:3072]"),
     .BITS ($bits(store_r) == 4096 ? 1024 : 0)
-) u_power_probe_96 (
+) u_power_probe_93 (
     .i_clk(i_clk),
     .i_enable(((((i_push_first)) && (((((wr_ptr_r << 32'ha) >> 32'h0) & {12{1'b1}})) == 3072)) || (((i_push_second) && (i_push_first)) && (((((wr_next << 32'ha) >> 32'h0) & {12{1'b1}})) == 3072)) || (((i_push_second) && (!(i_push_first))) && (((((wr_ptr_r << 32'ha) >> 32'h0) & {12{1'b1}})) == 3072))) != 0)
 );
@@ -823,7 +799,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .LABEL("store_r[128:0]"),
     .BITS ($bits(store_r) == 516 ? 129 : 0)
-) u_power_probe_97 (
+) u_power_probe_94 (
     .i_clk(i_clk),
     .i_enable(((((i_push_first)) && (((((32'h81 * wr_ptr_r) >> 32'h0) & {10{1'b1}})) == 0)) || (((i_push_second) && (i_push_first)) && (((((32'h81 * wr_next) >> 32'h0) & {10{1'b1}})) == 0)) || (((i_push_second) && (!(i_push_first))) && (((((32'h81 * wr_ptr_r) >> 32'h0) & {10{1'b1}})) == 0))) != 0)
 );
@@ -831,7 +807,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .LABEL("store_r[257:129]"),
     .BITS ($bits(store_r) == 516 ? 129 : 0)
-) u_power_probe_98 (
+) u_power_probe_95 (
     .i_clk(i_clk),
     .i_enable(((((i_push_first)) && (((((32'h81 * wr_ptr_r) >> 32'h0) & {10{1'b1}})) == 129)) || (((i_push_second) && (i_push_first)) && (((((32'h81 * wr_next) >> 32'h0) & {10{1'b1}})) == 129)) || (((i_push_second) && (!(i_push_first))) && (((((32'h81 * wr_ptr_r) >> 32'h0) & {10{1'b1}})) == 129))) != 0)
 );
@@ -839,7 +815,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .LABEL("store_r[386:258]"),
     .BITS ($bits(store_r) == 516 ? 129 : 0)
-) u_power_probe_99 (
+) u_power_probe_96 (
     .i_clk(i_clk),
     .i_enable(((((i_push_first)) && (((((32'h81 * wr_ptr_r) >> 32'h0) & {10{1'b1}})) == 258)) || (((i_push_second) && (i_push_first)) && (((((32'h81 * wr_next) >> 32'h0) & {10{1'b1}})) == 258)) || (((i_push_second) && (!(i_push_first))) && (((((32'h81 * wr_ptr_r) >> 32'h0) & {10{1'b1}})) == 258))) != 0)
 );
@@ -847,7 +823,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .LABEL("store_r[515:387]"),
     .BITS ($bits(store_r) == 516 ? 129 : 0)
-) u_power_probe_100 (
+) u_power_probe_97 (
     .i_clk(i_clk),
     .i_enable(((((i_push_first)) && (((((32'h81 * wr_ptr_r) >> 32'h0) & {10{1'b1}})) == 387)) || (((i_push_second) && (i_push_first)) && (((((32'h81 * wr_next) >> 32'h0) & {10{1'b1}})) == 387)) || (((i_push_second) && (!(i_push_first))) && (((((32'h81 * wr_ptr_r) >> 32'h0) & {10{1'b1}})) == 387))) != 0)
 );
@@ -855,7 +831,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
 bind acg_fifo acg_tb_power_probe_site #(
     .LABEL("store_r[909:0]"),
     .BITS ($bits(store_r) == 1820 ? 910 : 0)
-) u_power_probe_101 (
+) u_power_probe_98 (
     .i_clk   (i_clk),
     .i_enable(((((push)) && (((((32'h38e * wr_ptr_r) >> 32'h0) & {11{1'b1}})) == 0))) != 0)
 );
@@ -863,7 +839,7 @@ bind acg_fifo acg_tb_power_probe_site #(
 bind acg_fifo acg_tb_power_probe_site #(
     .LABEL("store_r[1819:910]"),
     .BITS ($bits(store_r) == 1820 ? 910 : 0)
-) u_power_probe_102 (
+) u_power_probe_99 (
     .i_clk   (i_clk),
     .i_enable(((((push)) && (((((32'h38e * wr_ptr_r) >> 32'h0) & {11{1'b1}})) == 910))) != 0)
 );

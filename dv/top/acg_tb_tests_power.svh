@@ -382,7 +382,7 @@
         repeat (plusarg_int("settle", 3000)) @(posedge clk);
         tb_check(lanes_settled(4'b1111), $sformatf("lanes %b %b before the change", lanes_of(0),
                                                    lanes_of(1)));
-        width_change(0, WIDTH_X1, pm_ctrl(0, 0, 1, WIDTH_X1), 1, 20000, down);
+        width_change(0, WIDTH_X1, pm_ctrl(0, 0, 1, WIDTH_X1), 1, 3 * WIDTH_CHANGE_LIMIT, down);
         payload_start[0] = payload_sent[0];
         payload_start[1] = payload_sent[1];
         repeat (plusarg_int("hold", 4000)) @(posedge clk);
@@ -390,7 +390,7 @@
                                                    lanes_of(1)));
         tb_check(payload_sent[0] > payload_start[0] && payload_sent[1] > payload_start[1],
                  "no payload flit sent at x1");
-        width_change(0, WIDTH_X4, pm_ctrl(0, 0, 1, WIDTH_X4), 1, 20000, up);
+        width_change(0, WIDTH_X4, pm_ctrl(0, 0, 1, WIDTH_X4), 1, 3 * WIDTH_CHANGE_LIMIT, up);
         repeat (plusarg_int("settle", 3000)) @(posedge clk);
         traffic_stop = 1;
       end
@@ -402,9 +402,9 @@
     $display("FIGURE width_change_x1_to_x4_cycles %0d (target at most %0d)",
              figure(up), WIDTH_CHANGE_LIMIT);
     tb_check(down != NEVER && down <= WIDTH_CHANGE_LIMIT,
-             $sformatf("x4 to x1 took %0d cycles, target %0d", down, WIDTH_CHANGE_LIMIT));
+             $sformatf("x4 to x1 took %0d cycles, target %0d", figure(down), WIDTH_CHANGE_LIMIT));
     tb_check(up != NEVER && up <= WIDTH_CHANGE_LIMIT,
-             $sformatf("x1 to x4 took %0d cycles, target %0d", up, WIDTH_CHANGE_LIMIT));
+             $sformatf("x1 to x4 took %0d cycles, target %0d", figure(up), WIDTH_CHANGE_LIMIT));
   endtask
 
   // 5% offered load with the predictor at its reset settings
@@ -658,7 +658,7 @@
         replays_start = g_node[0].u_mon_tx.flits_replayed + g_node[1].u_mon_tx.flits_replayed;
         adv_cycle[0] = NEVER;
         fork
-          width_change(0, WIDTH_X1, pm_ctrl(0, 0, 1, WIDTH_X1), 1, 20000, down);
+          width_change(0, WIDTH_X1, pm_ctrl(0, 0, 1, WIDTH_X1), 1, 3 * WIDTH_CHANGE_LIMIT, down);
           begin
             // the first payload flit node B takes after node A advertised
             wait_until_advertised(0, 20000);
@@ -669,7 +669,7 @@
         repeat (3000) @(posedge clk);
         adv_cycle[0] = NEVER;
         fork
-          width_change(0, WIDTH_X4, pm_ctrl(0, 0, 1, WIDTH_X4), 1, 20000, up);
+          width_change(0, WIDTH_X4, pm_ctrl(0, 0, 1, WIDTH_X4), 1, 3 * WIDTH_CHANGE_LIMIT, up);
           begin
             // node B's agreement races a flit lost on its way to node A
             longint unsigned start;
