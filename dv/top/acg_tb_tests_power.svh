@@ -661,7 +661,7 @@
           width_change(0, WIDTH_X1, pm_ctrl(0, 0, 1, WIDTH_X1), 1, 3 * WIDTH_CHANGE_LIMIT, down);
           begin
             // the first payload flit node B takes after node A advertised
-            wait_until_advertised(0, 20000);
+            wait_until_advertised(0, 3 * WIDTH_CHANGE_LIMIT);
             if (adv_cycle[0] != NEVER) tap_arm(1, TAP_DROP_PAYLOAD, 1);
           end
         join
@@ -673,9 +673,9 @@
           begin
             // node B's agreement races a flit lost on its way to node A
             longint unsigned start;
-            wait_until_advertised(0, 20000);
+            wait_until_advertised(0, 3 * WIDTH_CHANGE_LIMIT);
             start = cycle;
-            while (!pm_sent[1].agree && cycle - start < 20000) @(posedge clk);
+            while (!pm_sent[1].agree && cycle - start < 3 * WIDTH_CHANGE_LIMIT) @(posedge clk);
             if (pm_sent[1].agree) tap_arm(0, TAP_DROP_PAYLOAD, 1);
           end
         join
