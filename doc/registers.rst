@@ -70,7 +70,7 @@ written to a bit clears it, a zero leaves it unchanged).
      - ``GRANT_REQ_HDR``
      - 11:0
      - RW
-     - 128
+     - 512
      - request header credits granted to the peer
    * - 0x014
      - ``GRANT_REQ_DATA``

@@ -36,6 +36,7 @@ rtl/ibc/acg_ibc_feeder.sv
 rtl/ibc/acg_ibc_fifo2.sv
 rtl/ibc/acg_ibc_freelist.sv
 rtl/ibc/acg_ibc_hazard.sv
+rtl/ibc/acg_ibc_hold.sv
 rtl/ibc/acg_ibc_intake.sv
 rtl/ibc/acg_ibc_rsp.sv
 rtl/ibc/acg_ibc_sched.sv

@@ -39,7 +39,7 @@
 #define ACG_ID_VALUE                0x41430100u
 #define ACG_CTRL_RESET              0x00000000u
 #define ACG_STATUS_RESET            0x00000000u
-#define ACG_GRANT_REQ_HDR_RESET     128u
+#define ACG_GRANT_REQ_HDR_RESET     512u
 #define ACG_GRANT_REQ_DATA_RESET    128u
 #define ACG_GRANT_RSP_HDR_RESET     512u
 #define ACG_GRANT_RSP_DATA_RESET    256u

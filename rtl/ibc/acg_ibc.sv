@@ -50,9 +50,7 @@ module acg_ibc
     output logic                                          o_credit_req_data,
     input  logic           [     NODE_W-1:0]              i_node_id,
     input  logic           [NUM_SOURCES-1:0][ADMIT_W-1:0] i_admit_limit,
-    // verilator lint_off UNUSEDSIGNAL
     input  hold_limit_t    [NUM_SOURCES-1:0]              i_hold_limit,
-    // verilator lint_on UNUSEDSIGNAL
     output logic                                          o_hold_excess,
     input  logic           [            3:0]              i_atomic_retry_limit,
     input  logic           [    EPOCH_W-1:0]              i_epoch,
@@ -68,6 +66,7 @@ module acg_ibc
   logic                                          enq_valid;
   logic        [          SRC_W-1:0]             enq_src;
   logic        [      IBC_HDR_W-1:0]             enq_entry;
+  logic        [  IBC_GRANULE_W-1:0]             enq_granule;
   logic                                          open_valid_nxt;
   logic        [      IBC_HDR_W-1:0]             open_entry_nxt;
   logic        [IBC_HDR_ENTRIES-1:0]             aborted;
@@ -76,6 +75,7 @@ module acg_ibc
   entry_t                                        hdr_rdata;
   logic                                          hdr_release;
   logic        [      IBC_HDR_W-1:0]             hdr_release_idx;
+  logic        [          SRC_W-1:0]             hdr_release_src;
   logic        [        IBC_HDR_W:0]             hdr_used;
   logic        [    IBC_GRANULE_W:0]             gran_used;
   logic        [            IRT_W:0]             irt_used;
@@ -172,6 +172,7 @@ module acg_ibc
       .o_enq_valid       (enq_valid),
       .o_enq_src         (enq_src),
       .o_enq_entry       (enq_entry),
+      .o_enq_granule     (enq_granule),
       .o_open_valid_nxt  (open_valid_nxt),
       .o_open_entry_nxt  (open_entry_nxt),
       .o_aborted         (aborted),
@@ -188,6 +189,22 @@ module acg_ibc
       .o_second          (second),
       .o_hdr_used        (hdr_used),
       .o_gran_used       (gran_used)
+  );
+
+  // held entries per source, checked and never enforced
+  acg_ibc_hold u_hold (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_hold_limit      (i_hold_limit),
+      .i_alloc           (i_req_hdr_valid),
+      .i_alloc_src       (i_req_hdr.src),
+      .i_alloc_data      (i_req_hdr.has_data),
+      .i_alloc_granule   (enq_granule),
+      .i_hdr_release     (hdr_release),
+      .i_hdr_release_src (hdr_release_src),
+      .i_gran_release    (gran_release),
+      .i_gran_release_idx(gran_release_idx),
+      .o_excess          (o_hold_excess)
   );
 
   acg_ibc_wbuf u_wbuf (
@@ -217,6 +234,7 @@ module acg_ibc
       .i_hdr_rdata      (hdr_rdata),
       .o_hdr_release    (hdr_release),
       .o_hdr_release_idx(hdr_release_idx),
+      .o_hdr_release_src(hdr_release_src),
       .o_credit_req_hdr (o_credit_req_hdr),
       .i_epoch          (i_epoch),
       .i_admit_limit    (i_admit_limit),
@@ -274,8 +292,6 @@ module acg_ibc
   );
 
   assign {o_m_arid, o_m_araddr, o_m_arlen, o_m_arlock} = ar_out;
-  // hold limits are not enforced yet
-  assign o_hold_excess = 1'b0;
 
   assign o_m_arsize = AXI_SIZE_W'(7);
   assign o_m_arburst = BURST_INCR;

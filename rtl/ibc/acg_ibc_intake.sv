@@ -17,6 +17,7 @@ module acg_ibc_intake
     output logic                                 o_enq_valid,
     output logic           [          SRC_W-1:0] o_enq_src,
     output logic           [      IBC_HDR_W-1:0] o_enq_entry,
+    output logic           [  IBC_GRANULE_W-1:0] o_enq_granule,
     output logic                                 o_open_valid_nxt,
     output logic           [      IBC_HDR_W-1:0] o_open_entry_nxt,
     output logic           [IBC_HDR_ENTRIES-1:0] o_aborted,
@@ -190,9 +191,10 @@ module acg_ibc_intake
       .i_wdata(new_entry)
   );
 
-  assign o_enq_valid = i_req_hdr_valid;
-  assign o_enq_src   = i_req_hdr.src;
-  assign o_enq_entry = hdr_idx;
+  assign o_enq_valid   = i_req_hdr_valid;
+  assign o_enq_src     = i_req_hdr.src;
+  assign o_enq_entry   = hdr_idx;
+  assign o_enq_granule = gran_idx;
 
   // slot routing
   always_comb begin

@@ -15,6 +15,7 @@ module acg_ibc_sched
     input  entry_t                                         i_hdr_rdata,
     output logic                                           o_hdr_release,
     output logic        [      IBC_HDR_W-1:0]              o_hdr_release_idx,
+    output logic        [          SRC_W-1:0]              o_hdr_release_src,
     output logic                                           o_credit_req_hdr,
     input  logic        [        EPOCH_W-1:0]              i_epoch,
     input  logic        [    NUM_SOURCES-1:0][ADMIT_W-1:0] i_admit_limit,
@@ -63,6 +64,8 @@ module acg_ibc_sched
   // source queues
   logic [NUM_SOURCES-1:0][IBC_HDR_W-1:0] head_r;
   logic [NUM_SOURCES-1:0][IBC_HDR_W-1:0] head_nxt;
+  logic [NUM_SOURCES-1:0][IBC_HDR_W-1:0] second_r;
+  logic [NUM_SOURCES-1:0][IBC_HDR_W-1:0] second_nxt;
   logic [NUM_SOURCES-1:0][IBC_HDR_W-1:0] tail_r;
   logic [NUM_SOURCES-1:0][COUNT_W-1:0] count_r;
   logic [NUM_SOURCES-1:0][COUNT_W-1:0] count_nxt;
@@ -75,8 +78,15 @@ module acg_ibc_sched
   logic [NUM_SOURCES-1:0] elig_r;
   logic [NUM_SOURCES-1:0] touched;
   logic [NUM_SOURCES-1:0] elig_nxt;
-  logic [IBC_HDR_ENTRIES-1:0][IBC_HDR_W-1:0] next_r;
   logic enq_live;
+
+  // queue links
+  logic link_wen;
+  logic link_ren;
+  logic [IBC_HDR_W-1:0] link_raddr;
+  logic [IBC_HDR_W-1:0] link_rdata;
+  logic fetch_r;
+  logic [SRC_W-1:0] fetch_src_r;
 
   // pick pipeline
   logic pick_en;
@@ -239,6 +249,7 @@ module acg_ibc_sched
   // issue outputs
   assign o_hdr_release     = issue;
   assign o_hdr_release_idx = d2_entry_r;
+  assign o_hdr_release_src = d2_src_r;
   assign o_credit_req_hdr  = issue && (d2_ctx_r.epoch == i_epoch);
   assign o_irt_alloc       = issue;
   assign o_irt_ctx         = d2_ctx_r;
@@ -275,6 +286,7 @@ module acg_ibc_sched
   // source state
   always_comb begin
     head_nxt     = head_r;
+    second_nxt   = second_r;
     count_nxt    = count_r;
     infl_nxt     = infl_r;
     wait_nxt     = wait_r;
@@ -282,12 +294,15 @@ module acg_ibc_sched
 
     if (fresh_update) begin
       count_nxt[pk_src_r] = count_r[pk_src_r] - 1'b1;
-      head_nxt[pk_src_r]  = next_r[head_r[pk_src_r]];
+      head_nxt[pk_src_r]  = second_r[pk_src_r];
       infl_nxt[pk_src_r]  = infl_r[pk_src_r] + 1'b1;
     end
 
+    if (fetch_r) second_nxt[fetch_src_r] = link_rdata;
+
     if (i_enq_valid) begin
       if (count_nxt[i_enq_src] == '0) head_nxt[i_enq_src] = i_enq_entry;
+      else if (count_nxt[i_enq_src] == COUNT_W'(1)) second_nxt[i_enq_src] = i_enq_entry;
       count_nxt[i_enq_src] = count_nxt[i_enq_src] + 1'b1;
     end
 
@@ -298,8 +313,11 @@ module acg_ibc_sched
         wait_nxt[src] = 1'b0;
     end
 
-    // a squashed source restarts at its blocked entry
+    // a squashed source restarts at its blocked entry, followed by the younger picks it cancels
     if (squash) begin
+      if (d1_cancel) second_nxt[d2_src_r] = d1_entry_r;
+      else if (pk_cancel && !pk_fresh_r) second_nxt[d2_src_r] = pk_entry_r;
+      else second_nxt[d2_src_r] = head_nxt[d2_src_r];
       head_nxt[d2_src_r]  = d2_entry_r;
       count_nxt[d2_src_r] = count_nxt[d2_src_r] + 1'b1 + COUNT_W'(squash_extra);
       infl_nxt[d2_src_r]  = infl_nxt[d2_src_r] - 1'b1 - INFL_W'(squash_extra);
@@ -315,7 +333,8 @@ module acg_ibc_sched
       touched[src] = (fresh_update && pk_src_r == SRC_W'(src)) ||
           (i_enq_valid && i_enq_src == SRC_W'(src)) ||
           (i_done_valid && i_done_src == SRC_W'(src)) ||
-          (squash && d2_src_r == SRC_W'(src)) || (wait_r[src] != wait_nxt[src]);
+          (squash && d2_src_r == SRC_W'(src)) || (fetch_r && fetch_src_r == SRC_W'(src)) ||
+          (wait_r[src] != wait_nxt[src]);
     end
   end
 
@@ -333,6 +352,7 @@ module acg_ibc_sched
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       head_r     <= '0;
+      second_r   <= '0;
       tail_r     <= '0;
       count_r    <= '0;
       infl_r     <= '0;
@@ -344,6 +364,7 @@ module acg_ibc_sched
       for (int unsigned src = 0; src < NUM_SOURCES; src++) begin
         if (touched[src]) begin
           head_r[src]     <= head_nxt[src];
+          second_r[src]   <= second_nxt[src];
           count_r[src]    <= count_nxt[src];
           infl_r[src]     <= infl_nxt[src];
           wait_r[src]     <= wait_nxt[src];
@@ -355,9 +376,34 @@ module acg_ibc_sched
     end
   end
 
-  // links are written only behind a live tail, so a recycled entry is never relinked
+  // links are written only behind a live tail, so a recycled entry is never relinked. the head
+  // and the entry behind it are kept per source, and a pick from a source of three or more
+  // reads the link behind the new head, which lands before the source can be picked again.
+  assign link_wen   = i_enq_valid && enq_live;
+  assign link_ren   = fresh_update && (count_r[pk_src_r] > COUNT_W'(2));
+  assign link_raddr = second_r[pk_src_r];
+
+  acg_ram_1r1w #(
+      .DEPTH(IBC_HDR_ENTRIES),
+      .WIDTH(IBC_HDR_W)
+  ) u_links (
+      .i_clk  (i_clk),
+      .i_ren  (link_ren),
+      .i_raddr(link_raddr),
+      .o_rdata(link_rdata),
+      .i_wen  (link_wen),
+      .i_waddr(tail_r[i_enq_src]),
+      .i_wdata(i_enq_entry)
+  );
+
   always_ff @(posedge i_clk) begin
-    if (i_enq_valid && enq_live) next_r[tail_r[i_enq_src]] <= i_enq_entry;
+    if (!i_rst_n) begin
+      fetch_r     <= 1'b0;
+      fetch_src_r <= '0;
+    end else begin
+      fetch_r     <= link_ren;
+      fetch_src_r <= pk_src_r;
+    end
   end
 
   // pipeline registers
@@ -438,8 +484,20 @@ module acg_ibc_sched
   c_enqueue_while_picked :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       fresh_update && i_enq_valid && (i_enq_src == pk_src_r) && (count_r[pk_src_r] == 1));
+  a_fetch_behind_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fetch_r |-> count_r[fetch_src_r] > COUNT_W'(1));
+  a_no_pick_on_fetch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fetch_r |-> !(fresh_update && pk_src_r == fetch_src_r));
+  a_link_ports_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      link_ren && link_wen |-> link_raddr != tail_r[i_enq_src]);
   c_stall :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) stall);
+  c_fetch_with_squash :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) fetch_r && squash &&
+      (fetch_src_r == d2_src_r));
 `endif
 
 endmodule

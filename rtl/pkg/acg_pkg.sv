@@ -52,7 +52,7 @@ package acg_pkg;
   // storage sizes
   localparam int unsigned ROB_GRANULES = 256;
   localparam int unsigned ROB_GRANULE_W = $clog2(ROB_GRANULES);
-  localparam int unsigned IBC_HDR_ENTRIES = 128;
+  localparam int unsigned IBC_HDR_ENTRIES = 512;
   localparam int unsigned IBC_HDR_W = $clog2(IBC_HDR_ENTRIES);
   localparam int unsigned IBC_GRANULES = 128;
   localparam int unsigned IBC_GRANULE_W = $clog2(IBC_GRANULES);

@@ -107,7 +107,7 @@ module tb_csr;
     add_reg('h000, "ID", KIND_CONST, 32'h4143_0100, 32'h0);
     add_reg('h004, "CTRL", KIND_RW, 32'h0, 32'h0000_3F01);
     add_reg('h008, "STATUS", KIND_STATUS, 32'h0, 32'h0);
-    add_reg('h010, "GRANT_REQ_HDR", KIND_RW, 32'd128, 32'h0000_0FFF);
+    add_reg('h010, "GRANT_REQ_HDR", KIND_RW, 32'd512, 32'h0000_0FFF);
     add_reg('h014, "GRANT_REQ_DATA", KIND_RW, 32'd128, 32'h0000_0FFF);
     add_reg('h018, "GRANT_RSP_HDR", KIND_RW, 32'd512, 32'h0000_0FFF);
     add_reg('h01C, "GRANT_RSP_DATA", KIND_RW, 32'd256, 32'h0000_0FFF);

@@ -10,6 +10,9 @@ module tb_ibc;
   localparam longint unsigned ERR_SLV_BASE = 64'h00EE_0000_0000;
   localparam longint unsigned ERR_DEC_BASE = 64'h00DD_0000_0000;
   localparam int unsigned MAX_SRC = 8;
+  localparam int unsigned ISO_HELD_REQ = 128;
+  localparam int unsigned ISO_HELD_WR = 32;
+  localparam real ISO_MIN_RATIO = 0.9;
 
   typedef logic [BLOCK_CHUNKS-1:0][SLOT_W-1:0] block_data_t;
 
@@ -42,6 +45,14 @@ module tb_ibc;
   int unsigned reset_mode;
   int unsigned small_mode;
   int unsigned max_cycles_x100;
+  int unsigned pool_mode;
+  int unsigned iso_mode;
+  int unsigned iso_writes;
+  int unsigned iso_window;
+  int unsigned slow_lat;
+  int unsigned hold_hdr_value;
+  int unsigned hold_gran_value;
+  bit hold_set;
   int unsigned sources[$];
   longint unsigned trace_block;
 
@@ -85,6 +96,8 @@ module tb_ibc;
   txn_t rsp_txn;
   logic credit_hdr, credit_data;
   logic [NUM_SOURCES-1:0][ADMIT_W-1:0] admit_limit;
+  hold_limit_t [NUM_SOURCES-1:0] hold_limit;
+  logic hold_excess;
   logic [3:0] atomic_retry_limit;
   logic [EPOCH_W-1:0] epoch;
   logic link_reset;
@@ -140,6 +153,8 @@ module tb_ibc;
       .o_credit_req_data   (credit_data),
       .i_node_id           (6'(NODE)),
       .i_admit_limit       (admit_limit),
+      .i_hold_limit        (hold_limit),
+      .o_hold_excess       (hold_excess),
       .i_atomic_retry_limit(atomic_retry_limit),
       .i_epoch             (epoch),
       .i_link_reset        (link_reset),
@@ -197,6 +212,7 @@ module tb_ibc;
     bit          shared;
     bit          old;
     bit          counted;
+    bit          wr;
     int unsigned sent_cycle;
   } expect_t;
 
@@ -317,6 +333,38 @@ module tb_ibc;
 
   pending_t next_req;
   bit made_broken;
+
+  // requester model: end-to-end limits per source, counted from request to response, where a
+  // source never has more requests open than it has tags
+  int unsigned req_limit[NUM_SOURCES];
+  int unsigned wr_limit[NUM_SOURCES];
+  int unsigned req_open[NUM_SOURCES];
+  int unsigned wr_open[NUM_SOURCES];
+  bit src_off[NUM_SOURCES];
+  bit writes_only[NUM_SOURCES];
+
+  function automatic bit src_ready(input int unsigned src);
+    if (src_off[src]) return 0;
+    if (req_limit[src] != 0 && req_open[src] >= req_limit[src]) return 0;
+    if (writes_only[src] && wr_limit[src] != 0 && wr_open[src] >= wr_limit[src]) return 0;
+    return 1;
+  endfunction
+
+  function automatic bit any_source_ready();
+    foreach (sources[i]) if (src_ready(sources[i])) return 1;
+    return 0;
+  endfunction
+
+  function automatic void recount_open();
+    foreach (req_open[i]) begin
+      req_open[i] = 0;
+      wr_open[i]  = 0;
+    end
+    foreach (expected[key]) begin
+      req_open[key/NUM_TAGS]++;
+      if (expected[key].wr) wr_open[key/NUM_TAGS]++;
+    end
+  endfunction
   int unsigned kind_count[4];
   int unsigned broken_pct;
   int unsigned broken_sent;
@@ -360,14 +408,14 @@ module tb_ibc;
 
     txn         = '0;
     made_broken = 0;
+    while (!src_ready(sources[src_turn])) src_turn = (src_turn + 1) % sources.size();
     src         = sources[src_turn];
     src_turn    = (src_turn + 1) % sources.size();
     if (b2b_mode) src = sources[0];
+    // tags are taken in turn, skipping those still open
+    while (expected.exists(key_of(src, tag_next[src]))) tag_next[src] = (tag_next[src] + 1) % NUM_TAGS;
     tag           = tag_next[src];
     tag_next[src] = (tag_next[src] + 1) % NUM_TAGS;
-    if (expected.exists(key_of(src, tag))) begin
-      fail($sformatf("tag reuse src %0d tag %0d still outstanding", src, tag));
-    end
 
     roll = $urandom_range(0, 99);
     if (roll < pct_read) kind = 0;
@@ -375,6 +423,8 @@ module tb_ibc;
     else if (roll < pct_read + pct_write + pct_atomic) kind = 2;
     else kind = 3;
     if (shared_mode) kind = 2;
+    if (writes_only[src]) kind = 1;
+    else if (kind != 0 && wr_limit[src] != 0 && wr_open[src] >= wr_limit[src]) kind = 0;
 
     block = region_of(src) + 256 * $urandom_range(0, num_blocks - 1);
     if (b2b_mode) block = region_of(src) + 256 * (generated % num_blocks);
@@ -602,7 +652,10 @@ module tb_ibc;
     exp.hdr.len_m1             = txn.hdr.len_m1;
     exp.hdr.size               = txn.hdr.size;
     exp.hdr.atop               = txn.hdr.atop;
+    exp.wr                     = txn.hdr.has_data;
     expected[key_of(src, tag)] = exp;
+    req_open[src]++;
+    if (exp.wr) wr_open[src]++;
     kind_count[kind]++;
     if (trace_block != 0 && (txn.hdr.addr >> 8) == (trace_block >> 8))
       $display("[%0d] gen %s", cycle, hdr_str(txn.hdr));
@@ -645,6 +698,20 @@ module tb_ibc;
     if (items.size() > 0) items[items.size()-1].last = 1;
   endfunction
 
+  // hold model of the first source, exact while that source is blocked at admission
+  int unsigned held_hdr_model;
+  int unsigned held_gran_model;
+  int unsigned want_excess;
+  int unsigned src0_sent;
+
+  function automatic void hold_model(input bit has_data);
+    held_hdr_model++;
+    if (has_data) held_gran_model++;
+    if (hold_set && (held_hdr_model > hold_hdr_value ||
+        (has_data && held_gran_model > hold_gran_value)))
+      want_excess++;
+  endfunction
+
   task automatic drive_beat();
     int unsigned pos;
     item_t items[$];
@@ -672,7 +739,7 @@ module tb_ibc;
         pos++;
       end
       if (open_items.size() == 0 && gap_pct != 0 && $urandom_range(0, 99) < gap_pct) pos++;
-      if (!next_req.valid && !gen_paused && generated < num_requests) begin
+      if (!next_req.valid && !gen_paused && generated < num_requests && any_source_ready()) begin
         make_request(next_req.txn);
         next_req.valid  = 1;
         next_req.broken = made_broken;
@@ -687,6 +754,10 @@ module tb_ibc;
         beat[SLOT_W*pos+:SLOT_W] = next_req.txn.hdr;
         hdr_credits--;
         if (next_req.txn.hdr.has_data) data_credits--;
+        if (hdr.src == sources[0]) begin
+          src0_sent++;
+          hold_model(hdr.has_data);
+        end
         pos++;
         items_of(next_req.txn, items);
         if (next_req.broken) begin
@@ -769,8 +840,11 @@ module tb_ibc;
     return NUM_SOURCES;
   endfunction
 
-  function automatic int unsigned delay();
-    return mem_latency + ((mem_jitter != 0) ? $urandom_range(0, mem_jitter) : 0);
+  // the first source's region is the slow one when a slow latency is set
+  function automatic int unsigned delay(input longint unsigned addr);
+    int unsigned base;
+    base = (slow_lat != 0 && src_of(addr) == sources[0]) ? slow_lat : mem_latency;
+    return base + ((mem_jitter != 0) ? $urandom_range(0, mem_jitter) : 0);
   endfunction
 
   function automatic bit coin(input int unsigned pct);
@@ -791,7 +865,7 @@ module tb_ibc;
       last         = w_last_q.pop_front();
       if (last != (beat == aw.beats - 1)) fail("wlast does not match awlen");
     end
-    due = cycle + delay();
+    due = cycle + delay(aw.addr);
     if (last_b_due.exists(aw.id) && due < last_b_due[aw.id]) due = last_b_due[aw.id];
     last_b_due[aw.id] = due;
     b.due             = due;
@@ -885,7 +959,7 @@ module tb_ibc;
         ar.addr  = m_araddr;
         ar.beats = m_arlen + 1;
         ar.lock  = m_arlock;
-        ar.due   = cycle + delay();
+        ar.due   = cycle + delay(m_araddr);
         mem_snapshot(ar);
         if (m_arid == MID_READ) begin
           if (m_arlock) fail("normal read with arlock");
@@ -1015,6 +1089,8 @@ module tb_ibc;
   int unsigned want_decerr;
   int unsigned want_slverr;
   int unsigned slverr_pulses;
+  int unsigned excess_pulses;
+  int unsigned rsp_count[NUM_SOURCES];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -1031,6 +1107,7 @@ module tb_ibc;
       if (hdr_credits > IBC_HDR_ENTRIES) fail("header credits above the grant");
       if (data_credits > IBC_GRANULES) fail("data credits above the grant");
       if (decerr) decerr_pulses++;
+      if (hold_excess) excess_pulses++;
       if (slverr) slverr_pulses++;
 
       // the consumer drops whatever it takes during a link reset
@@ -1084,6 +1161,9 @@ module tb_ibc;
             if (outstanding_reads.exists(block) && outstanding_reads[block] > 0)
               outstanding_reads[block]--;
           end
+          rsp_count[key/NUM_TAGS]++;
+          req_open[key/NUM_TAGS]--;
+          if (exp.wr) wr_open[key/NUM_TAGS]--;
           expected.delete(key);
         end
       end
@@ -1193,6 +1273,16 @@ module tb_ibc;
     if (!$value$plusargs("small=%d", small_mode)) small_mode = 0;
     if (!$value$plusargs("maxcycles=%d", max_cycles_x100)) max_cycles_x100 = 240;
     if (!$value$plusargs("broken=%d", broken_pct)) broken_pct = 0;
+    if (!$value$plusargs("pool=%d", pool_mode)) pool_mode = 0;
+    if (!$value$plusargs("iso=%d", iso_mode)) iso_mode = 0;
+    if (!$value$plusargs("isowrites=%d", iso_writes)) iso_writes = 0;
+    if (!$value$plusargs("window=%d", iso_window)) iso_window = 10000;
+    if (!$value$plusargs("slowlat=%d", slow_lat)) slow_lat = 0;
+    hold_set = 0;
+    if ($value$plusargs("holdhdr=%d", hold_hdr_value)) hold_set = 1;
+    else hold_hdr_value = HOLD_HDR_LIMIT;
+    if ($value$plusargs("holdgran=%d", hold_gran_value)) hold_set = 1;
+    else hold_gran_value = HOLD_GRANULE_LIMIT;
     if (!$value$plusargs("sources=%d", nsrc)) nsrc = 5;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("trace=%h", trace_block)) trace_block = 0;
@@ -1219,6 +1309,39 @@ module tb_ibc;
       foreach (sources[i]) admit_limit[sources[i]] = 8'(i == 0 ? admit_value : admit_value + i);
     end
     if (block_mode) admit_limit[sources[0]] = 8'd0;
+    for (int unsigned s = 0; s < NUM_SOURCES; s++) begin
+      hold_limit[s] = '{granule: HOLD_GRANULE_W'(HOLD_GRANULE_LIMIT), hdr: HOLD_HDR_W'(HOLD_HDR_LIMIT)};
+      req_limit[s]  = NUM_TAGS;
+      wr_limit[s]   = 0;
+      src_off[s]    = 0;
+      writes_only[s] = 0;
+    end
+    hold_limit[sources[0]] = '{granule: HOLD_GRANULE_W'(hold_gran_value),
+                               hdr: HOLD_HDR_W'(hold_hdr_value)};
+    if (pool_mode) begin
+      // every source blocked and held to its share of the granules while the pool fills
+      foreach (sources[i]) begin
+        admit_limit[sources[i]] = 8'd0;
+        wr_limit[sources[i]]    = IBC_GRANULES / sources.size();
+      end
+    end
+    if (iso_mode) begin
+      // the first source is held behind slow memory at its own end-to-end limits, and the
+      // limits of all sources sum to the pool and to the granules
+      admit_limit[sources[0]] = 8'd1;
+      req_limit[sources[0]]   = ISO_HELD_REQ;
+      wr_limit[sources[0]]    = ISO_HELD_WR;
+      writes_only[sources[0]] = iso_writes;
+      src_off[sources[0]]     = 1;
+      for (int unsigned i = 1; i < sources.size(); i++) begin
+        req_limit[sources[i]] = (IBC_HDR_ENTRIES - ISO_HELD_REQ) / (sources.size() - 1);
+        wr_limit[sources[i]]  = (IBC_GRANULES - ISO_HELD_WR) / (sources.size() - 1);
+      end
+      foreach (sources[i]) begin
+        hold_limit[sources[i]] = '{granule: HOLD_GRANULE_W'(wr_limit[sources[i]]),
+                                   hdr: HOLD_HDR_W'(req_limit[sources[i]])};
+      end
+    end
     hdr_credits    = IBC_HDR_ENTRIES;
     data_credits   = IBC_GRANULES;
     next_req.valid = 0;
@@ -1244,6 +1367,7 @@ module tb_ibc;
       open_items.delete();
       next_req.valid = 0;
       foreach (src_in_flight[i]) src_in_flight[i] = 0;
+      recount_open();
       repeat (3) @(posedge clk);
       foreach (mem_words[word_addr]) ref_words[word_addr] = mem_words[word_addr];
       foreach (ref_words[word_addr]) ref_words[word_addr] = mem_get(word_addr);
@@ -1287,6 +1411,7 @@ module tb_ibc;
         foreach (expected[key]) if (expected[key].old) keys.push_back(key);
         foreach (keys[i]) expected.delete(keys[i]);
       end
+      recount_open();
       outstanding_reads.delete();
       // the aborted write never happened, so the model adopts what memory holds for its block
       foreach (unknown_blocks[i]) begin
@@ -1300,6 +1425,74 @@ module tb_ibc;
       gen_paused = 0;
     end
 
+    if (pool_mode) begin
+      // every source is blocked until the peer has spent all header credits
+      int unsigned start;
+      int unsigned sent;
+      start = cycle;
+      while (hdr_credits != 0 && cycle - start < timeout_cycles) @(posedge clk);
+      repeat (500) @(posedge clk);
+      sent = generated - (next_req.valid ? 1 : 0);
+      $display("pool: %0d headers held, %0d credits left, %0d responses", sent, hdr_credits,
+               responses);
+      if (hdr_credits != 0) fail("the header pool never filled");
+      if (sent != IBC_HDR_ENTRIES) fail($sformatf("%0d headers sent into the pool", sent));
+      if (hdr_pulses != 0 || responses != 0) fail("a request left the pool while all were blocked");
+      foreach (sources[i]) begin
+        if (src_max_in_flight[sources[i]] != 0) fail("a blocked source reached local memory");
+      end
+      // blocking, because Verilator keeps only the last nonblocking write of this loop
+      foreach (sources[i]) admit_limit[sources[i]] = 8'd128;
+    end
+
+    if (iso_mode) begin
+      // throughput of the other sources without and with the held source sending at its limit
+      real rate_alone[MAX_SRC];
+      real rate_held[MAX_SRC];
+      int unsigned held_min;
+      int unsigned held_target;
+      int unsigned start;
+      int unsigned base[MAX_SRC];
+      held_target = iso_writes ? ISO_HELD_WR : ISO_HELD_REQ;
+      repeat (2000) @(posedge clk);
+      foreach (sources[i]) base[i] = rsp_count[sources[i]];
+      repeat (iso_window) @(posedge clk);
+      foreach (sources[i]) rate_alone[i] = real'(rsp_count[sources[i]] - base[i]) / iso_window;
+
+      src_off[sources[0]] = 0;
+      start = cycle;
+      while ((iso_writes ? wr_open[sources[0]] : req_open[sources[0]]) < held_target &&
+             cycle - start < timeout_cycles)
+      @(posedge clk);
+      if (cycle - start >= timeout_cycles) fail("the held source never reached its limit");
+      repeat (2000) @(posedge clk);
+      foreach (sources[i]) base[i] = rsp_count[sources[i]];
+      held_min = held_target;
+      repeat (iso_window) begin
+        @(posedge clk);
+        if ((iso_writes ? wr_open[sources[0]] : req_open[sources[0]]) < held_min)
+          held_min = iso_writes ? wr_open[sources[0]] : req_open[sources[0]];
+      end
+      foreach (sources[i]) rate_held[i] = real'(rsp_count[sources[i]] - base[i]) / iso_window;
+
+      $display("isolation: held source %0d at %0d of %0d open (lowest in window), %0d done",
+               sources[0], held_min, held_target, rsp_count[sources[0]]);
+      if (held_min + 1 < held_target) fail("the held source fell below its limit in the window");
+      for (int unsigned i = 1; i < sources.size(); i++) begin
+        real ratio;
+        ratio = (rate_alone[i] > 0.0) ? rate_held[i] / rate_alone[i] : 0.0;
+        $display("isolation: source %0d %0.4f requests per cycle alone, %0.4f beside the held source, ratio %0.3f",
+                 sources[i], rate_alone[i], rate_held[i], ratio);
+        if (rate_alone[i] == 0.0) fail("a streaming source completed nothing");
+        if (ratio < ISO_MIN_RATIO)
+          fail($sformatf("source %0d kept only %0.3f of its throughput", sources[i], ratio));
+      end
+
+      // stop new requests and let the held source drain
+      num_requests = generated;
+      admit_limit[sources[0]] <= 8'd128;
+    end
+
     if (block_mode) begin
       // a source at limit 0 is held while the others run, then drains when opened
       int unsigned start;
@@ -1311,6 +1504,9 @@ module tb_ibc;
         if (key / NUM_TAGS != sources[0]) fail("an open source was held behind a blocked one");
       end
       if (expected.size() == 0) fail("blocked source had no requests");
+      if (hold_set && excess_pulses != want_excess)
+        fail($sformatf("%0d hold excess events while blocked, want %0d", excess_pulses,
+                       want_excess));
       admit_limit[sources[0]] <= 8'd3;
     end
 
@@ -1352,6 +1548,19 @@ module tb_ibc;
           src_max_in_flight[sources[i]]
       );
       if (src_max_in_flight[sources[0]] != admit_value) fail("admission limit never reached");
+    end
+    $display("hold excess events %0d, first source sent %0d", excess_pulses, src0_sent);
+    if (hold_set && block_mode) begin
+      $display("hold excess events predicted %0d", want_excess);
+      if (want_excess == 0) fail("the hold limits were never passed");
+      if (excess_pulses != want_excess)
+        fail($sformatf("%0d hold excess events, want %0d", excess_pulses, want_excess));
+    end else if (hold_set) begin
+      if (excess_pulses == 0 || excess_pulses > src0_sent)
+        fail($sformatf("%0d hold excess events for %0d requests over the limit source",
+                       excess_pulses, src0_sent));
+    end else if (excess_pulses != 0) begin
+      fail($sformatf("%0d hold excess events with every source within its limits", excess_pulses));
     end
     if (bandwidth_mode) begin
       int unsigned first_idx;
