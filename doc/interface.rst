@@ -245,12 +245,6 @@ that does not match the address and length or leaves the 256-byte block, a ``has
 ``has_mask`` flag that does not fit the opcode, an atomic with an illegal size, operation or
 alignment, and a request whose data was cut off by a link reset. Both are counted.
 
-Each source node has an admission limit (``ADMIT_LIMIT``). A request is issued only while
-its source has fewer requests in flight than its limit, counting from issue until the
-response has been built; zero stops the source. A source that waits at its limit does not
-delay another source's requests at the scheduler, but its waiting requests keep their header
-buffer entries (see the known issues in the README).
-
 Local memory transactions use the following IDs and shapes:
 
 .. list-table::
@@ -281,6 +275,61 @@ answers OKAY with the original value. If the exclusive read is answered OKAY, lo
 has no exclusive support. The write is then issued as a normal write and never retried,
 because a retry would apply the operation twice, and the operation is atomic only against
 other traffic through this completer.
+
+Buffers and admission
+~~~~~~~~~~~~~~~~~~~~~
+
+Every arriving request takes one of 512 header entries. A request that carries data (a write
+or an atomic) also takes one of 128 write-data granules of 256 bytes. The request-header
+credits granted to the peer count header entries and the request-data credits count granules,
+so the completer never refuses a request. A header entry is freed, and its credit returned,
+when the request is issued to local memory. A granule is freed, and its credit returned, when
+its data has been read out toward local memory. The requests of one source wait in their own
+queue in arrival order.
+
+Each source node has an admission limit (``ADMIT_LIMIT``). A request is issued only while its
+source has fewer requests in flight than its limit, counting from issue until the response has
+been built. Zero stops the source. A source whose oldest waiting request is held at the
+admission limit or behind an address hazard delays no request of another source.
+
+Hold limits
+~~~~~~~~~~~
+
+The completer counts, for each source, the header entries and the granules that its requests
+hold. When a request arrives and its source, counting that request, holds more header entries
+than ``HOLD_LIMIT[s].HDR``, or the request carries data and its source holds more granules
+than ``HOLD_LIMIT[s].GRANULE``, the ``HOLD_EXCESS`` event is raised once for that request.
+Entries and granules freed in the cycle in which the request arrives count as freed. The
+request is still buffered and executed, because the peer sent it under credit and its space
+exists. The event is a protocol error of the peer. It shows that a requester did not keep the
+end-to-end limit by which the completer's buffers were divided.
+
+Isolation of sources
+~~~~~~~~~~~~~~~~~~~~
+
+Requesters keep an end-to-end limit per destination node (``DST_LIMIT[d].REQ`` for requests
+and ``DST_LIMIT[d].WRITE`` for write pieces), counted from tag allocation to the response. A
+request holds its header entry and granule only between its arrival and its response, so a
+source never holds more of them than its requester's limits allow. The completer isolates
+sources by these rules:
+
+* When the request limits of all requesters toward this node sum to at most 512 and their
+  write limits to at most 128, isolation is strict. A source that is stopped at its admission
+  limit or waits on slow local memory holds at most its own share. The rest covers the limits
+  of every other source, and their requests see the same buffer space, credits and scheduling
+  as if that source were absent. With ``HOLD_LIMIT`` set to each source's share, the
+  ``HOLD_EXCESS`` event does not occur.
+* A write holds its granule only until its data has been read out, so a source whose writes
+  flow holds fewer granules than its write limit. Its writes keep their granules while they
+  wait at the admission limit, behind a hazard, or for a local memory that does not take W
+  data. Write limits that sum to more than 128 therefore isolate only while no source's
+  writes wait.
+* Oversubscribed limits are allowed. A source can then hold header entries or granules that
+  the requests of other sources need, and those requests wait for credit at their requesters
+  until it frees them. A source still never delays another at the scheduler, and the
+  ``HOLD_EXCESS`` event names the requests that take a source past its ``HOLD_LIMIT``.
+* Local memory delays the transactions of one source on behalf of another only where they
+  share an AXI ID, as listed above.
 
 Ordering and conflicts
 ----------------------
@@ -342,6 +391,8 @@ Errors
      - DECERR response from the completer, counted
    * - request that cannot be parsed
      - SLVERR response, counted
+   * - request that takes its source past its ``HOLD_LIMIT``
+     - executed and answered as usual, with a ``HOLD_EXCESS`` event
    * - local memory answers SLVERR or DECERR
      - passed on in the response, with no data
    * - no response before ``TAG_TIMEOUT``
@@ -577,7 +628,7 @@ Credits
 -------
 
 Each side grants its peer four credit pools in its init flits: request headers (header
-buffer entries, default 128), request data (256-byte write-data granules, default 128),
+entries, default 512), request data (256-byte write-data granules, default 128),
 response headers (default 512) and response data (response granules, default 256). The
 grants are taken from the ``GRANT_*`` registers. A request takes one request-header credit
 and, when it carries data, one request-data credit; a response takes one response-header

@@ -46,10 +46,10 @@ module acg_ibc_freelist #(
   // prefetch entries left after this cycle's take, with the read that lands now
   assign kept = (PF_COUNT_W + 1)'(pf_count) + (PF_COUNT_W + 1)'(fetch_r) -
       (PF_COUNT_W + 1)'(take_recycled);
-  assign bypass = i_release && (kept < (PF_COUNT_W + 1)'(PREFETCH));
+  // the read is decided before the release, so a late release never reaches the read port
+  assign fetch = (stored_r != '0) && (kept < (PF_COUNT_W + 1)'(PREFETCH));
+  assign bypass = i_release && (kept + (PF_COUNT_W + 1)'(fetch) < (PF_COUNT_W + 1)'(PREFETCH));
   assign spill = i_release && !bypass;
-  assign fetch = (stored_r != '0) && (kept + (PF_COUNT_W + 1)'(bypass) <
-      (PF_COUNT_W + 1)'(PREFETCH));
 
   acg_ibc_fifo2 #(
       .WIDTH(IDX_W),

@@ -378,9 +378,10 @@ module acg_ibc_sched
 
   // links are written only behind a live tail, so a recycled entry is never relinked. the head
   // and the entry behind it are kept per source, and a pick from a source of three or more
-  // reads the link behind the new head, which lands before the source can be picked again.
+  // reads the link behind the new head, which lands before the source can be picked again. the
+  // read starts before a squash is known and is dropped when the pick is cancelled.
   assign link_wen   = i_enq_valid && enq_live;
-  assign link_ren   = fresh_update && (count_r[pk_src_r] > COUNT_W'(2));
+  assign link_ren   = pk_valid_r && pk_fresh_r && (count_r[pk_src_r] > COUNT_W'(2));
   assign link_raddr = second_r[pk_src_r];
 
   acg_ram_1r1w #(
@@ -401,7 +402,7 @@ module acg_ibc_sched
       fetch_r     <= 1'b0;
       fetch_src_r <= '0;
     end else begin
-      fetch_r     <= link_ren;
+      fetch_r     <= link_ren && !pk_cancel;
       fetch_src_r <= pk_src_r;
     end
   end
