@@ -156,9 +156,12 @@ Second review
    * - SR5
      - One throttled source fills the shared header buffer and blocks every other source.
      - high
-     - Open. The completer's admission limit does not bound buffered headers, so isolation
-       holds only within the shared credits.
-     - listed in the known issues
+     - Requesters limit their requests and write pieces in flight per destination, which is
+       not yet built. The completer's header pool has 512 entries, so limits that sum to the
+       pool and to the 128 granules isolate strictly, and a source past its ``HOLD_LIMIT``
+       raises ``HOLD_EXCESS``.
+     - ``ibc/isolation_held``, ``ibc/isolation_held_writes``, ``ibc/pool_fill``,
+       ``ibc/hold_hdr``, ``ibc/hold_granule``; the two-node test is not yet built
    * - SR6
      - A peer reset in the middle of a width change leaves the other side waiting for a joint
        lane acknowledge.

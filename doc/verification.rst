@@ -281,7 +281,7 @@ sources is stopped at an admission limit of 1 on a region of local memory that a
 requests and 32 writes open and the others 192 and 48 each, so the limits sum to the 512
 header entries and the 128 granules. The throughput of each streaming source is measured
 over 30,000 cycles with the held source silent and again while the held source stays at its
-limit, and the second figure must be at least 90% of the first. ``isolation_held_writes`` is
+limit, and the second figure must be within 10% of the first. ``isolation_held_writes`` is
 the same test with a held source that sends only writes. ``pool_fill`` blocks every source
 until all 512 request-header credits have been spent, checks that no request has left the
 completer, and then opens the sources. ``hold_hdr`` and ``hold_granule`` send requests from a

@@ -12,7 +12,7 @@ module tb_ibc;
   localparam int unsigned MAX_SRC = 8;
   localparam int unsigned HELD_REQ = 128;
   localparam int unsigned HELD_WR = 32;
-  localparam real HELD_MIN_RATIO = 0.9;
+  localparam real HELD_TOLERANCE = 0.1;
 
   typedef logic [BLOCK_CHUNKS-1:0][SLOT_W-1:0] block_data_t;
 
@@ -1569,8 +1569,8 @@ module tb_ibc;
         $display("held: source %0d %0.4f requests per cycle alone, %0.4f beside the held source, ratio %0.3f",
                  sources[i], rate_alone[i], rate_held[i], ratio);
         if (rate_alone[i] == 0.0) fail("a streaming source completed nothing");
-        if (ratio < HELD_MIN_RATIO)
-          fail($sformatf("source %0d kept only %0.3f of its throughput", sources[i], ratio));
+        if (ratio < 1.0 - HELD_TOLERANCE || ratio > 1.0 + HELD_TOLERANCE)
+          fail($sformatf("source %0d throughput changed by a factor of %0.3f", sources[i], ratio));
       end
 
       // stop new requests and let the held source drain
