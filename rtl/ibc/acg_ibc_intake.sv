@@ -36,8 +36,6 @@ module acg_ibc_intake
     output logic           [    IBC_GRANULE_W:0] o_gran_used
 );
 
-  localparam int unsigned LANE_W = $clog2(WORD_GROUPS);
-
   logic hdr_free_valid;
   logic [IBC_HDR_W-1:0] hdr_idx;
   logic gran_free_valid;
@@ -196,7 +194,7 @@ module acg_ibc_intake
   assign o_enq_entry   = hdr_idx;
   assign o_enq_granule = gran_idx;
 
-  // slot routing
+  // slot routing, one and-or select per lane so that no slot needs a demultiplexer
   always_comb begin
     beat_lanes    = '0;
     beat_data     = '0;
@@ -207,16 +205,20 @@ module acg_ibc_intake
       for (int unsigned slot = 0; slot < PAY_SLOTS; slot++) begin
         slot_info_t info;
         logic [SLOT_W-1:0] payload;
+        logic mine;
         info    = i_req_info[slot];
         payload = i_slots[slot*SLOT_W+:SLOT_W];
-        if (info.valid && (info.is_new == 1'(txn))) begin
-          if (info.last) beat_last[txn] = 1'b1;
-          if (info.is_mask) begin
-            beat_mask_hit[txn][info.chunk[0]] = 1'b1;
-            beat_mask[txn][info.chunk[0]] |= payload;
-          end else begin
-            beat_lanes[txn][info.chunk[CHUNK_W-1]][info.chunk[LANE_W-1:0]] = 1'b1;
-            beat_data[txn][info.chunk[CHUNK_W-1]][info.chunk[LANE_W-1:0]] |= payload;
+        mine    = info.valid && (info.is_new == 1'(txn));
+        beat_last[txn] |= mine && info.last;
+        for (int unsigned word = 0; word < 2; word++) begin
+          logic hit;
+          hit = mine && info.is_mask && (info.chunk[0] == 1'(word));
+          beat_mask_hit[txn][word] |= hit;
+          beat_mask[txn][word] |= payload & {SLOT_W{hit}};
+          for (int unsigned lane = 0; lane < WORD_GROUPS; lane++) begin
+            hit = mine && !info.is_mask && (info.chunk == CHUNK_W'(word * WORD_GROUPS + lane));
+            beat_lanes[txn][word][lane] |= hit;
+            beat_data[txn][word][lane] |= payload & {SLOT_W{hit}};
           end
         end
       end
