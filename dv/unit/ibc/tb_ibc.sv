@@ -369,6 +369,7 @@ module tb_ibc;
       if (expected[key].wr) wr_open[key/NUM_TAGS]++;
     end
   endfunction
+
   int unsigned kind_count[4];
   int unsigned broken_pct;
   int unsigned broken_sent;
@@ -413,15 +414,15 @@ module tb_ibc;
     txn         = '0;
     made_broken = 0;
     while (!src_ready(sources[src_turn])) src_turn = (src_turn + 1) % sources.size();
-    src         = sources[src_turn];
-    src_turn    = (src_turn + 1) % sources.size();
+    src      = sources[src_turn];
+    src_turn = (src_turn + 1) % sources.size();
     if (b2b_mode) src = sources[0];
     // tags are taken in turn, skipping those still open
-    while (expected.exists(key_of(src, tag_next[src]))) tag_next[src] = (tag_next[src] + 1) % NUM_TAGS;
-    tag           = tag_next[src];
-    tag_next[src] = (tag_next[src] + 1) % NUM_TAGS;
+    tag = tag_next[src];
+    while (expected.exists(key_of(src, tag))) tag = (tag + 1) % NUM_TAGS;
+    tag_next[src] = (tag + 1) % NUM_TAGS;
 
-    roll = $urandom_range(0, 99);
+    roll          = $urandom_range(0, 99);
     if (roll < pct_read) kind = 0;
     else if (roll < pct_read + pct_write) kind = 1;
     else if (roll < pct_read + pct_write + pct_atomic) kind = 2;
@@ -868,9 +869,10 @@ module tb_ibc;
   // the first source's region is the slow one when a slow latency is set
   function automatic int unsigned delay(input longint unsigned addr);
     int unsigned base;
-    base = (slow_lat != 0 && src_of(addr) == sources[0]) ? slow_lat : mem_latency;
-    return base + channel_of(addr) * channel_step +
-        ((mem_jitter != 0) ? $urandom_range(0, mem_jitter) : 0);
+    int unsigned jitter;
+    base   = (slow_lat != 0 && src_of(addr) == sources[0]) ? slow_lat : mem_latency;
+    jitter = (mem_jitter != 0) ? $urandom_range(0, mem_jitter) : 0;
+    return base + channel_of(addr) * channel_step + jitter;
   endfunction
 
   function automatic bit coin(input int unsigned pct);
@@ -1375,14 +1377,15 @@ module tb_ibc;
     end
     if (block_mode) admit_limit[sources[0]] = 8'd0;
     for (int unsigned s = 0; s < NUM_SOURCES; s++) begin
-      hold_limit[s] = '{granule: HOLD_GRANULE_W'(HOLD_GRANULE_LIMIT), hdr: HOLD_HDR_W'(HOLD_HDR_LIMIT)};
-      req_limit[s]  = (source_cap != 0) ? source_cap : NUM_TAGS;
-      wr_limit[s]   = 0;
-      src_off[s]    = 0;
-      writes_only[s] = 0;
+      hold_limit[s].granule = HOLD_GRANULE_W'(HOLD_GRANULE_LIMIT);
+      hold_limit[s].hdr     = HOLD_HDR_W'(HOLD_HDR_LIMIT);
+      req_limit[s]          = (source_cap != 0) ? source_cap : NUM_TAGS;
+      wr_limit[s]           = 0;
+      src_off[s]            = 0;
+      writes_only[s]        = 0;
     end
-    hold_limit[sources[0]] = '{granule: HOLD_GRANULE_W'(hold_gran_value),
-                               hdr: HOLD_HDR_W'(hold_hdr_value)};
+    hold_limit[sources[0]].granule = HOLD_GRANULE_W'(hold_gran_value);
+    hold_limit[sources[0]].hdr     = HOLD_HDR_W'(hold_hdr_value);
     if (pool_mode) begin
       // every source blocked and held to its share of the granules while the pool fills
       foreach (sources[i]) begin
@@ -1403,8 +1406,8 @@ module tb_ibc;
         wr_limit[sources[i]]  = (IBC_GRANULES - HELD_WR) / (sources.size() - 1);
       end
       foreach (sources[i]) begin
-        hold_limit[sources[i]] = '{granule: HOLD_GRANULE_W'(wr_limit[sources[i]]),
-                                   hdr: HOLD_HDR_W'(req_limit[sources[i]])};
+        hold_limit[sources[i]].granule = HOLD_GRANULE_W'(wr_limit[sources[i]]);
+        hold_limit[sources[i]].hdr     = HOLD_HDR_W'(req_limit[sources[i]]);
       end
     end
     hdr_credits    = IBC_HDR_ENTRIES;
@@ -1545,7 +1548,7 @@ module tb_ibc;
       foreach (sources[i]) rate_alone[i] = real'(rsp_count[sources[i]] - base[i]) / held_window;
 
       src_off[sources[0]] = 0;
-      start = cycle;
+      start               = cycle;
       while ((held_writes ? wr_open[sources[0]] : req_open[sources[0]]) < held_target &&
              cycle - start < timeout_cycles)
       @(posedge clk);
@@ -1560,13 +1563,13 @@ module tb_ibc;
       end
       foreach (sources[i]) rate_held[i] = real'(rsp_count[sources[i]] - base[i]) / held_window;
 
-      $display("held: source %0d at %0d of %0d open (lowest in window), %0d done",
-               sources[0], held_min, held_target, rsp_count[sources[0]]);
+      $display("held: source %0d at %0d of %0d open (lowest in window), %0d done", sources[0],
+               held_min, held_target, rsp_count[sources[0]]);
       if (held_min + 1 < held_target) fail("the held source fell below its limit in the window");
       for (int unsigned i = 1; i < sources.size(); i++) begin
         real ratio;
         ratio = (rate_alone[i] > 0.0) ? rate_held[i] / rate_alone[i] : 0.0;
-        $display("held: source %0d %0.4f requests per cycle alone, %0.4f beside the held source, ratio %0.3f",
+        $display("held: source %0d %0.4f requests per cycle alone, %0.4f beside, ratio %0.3f",
                  sources[i], rate_alone[i], rate_held[i], ratio);
         if (rate_alone[i] == 0.0) fail("a streaming source completed nothing");
         if (ratio < 1.0 - HELD_TOLERANCE || ratio > 1.0 + HELD_TOLERANCE)
@@ -1590,8 +1593,7 @@ module tb_ibc;
       end
       if (expected.size() == 0) fail("blocked source had no requests");
       if (hold_set && excess_pulses != want_excess)
-        fail($sformatf("%0d hold excess events while blocked, want %0d", excess_pulses,
-                       want_excess));
+        fail($sformatf("%0d hold events while blocked, want %0d", excess_pulses, want_excess));
       admit_limit[sources[0]] <= 8'd3;
     end
 
@@ -1642,8 +1644,7 @@ module tb_ibc;
         fail($sformatf("%0d hold excess events, want %0d", excess_pulses, want_excess));
     end else if (hold_set) begin
       if (excess_pulses == 0 || excess_pulses > src0_sent)
-        fail($sformatf("%0d hold excess events for %0d requests over the limit source",
-                       excess_pulses, src0_sent));
+        fail($sformatf("%0d hold events for %0d requests of the source", excess_pulses, src0_sent));
     end else if (excess_pulses != 0) begin
       fail($sformatf("%0d hold excess events with every source within its limits", excess_pulses));
     end
