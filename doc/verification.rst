@@ -391,6 +391,22 @@ source. The first source's mean read latency, from request header to response, m
 most 10% plus 5 cycles. A completer that issues every read on one ARID fails it, because
 local memory must then return the fast reads behind the slow ones.
 
+The testbench also plays the requesters' end-to-end limits, counting each source's requests
+and writes from the request header to the response. In ``isolation_held`` the first of three
+sources is stopped at an admission limit of 1 on a region of local memory that answers after
+2,000 cycles, while the other two stream reads and writes. The held source may have 128
+requests and 32 writes open and the others 192 and 48 each, so the limits sum to the 512
+header entries and the 128 granules. The throughput of each streaming source is measured
+over 30,000 cycles with the held source silent and again while the held source stays at its
+limit, and the second figure must be within 10% of the first. ``isolation_held_writes`` is
+the same test with a held source that sends only writes. ``pool_fill`` blocks every source
+until all 512 request-header credits have been spent, checks that no request has left the
+completer, and then opens the sources. ``hold_hdr`` and ``hold_granule`` send requests from a
+blocked source past a header limit of 24 or a granule limit of 6, and the number of
+``HOLD_EXCESS`` events must equal the number of requests that the testbench's own count puts
+over the limit. ``hold_open`` sets both limits of an unblocked source to 1, and its requests
+must still complete. In every other test no ``HOLD_EXCESS`` event may occur.
+
 Planted faults
 --------------
 
