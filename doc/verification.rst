@@ -270,7 +270,8 @@ and random initial state. A test passes when it ends with no error and prints
        sent at x1 by both nodes
    * - ``power``
      - 150,000 cycles of 256-byte reads and writes from both nodes at random intervals, 5% of
-       the x4 payload capacity in each direction, power manager at its reset settings
+       the x4 payload capacity in each direction, predictor and idle enabled on both nodes
+       with the other power registers at their reset values
      - each node at x1 or idle, by its PCS lanes, at least 80% of the cycles from the start
        of the traffic; ``STATUS.WIDTH`` equal to the lanes whenever no lane request is open;
        every wide register's enable active in at most 10% of the cycles
@@ -284,11 +285,11 @@ and random initial state. A test passes when it ends with no error and prints
        ``pm.agree`` dropped; then 40 requests per node and a forced return to x4
      - the change completes after the repeat, and the time is reported
    * - ``idle_wake``
-     - ``PM_WINDOW`` 256, no traffic until both nodes are idle, then one 256-byte read from
+     - predictor and idle enabled, ``PM_WINDOW`` 256, no traffic until both nodes are idle, then one 256-byte read from
        node A; again with the read from node B
      - the read is answered, and both nodes wake with 0001 on their own
    * - ``idle_race``
-     - ``PM_WINDOW`` 256; ten rounds in which node A sends a read or a write 0 to 250 cycles
+     - predictor and idle enabled, ``PM_WINDOW`` 256; ten rounds in which node A sends a read or a write 0 to 250 cycles
        after node B requests idle
      - every request is answered
    * - ``width_replay``

@@ -422,6 +422,8 @@
       lanes_start[0][k] = g_node[0].u_pcs.lane_cycles[k];
       lanes_start[1][k] = g_node[1].u_pcs.lane_cycles[k];
     end
+    // predictor and idle on at both sides, whatever their reset values
+    set_pm(pm_ctrl(1, 1, 0, WIDTH_IDLE), pm_ctrl(1, 1, 0, WIDTH_IDLE));
     offered_start[0] = offered_bytes[0];
     offered_start[1] = offered_bytes[1];
     start = cycle;
@@ -563,6 +565,7 @@
     bit reached;
     int unsigned window;
     window = plusarg_int("pm_window", 256);
+    set_pm(pm_ctrl(1, 1, 0, WIDTH_IDLE), pm_ctrl(1, 1, 0, WIDTH_IDLE));
     fork
       apb_write(0, REG_PM_WINDOW, window);
       apb_write(1, REG_PM_WINDOW, window);
@@ -612,6 +615,7 @@
     int unsigned offsets[$];
     window = plusarg_int("pm_window", 256);
     offsets = '{0, 30, 60, 80, 90, 100, 110, 130, 160, 250};
+    set_pm(pm_ctrl(1, 1, 0, WIDTH_IDLE), pm_ctrl(1, 1, 0, WIDTH_IDLE));
     fork
       apb_write(0, REG_PM_WINDOW, window);
       apb_write(1, REG_PM_WINDOW, window);
