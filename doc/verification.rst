@@ -503,9 +503,9 @@ best possible figure is 105.4 bytes per cycle.
 Each cycle of one-way channel delay adds one flit in flight at full rate, so the replay
 buffer covers a channel while fewer than 144 flits wait for their acknowledge. The largest
 such channel was found by running ``bandwidth_far`` at several delays. It is 131 cycles, where
-node B has at most 143 flits unacknowledged and reads reach 105.2 bytes per cycle. From 132
-cycles the buffer fills, and the target still holds up to 136 cycles (101.4 bytes per cycle)
-because of the margin between 94.1% and 90%, but not at 140 cycles (98.8 bytes per cycle).
+node B has at most 143 flits unacknowledged and reads reach 105.5 bytes per cycle. From 132
+cycles the buffer fills. The target still holds at 136 cycles (103.3 bytes per cycle) because
+of the margin between 94.1% and 90%, but not at 140 cycles (99.8 bytes per cycle).
 
 Figures
 -------

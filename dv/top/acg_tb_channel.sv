@@ -562,9 +562,11 @@ module acg_tb_channel
       if (init_drop_next != 0) begin
         init_drop_next--;
         drop = 1;
+        dup  = 0;
       end else if (init_dup_next != 0) begin
         init_dup_next--;
-        dup = 1;
+        drop = 0;
+        dup  = 1;
       end
     end
 
