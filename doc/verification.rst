@@ -138,7 +138,8 @@ simulation seed, so a test line always sees the same flits damaged.
      - a flit whose credit-return fields differ from those of the previous flit (or the
        previous payload flit) is damaged with a set probability
    * - malformed
-     - a fresh payload flit that carries a transaction of the chosen channel is given a slot
+     - a fresh payload flit that carries a transaction of the chosen channel (and opcode, if
+       one is chosen) is given a slot
        of kind 3, a data slot turned empty, or a transaction header that claims one data slot
        more or fewer than the slot map carries, and its CRC is computed again with zlib
        ``crc32``
@@ -452,6 +453,11 @@ and random initial state. A test passes when it ends with no error and prints
      - node B sets ``MALFORMED`` and ``LINK_DOWN`` and takes the link down, node A sets
        ``PEER_RESET``, the link comes up exactly once on each node, and every request is
        answered once with its result or SLVERR
+   * - ``malformed_read``
+     - as ``malformed_header`` with the header of a read request, which then claims one data
+       slot
+     - as ``malformed_header``; no request-data credit comes back for the data slot that the
+       header claims, so node A's pool stays within its grant
    * - ``malformed_no_timeout``
      - as ``malformed_header`` with a response header and the tag timeout off
      - as ``malformed_header``, so that no request can wait for a timeout

@@ -86,6 +86,7 @@ module acg_tb_channel
   int unsigned malform_mode;
   int unsigned malform_after;
   int unsigned malform_vc;
+  int unsigned malform_opcode;
 
   // what the aimed impairments hit
   int unsigned straddle_seen;
@@ -163,6 +164,7 @@ module acg_tb_channel
     malform_mode        = MALFORM_OFF;
     malform_after       = 0;
     malform_vc          = 2;
+    malform_opcode      = 16;
     straddle_seen       = 0;
     malformed_count     = 0;
     malformed_cycle     = NEVER;
@@ -466,7 +468,8 @@ module acg_tb_channel
       kind       = slot_kind(slot_map_of(beat0, beat1, beat_index), slot);
       starts     = pending == 0 && kind == SLOT_HEADER;
       if (starts) owner = header_at(beat0, beat1, beat_index, slot);
-      wanted = malform_vc > 1 || owner.vc == malform_vc[0];
+      wanted = (malform_vc > 1 || owner.vc == malform_vc[0]) &&
+          (malform_opcode > 15 || owner.opcode == OPCODE_W'(malform_opcode));
       case (malform_mode)
         MALFORM_KIND3: if (kind != SLOT_EMPTY && wanted) candidates.push_back(index);
         MALFORM_GAP:   if (kind == SLOT_DATA && wanted) candidates.push_back(index);

@@ -667,6 +667,7 @@
         writes_held = `ACG_TB_NODE_VALUE(sender, u_mgr.open_writes());
         `ACG_TB_ON_NODE(into, u_chan.malform_after = 2)
         `ACG_TB_ON_NODE(into, u_chan.malform_vc = plusarg_int("malform_vc", 2))
+        `ACG_TB_ON_NODE(into, u_chan.malform_opcode = plusarg_int("malform_opcode", 16))
         `ACG_TB_ON_NODE(into, u_chan.malform_mode = plusarg_int("malform", 1))
         while (`ACG_TB_NODE_VALUE(into, u_chan.malformed_count) == 0) @(posedge clk);
         fork
@@ -831,8 +832,9 @@
       "reset_alone_a", "reset_alone_b", "peer_reset_init_loss": test_reset_alone();
       "single_loss": test_single_loss();
       "bandwidth_far": test_bandwidth_far();
-      "malformed_kind", "malformed_gap", "malformed_header", "malformed_no_timeout",
-      "malformed_wready": test_malformed();
+      "malformed_kind", "malformed_gap", "malformed_header", "malformed_read",
+      "malformed_no_timeout", "malformed_wready":
+      test_malformed();
       "straddle_reset": test_straddle_reset();
       "soak_1", "soak_2", "soak_3": test_soak();
       "fixed_overlap": test_fixed_overlap();

@@ -1208,8 +1208,8 @@ module tb_top;
       "seq_wrap", "credit_loss", "credit_loss_payload", "tag_timeout", "compare_race",
           "compare_race_noexcl", "timeout_during_replay", "reset_alone_a", "reset_alone_b",
           "peer_reset_init_loss", "single_loss", "bandwidth_far", "malformed_kind",
-          "malformed_gap", "malformed_header", "malformed_no_timeout", "malformed_wready",
-          "straddle_reset", "soak_1", "soak_2", "soak_3", "fixed_overlap":
+          "malformed_gap", "malformed_header", "malformed_read", "malformed_no_timeout",
+          "malformed_wready", "straddle_reset", "soak_1", "soak_2", "soak_3", "fixed_overlap":
       run_link_test(test_name);
       "random", "flood", "link_errors": traffic_both(plusarg_int("traffic", 600));
       "atomics", "atomics_noexcl": test_atomics();
