@@ -351,7 +351,8 @@ Errors
    * - flit with a CRC error or the FEC flag
      - discarded and counted; recovered by replay (see *Link layer protocol*)
    * - flit contents that break the slot rules with a good CRC
-     - the transaction is dropped and counted
+     - link protocol error: the flit's payload is dropped, the error is logged and counted
+       (see *First-error log*), and the link goes down and is initialized again
    * - link down or peer reset
      - every outstanding request to the peer completes with SLVERR exactly once
 

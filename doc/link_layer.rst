@@ -174,9 +174,13 @@ A side that is up answers an init flit of the recorded epoch with a control flit
 nothing else. An init flit with any other epoch, 0 included, means that the peer was reset
 or took the link down. The side then takes the link down itself.
 
-When a side takes the link down, by this rule or by the replay limit, it increments its own
-epoch, keeps the recorded peer epoch and returns to initialization. Link-dependent state is
-dropped as follows:
+While a side is up, a good flit of unknown kind, or a payload or control flit whose epochs are
+not those of the session, is dropped and logged as malformed, and the link stays up. A
+malformed transaction stream found by the unpacker takes the link down.
+
+When a side takes the link down, by this rule, by the replay limit or for a malformed
+transaction stream, it increments its own epoch, keeps the recorded peer epoch and returns to
+initialization. Link-dependent state is dropped as follows:
 
 .. list-table::
    :header-rows: 1

@@ -17,8 +17,9 @@ and a write has no effect.
 Register map
 ------------
 
-Offsets are in bytes. Access types are RO (read-only), RW (read-write) and W1C (a one
-written to a bit clears it, a zero leaves it unchanged).
+Offsets are in bytes. Access types are RO (read-only), RW (read-write), W1C (a one
+written to a bit clears it, a zero leaves it unchanged) and WC (read-only, and a write of any
+value clears the register together with the rest of its log).
 
 .. list-table::
    :header-rows: 1
@@ -144,6 +145,30 @@ written to a bit clears it, a zero leaves it unchanged).
      - RW
      - 0
      - interrupt enable, same bit layout as ``IRQ_STATUS``
+   * - 0x200
+     - ``ERR_INFO.CAUSE``
+     - 3:0
+     - WC
+     - 0
+     - cause of the first malformed flit since the log was cleared, 0 while the log is empty
+   * - 0x200
+     - ``ERR_INFO.SLOT``
+     - 11:8
+     - WC
+     - 0
+     - slot of that flit, 1 to 7 in beat 0 and 8 to 14 in beat 1, or 0 for the link header
+   * - 0x200
+     - ``ERR_INFO.COUNT``
+     - 31:16
+     - WC
+     - 0
+     - malformed flits since the log was cleared, saturating at 65,535
+   * - 0x204 + 4w
+     - ``ERR_DATA[w]``
+     - 31:0
+     - WC
+     - 0
+     - bytes 4w to 4w+3 of that slot (w = 0 to 3)
    * - 0x100 + 4s
      - ``ADMIT_LIMIT[s]``
      - 7:0
@@ -188,7 +213,7 @@ written to a bit clears it, a zero leaves it unchanged).
      - mask of address bits 47:44
 
 Every other offset from 0x000 to 0xFFC answers ``PSLVERR``. The ranges 0x080 to 0x0FC and
-0x200 to 0x3FC are held for the counters and error logs.
+0x214 to 0x3FC are held for the counters and further error logs.
 
 Interrupts
 ----------
@@ -222,7 +247,7 @@ is also set in ``IRQ_ENABLE``. It follows a write to either register in the next
      - a response for a timed-out tag arrived and was dropped
    * - 5
      - ``MALFORMED``
-     - a received transaction could not be parsed
+     - a good flit was malformed (see *First-error log*)
 
 Address windows
 ---------------
@@ -233,3 +258,46 @@ A request that hits no window is answered with DECERR and never reaches the link
 word of a window takes effect in the cycle after its write. Software should clear
 ``ENABLE`` while it rewrites a window that is in use, to avoid matches on a half-written
 window.
+
+First-error log
+---------------
+
+A flit that passes its CRC but breaks the slot rules of the interface specification, or
+carries a header that cannot be parsed, is a link protocol error. The first one is kept in
+``ERR_INFO`` and ``ERR_DATA``, later ones only increment ``ERR_INFO.COUNT``, and every one
+sets ``IRQ_STATUS.MALFORMED``. A write of any value to ``ERR_INFO`` empties the log. A report
+in the same cycle as that write becomes the first entry of the new log. Within one flit the
+slots are checked in order, and the first slot that breaks a rule is reported with the first
+cause below that applies to it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Cause
+     - Slot
+   * - 1
+     - a slot of kind 3
+   * - 2
+     - a data slot that belongs to no transaction, including one past the last slot of a
+       transaction
+   * - 3
+     - an empty slot inside a transaction
+   * - 4
+     - a header inside a transaction
+   * - 5
+     - a second header of one channel in a beat
+   * - 6
+     - a header that cannot be parsed, either a response-channel header whose opcode is not a
+       response opcode or a header whose last chunk is below its first chunk while
+       ``has_data`` is set
+   * - 7
+     - the link header of a good flit of unknown kind, or of a payload or control flit whose
+       epochs are not those of the link session
+
+Causes 1 to 6 are found by the unpacker. The beat that holds the slot delivers nothing, no
+later beat is delivered, and the link is taken down and initialized again, so every request
+outstanding to the peer completes with SLVERR exactly once. A request header with an opcode
+outside the request set is not malformed, because it can be parsed, and the completer answers
+it with SLVERR. Cause 7 drops only that flit, which replay then recovers, and the link stays
+up.

@@ -18,6 +18,8 @@
 #define ACG_ATOMIC_RETRY_LIMIT      0x038u
 #define ACG_IRQ_STATUS              0x040u
 #define ACG_IRQ_ENABLE              0x044u
+#define ACG_ERR_INFO                0x200u
+#define ACG_ERR_DATA(w)             (0x204u + 4u * (w))
 #define ACG_ADMIT_LIMIT(s)          (0x100u + 4u * (s))
 #define ACG_WIN_BASE_LO(i)          (0x400u + 16u * (i))
 #define ACG_WIN_BASE_HI(i)          (0x404u + 16u * (i))
@@ -89,6 +91,25 @@
 #define ACG_IRQ_LATE_RESPONSE       (1u << 4)
 #define ACG_IRQ_MALFORMED           (1u << 5)
 #define ACG_IRQ_ALL                 0x0000003Fu
+
+/* ERR_INFO, first-error log; a write of any value to ERR_INFO clears the log */
+#define ACG_ERR_INFO_CAUSE_SHIFT    0u
+#define ACG_ERR_INFO_CAUSE_MASK     0x0000000Fu
+#define ACG_ERR_INFO_SLOT_SHIFT     8u
+#define ACG_ERR_INFO_SLOT_MASK      0x00000F00u
+#define ACG_ERR_INFO_COUNT_SHIFT    16u
+#define ACG_ERR_INFO_COUNT_MASK     0xFFFF0000u
+#define ACG_ERR_DATA_WORDS          4u
+
+/* ERR_INFO.CAUSE codes */
+#define ACG_ERR_NONE                0u
+#define ACG_ERR_SLOT_KIND           1u
+#define ACG_ERR_ORPHAN_DATA         2u
+#define ACG_ERR_EMPTY_IN_TXN        3u
+#define ACG_ERR_HEADER_IN_TXN       4u
+#define ACG_ERR_SECOND_HEADER       5u
+#define ACG_ERR_BAD_HEADER          6u
+#define ACG_ERR_LINK_HEADER         7u
 
 /* window registers; base and mask cover address bits 47:12 */
 #define ACG_WIN_ADDR_SHIFT          12u

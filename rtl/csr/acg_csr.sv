@@ -21,6 +21,7 @@ module acg_csr
     output window_t    [NUM_WINDOWS-1:0]              o_windows,
     output logic       [NUM_SOURCES-1:0][ADMIT_W-1:0] o_admit_limit,
     input  csr_event_t                                i_events,
+    input  err_report_t                               i_error,
     input  width_e                                    i_width,
     input  logic                                      i_link_up,
     input  logic                                      i_lanes_up,
@@ -36,6 +37,10 @@ module acg_csr
   localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 12'h008;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 12'h040;
   localparam logic [APB_ADDR_W-1:0] ADDR_ADMIT = 12'h100;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ERR_INFO = 12'h200;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ERR_DATA = 12'h204;
+  localparam int unsigned ERR_WORDS = SLOT_W / APB_DATA_W;
+  localparam int unsigned ERR_COUNT_W = 16;
   localparam logic [APB_ADDR_W-1:0] ADDR_WIN = 12'h400;
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4143_0100;
 
@@ -124,6 +129,12 @@ module acg_csr
   logic     [      IRQ_W-1:0]                                  irq_set;
   logic     [      IRQ_W-1:0]                                  irq_clear;
   logic     [NUM_SOURCES-1:0][    ADMIT_W-1:0]                 admit_r;
+  err_cause_e                                                  err_cause_r;
+  logic     [FLIT_SLOT_W-1:0]                                  err_slot_r;
+  logic     [ERR_COUNT_W-1:0]                                  err_count_r;
+  logic     [  ERR_WORDS-1:0][ APB_DATA_W-1:0]                 err_data_r;
+  logic                                                        err_clear;
+  logic                                                        in_err_data;
 
   logic     [NUM_WINDOWS-1:0][WIN_FIELD_W-1:0]                 win_base_r;
   logic     [NUM_WINDOWS-1:0][WIN_FIELD_W-1:0]                 win_mask_r;
@@ -173,6 +184,14 @@ module acg_csr
       end
       if (word_addr == ADDR_IRQ_STATUS) begin
         read_word = APB_DATA_W'(irq_status_r);
+        read_hit  = 1'b1;
+      end
+      if (word_addr == ADDR_ERR_INFO) begin
+        read_word = {err_count_r, 4'b0000, err_slot_r, 4'b0000, err_cause_r};
+        read_hit  = 1'b1;
+      end
+      if (in_err_data) begin
+        read_word = err_data_r[$clog2(ERR_WORDS)'((word_addr - ADDR_ERR_DATA) >> 2)];
         read_hit  = 1'b1;
       end
     end
@@ -229,6 +248,33 @@ module acg_csr
   end
 
   assign o_irq = |(irq_status_r & rw_r[R_IRQ_ENABLE][IRQ_W-1:0]);
+
+  // first-error log, cleared by any write to ERR_INFO; a report in the cycle of the clear is
+  // kept as the first of the new log
+  assign in_err_data = (word_addr >= ADDR_ERR_DATA) &&
+      (word_addr < ADDR_ERR_DATA + APB_ADDR_W'(4 * ERR_WORDS));
+  assign err_clear = write_access && (word_addr == ADDR_ERR_INFO);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_cause_r <= CAUSE_NONE;
+      err_slot_r  <= '0;
+      err_count_r <= '0;
+      err_data_r  <= '0;
+    end else begin
+      if (i_error.valid && (err_clear || (err_cause_r == CAUSE_NONE))) begin
+        err_cause_r <= i_error.cause;
+        err_slot_r  <= i_error.slot;
+        err_data_r  <= i_error.data;
+      end else if (err_clear) begin
+        err_cause_r <= CAUSE_NONE;
+        err_slot_r  <= '0;
+        err_data_r  <= '0;
+      end
+      if (err_clear) err_count_r <= ERR_COUNT_W'(i_error.valid);
+      else if (i_error.valid && (err_count_r != '1)) err_count_r <= err_count_r + 1'b1;
+    end
+  end
 
   // admission limits
   for (genvar source = 0; source < NUM_SOURCES; source++) begin : g_admit

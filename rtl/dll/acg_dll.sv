@@ -39,6 +39,9 @@ module acg_dll
     output pm_fields_t                o_pm_rx,
     output logic                      o_tx_quiet,
     input  logic                      i_store_busy,
+    // unpacker
+    input  err_report_t               i_rx_error,
+    output err_report_t               o_error,
     // registers, some fields of which belong to other units
     // verilator lint_off UNUSEDSIGNAL
     input  csr_cfg_t                  i_cfg,
@@ -47,59 +50,61 @@ module acg_dll
 );
 
   // link state
-  logic                    link_up;
-  logic                    flush;
-  logic      [EPOCH_W-1:0] epoch;
-  logic      [EPOCH_W-1:0] rec_epoch;
-  logic                    init_req;
-  logic                    init_sent;
-  logic                    answer;
-  logic                    peer_reset;
-  logic                    link_down;
-  logic                    accept;
-  logic                    malformed;
-  logic                    malformed_r;
-  logic                    quiet_r;
-  logic      [       15:0] quiet_timer_r;
-  logic                    rx_open_r;
-  logic                    rx_open;
-  logic                    rx_valid;
+  logic                      link_up;
+  logic                      flush;
+  logic        [EPOCH_W-1:0] epoch;
+  logic        [EPOCH_W-1:0] rec_epoch;
+  logic                      init_req;
+  logic                      init_sent;
+  logic                      answer;
+  logic                      peer_reset;
+  logic                      link_down;
+  logic                      replay_down;
+  logic                      protocol_down;
+  logic                      accept;
+  logic                      malformed;
+  err_report_t               header_error_r;
+  logic                      quiet_r;
+  logic        [       15:0] quiet_timer_r;
+  logic                      rx_open_r;
+  logic                      rx_open;
+  logic                      rx_valid;
 
   // receive side
-  logic                    flit_valid;
-  logic                    hdr_valid;
-  logic                    hdr_accept;
+  logic                      flit_valid;
+  logic                      hdr_valid;
+  logic                      hdr_accept;
   // only the ack, nak, credit, pm and kind fields of a received header are used here
   // verilator lint_off UNUSEDSIGNAL
-  link_hdr_t               hdr;
-  link_hdr_t               flit_hdr;
+  link_hdr_t                 hdr;
+  link_hdr_t                 flit_hdr;
   // verilator lint_on UNUSEDSIGNAL
-  logic      [  SEQ_W-1:0] ack;
-  logic      [  NAK_W-1:0] nak_count;
-  logic                    nak_wait;
-  logic                    ack_force;
-  logic                    crc_error;
-  logic                    nak_event;
+  logic        [  SEQ_W-1:0] ack;
+  logic        [  NAK_W-1:0] nak_count;
+  logic                      nak_wait;
+  logic                      ack_force;
+  logic                      crc_error;
+  logic                      nak_event;
 
   // replay store
-  logic                    store_write;
-  logic                    store_last;
-  pay_beat_t               store_data;
-  logic      [  SEQ_W-1:0] next_seq;
-  logic                    store_full;
-  logic                    store_empty;
-  logic                    boundary;
-  logic                    replay_busy;
-  logic                    replay_running;
-  logic                    replay_valid;
-  pay_beat_t               replay_word;
-  logic      [  SEQ_W-1:0] replay_seq;
-  logic                    replay_pop;
-  logic                    replay_event;
+  logic                      store_write;
+  logic                      store_last;
+  pay_beat_t                 store_data;
+  logic        [  SEQ_W-1:0] next_seq;
+  logic                      store_full;
+  logic                      store_empty;
+  logic                      boundary;
+  logic                      replay_busy;
+  logic                      replay_running;
+  logic                      replay_valid;
+  pay_beat_t                 replay_word;
+  logic        [  SEQ_W-1:0] replay_seq;
+  logic                      replay_pop;
+  logic                      replay_event;
 
-  logic                    ev_payload;
-  logic                    ev_control;
-  logic                    ev_init;
+  logic                      ev_payload;
+  logic                      ev_control;
+  logic                      ev_init;
 
   assign flush    = !link_up;
 
@@ -201,8 +206,12 @@ module acg_dll
       .i_word_pop      (replay_pop),
       .i_word_last     (boundary),
       .o_replay        (replay_event),
-      .o_link_down     (link_down)
+      .o_link_down     (replay_down)
   );
+
+  // a malformed transaction stream takes the link down, like a run of failed replays
+  assign protocol_down = i_rx_error.valid && link_up;
+  assign link_down     = replay_down || protocol_down;
 
   acg_dll_tx u_tx (
       .i_clk           (i_clk),
@@ -261,10 +270,21 @@ module acg_dll
   assign o_link_up       = link_up;
   assign o_epoch         = epoch;
 
+  // a good flit whose link header is not of this session is dropped and reported
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) malformed_r <= 1'b0;
-    else malformed_r <= malformed;
+    if (!i_rst_n) header_error_r.valid <= 1'b0;
+    else header_error_r.valid <= malformed;
   end
+
+  always_ff @(posedge i_clk) begin
+    if (malformed) begin
+      header_error_r.cause <= CAUSE_LINK_HEADER;
+      header_error_r.slot  <= '0;
+      header_error_r.data  <= flit_hdr;
+    end
+  end
+
+  assign o_error = i_rx_error.valid ? i_rx_error : header_error_r;
 
   // counter pulses
   always_comb begin
@@ -280,7 +300,7 @@ module acg_dll
     o_events.replay          = replay_event;
     o_events.link_down       = link_down;
     o_events.peer_reset      = peer_reset;
-    o_events.malformed       = malformed_r;
+    o_events.malformed       = o_error.valid;
   end
 
 `ifndef SYNTHESIS

@@ -70,7 +70,7 @@ module acg_dll_replay
   logic                       issued_r;
   logic      [          17:0] timer_r;
   logic      [          17:0] timer_limit;
-  logic                       timer_run;
+  logic                       timer_on;
   logic                       timeout;
   logic      [           7:0] attempts_r;
   logic                       give_up;
@@ -145,11 +145,12 @@ module acg_dll_replay
 
   // A nak whose own ack frees every flit starts nothing. The nak repeat can race the commit
   // of the replayed flit, and the flit that carries both needs no further replay.
-  assign timer_run = i_link_up && i_lanes_up && !o_empty && !o_busy;
-  assign timeout   = timer_run && (i_replay_timeout != '0) && (timer_r >= timer_limit);
-  assign trigger   = timeout || (nak_change_r && !acked_all);
-  assign start     = pending_r && i_boundary && !i_write;
-  assign give_up   = trigger && (i_replay_limit != '0) && (attempts_r >= i_replay_limit);
+  // the timeout holds while the lanes retrain, because nothing can be acked meanwhile
+  assign timer_on = i_link_up && !o_empty && !o_busy;
+  assign timeout  = timer_on && i_lanes_up && (i_replay_timeout != '0) && (timer_r >= timer_limit);
+  assign trigger  = timeout || (nak_change_r && !acked_all);
+  assign start    = pending_r && i_boundary && !i_write;
+  assign give_up  = trigger && (i_replay_limit != '0) && (attempts_r >= i_replay_limit);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -158,8 +159,8 @@ module acg_dll_replay
       attempts_r <= '0;
     end else begin
       if (i_peer_valid) peer_nak_r <= i_peer_nak;
-      if (!timer_run || progress || timeout) timer_r <= '0;
-      else timer_r <= timer_r + 1'b1;
+      if (!timer_on || progress || timeout) timer_r <= '0;
+      else if (i_lanes_up) timer_r <= timer_r + 1'b1;
       if (progress) attempts_r <= '0;
       else if (start && !o_empty && (attempts_r != '1)) attempts_r <= attempts_r + 1'b1;
     end

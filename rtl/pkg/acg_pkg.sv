@@ -241,6 +241,28 @@ package acg_pkg;
 
   typedef slot_info_t [PAY_SLOTS-1:0] slot_info_vec_t;
 
+  // causes of a malformed flit, in the first-error log
+  typedef enum logic [3:0] {
+    CAUSE_NONE         = 4'd0,
+    CAUSE_SLOT_KIND    = 4'd1,
+    CAUSE_ORPHAN_DATA  = 4'd2,
+    CAUSE_EMPTY_IN_TXN = 4'd3,
+    CAUSE_HEADER_IN_TXN = 4'd4,
+    CAUSE_SECOND_HEADER = 4'd5,
+    CAUSE_BAD_HEADER   = 4'd6,
+    CAUSE_LINK_HEADER  = 4'd7
+  } err_cause_e;
+
+  localparam int unsigned FLIT_SLOT_W = 4;
+
+  // one malformed-flit report: the cause, the flit slot (0 for the link header) and its bytes
+  typedef struct packed {
+    logic                   valid;
+    err_cause_e             cause;
+    logic [FLIT_SLOT_W-1:0] slot;
+    logic [SLOT_W-1:0]      data;
+  } err_report_t;
+
   // outbound piece registered with the reorder unit at tag allocation
   typedef struct packed {
     logic [AXI_ID_MAX_W-1:0] id;

@@ -18,7 +18,7 @@ module acg_rxu
     input  logic                       i_credit_rsp_data,
     output credit_vec_t                o_credit_cum,
     input  logic                       i_link_reset,
-    output logic                       o_malformed
+    output err_report_t                o_error
 );
 
   localparam int unsigned NUM_VC = 2;
@@ -26,13 +26,13 @@ module acg_rxu
   localparam int unsigned LEN_W = $clog2(TXN_SLOTS + 1);
   localparam int unsigned INDEX_W = LEN_W + 1;
   localparam int unsigned NMASK_W = $clog2(MASK_SLOTS + 1);
+  localparam int unsigned SLOT_INDEX_W = $clog2(PAY_SLOTS);
 
   typedef logic [LEN_W-1:0] len_t;
   typedef logic [INDEX_W-1:0] index_t;
 
   // transaction that owns the following data slots
   typedef struct packed {
-    logic               live;
     logic               vc;
     logic [NMASK_W-1:0] nmask;
     logic [CHUNK_W-1:0] first;
@@ -50,36 +50,37 @@ module acg_rxu
     return len;
   endfunction
 
-  function automatic logic header_ok(input logic vc, input logic [OPCODE_W-1:0] opcode,
-                                     input logic has_data, input logic [CHUNK_W-1:0] first_chunk,
-                                     input logic [CHUNK_W-1:0] last_chunk);
+  // A request is framed by its flags alone, and the completer answers one it cannot serve.
+  // A response must carry a response opcode, because nothing could answer it.
+  function automatic logic header_parses(
+      input logic vc, input logic [OPCODE_W-1:0] opcode, input logic has_data,
+      input logic [CHUNK_W-1:0] first_chunk, input logic [CHUNK_W-1:0] last_chunk);
     logic opcode_ok;
-    if (vc == VC_REQ) begin
-      opcode_ok = (opcode <= OP_ATOMIC_COMPARE);
-    end else begin
-      opcode_ok = (opcode == OP_READ_RESP) || (opcode == OP_WRITE_RESP) ||
-          (opcode == OP_ATOMIC_RESP);
-    end
+    opcode_ok = (vc == VC_REQ) || (opcode == OP_READ_RESP) || (opcode == OP_WRITE_RESP) ||
+        (opcode == OP_ATOMIC_RESP);
     return opcode_ok && (!has_data || (last_chunk >= first_chunk));
   endfunction
 
-  owner_t                         carry_r;
-  owner_t                         carry_nxt;
-  txn_hdr_t       [PAY_SLOTS-1:0] slot_hdr;
-  slot_kind_e     [PAY_SLOTS-1:0] slot_kind_in;
-  logic           [PAY_SLOTS-1:0] slot_hdr_ok;
-  len_t           [PAY_SLOTS-1:0] slot_len;
-  logic           [PAY_SLOTS-1:0] hdr_take;
-  logic           [   NUM_VC-1:0] hdr_any;
-  txn_hdr_t       [   NUM_VC-1:0] hdr_sel;
-  slot_info_vec_t [   NUM_VC-1:0] info_nxt;
-  logic                           malformed;
+  owner_t                            carry_r;
+  owner_t                            carry_nxt;
+  txn_hdr_t       [   PAY_SLOTS-1:0] slot_hdr;
+  slot_kind_e     [   PAY_SLOTS-1:0] slot_kind_in;
+  logic           [   PAY_SLOTS-1:0] slot_hdr_ok;
+  len_t           [   PAY_SLOTS-1:0] slot_len;
+  logic           [   PAY_SLOTS-1:0] hdr_take;
+  logic           [      NUM_VC-1:0] hdr_any;
+  txn_hdr_t       [      NUM_VC-1:0] hdr_sel;
+  slot_info_vec_t [      NUM_VC-1:0] info_nxt;
+  err_cause_e     [   PAY_SLOTS-1:0] slot_error;
+  logic                              beat_bad;
+  err_cause_e                        first_cause;
+  logic           [SLOT_INDEX_W-1:0] first_slot;
 
   // header decode, every slot in parallel
   for (genvar slot = 0; slot < PAY_SLOTS; slot++) begin : g_decode
     assign slot_kind_in[slot] = slot_kind_e'(slot_kind(i_rx.map, slot));
     assign slot_hdr[slot] = txn_hdr_t'(pay_slot(i_rx.slots, slot));
-    assign slot_hdr_ok[slot] = header_ok(
+    assign slot_hdr_ok[slot] = header_parses(
         slot_hdr[slot].vc,
         slot_hdr[slot].opcode,
         slot_hdr[slot].has_data,
@@ -97,39 +98,33 @@ module acg_rxu
   // slot indices come from a base, so no count ripples along the beat
   always_comb begin
     owner_t              owner;
-    logic                broken;
-    logic                is_new;
     logic   [NUM_VC-1:0] seen;
+    logic                is_new;
     index_t              index;
     logic                open;
-    logic                done;
 
-    owner     = carry_r;
-    broken    = 1'b0;
-    is_new    = 1'b0;
-    seen      = '0;
-    malformed = 1'b0;
-    hdr_take  = '0;
-    info_nxt  = '0;
+    owner      = carry_r;
+    seen       = '0;
+    is_new     = 1'b0;
+    hdr_take   = '0;
+    info_nxt   = '0;
+    slot_error = {PAY_SLOTS{CAUSE_NONE}};
 
     for (int unsigned slot = 0; slot < PAY_SLOTS; slot++) begin
       index = owner.base + INDEX_W'(slot);
-      open  = owner.live && !broken && (index < INDEX_W'(owner.len));
-      done  = owner.live && !broken && !(index < INDEX_W'(owner.len));
+      open  = (index < INDEX_W'(owner.len));
       unique case (slot_kind_in[slot])
         SLOT_HEADER: begin
-          // a bad header, a second one of its channel or one that cuts the open
-          // transaction short is dropped with its slots
-          hdr_take[slot]          = slot_hdr_ok[slot] && !seen[slot_hdr[slot].vc] && !open;
-          malformed               = malformed || !hdr_take[slot];
+          if (open) slot_error[slot] = CAUSE_HEADER_IN_TXN;
+          else if (!slot_hdr_ok[slot]) slot_error[slot] = CAUSE_BAD_HEADER;
+          else if (seen[slot_hdr[slot].vc]) slot_error[slot] = CAUSE_SECOND_HEADER;
+          hdr_take[slot]          = !open && slot_hdr_ok[slot] && !seen[slot_hdr[slot].vc];
           seen[slot_hdr[slot].vc] = 1'b1;
-          owner.live              = hdr_take[slot];
           owner.vc                = slot_hdr[slot].vc;
           owner.nmask             = slot_hdr[slot].has_mask ? NMASK_W'(MASK_SLOTS) : '0;
           owner.first             = slot_hdr[slot].first_chunk;
           owner.len               = slot_len[slot];
           owner.base              = INDEX_W'(0) - INDEX_W'(slot);
-          broken                  = 1'b0;
           is_new                  = 1'b1;
         end
         SLOT_DATA: begin
@@ -141,19 +136,14 @@ module acg_rxu
                 CHUNK_W'(index - INDEX_W'(1)) :
                 owner.first + CHUNK_W'(index - INDEX_W'(1) - INDEX_W'(owner.nmask));
             info_nxt[owner.vc][slot].last = (index == INDEX_W'(owner.len) - INDEX_W'(1));
+          end else begin
+            slot_error[slot] = CAUSE_ORPHAN_DATA;
           end
-          malformed = malformed || done;
         end
         SLOT_EMPTY: begin
-          if (open) begin
-            malformed = 1'b1;
-            broken    = 1'b1;
-          end
+          if (open) slot_error[slot] = CAUSE_EMPTY_IN_TXN;
         end
-        default: begin
-          malformed = 1'b1;
-          broken    = 1'b1;
-        end
+        default: slot_error[slot] = CAUSE_SLOT_KIND;
       endcase
     end
 
@@ -161,11 +151,23 @@ module acg_rxu
     index          = owner.base + INDEX_W'(PAY_SLOTS);
     carry_nxt      = owner;
     carry_nxt.base = index;
-    if (!owner.live || broken) begin
-      carry_nxt.live = 1'b0;
-    end else if (!(index < INDEX_W'(owner.len))) begin
+    if (!(index < INDEX_W'(owner.len))) begin
       carry_nxt.len  = '0;
       carry_nxt.base = '0;
+    end
+  end
+
+  // first broken slot
+  always_comb begin
+    beat_bad    = 1'b0;
+    first_cause = CAUSE_NONE;
+    first_slot  = '0;
+    for (int slot = PAY_SLOTS - 1; slot >= 0; slot--) begin
+      if (slot_error[slot] != CAUSE_NONE) begin
+        beat_bad    = 1'b1;
+        first_cause = slot_error[slot];
+        first_slot  = SLOT_INDEX_W'(slot);
+      end
     end
   end
 
@@ -183,43 +185,58 @@ module acg_rxu
 
   // registered outputs
   logic                             beat_in;
+  logic                             beat_ok;
+  logic                             halt_r;
+  logic                             second_r;
   logic           [     NUM_VC-1:0] hdr_valid_r;
   txn_hdr_t       [     NUM_VC-1:0] hdr_r;
   slot_info_vec_t [     NUM_VC-1:0] info_r;
   logic           [      PAY_W-1:0] slots_r;
-  logic                             malformed_r;
+  err_report_t                      error_r;
   credit_vec_t                      credit_cum_r;
   logic           [NUM_CREDITS-1:0] credit_pulse;
 
-  assign beat_in = i_rx_valid && !i_link_reset;
+  // A broken beat delivers nothing, and nothing more is delivered until the link layer has
+  // taken the link down, because the framing of every later slot is in doubt.
+  assign beat_in = i_rx_valid && !i_link_reset && !halt_r;
+  assign beat_ok = beat_in && !beat_bad;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      carry_r     <= '{live: 1'b1, default: '0};
-      hdr_valid_r <= '0;
-      info_r      <= '0;
-      malformed_r <= 1'b0;
-    end else if (i_link_reset) begin
-      carry_r     <= '{live: 1'b1, default: '0};
-      hdr_valid_r <= '0;
-      info_r      <= '0;
-      malformed_r <= 1'b0;
+    if (!i_rst_n || i_link_reset) begin
+      carry_r       <= '0;
+      halt_r        <= 1'b0;
+      second_r      <= 1'b0;
+      hdr_valid_r   <= '0;
+      info_r        <= '0;
+      error_r.valid <= 1'b0;
     end else begin
-      if (beat_in) carry_r <= carry_nxt;
-      hdr_valid_r <= beat_in ? hdr_any : '0;
-      info_r      <= beat_in ? info_nxt : '0;
-      malformed_r <= beat_in && malformed;
+      if (beat_ok) carry_r <= carry_nxt;
+      if (beat_in && beat_bad) halt_r <= 1'b1;
+      if (i_rx_valid) second_r <= !second_r;
+      hdr_valid_r   <= beat_ok ? hdr_any : '0;
+      info_r        <= beat_ok ? info_nxt : '0;
+      error_r.valid <= beat_in && beat_bad;
     end
   end
 
   for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_hdr
     always_ff @(posedge i_clk) begin
-      if (beat_in && hdr_any[vc]) hdr_r[vc] <= hdr_sel[vc];
+      if (beat_ok && hdr_any[vc]) hdr_r[vc] <= hdr_sel[vc];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (beat_in) slots_r <= i_rx.slots;
+    if (beat_ok) slots_r <= i_rx.slots;
+  end
+
+  // report of the first broken slot, numbered within the flit
+  always_ff @(posedge i_clk) begin
+    if (beat_in && beat_bad) begin
+      error_r.cause <= first_cause;
+      error_r.slot  <= FLIT_SLOT_W'(first_slot) + (second_r ? FLIT_SLOT_W'(PAY_SLOTS + 1) :
+          FLIT_SLOT_W'(1));
+      error_r.data <= pay_slot(i_rx.slots, 32'(first_slot));
+    end
   end
 
   // credit returns
@@ -246,7 +263,7 @@ module acg_rxu
   assign o_rsp_info      = info_r[VC_RSP];
   assign o_slots         = slots_r;
   assign o_credit_cum    = credit_cum_r;
-  assign o_malformed     = malformed_r;
+  assign o_error         = error_r;
 
 `ifndef SYNTHESIS
   logic [PAY_SLOTS-1:0] both_channels;
@@ -258,12 +275,16 @@ module acg_rxu
   assert property (@(posedge i_clk) disable iff (!i_rst_n) both_channels == '0);
   a_carry_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      carry_r.live |-> carry_r.base < INDEX_W'(carry_r.len) ||
-      (carry_r.len == '0 && carry_r.base == '0));
+      carry_r.base < INDEX_W'(carry_r.len) || (carry_r.len == '0 && carry_r.base == '0));
   a_info_needs_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
-      beat_in
-  ) |-> info_r == '0 && hdr_valid_r == '0 && !malformed_r);
+      beat_ok
+  ) |-> info_r == '0 && hdr_valid_r == '0);
+  a_error_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) error_r.valid |-> halt_r);
+  a_error_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      error_r.valid |-> error_r.cause != CAUSE_NONE && error_r.cause != CAUSE_LINK_HEADER);
 `endif
 
 endmodule

@@ -196,7 +196,8 @@ module acg_core
   txn_hdr_t rsp_hdr;
   slot_info_vec_t rsp_info;
   logic [PAY_W-1:0] rx_slots;
-  logic malformed;
+  err_report_t rx_error;
+  err_report_t link_error;
 
   // credits
   logic credit_req_hdr;
@@ -420,7 +421,7 @@ module acg_core
       .i_credit_rsp_data(credit_rsp_data),
       .o_credit_cum     (own_credit_cum),
       .i_link_reset     (link_reset),
-      .o_malformed      (malformed)
+      .o_error          (rx_error)
   );
 
   acg_dll u_dll (
@@ -455,6 +456,8 @@ module acg_core
       .o_pm_rx        (pm_rx),
       .o_tx_quiet     (tx_quiet),
       .i_store_busy   (ibc_store_busy),
+      .i_rx_error     (rx_error),
+      .o_error        (link_error),
       .i_cfg          (cfg),
       .o_events       (dll_events)
   );
@@ -486,7 +489,7 @@ module acg_core
     events.late_response = rob_late_rsp;
     events.decerr_tx = ibc_decerr || ore_decerr;
     events.slverr_tx = ibc_slverr;
-    events.malformed = dll_events.malformed || malformed;
+    events.malformed = dll_events.malformed;
   end
 
   acg_csr u_csr (
@@ -506,6 +509,7 @@ module acg_core
       .o_windows    (windows),
       .o_admit_limit(admit_limit),
       .i_events     (events),
+      .i_error      (link_error),
       .i_width      (width),
       .i_link_up    (link_up),
       .i_lanes_up   (lanes_up),

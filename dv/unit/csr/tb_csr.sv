@@ -6,12 +6,15 @@ module tb_csr;
   localparam int unsigned IRQ_STATUS_ADDR = 'h040;
   localparam int unsigned IRQ_ENABLE_ADDR = 'h044;
   localparam int unsigned STATUS_ADDR = 'h008;
+  localparam int unsigned ERR_INFO_ADDR = 'h200;
+  localparam int unsigned ERR_DATA_ADDR = 'h204;
 
   typedef enum {
     KIND_CONST,
     KIND_STATUS,
     KIND_RW,
-    KIND_W1C
+    KIND_W1C,
+    KIND_LOG
   } reg_kind_e;
 
   typedef struct {
@@ -37,6 +40,7 @@ module tb_csr;
   window_t [NUM_WINDOWS-1:0] windows;
   logic [NUM_SOURCES-1:0][ADMIT_W-1:0] admit_limit;
   csr_event_t events = '0;
+  err_report_t error_in = '0;
   width_e width = WIDTH_IDLE;
   logic link_up = 1'b0;
   logic lanes_up = 1'b0;
@@ -45,6 +49,11 @@ module tb_csr;
   reg_desc_t regs[int unsigned];
   logic [31:0] expected[int unsigned];
   logic [5:0] model_irq;
+  logic [3:0] log_cause;
+  logic [3:0] log_slot;
+  logic [15:0] log_count;
+  logic [127:0] log_data;
+  logic [31:0] log_at_setup[int unsigned];
   int unsigned cycle = 0;
   int unsigned errors = 0;
   int unsigned checks = 0;
@@ -71,6 +80,7 @@ module tb_csr;
       .o_windows    (windows),
       .o_admit_limit(admit_limit),
       .i_events     (events),
+      .i_error      (error_in),
       .i_width      (width),
       .i_link_up    (link_up),
       .i_lanes_up   (lanes_up),
@@ -113,6 +123,10 @@ module tb_csr;
     add_reg('h038, "ATOMIC_RETRY_LIMIT", KIND_RW, 32'd4, 32'h0000_000F);
     add_reg(IRQ_STATUS_ADDR, "IRQ_STATUS", KIND_W1C, 32'd0, 32'h0000_003F);
     add_reg(IRQ_ENABLE_ADDR, "IRQ_ENABLE", KIND_RW, 32'd0, 32'h0000_003F);
+    add_reg(ERR_INFO_ADDR, "ERR_INFO", KIND_LOG, 32'd0, 32'h0);
+    for (int unsigned w = 0; w < 4; w++) begin
+      add_reg(ERR_DATA_ADDR + 4 * w, $sformatf("ERR_DATA[%0d]", w), KIND_LOG, 32'd0, 32'h0);
+    end
     for (int unsigned s = 0; s < 64; s++) begin
       add_reg('h100 + 4 * s, $sformatf("ADMIT_LIMIT[%0d]", s), KIND_RW, 32'd128, 32'h0000_00FF);
     end
@@ -158,6 +172,37 @@ module tb_csr;
     end
   end
 
+  // first-error log model: a write to ERR_INFO clears it, and a report in that cycle is kept
+  logic log_clear_now;
+  assign log_clear_now = psel && penable && pwrite && pready && rst_n &&
+      ((paddr & ~12'h3) == 12'(ERR_INFO_ADDR));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      log_cause <= '0;
+      log_slot  <= '0;
+      log_count <= '0;
+      log_data  <= '0;
+    end else begin
+      if (error_in.valid && (log_clear_now || log_cause == 4'd0)) begin
+        log_cause <= error_in.cause;
+        log_slot  <= error_in.slot;
+        log_data  <= error_in.data;
+      end else if (log_clear_now) begin
+        log_cause <= '0;
+        log_slot  <= '0;
+        log_data  <= '0;
+      end
+      if (log_clear_now) log_count <= 16'(error_in.valid);
+      else if (error_in.valid && log_count != 16'hFFFF) log_count <= log_count + 1'b1;
+    end
+  end
+
+  function automatic logic [31:0] log_word(int unsigned addr);
+    if (addr == ERR_INFO_ADDR) return {log_count, 4'h0, log_slot, 4'h0, log_cause};
+    return log_data[32*((addr-ERR_DATA_ADDR)/4)+:32];
+  endfunction
+
   // apb manager, driven and sampled on the falling edge
   task automatic apb_transfer(input logic write, input logic [11:0] addr, input logic [31:0] data,
                               input logic [3:0] strobe, output logic [31:0] rdata,
@@ -172,6 +217,8 @@ module tb_csr;
     pstrb            = write ? strobe : 4'h0;
     pprot            = 3'($urandom);
     irq_at_setup     = model_irq;
+    log_at_setup[ERR_INFO_ADDR] = log_word(ERR_INFO_ADDR);
+    for (int unsigned w = 0; w < 4; w++) log_at_setup[ERR_DATA_ADDR+4*w] = log_word(ERR_DATA_ADDR + 4 * w);
     @(negedge clk);
     penable = 1'b1;
     while (!pready && rst_n) begin
@@ -233,6 +280,7 @@ module tb_csr;
     case (regs[word].kind)
       KIND_STATUS: want = status_word();
       KIND_W1C: want = 32'(irq_snapshot);
+      KIND_LOG: want = log_at_setup[word];
       default: want = expected[word];
     endcase
     if (rdata !== want) begin
@@ -287,6 +335,7 @@ module tb_csr;
     psel    = 1'b0;
     penable = 1'b0;
     events  = '0;
+    error_in = '0;
     repeat (cycles) @(negedge clk);
     reset_model();
     rst_n = 1'b1;
@@ -310,6 +359,69 @@ module tb_csr;
     endcase
     return pulse;
   endfunction
+
+  function automatic err_report_t random_report();
+    err_report_t report;
+    report.valid = 1'b1;
+    report.cause = err_cause_e'($urandom_range(7, 1));
+    report.slot  = 4'($urandom);
+    report.data  = {$urandom, $urandom, $urandom, $urandom};
+    return report;
+  endfunction
+
+  task automatic pulse_error(err_report_t report);
+    error_in = report;
+    events.malformed = 1'b1;
+    @(negedge clk);
+    error_in = '0;
+    events.malformed = 1'b0;
+  endtask
+
+  task automatic check_log();
+    check_read(12'(ERR_INFO_ADDR));
+    for (int unsigned w = 0; w < 4; w++) check_read(12'(ERR_DATA_ADDR + 4 * w));
+  endtask
+
+  // first report kept, later ones counted, cleared by a write, a report racing the clear kept
+  task automatic test_err_log();
+    err_report_t first;
+    err_report_t racing;
+    check_log();
+    first = random_report();
+    pulse_error(first);
+    if (log_cause !== first.cause || log_data !== first.data) fail("model missed the report");
+    check_log();
+    repeat (5) pulse_error(random_report());
+    check_log();
+    if (log_count !== 16'd6) fail("model count");
+    // data words are read-only
+    do_write(12'(ERR_DATA_ADDR), 32'hFFFF_FFFF);
+    do_write(12'(ERR_DATA_ADDR + 12), 32'h1234_5678);
+    check_log();
+    do_write(12'(ERR_INFO_ADDR), 32'h0);
+    check_log();
+    if (log_cause !== 4'd0 || log_count !== 16'd0) fail("model did not clear");
+    pulse_error(random_report());
+    racing = random_report();
+    fork
+      do_write(12'(ERR_INFO_ADDR), 32'hFFFF_FFFF, 4'h1);
+      begin
+        @(negedge clk);
+        pulse_error(racing);
+      end
+    join
+    if (log_cause !== racing.cause || log_count !== 16'd1) fail("model lost the racing report");
+    check_log();
+    // the count saturates
+    error_in = random_report();
+    repeat (70000) @(negedge clk);
+    error_in = '0;
+    check_log();
+    if (log_count !== 16'hFFFF) fail("model count did not saturate");
+    check_all_registers();
+    apply_reset(2);
+    check_log();
+  endtask
 
   // tests
   task automatic test_reset_values();
@@ -467,9 +579,12 @@ module tb_csr;
         @(negedge clk);
         if ($urandom_range(15) == 0) events = csr_event_t'($urandom);
         else events = '0;
+        if ($urandom_range(63) == 0) error_in = random_report();
+        else error_in = '0;
       end
     join
     events = '0;
+    error_in = '0;
     @(negedge clk);
     check_all_registers();
   endtask
@@ -511,6 +626,7 @@ module tb_csr;
       "first_access": test_first_access();
       "random": test_random();
       "reset_traffic": test_reset_traffic();
+      "err_log": test_err_log();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     idle(4);

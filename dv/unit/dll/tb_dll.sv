@@ -22,6 +22,7 @@ module tb_dll;
     logic [BEAT_W-1:0] data;
     logic              last;
     logic              fec;
+    logic              bad;
   } wire_t;
 
   logic                      clk = 1'b0;
@@ -86,6 +87,39 @@ module tb_dll;
   int                        stale_resets;
   logic        [EPOCH_W-1:0] old_epochs       [    $];
   longint                    nak_moves        [SIDES]          [$];
+  int                        proto_error_at;
+  int                        proto_side;
+  int                        busy_after_error;
+  err_report_t               proto_report;
+  int                        proto_downs      [SIDES];
+  int                        bad_epoch_at;
+  logic                      bad_epoch_armed;
+  logic                      bad_epoch_flit;
+  logic        [ BEAT_W-1:0] bad_beat0;
+  link_hdr_t                 bad_header;
+  int                        header_reports;
+  int                        pause_test;
+  int                        nak_once;
+  int                        ctrl_repeat;
+  int                        dup_payload_lag;
+  int                        check_dup_ack;
+  longint                    ack_deadline     [SIDES];
+  int                        late_acks;
+  int                        crc_exact;
+  int                        corrupt_seen     [SIDES];
+  int                        fec_beat         [SIDES];
+  int                        expect_wrap;
+  int                        wrap_replays     [SIDES];
+  int                        replays_since    [SIDES];
+  logic        [EPOCH_W-1:0] last_rx_epoch    [SIDES];
+  logic        [EPOCH_W-1:0] stale_epoch      [SIDES];
+  int                        session_flits    [SIDES];
+  logic        [  SEQ_W-1:0] ack_hist         [SIDES]          [$];
+  logic                      inject_beat      [SIDES];
+  longint                    inject_cycle     [SIDES];
+  err_report_t               rx_error_in      [SIDES];
+  longint                    ctrl_cycles      [SIDES]          [$];
+  err_report_t               error_out        [SIDES];
 
   // per-side signals
   logic                      rst_n            [SIDES];
@@ -198,6 +232,8 @@ module tb_dll;
         .o_pm_rx        (pm_rx[s]),
         .o_tx_quiet     (tx_quiet[s]),
         .i_store_busy   (store_busy[s]),
+        .i_rx_error     (rx_error_in[s]),
+        .o_error        (error_out[s]),
         .i_cfg          (cfg[s]),
         .o_events       (events[s])
     );
@@ -293,11 +329,13 @@ module tb_dll;
       FLIT_CONTROL: begin
         control_flits[s]++;
         check_credit_field(s, hdr);
+        check_ack_field(s, hdr);
         if (hdr.epoch == '0 || hdr.peer_epoch == '0) fail($sformatf("side %0d control epochs", s));
         if (first !== '0 || second !== '0) fail($sformatf("side %0d control flit with payload", s));
       end
       FLIT_PAYLOAD: begin
         check_credit_field(s, hdr);
+        check_ack_field(s, hdr);
         if (hdr.epoch == '0 || hdr.peer_epoch == '0) fail($sformatf("side %0d payload epochs", s));
         key     = hist_key(s, hdr.epoch, hdr.seq);
         own_key = session_key(s, hdr.epoch);
@@ -396,6 +434,16 @@ module tb_dll;
     if (hit == 0) fail($sformatf("side %0d credit field %h was never presented", s, hdr.credit));
   endtask
 
+  // The ack field must be a recent count of the flits this side delivered in the session, so a
+  // replayed flit carries the ack of its resend and not of its first send.
+  task automatic check_ack_field(input int s, input link_hdr_t hdr);
+    int hit;
+    if (hdr.epoch != epoch[s]) return;
+    hit = 0;
+    foreach (ack_hist[s][i]) if (ack_hist[s][i] === hdr.ack) hit = 1;
+    if (hit == 0) fail($sformatf("side %0d ack field %0d is not a recent delivery count", s, hdr.ack));
+  endtask
+
   // committed beat check: in order, once, losses only across a session change
   task automatic check_rx_beat(input int s, input pay_beat_t beat);
     int p;
@@ -416,6 +464,11 @@ module tb_dll;
       fail($sformatf("side %0d delivered a beat that was never sent or was already delivered", s));
       return;
     end
+    if (accepted[p][found].epoch == stale_epoch[s]) begin
+      fail($sformatf("side %0d delivered beat %0d of a session closed by its link reset", s,
+                     accepted[p][found].beat.slots[31:0]));
+    end
+    last_rx_epoch[s] = accepted[p][found].epoch;
     if (accepted[p][found].cycle < deliver_floor[s]) begin
       fail($sformatf(
            "side %0d delivered beat %0d, accepted before the peer's reset",
@@ -468,6 +521,21 @@ module tb_dll;
     if (!$value$plusargs("stale_reset=%d", stale_reset)) stale_reset = 0;
     if (!$value$plusargs("dup_lag=%d", dup_lag)) dup_lag = 0;
     if (!$value$plusargs("nak_pause=%d", nak_pause)) nak_pause = 100;
+    if (!$value$plusargs("proto_error_at=%d", proto_error_at)) proto_error_at = 0;
+    if (!$value$plusargs("proto_side=%d", proto_side)) proto_side = 0;
+    if (!$value$plusargs("busy_after_error=%d", busy_after_error)) busy_after_error = 0;
+    if (!$value$plusargs("bad_epoch_at=%d", bad_epoch_at)) bad_epoch_at = 0;
+    if (!$value$plusargs("timeout_pause=%d", pause_test)) pause_test = 0;
+    if (!$value$plusargs("nak_once=%d", nak_once)) nak_once = 0;
+    if (!$value$plusargs("ctrl_repeat=%d", ctrl_repeat)) ctrl_repeat = 0;
+    if (!$value$plusargs("dup_payload_lag=%d", dup_payload_lag)) dup_payload_lag = 0;
+    if (!$value$plusargs("check_dup_ack=%d", check_dup_ack)) check_dup_ack = 0;
+    if (!$value$plusargs("crc_exact=%d", crc_exact)) crc_exact = 0;
+    if (!$value$plusargs("expect_wrap=%d", expect_wrap)) expect_wrap = 0;
+    bad_epoch_armed = 1'b0;
+    bad_epoch_flit  = 1'b0;
+    header_reports  = 0;
+    late_acks       = 0;
     max_cycles = traffic_cycles + 40000;
     void'($urandom(seed));
   end
@@ -538,6 +606,19 @@ module tb_dll;
       corrupted_kind[s]         = -1;
       reset_cycle[s]            = 0;
       deliver_floor[s]          = 0;
+      proto_downs[s]            = 0;
+      ack_deadline[s]           = -1;
+      corrupt_seen[s]           = 0;
+      fec_beat[s]               = 0;
+      wrap_replays[s]           = 0;
+      replays_since[s]          = 0;
+      last_rx_epoch[s]          = '0;
+      stale_epoch[s]            = '0;
+      session_flits[s]          = 0;
+      inject_beat[s]            = 1'b0;
+      inject_cycle[s]           = -1;
+      ctrl_cycles[s].delete();
+      rx_error_in[s]            = '0;
     end
     window_cycles   = 0;
     max_tx_latency  = 0;
@@ -554,6 +635,17 @@ module tb_dll;
   // main loop
   always @(posedge clk) begin
     cycle <= cycle + 1;
+
+    // unpacker reports
+    for (int s = 0; s < SIDES; s++) rx_error_in[s] <= '0;
+    if (proto_error_at != 0 && cycle == proto_error_at) begin
+      proto_report.valid = 1'b1;
+      proto_report.cause = CAUSE_HEADER_IN_TXN;
+      proto_report.slot  = FLIT_SLOT_W'(9);
+      proto_report.data  = {$urandom, $urandom, $urandom, $urandom};
+      rx_error_in[proto_side] <= proto_report;
+    end
+    if (bad_epoch_at != 0 && cycle == bad_epoch_at) bad_epoch_armed = 1'b1;
 
     // reset sequence
     for (int s = 0; s < SIDES; s++) begin
@@ -599,6 +691,7 @@ module tb_dll;
           flip_beat[s]      = chance(flip_ppm) != 0 ? int'($urandom_range(1)) : -1;
           flip_bit[s]       = int'($urandom_range(BEAT_W - 1));
           fec_flit[s]       = chance(fec_ppm) != 0;
+          fec_beat[s]       = int'($urandom_range(1));
           if (err_side != 2 && err_side != s) begin
             drop_flit[s] = 1'b0;
             flip_beat[s] = -1;
@@ -627,6 +720,14 @@ module tb_dll;
             second_reset_at = cycle + 1;
             old_epochs.push_back(head.epoch);
           end
+          // a payload flit of side 1 is given a wrong epoch and a good crc
+          bad_epoch_flit = 1'b0;
+          if (bad_epoch_armed && s == 1 && head.kind == FLIT_PAYLOAD && !drop_flit[s]) begin
+            bad_epoch_armed = 1'b0;
+            bad_epoch_flit  = 1'b1;
+            flip_beat[s]    = -1;
+            fec_flit[s]     = 1'b0;
+          end
           if (!drop_flit[s] && head.kind == FLIT_PAYLOAD) payload_sent[s]++;
           if (drop_flit[s]) dropped_total++;
           if (flip_beat[s] >= 0 || fec_flit[s]) flipped_total++;
@@ -639,8 +740,23 @@ module tb_dll;
           item.due  = cycle + delay;
           item.data = tx_data[s];
           item.last = tx_last[s];
-          item.fec  = fec_flit[s] && tx_last[s];
+          item.fec  = fec_flit[s] && (fec_beat[s] == int'(tx_last[s]));
+          item.bad  = fec_flit[s] || (flip_beat[s] >= 0);
           if (flip_beat[s] == int'(tx_last[s])) item.data[flip_bit[s]] = ~item.data[flip_bit[s]];
+          if (bad_epoch_flit && s == 1) begin
+            if (!tx_last[s]) begin
+              link_hdr_t changed;
+              changed = link_hdr_t'(item.data[SLOT_W-1:0]);
+              changed.epoch = (changed.epoch ^ 8'h5A) == '0 ? 8'h01 : changed.epoch ^ 8'h5A;
+              item.data[SLOT_W-1:0] = changed;
+              bad_beat0  = item.data;
+              bad_header = changed;
+            end else begin
+              item.data[BEAT_W-1-:CRC_W] = acg_zlib_crc32(
+                  {item.data[8*(FLIT_BYTES-BEAT_BYTES-4)-1:0], bad_beat0});
+              bad_epoch_flit = 1'b0;
+            end
+          end
           channel[s].push_back(item);
           // the channel may deliver a whole flit twice
           if (!tx_last[s]) begin
@@ -656,6 +772,10 @@ module tb_dll;
             if (copy0.data[1:0] == FLIT_INIT) begin
               copy0.due = copy0.due + dup_lag;
               copy1.due = copy1.due + dup_lag;
+            end else if (copy0.data[1:0] == FLIT_PAYLOAD) begin
+              // a late copy arrives after its ack has gone, so only a new ack can answer it
+              copy0.due = copy0.due + dup_payload_lag;
+              copy1.due = copy1.due + dup_payload_lag;
             end
             channel[s].push_back(copy0);
             channel[s].push_back(copy1);
@@ -671,6 +791,10 @@ module tb_dll;
         link_hdr_t seen;
         item = channel[s].pop_front();
         seen = link_hdr_t'(item.data[SLOT_W-1:0]);
+        if (item.last && item.bad && rst_n[p] &&
+            (p == 0 ? !g_side[0].u_dll.quiet_r : !g_side[1].u_dll.quiet_r)) begin
+          corrupt_seen[p]++;
+        end
         rx_valid[p] <= 1'b1;
         rx_data[p]  <= item.data;
         rx_last[p]  <= item.last;
@@ -686,7 +810,9 @@ module tb_dll;
       end
 
       tx_ready[s]   <= ready_pattern(s);
-      store_busy[s] <= (s == 1) && (cycle < busy_until);
+      store_busy[s] <= ((s == 1) && (cycle < busy_until)) ||
+          ((s == proto_side) && proto_error_at != 0 && cycle >= proto_error_at &&
+           cycle < proto_error_at + busy_after_error);
 
       // source of payload beats
       if (rst_n[s] && pay_valid[s] && pay_ready[s]) begin
@@ -700,6 +826,7 @@ module tb_dll;
         tx_pending_epoch[s].push_back(epoch[s]);
         tx_accept_cycle[s].push_back(cycle);
         serial[s]++;
+        inject_cycle[s] = cycle;
         if (sources_on && window_cycles > 0) window_accepts[s]++;
         pay_valid[s] <= 1'b0;
       end
@@ -713,6 +840,10 @@ module tb_dll;
         end else begin
           if (latency_mode != 0) offer = sources_on && (s == 0) && ((cycle % 200) == 0);
           else offer = sources_on && ($urandom_range(99) < load[s]);
+          if (inject_beat[s]) begin
+            offer          = 1'b1;
+            inject_beat[s] = 1'b0;
+          end
           pay_valid[s] <= offer;
           if (offer) pay[s] <= make_beat(s, serial[s]);
         end
@@ -740,6 +871,7 @@ module tb_dll;
           arrived = rx_flit_cycle[s].pop_front();
           if (int'(cycle - arrived) > max_rx_latency) max_rx_latency = int'(cycle - arrived);
         end
+        if (!out_second[s]) session_flits[s]++;
         out_second[s] = !out_second[s];
         check_rx_beat(s, out_beat[s]);
       end else if (rst_n[s] && out_second[s]) begin
@@ -767,17 +899,83 @@ module tb_dll;
         end
         last_peer[s] = credit_peer[s];
       end
+      if (rst_n[s] && credit_init[s] && proto_error_at != 0 && s == proto_side &&
+          cycle > proto_error_at && cycle < proto_error_at + busy_after_error) begin
+        fail($sformatf("side %0d came up while old granules were held", s));
+      end
       if (rst_n[s] && link_reset[s]) begin
         resets_seen[s]++;
+        replays_since[s] = 0;
+        stale_epoch[s]   = last_rx_epoch[s];
+        session_flits[s] = 0;
         deliver_floor[s] = reset_cycle[p];
         // beats of the closed session that were never committed are lost
         rx_flit_cycle[s].delete();
       end
       if (rst_n[s] && events[s].crc_error) crc_seen[s]++;
-      if (rst_n[s] && events[s].replay) replays[s]++;
+      if (rst_n[s] && events[s].replay) begin
+        replays[s]++;
+        replays_since[s]++;
+        if (s == 0 ? (g_side[0].u_dll.u_replay.tail_r + g_side[0].u_dll.u_replay.count_r >
+                      REPLAY_FLITS) :
+                     (g_side[1].u_dll.u_replay.tail_r + g_side[1].u_dll.u_replay.count_r >
+                      REPLAY_FLITS)) begin
+          wrap_replays[s]++;
+        end
+      end
+      if (rst_n[s] && (s == 0 ? g_side[0].u_dll.u_replay.progress :
+                                g_side[1].u_dll.u_replay.progress)) begin
+        replays_since[s] = 0;
+      end
+      if (rst_n[s] && events[s].flit_tx_control) ctrl_cycles[s].push_back(cycle);
+      if (rst_n[s] && events[s].malformed) begin
+        if (error_out[s].valid !== 1'b1) fail($sformatf("side %0d malformed without a report", s));
+        if (rx_error_in[s].valid && error_out[s] !== rx_error_in[s])
+          fail($sformatf("side %0d unpacker report not passed on", s));
+        if (rx_error_in[s].valid && !events[s].link_down && link_up[s])
+          fail($sformatf("side %0d unpacker report did not take the link down", s));
+        if (error_out[s].cause == CAUSE_LINK_HEADER) begin
+          header_reports++;
+          if (bad_epoch_at == 0 || s != 0 || error_out[s].slot !== '0 ||
+              error_out[s].data !== bad_header) begin
+            fail($sformatf("side %0d unexpected link header report", s));
+          end
+          if (events[s].link_down) fail($sformatf("side %0d link header report took the link down", s));
+        end
+      end
+      if (rst_n[s] && error_out[s].valid && !events[s].malformed)
+        fail($sformatf("side %0d report without the malformed event", s));
       if (rst_n[s] && (s == 0 ? g_side[0].u_dll.u_rx.ack_force_r : g_side[1].u_dll.u_rx.ack_force_r))
         duplicates_seen[s]++;
-      if (rst_n[s] && events[s].link_down) link_downs[s]++;
+      if (rst_n[s] && events[s].link_down) begin
+        link_downs[s]++;
+        if (rx_error_in[s].valid) begin
+          proto_downs[s]++;
+        end else if (replays_since[s] != cfg_limit) begin
+          fail($sformatf("side %0d link down after %0d replays without progress, limit %0d", s,
+                         replays_since[s], cfg_limit));
+        end
+        replays_since[s] = 0;
+      end
+      if (rst_n[s] && store_busy[s] && events[s].flit_tx_init)
+        fail($sformatf("side %0d sent an init flit while old granules were held", s));
+
+      // a dropped duplicate is acked within the ack delay
+      if (check_dup_ack != 0 && rst_n[s]) begin
+        if (events[s].flit_tx_payload || events[s].flit_tx_control) ack_deadline[s] = -1;
+        else if (ack_deadline[s] >= 0 && cycle > ack_deadline[s]) begin
+          late_acks++;
+          fail($sformatf("side %0d dropped a duplicate and sent no ack in time", s));
+          ack_deadline[s] = -1;
+        end
+        if (s == 0 ? g_side[0].u_dll.u_rx.ack_force_r : g_side[1].u_dll.u_rx.ack_force_r) begin
+          if (ack_deadline[s] < 0) ack_deadline[s] = cycle + cfg_ack_delay + 4;
+        end
+      end
+
+      // recent delivery counts for the ack field check
+      ack_hist[s].push_back(SEQ_W'(session_flits[s] - 1));
+      if (ack_hist[s].size() > 64) void'(ack_hist[s].pop_front());
 
       // nothing is taken or offered while the link or the block is down
       if (cycle > 2 && !rst_n[s] && !rst_prev[s] && (pay_ready[s] || tx_valid[s] || out_valid[s]))
@@ -787,7 +985,8 @@ module tb_dll;
       if (rst_n[s] && pay_ready[s] && !link_up[s])
         fail($sformatf("side %0d ready while link down", s));
       if (!rst_n[s]) begin
-        out_second[s] = 1'b0;
+        out_second[s]    = 1'b0;
+        session_flits[s] = 0;
         rx_flit_cycle[s].delete();
         tx_pending[s].delete();
         tx_pending_epoch[s].delete();
@@ -816,6 +1015,9 @@ module tb_dll;
     credits_on = 1'b1;
     if (nak_test != 0) run_nak_repeat();
     else if (credit_lost != 0) run_credit_lost();
+    else if (pause_test != 0) run_timeout_pause();
+    else if (nak_once != 0) run_nak_once();
+    else if (ctrl_repeat != 0) run_ctrl_repeat();
     else repeat (traffic_cycles) @(posedge clk);
     credits_on = 1'b0;
     sources_on = 1'b0;
@@ -976,6 +1178,122 @@ module tb_dll;
     repeat (500) @(posedge clk);
   endtask
 
+  // Side 0 sends one flit into a cut channel, so the replay timeout must fire. The lanes drop
+  // for a while in the middle, and the timeout resumes where it paused.
+  task automatic run_timeout_pause();
+    longint accepted_at;
+    longint start;
+    int     replays_start;
+    int     measured;
+    int     expected;
+    credits_on = 1'b0;
+    load[0]    = 0;
+    load[1]    = 0;
+    repeat (600) @(posedge clk);
+    cut[0]          = 1'b1;
+    replays_start          = replays[0];
+    inject_cycle[0] = -1;
+    inject_beat[0]  = 1'b1;
+    while (inject_cycle[0] < 0) @(posedge clk);
+    accepted_at = inject_cycle[0];
+    repeat (cfg_timeout / 2) @(posedge clk);
+    lanes_up[0] <= 1'b0;
+    repeat (pause_test) @(posedge clk);
+    lanes_up[0] <= 1'b1;
+    start = cycle;
+    while (replays[0] == replays_start && cycle < start + 4 * cfg_timeout) @(posedge clk);
+    cut[0]   = 1'b0;
+    measured = int'(cycle - accepted_at);
+    expected = cfg_timeout + pause_test;
+    $display("replay %0d cycles after the flit was taken, expected %0d (timeout %0d, pause %0d)",
+             measured, expected, cfg_timeout, pause_test);
+    if (replays[0] == replays_start) fail("no replay after the timeout");
+    else if (measured < expected - 4 || measured > expected + 12)
+      fail("replay timeout did not pause while the lanes were down");
+    repeat (2000) @(posedge clk);
+  endtask
+
+  // one lost flit, one nak change, one replay
+  task automatic run_nak_once();
+    int base;
+    int replays_start;
+    base       = load[0];
+    credits_on = 1'b0;
+    load[0]    = 0;
+    load[1]    = 0;
+    repeat (600) @(posedge clk);
+    nak_moves[1].delete();
+    replays_start  = replays[0];
+    load[0] = base;
+    repeat (300) @(posedge clk);
+    drop_next_payload[0] = 1'b1;
+    while (drop_next_payload[0]) @(posedge clk);
+    repeat (3000) @(posedge clk);
+    load[0] = 0;
+    repeat (1000) @(posedge clk);
+    $display("nak changes %0d, replays %0d", nak_moves[1].size(), replays[0] - replays_start);
+    if (nak_moves[1].size() != 1) fail($sformatf("%0d nak changes", nak_moves[1].size()));
+    if (replays[0] - replays_start != 1) fail($sformatf("%0d replays for one nak", replays[0] - replays_start));
+  endtask
+
+  // Unanswered levels are repeated on control flits every CTRL_INTERVAL: an open width
+  // handshake on a quiet link, then an outstanding nak whose replay never arrives.
+  task automatic run_ctrl_repeat();
+    int gap;
+    int gaps;
+    int base;
+    credits_on = 1'b0;
+    base       = load[1];
+    load[0]    = 0;
+    load[1]    = 0;
+    repeat (600) @(posedge clk);
+
+    ctrl_cycles[0].delete();
+    pm_tx[0].target <= WIDTH_X2;
+    repeat (10 * (cfg_interval + 1) + 20) @(posedge clk);
+    gaps = 0;
+    for (int i = 1; i < ctrl_cycles[0].size(); i++) begin
+      gap = int'(ctrl_cycles[0][i] - ctrl_cycles[0][i-1]);
+      gaps++;
+      if (gap < cfg_interval || gap > cfg_interval + 3)
+        fail($sformatf("handshake repeat after %0d cycles, interval %0d", gap, cfg_interval));
+    end
+    $display("handshake repeated %0d times", gaps);
+    if (gaps < 8) fail("handshake level not repeated");
+    pm_tx[0].target <= WIDTH_X4;
+    repeat (20) @(posedge clk);
+    ctrl_cycles[0].delete();
+    repeat (5 * (cfg_interval + 1)) @(posedge clk);
+    if (ctrl_cycles[0].size() != 0) fail("control flits after the handshake closed");
+
+    // a gap at side 0, then side 1's flits are cut, so the nak stays outstanding
+    load[1] = base;
+    repeat (200) @(posedge clk);
+    drop_next_payload[1] = 1'b1;
+    while (drop_next_payload[1]) @(posedge clk);
+    begin
+      int flits;
+      flits = payload_sent[1];
+      while (payload_sent[1] == flits) @(posedge clk);
+    end
+    cut[1]  = 1'b1;
+    load[1] = 0;
+    repeat (cfg_interval * 2) @(posedge clk);
+    ctrl_cycles[0].delete();
+    repeat (8 * (cfg_interval + 1)) @(posedge clk);
+    gaps = 0;
+    for (int i = 1; i < ctrl_cycles[0].size(); i++) begin
+      gap = int'(ctrl_cycles[0][i] - ctrl_cycles[0][i-1]);
+      gaps++;
+      if (gap > cfg_interval + 3)
+        fail($sformatf("nak repeat after %0d cycles, interval %0d", gap, cfg_interval));
+    end
+    $display("nak level repeated %0d times", gaps);
+    if (gaps < 6) fail("nak level not repeated");
+    cut[1] = 1'b0;
+    repeat (4 * cfg_timeout) @(posedge clk);
+  endtask
+
   task automatic finish_checks();
     for (int s = 0; s < SIDES; s++) begin
       int p;
@@ -1050,6 +1368,23 @@ module tb_dll;
     end
     if (reset_at != 0 && resets_seen[1-reset_side] == 0) fail("peer reset not seen");
     $display("blank flits: %0d %0d", blank_flits[0], blank_flits[1]);
+    $display("replays across the buffer wrap: %0d %0d", wrap_replays[0], wrap_replays[1]);
+    if (expect_wrap != 0 && wrap_replays[0] + wrap_replays[1] == 0)
+      fail("no replay ran across the wrap of the replay buffer");
+    if (crc_exact != 0) begin
+      for (int s = 0; s < SIDES; s++) begin
+        $display("side %0d: %0d damaged flits arrived, %0d crc errors", s, corrupt_seen[s],
+                 crc_seen[s]);
+        if (crc_seen[s] != corrupt_seen[s]) fail($sformatf("side %0d crc error count", s));
+      end
+    end
+    if (proto_error_at != 0) begin
+      $display("protocol error link downs: %0d %0d", proto_downs[0], proto_downs[1]);
+      if (proto_downs[proto_side] != 1) fail("protocol error did not take the link down once");
+    end
+    if (bad_epoch_at != 0 && header_reports != 1)
+      fail($sformatf("%0d link header reports, expected 1", header_reports));
+    if (check_dup_ack != 0) $display("duplicates acked late: %0d", late_acks);
     if (stale_reset != 0) check_stale();
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
     $display("TEST PASSED");

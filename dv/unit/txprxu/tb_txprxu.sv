@@ -46,7 +46,7 @@ module tb_txprxu;
   logic           [PAY_W-1:0] rx_slots;
   logic           [      3:0] credit_pulse;
   credit_vec_t                credit_cum_rx;
-  logic                       malformed;
+  err_report_t                rx_error;
 
   acg_txp u_txp (
       .i_clk            (clk),
@@ -88,7 +88,7 @@ module tb_txprxu;
       .i_credit_rsp_data(credit_pulse[CR_RSP_DATA]),
       .o_credit_cum     (credit_cum_rx),
       .i_link_reset     (link_reset),
-      .o_malformed      (malformed)
+      .o_error          (rx_error)
   );
 
   // settings
@@ -498,7 +498,7 @@ module tb_txprxu;
         fail($sformatf("receiver holds more than the grant in pool %0d", pool));
       end
     end
-    if (malformed && !malformed_mode) fail("malformed reported on a clean stream");
+    if (rx_error.valid && !malformed_mode) fail("malformed report on a clean stream");
   endtask
 
   // one credit return per pool and cycle, oldest due first
@@ -697,6 +697,7 @@ module tb_txprxu;
   // malformed input, driven straight into the unpacker
   pay_beat_t mb;
   int        mal_count;
+  int        mb_beat;
 
   function automatic txn_hdr_t mk_hdr(input int vc, input opcode_e opcode, input bit has_data,
                                       input bit has_mask, input int first, input int last);
@@ -722,10 +723,23 @@ module tb_txprxu;
     mb.slots[s*SLOT_W+:SLOT_W]         = value;
   endtask
 
-  // drives one beat and checks the registered result against the documented drop rules
+  // A link reset between cases restarts the unpacker, as the link layer does after the link
+  // goes down, and restarts the beat count within the flit.
+  task automatic mb_link_reset();
+    link_reset <= 1'b1;
+    @(posedge clk);
+    link_reset <= 1'b0;
+    #1;
+    if (rx_error.valid || rx_req_hdr_valid || rx_rsp_hdr_valid) fail("output in the link reset");
+    mb_beat = 0;
+  endtask
+
+  // Drives one beat and checks the registered result. A beat with a broken slot delivers
+  // nothing and reports the first broken slot, numbered 1 to 7 in beat 0 and 8 to 14 in beat 1.
   task automatic mb_send(input string label, input bit want_req_hdr, input bit want_rsp_hdr,
                          input logic [PAY_SLOTS-1:0] want_req_slots,
-                         input logic [PAY_SLOTS-1:0] want_rsp_slots, input bit want_malformed);
+                         input logic [PAY_SLOTS-1:0] want_rsp_slots, input err_cause_e want_cause,
+                         input int want_slot);
     logic [PAY_SLOTS-1:0] got_req;
     logic [PAY_SLOTS-1:0] got_rsp;
     direct_valid <= 1'b1;
@@ -745,120 +759,172 @@ module tb_txprxu;
     if (got_rsp !== want_rsp_slots) begin
       fail($sformatf("%s: response slots %b, expected %b", label, got_rsp, want_rsp_slots));
     end
-    if (malformed !== want_malformed) fail({label, ": malformed pulse"});
-    if (malformed) mal_count++;
-    if (rx_slots !== mb.slots) fail({label, ": slots not passed through"});
+    if (rx_error.valid !== (want_cause != CAUSE_NONE)) fail({label, ": error report valid"});
+    if (rx_error.valid) begin
+      int in_beat;
+      mal_count++;
+      in_beat = want_slot - 1 - PAY_SLOTS * mb_beat;
+      if (rx_error.cause !== want_cause) begin
+        fail($sformatf("%s: cause %0d, expected %0d", label, rx_error.cause, want_cause));
+      end
+      if (int'(rx_error.slot) != want_slot) begin
+        fail($sformatf("%s: slot %0d, expected %0d", label, rx_error.slot, want_slot));
+      end
+      if (in_beat < 0 || in_beat >= PAY_SLOTS) begin
+        fail($sformatf("%s: expected slot %0d is not in beat %0d", label, want_slot, mb_beat));
+      end else if (rx_error.data !== pay_slot(mb.slots, in_beat)) begin
+        fail({label, ": reported slot bytes"});
+      end
+    end
+    if (want_req_hdr || want_rsp_hdr || want_req_slots != '0 || want_rsp_slots != '0) begin
+      if (rx_slots !== mb.slots) fail({label, ": slots not passed through"});
+    end
+    mb_beat = 1 - mb_beat;
   endtask
 
   task automatic run_malformed();
     txn_hdr_t h;
     mal_count = 0;
+    mb_beat   = 0;
 
     // clean read request
     mb_clear();
     mb_set(0, SLOT_HEADER, mk_hdr(VC_REQ, OP_READ, 0, 0, 0, 3));
-    mb_send("clean read", 1, 0, 7'b0, 7'b0, 0);
+    mb_send("clean read", 1, 0, 7'b0, 7'b0, CAUSE_NONE, 0);
 
-    // data with no open transaction, then a clean write response
+    // data with no open transaction, in beat 1 of the flit
     mb_clear();
     mb_set(0, SLOT_DATA, rand_slot());
     mb_set(1, SLOT_DATA, rand_slot());
-    mb_send("orphan data", 0, 0, 7'b0, 7'b0, 1);
+    mb_send("orphan data", 0, 0, 7'b0, 7'b0, CAUSE_ORPHAN_DATA, 8);
+    mb_link_reset();
     mb_clear();
     mb_set(0, SLOT_HEADER, mk_hdr(VC_RSP, OP_WRITE_RESP, 0, 0, 0, 0));
-    mb_send("resync after orphan data", 0, 1, 7'b0, 7'b0, 0);
+    mb_send("resync after orphan data", 0, 1, 7'b0, 7'b0, CAUSE_NONE, 0);
 
-    // kind 3 inside a response drops the rest of it
+    // kind 3 inside a response: the header before it is not delivered either
     mb_clear();
     mb_set(0, SLOT_HEADER, mk_hdr(VC_RSP, OP_READ_RESP, 1, 0, 4, 9));
     mb_set(1, SLOT_DATA, rand_slot());
     mb.map[2*SLOT_KIND_W+:SLOT_KIND_W] = 2'd3;
+    mb.slots[2*SLOT_W+:SLOT_W] = rand_slot();
     mb_set(3, SLOT_DATA, rand_slot());
     mb_set(4, SLOT_DATA, rand_slot());
-    mb_send("kind 3", 0, 1, 7'b0, 7'b0000010, 1);
-    mb_clear();
-    mb_set(0, SLOT_DATA, rand_slot());
-    mb_set(1, SLOT_DATA, rand_slot());
-    mb_send("tail after kind 3", 0, 0, 7'b0, 7'b0, 0);
+    mb_send("kind 3", 0, 0, 7'b0, 7'b0, CAUSE_SLOT_KIND, 10);
+
+    // nothing more is delivered or reported until the link reset
     mb_clear();
     mb_set(0, SLOT_HEADER, mk_hdr(VC_REQ, OP_READ, 0, 0, 0, 0));
-    mb_send("resync after kind 3", 1, 0, 7'b0, 7'b0, 0);
+    mb_send("clean beat after an error", 0, 0, 7'b0, 7'b0, CAUSE_NONE, 0);
+    mb_clear();
+    mb_set(0, SLOT_DATA, rand_slot());
+    mb_send("second error after an error", 0, 0, 7'b0, 7'b0, CAUSE_NONE, 0);
+    mb_link_reset();
+    mb_clear();
+    mb_set(0, SLOT_HEADER, mk_hdr(VC_REQ, OP_READ, 0, 0, 0, 0));
+    mb_send("resync after kind 3", 1, 0, 7'b0, 7'b0, CAUSE_NONE, 0);
 
-    // a header inside an open response drops both
+    // a header inside an open response
+    mb_link_reset();
     mb_clear();
     mb_set(0, SLOT_HEADER, mk_hdr(VC_RSP, OP_READ_RESP, 1, 0, 0, 15));
     for (int s = 1; s < PAY_SLOTS; s++) mb_set(s, SLOT_DATA, rand_slot());
-    mb_send("long response", 0, 1, 7'b0, 7'b1111110, 0);
+    mb_send("long response", 0, 1, 7'b0, 7'b1111110, CAUSE_NONE, 0);
     mb_clear();
     mb_set(0, SLOT_DATA, rand_slot());
     mb_set(1, SLOT_HEADER, mk_hdr(VC_REQ, OP_WRITE, 1, 0, 2, 3));
     mb_set(2, SLOT_DATA, rand_slot());
     mb_set(3, SLOT_DATA, rand_slot());
-    mb_send("header cuts response", 0, 0, 7'b0, 7'b0000001, 1);
-    mb_clear();
-    mb_set(0, SLOT_DATA, rand_slot());
-    mb_send("tail of dropped write", 0, 0, 7'b0, 7'b0, 0);
-    mb_clear();
-    mb_set(0, SLOT_HEADER, mk_hdr(VC_REQ, OP_WRITE, 1, 0, 7, 8));
-    mb_set(1, SLOT_DATA, rand_slot());
-    mb_set(2, SLOT_DATA, rand_slot());
-    mb_send("resync after cut", 1, 0, 7'b0000110, 7'b0, 0);
+    mb_send("header cuts response", 0, 0, 7'b0, 7'b0, CAUSE_HEADER_IN_TXN, 9);
+    mb_link_reset();
 
-    // a second request header in a beat is dropped with its data
+    // a second request header in a beat
     mb_clear();
     mb_set(0, SLOT_HEADER, mk_hdr(VC_REQ, OP_READ, 0, 0, 0, 1));
-    mb_set(1, SLOT_HEADER, mk_hdr(VC_REQ, OP_ATOMIC_SWAP, 1, 0, 3, 3));
+    mb_set(1, SLOT_HEADER, mk_hdr(VC_RSP, OP_ATOMIC_RESP, 1, 0, 5, 5));
     mb_set(2, SLOT_DATA, rand_slot());
-    mb_set(3, SLOT_HEADER, mk_hdr(VC_RSP, OP_ATOMIC_RESP, 1, 0, 5, 5));
+    mb_set(3, SLOT_HEADER, mk_hdr(VC_REQ, OP_ATOMIC_SWAP, 1, 0, 3, 3));
     mb_set(4, SLOT_DATA, rand_slot());
-    mb_send("two request headers", 1, 1, 7'b0, 7'b0010000, 1);
+    mb_send("two request headers", 0, 0, 7'b0, 7'b0, CAUSE_SECOND_HEADER, 4);
+    mb_link_reset();
 
-    // opcode of the wrong channel
+    // a request opcode on the response channel cannot be answered
     mb_clear();
-    mb_set(0, SLOT_HEADER, mk_hdr(VC_RSP, OP_READ, 0, 0, 0, 0));
-    mb_send("request opcode on response channel", 0, 0, 7'b0, 7'b0, 1);
+    mb_set(0, SLOT_HEADER, mk_hdr(VC_REQ, OP_WRITE, 1, 0, 0, 0));
+    mb_set(1, SLOT_DATA, rand_slot());
+    mb_set(2, SLOT_HEADER, mk_hdr(VC_RSP, OP_READ, 0, 0, 0, 0));
+    mb_send("request opcode on response channel", 0, 0, 7'b0, 7'b0, CAUSE_BAD_HEADER, 3);
+    mb_link_reset();
+
+    // a request with an opcode outside the request set goes to the completer, which answers it
     mb_clear();
     mb_set(0, SLOT_HEADER, mk_hdr(VC_REQ, OP_READ_RESP, 1, 0, 0, 1));
     mb_set(1, SLOT_DATA, rand_slot());
     mb_set(2, SLOT_DATA, rand_slot());
-    mb_set(3, SLOT_HEADER, mk_hdr(VC_REQ, OP_READ, 0, 0, 0, 0));
-    mb_send("response opcode on request channel", 0, 0, 7'b0, 7'b0, 1);
+    mb_set(3, SLOT_HEADER, mk_hdr(VC_RSP, OP_WRITE_RESP, 0, 0, 0, 0));
+    mb_send("response opcode on request channel", 1, 1, 7'b0000110, 7'b0, CAUSE_NONE, 0);
     mb_clear();
-    mb_set(0, SLOT_HEADER, mk_hdr(VC_REQ, OP_READ, 0, 0, 0, 0));
-    mb_send("resync after bad opcode", 1, 0, 7'b0, 7'b0, 0);
+    mb_set(0, SLOT_HEADER, mk_hdr(VC_REQ, opcode_e'(4'h7), 0, 0, 0, 0));
+    mb_send("unknown request opcode", 1, 0, 7'b0, 7'b0, CAUSE_NONE, 0);
 
-    // chunk range reversed
+    // chunk range reversed, so the length is unknown
     mb_clear();
     h = mk_hdr(VC_RSP, OP_READ_RESP, 1, 0, 9, 3);
     mb_set(0, SLOT_HEADER, h);
     mb_set(1, SLOT_DATA, rand_slot());
-    mb_send("reversed chunk range", 0, 0, 7'b0, 7'b0, 1);
+    mb_send("reversed chunk range", 0, 0, 7'b0, 7'b0, CAUSE_BAD_HEADER, 1);
+    mb_link_reset();
+    mb_clear();
+    mb_set(0, SLOT_EMPTY, '0);
+    mb_set(1, SLOT_HEADER, mk_hdr(VC_REQ, OP_WRITE, 1, 0, 12, 10));
+    mb_send("reversed range of a request", 0, 0, 7'b0, 7'b0, CAUSE_BAD_HEADER, 2);
+    mb_link_reset();
 
-    // an empty slot inside a write cuts it short
+    // an empty slot inside a write
     mb_clear();
     mb_set(0, SLOT_HEADER, mk_hdr(VC_REQ, OP_WRITE, 1, 1, 0, 1));
     mb_set(1, SLOT_DATA, rand_slot());
     mb_set(3, SLOT_DATA, rand_slot());
-    mb_send("empty inside write", 1, 0, 7'b0000010, 7'b0, 1);
+    mb_send("empty inside write", 0, 0, 7'b0, 7'b0, CAUSE_EMPTY_IN_TXN, 3);
+    mb_link_reset();
+
+    // an empty slot where the next beat must continue a transaction
+    mb_clear();
+    mb_set(0, SLOT_HEADER, mk_hdr(VC_RSP, OP_READ_RESP, 1, 0, 0, 8));
+    for (int s = 1; s < PAY_SLOTS; s++) mb_set(s, SLOT_DATA, rand_slot());
+    mb_send("response over two beats", 0, 1, 7'b0, 7'b1111110, CAUSE_NONE, 0);
+    mb_clear();
+    mb_set(0, SLOT_DATA, rand_slot());
+    mb_set(1, SLOT_DATA, rand_slot());
+    mb_set(2, SLOT_DATA, rand_slot());
+    mb_send("response end", 0, 0, 7'b0, 7'b0000111, CAUSE_NONE, 0);
+    mb_clear();
+    mb_set(0, SLOT_HEADER, mk_hdr(VC_REQ, OP_WRITE, 1, 0, 0, 15));
+    for (int s = 1; s < PAY_SLOTS; s++) mb_set(s, SLOT_DATA, rand_slot());
+    mb_send("write start", 1, 0, 7'b1111110, 7'b0, CAUSE_NONE, 0);
+    mb_clear();
+    mb_send("empty beat inside write", 0, 0, 7'b0, 7'b0, CAUSE_EMPTY_IN_TXN, 8);
+    mb_link_reset();
 
     // data beyond the end of a transaction
     mb_clear();
     mb_set(0, SLOT_HEADER, mk_hdr(VC_REQ, OP_ATOMIC_LOAD, 1, 0, 6, 6));
     mb_set(1, SLOT_DATA, rand_slot());
     mb_set(2, SLOT_DATA, rand_slot());
-    mb_send("data beyond the end", 1, 0, 7'b0000010, 7'b0, 1);
+    mb_send("data beyond the end", 0, 0, 7'b0, 7'b0, CAUSE_ORPHAN_DATA, 3);
+    mb_link_reset();
 
     // both channels in one beat with a carried response, all clean
     mb_clear();
     mb_set(0, SLOT_HEADER, mk_hdr(VC_RSP, OP_READ_RESP, 1, 0, 0, 7));
     for (int s = 1; s < PAY_SLOTS; s++) mb_set(s, SLOT_DATA, rand_slot());
-    mb_send("response start", 0, 1, 7'b0, 7'b1111110, 0);
+    mb_send("response start", 0, 1, 7'b0, 7'b1111110, CAUSE_NONE, 0);
     mb_clear();
     mb_set(0, SLOT_DATA, rand_slot());
     mb_set(1, SLOT_DATA, rand_slot());
     mb_set(2, SLOT_HEADER, mk_hdr(VC_REQ, OP_WRITE, 1, 1, 14, 15));
     for (int s = 3; s < PAY_SLOTS; s++) mb_set(s, SLOT_DATA, rand_slot());
-    mb_send("response end and write", 1, 0, 7'b1111000, 7'b0000011, 0);
+    mb_send("response end and write", 1, 0, 7'b1111000, 7'b0000011, CAUSE_NONE, 0);
     if (rx_req_info[6].last !== 1'b1 || rx_rsp_info[1].last !== 1'b1) fail("last flags");
     if (rx_req_info[3].is_mask !== 1'b1 || rx_req_info[4].is_mask !== 1'b1 ||
         rx_req_info[4].chunk !== 1 || rx_req_info[5].chunk !== 14) begin
@@ -866,19 +932,29 @@ module tb_txprxu;
     end
     if (rx_rsp_info[0].is_new !== 1'b0 || rx_req_info[3].is_new !== 1'b1) fail("is_new flags");
 
-    // link reset abandons an open transaction
+    // A link reset, whether the link went down or the peer was reset, abandons a response
+    // that straddles two flits, so a data slot after it has no transaction.
+    mb_link_reset();
     mb_clear();
     mb_set(0, SLOT_HEADER, mk_hdr(VC_RSP, OP_READ_RESP, 1, 0, 0, 15));
     for (int s = 1; s < PAY_SLOTS; s++) mb_set(s, SLOT_DATA, rand_slot());
-    mb_send("response before link reset", 0, 1, 7'b0, 7'b1111110, 0);
-    link_reset <= 1'b1;
-    @(posedge clk);
-    link_reset <= 1'b0;
+    mb_send("response before link reset", 0, 1, 7'b0, 7'b1111110, CAUSE_NONE, 0);
+    mb_clear();
+    for (int s = 0; s < PAY_SLOTS; s++) mb_set(s, SLOT_DATA, rand_slot());
+    mb_send("response middle", 0, 0, 7'b0, 7'b1111111, CAUSE_NONE, 0);
+    mb_link_reset();
     mb_clear();
     mb_set(0, SLOT_DATA, rand_slot());
-    mb_send("data after link reset", 0, 0, 7'b0, 7'b0, 1);
-    $display("malformed beats counted: %0d", mal_count);
-    if (mal_count != 10) fail($sformatf("expected 10 malformed beats, counted %0d", mal_count));
+    mb_set(1, SLOT_HEADER, mk_hdr(VC_RSP, OP_WRITE_RESP, 0, 0, 0, 0));
+    mb_send("response tail after link reset", 0, 0, 7'b0, 7'b0, CAUSE_ORPHAN_DATA, 1);
+    mb_link_reset();
+    mb_clear();
+    mb_set(0, SLOT_HEADER, mk_hdr(VC_RSP, OP_WRITE_RESP, 0, 0, 0, 0));
+    mb_send("header after link reset", 0, 1, 7'b0, 7'b0, CAUSE_NONE, 0);
+
+    $display("malformed beats reported: %0d", mal_count);
+    if (mal_count != 11) fail($sformatf("expected 11 malformed reports, counted %0d", mal_count));
+    mb_link_reset();
   endtask
 
   // credit counters of the unpacker
