@@ -107,8 +107,6 @@ timing-oriented mapping did not finish in an hour on the whole design.
 - A source node held at its admission limit keeps its waiting requests in the completer's
   shared header buffer. A heavily throttled source can fill the buffer and slow other sources,
   because the link credits are per channel and not per source.
-- A transaction that the unpacker drops as malformed (a CRC-good flit that breaks the slot
-  rules) gets no response, so the requester waits for its tag timeout.
 - A response whose data is held up between two flits (for example during a replay) stalls the
   R channel for every ID until it completes, because R beat 0 leaves before the rest of the
   response has arrived.
