@@ -21,7 +21,7 @@ rtl/rob/acg_rob_ready_queue.sv
 rtl/rob/acg_rob_tags.sv
 rtl/txp/acg_txp.sv
 rtl/txp/acg_txp_credit.sv
-rtl/txp/acg_txp_queue.sv
+rtl/txp/acg_txp_store.sv
 rtl/rxu/acg_rxu.sv
 rtl/dll/acg_dll.sv
 rtl/dll/acg_dll_crc.sv

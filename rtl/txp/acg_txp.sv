@@ -29,12 +29,38 @@ module acg_txp
   localparam int unsigned FILL_W = $clog2(PAY_SLOTS + 1);
   localparam int unsigned TXN_SLOTS = 1 + MASK_SLOTS + BLOCK_CHUNKS;
   localparam int unsigned LEN_W = $clog2(TXN_SLOTS + 1);
-  localparam int unsigned QCOUNT_W = 2;
+  localparam int unsigned QDEPTH = 4;
+  localparam int unsigned QCOUNT_W = $clog2(QDEPTH + 1);
   localparam int unsigned NMASK_W = $clog2(MASK_SLOTS + 1);
+  localparam int unsigned BODY_W = (BLOCK_CHUNKS + MASK_SLOTS) * SLOT_W;
 
   typedef logic [FILL_W-1:0] fill_t;
   typedef logic [LEN_W-1:0] len_t;
   typedef logic [CHUNK_W-1:0] chunk_t;
+
+  typedef logic [BLOCK_CHUNKS-1:0][SLOT_W-1:0] chunks_t;
+  typedef logic [PAY_SLOTS-1:0][SLOT_W-1:0] beat_chunks_t;
+
+  // the slots that follow a header, laid out as in txn_t
+  typedef struct packed {
+    chunks_t                           data;
+    logic [MASK_SLOTS-1:0][SLOT_W-1:0] mask;
+  } body_t;
+
+  // Element j of the result is chunk j + shift. One log rotator per source replaces a
+  // chunk select per slot, and synthesis keeps only the elements a beat can use.
+  function automatic beat_chunks_t rotate_chunks(input chunks_t data, input chunk_t shift);
+    chunks_t rotated;
+    chunks_t stage_out;
+    rotated = data;
+    for (int stage = CHUNK_W - 1; stage >= 0; stage--) begin
+      for (int unsigned index = 0; index < BLOCK_CHUNKS; index++) begin
+        stage_out[index] = rotated[(index+(1<<stage))%BLOCK_CHUNKS];
+      end
+      if (shift[stage]) rotated = stage_out;
+    end
+    return rotated[PAY_SLOTS-1:0];
+  endfunction
 
   function automatic len_t txn_len(input logic has_mask, input logic has_data,
                                    input chunk_t first_chunk, input chunk_t last_chunk);
@@ -46,51 +72,42 @@ module acg_txp
   endfunction
 
   // queues
-  logic   [NUM_VC-1:0]               head_valid;
-  txn_t   [NUM_VC-1:0]               head;
-  logic   [NUM_VC-1:0]               pop;
-  logic   [NUM_VC-1:0][QCOUNT_W-1:0] queue_count;
-  len_t   [NUM_VC-1:0]               head_len;
-  logic   [NUM_VC-1:0][ NMASK_W-1:0] head_nmask;
-  chunk_t [NUM_VC-1:0]               head_dbase;
+  logic     [NUM_VC-1:0]               head_valid;
+  txn_hdr_t [NUM_VC-1:0]               head;
+  logic     [NUM_VC-1:0]               head_ready;
+  body_t    [NUM_VC-1:0]               head_body;
+  logic     [NUM_VC-1:0][  BODY_W-1:0] head_bits;
+  logic     [NUM_VC-1:0]               pop;
+  logic     [NUM_VC-1:0][QCOUNT_W-1:0] queue_count;
+  len_t     [NUM_VC-1:0]               head_len;
+  logic     [NUM_VC-1:0][ NMASK_W-1:0] head_nmask;
+  chunk_t   [NUM_VC-1:0]               head_dbase;
 
-  acg_txp_queue u_req_queue (
+  acg_txp_store u_store (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (i_link_reset),
-      .i_valid     (i_req_valid),
-      .o_ready     (o_req_ready),
-      .i_txn       (i_req_txn),
-      .o_head_valid(head_valid[VC_REQ]),
-      .o_head      (head[VC_REQ]),
-      .i_pop       (pop[VC_REQ]),
-      .o_count     (queue_count[VC_REQ])
+      .i_valid     ({i_rsp_valid, i_req_valid}),
+      .o_ready     ({o_rsp_ready, o_req_ready}),
+      .i_txn       ({i_rsp_txn, i_req_txn}),
+      .o_head_valid(head_valid),
+      .o_head      (head),
+      .o_head_ready(head_ready),
+      .o_head_body (head_bits),
+      .i_pop       (pop),
+      .o_count     (queue_count)
   );
 
-  acg_txp_queue u_rsp_queue (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (i_link_reset),
-      .i_valid     (i_rsp_valid),
-      .o_ready     (o_rsp_ready),
-      .i_txn       (i_rsp_txn),
-      .o_head_valid(head_valid[VC_RSP]),
-      .o_head      (head[VC_RSP]),
-      .i_pop       (pop[VC_RSP]),
-      .o_count     (queue_count[VC_RSP])
-  );
+  assign head_body = head_bits;
 
   for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_head
     assign head_len[vc] = txn_len(
-        head[vc].hdr.has_mask,
-        head[vc].hdr.has_data,
-        head[vc].hdr.first_chunk,
-        head[vc].hdr.last_chunk
+        head[vc].has_mask, head[vc].has_data, head[vc].first_chunk, head[vc].last_chunk
     );
-    assign head_nmask[vc] = head[vc].hdr.has_mask ? NMASK_W'(MASK_SLOTS) : '0;
+    assign head_nmask[vc] = head[vc].has_mask ? NMASK_W'(MASK_SLOTS) : '0;
 
     // chunk index of serial slot 0
-    assign head_dbase[vc] = head[vc].hdr.first_chunk - CHUNK_W'(1) - CHUNK_W'(head_nmask[vc]);
+    assign head_dbase[vc] = head[vc].first_chunk - CHUNK_W'(1) - CHUNK_W'(head_nmask[vc]);
   end
 
   // credits
@@ -111,14 +128,14 @@ module acg_txp
   );
 
   assign credit_ok[VC_REQ] = credit_avail[CR_REQ_HDR] &&
-      (!head[VC_REQ].hdr.has_data || credit_avail[CR_REQ_DATA]);
+      (!head[VC_REQ].has_data || credit_avail[CR_REQ_DATA]);
   assign credit_ok[VC_RSP] = credit_avail[CR_RSP_HDR] &&
-      (!head[VC_RSP].hdr.has_data || credit_avail[CR_RSP_DATA]);
+      (!head[VC_RSP].has_data || credit_avail[CR_RSP_DATA]);
 
   assign credit_take[CR_REQ_HDR] = pop[VC_REQ];
-  assign credit_take[CR_REQ_DATA] = pop[VC_REQ] && head[VC_REQ].hdr.has_data;
+  assign credit_take[CR_REQ_DATA] = pop[VC_REQ] && head[VC_REQ].has_data;
   assign credit_take[CR_RSP_HDR] = pop[VC_RSP];
-  assign credit_take[CR_RSP_DATA] = pop[VC_RSP] && head[VC_RSP].hdr.has_data;
+  assign credit_take[CR_RSP_DATA] = pop[VC_RSP] && head[VC_RSP].has_data;
 
   // open beat and current transaction
   logic       [   PAY_SLOTS-1:0][SLOT_W-1:0] slots_r;
@@ -181,7 +198,8 @@ module acg_txp
 
     // channel choice at transaction boundaries
     for (int unsigned vc = 0; vc < NUM_VC; vc++) begin
-      eligible[vc] = i_link_up && !i_link_reset && head_valid[vc] && credit_ok[vc] && !hdr_seen[vc];
+      eligible[vc] = i_link_up && !i_link_reset && head_valid[vc] && head_ready[vc] &&
+          credit_ok[vc] && !hdr_seen[vc];
     end
     req_turn = head_valid[VC_REQ] && (rsp_streak_r >= i_rsp_grant_limit);
     if (req_turn) first_vc = eligible[VC_REQ] ? VC_REQ : VC_RSP;
@@ -220,23 +238,30 @@ module acg_txp
   end
 
   // slot rotators
-  logic       [PAY_SLOTS-1:0][SLOT_W-1:0] slots_nxt;
-  slot_kind_e [PAY_SLOTS-1:0]             kinds_nxt;
-  logic       [PAY_SLOTS-1:0]             slot_we;
+  logic         [PAY_SLOTS-1:0][SLOT_W-1:0] slots_nxt;
+  slot_kind_e   [PAY_SLOTS-1:0]             kinds_nxt;
+  logic         [PAY_SLOTS-1:0]             slot_we;
+
+  // chunk windows of the current transaction and of each starting one
+  beat_chunks_t                             cur_window;
+  beat_chunks_t [   NUM_VC-1:0]             seg_window;
+
+  assign cur_window = rotate_chunks(cur_data_r, cur_dbase_r);
+  for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_window
+    assign seg_window[vc] = rotate_chunks(
+        head_body[vc].data, head_dbase[vc] - chunk_t'(seg_start[vc])
+    );
+  end
 
   for (genvar slot = 0; slot < PAY_SLOTS; slot++) begin : g_place
-    len_t                cur_index;
-    chunk_t              cur_chunk;
-    fill_t  [NUM_VC-1:0] seg_index;
-    chunk_t [NUM_VC-1:0] seg_chunk;
-    logic   [NUM_VC-1:0] seg_here;
+    len_t               cur_index;
+    fill_t [NUM_VC-1:0] seg_index;
+    logic  [NUM_VC-1:0] seg_here;
 
     assign cur_index = cur_pos_r + LEN_W'(slot);
-    assign cur_chunk = cur_dbase_r + CHUNK_W'(slot);
 
     for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_vc
       assign seg_index[vc] = FILL_W'(slot) - seg_start[vc];
-      assign seg_chunk[vc] = head_dbase[vc] + CHUNK_W'(seg_index[vc]);
       assign seg_here[vc] = seg_on[vc] && (FILL_W'(slot) >= seg_start[vc]) &&
           (FILL_W'(slot) < seg_start[vc] + seg_n[vc]);
     end
@@ -250,7 +275,7 @@ module acg_txp
         if (cur_index <= LEN_W'(cur_nmask_r)) begin
           slots_nxt[slot] = cur_mask_r[1'(cur_index-LEN_W'(1))];
         end else begin
-          slots_nxt[slot] = cur_data_r[cur_chunk];
+          slots_nxt[slot] = cur_window[slot];
         end
         kinds_nxt[slot] = SLOT_DATA;
       end
@@ -259,13 +284,13 @@ module acg_txp
       for (int unsigned vc = 0; vc < NUM_VC; vc++) begin
         if (seg_here[vc]) begin
           if (seg_index[vc] == '0) begin
-            slots_nxt[slot] = head[vc].hdr;
+            slots_nxt[slot] = head[vc];
             kinds_nxt[slot] = SLOT_HEADER;
           end else if (seg_index[vc] <= FILL_W'(head_nmask[vc])) begin
-            slots_nxt[slot] = head[vc].mask[1'(seg_index[vc]-FILL_W'(1))];
+            slots_nxt[slot] = head_body[vc].mask[1'(seg_index[vc]-FILL_W'(1))];
             kinds_nxt[slot] = SLOT_DATA;
           end else begin
-            slots_nxt[slot] = head[vc].data[seg_chunk[vc]];
+            slots_nxt[slot] = seg_window[vc][slot];
             kinds_nxt[slot] = SLOT_DATA;
           end
         end
@@ -328,8 +353,8 @@ module acg_txp
 
   always_ff @(posedge i_clk) begin
     if (cur_load) begin
-      cur_mask_r <= head[load_vc].mask;
-      cur_data_r <= head[load_vc].data;
+      cur_mask_r <= head_body[load_vc].mask;
+      cur_data_r <= head_body[load_vc].data;
     end
   end
 
@@ -390,12 +415,12 @@ module acg_txp
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (pop != '0) |-> i_link_up);
   a_chunk_order_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      head_valid[VC_REQ] && head[VC_REQ].hdr.has_data |->
-      head[VC_REQ].hdr.last_chunk >= head[VC_REQ].hdr.first_chunk);
+      head_valid[VC_REQ] && head[VC_REQ].has_data |->
+      head[VC_REQ].last_chunk >= head[VC_REQ].first_chunk);
   a_chunk_order_rsp :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      head_valid[VC_RSP] && head[VC_RSP].hdr.has_data |->
-      head[VC_RSP].hdr.last_chunk >= head[VC_RSP].hdr.first_chunk);
+      head_valid[VC_RSP] && head[VC_RSP].has_data |->
+      head[VC_RSP].last_chunk >= head[VC_RSP].first_chunk);
 `endif
 
 endmodule

@@ -1,5 +1,6 @@
 rtl/pkg/acg_pkg.sv
-rtl/txp/acg_txp_queue.sv
+rtl/common/acg_ram_1r1w.sv
+rtl/txp/acg_txp_store.sv
 rtl/txp/acg_txp_credit.sv
 rtl/txp/acg_txp.sv
 rtl/rxu/acg_rxu.sv

@@ -116,6 +116,7 @@ module tb_txprxu;
   bit     check_limit;
   bit     latency_mode;
   bit     malformed_mode;
+  bit     check_store;
 
   int     errors = 0;
   longint cycle = 0;
@@ -602,6 +603,23 @@ module tb_txprxu;
     end
   endtask
 
+  // cover points of the packer's transaction store
+  longint ram_writes = 0;
+  longint ram_reads = 0;
+  longint read_races = 0;
+  longint write_turns = 0;
+  longint ram_fronts_sent = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_txp.u_store.ram_wen) ram_writes++;
+      if (u_txp.u_store.ram_ren) ram_reads++;
+      if (u_txp.u_store.need_read == 2'b11) read_races++;
+      if (u_txp.u_store.ring_bound == 2'b11) write_turns++;
+      if ((u_txp.u_store.front_ram_r & u_txp.u_store.consume) != '0) ram_fronts_sent++;
+    end
+  end
+
   // main clocked model
   bit running = 0;
   bit rst_was_low = 0;
@@ -1014,6 +1032,7 @@ module tb_txprxu;
     check_limit     = $test$plusargs("check_limit");
     latency_mode    = $test$plusargs("latency");
     malformed_mode  = $test$plusargs("malformed");
+    check_store     = $test$plusargs("check_store");
 
     rst_n           = 1'b0;
     link_up         = 1'b0;
@@ -1077,6 +1096,13 @@ module tb_txprxu;
              delivered[0], delivered[1]);
     $display("beats %0d, slots %0d, fill %0.2f%%, full beats %0d, two-header beats %0d", beats,
              beat_slots, fill, full_beats, two_header_beats);
+    $display("cycles from first to last beat %0d", last_beat_cycle - first_beat_cycle + 1);
+    $display("store: ram writes %0d, reads %0d, read races %0d, write turns %0d, sent from ram %0d",
+             ram_writes, ram_reads, read_races, write_turns, ram_fronts_sent);
+    if (check_store && (ram_writes == 0 || ram_reads == 0 || read_races == 0 ||
+                        write_turns == 0 || ram_fronts_sent == 0)) begin
+      fail("the transaction store did not reach every case");
+    end
     if (check_fill) begin
       // every beat but the last is full, and no cycle between them lacks a beat
       if (full_beats < beats - 1) fail($sformatf("%0d beats not full", beats - 1 - full_beats));
