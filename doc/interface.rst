@@ -376,7 +376,8 @@ Errors
      - link protocol error: the flit's payload is dropped, the error is logged and counted
        (see *First-error log*), and the link goes down and is initialized again
    * - link down or peer reset
-     - every outstanding request to the peer completes with SLVERR exactly once
+     - every outstanding request to the peer completes with SLVERR exactly once; a write or
+       atomic answered this way may or may not have been executed at the peer
 
 Flit format
 -----------
@@ -389,7 +390,9 @@ beat.
 
 The CRC is the IEEE 802.3 CRC-32 computed as zlib ``crc32`` (reflected, initial value
 0xFFFFFFFF, final inversion) over flit bytes 0 to 251, and is stored in bytes 252 to 255
-(trailer bits 127 to 96) with its least significant byte at byte 252.
+(trailer bits 127 to 96) with its least significant byte at byte 252. A payload flit whose
+beat 0 has left when the link goes down, and whose beat 1 had not yet been framed, is
+completed with the inverted CRC, so that a peer still up discards it as damaged.
 
 Link header (slot 0)
 ~~~~~~~~~~~~~~~~~~~~

@@ -95,9 +95,14 @@ module acg_dll_tx
   // pipeline
   logic                     a_valid_r;
   logic                     a_last_r;
+  logic                     a_cut_r;
   logic        [BEAT_W-1:0] a_beat_r;
   logic                     b_valid_r;
   logic                     b_last_r;
+  logic                     b_cut_r;
+  logic                     payload_open_r;
+  logic                     cut_r;
+  logic                     cut;
   logic        [BEAT_W-1:0] b_beat_r;
   logic        [ CRC_W-1:0] b_rem_r;
   logic        [ CRC_W-1:0] rem0_r;
@@ -236,15 +241,28 @@ module acg_dll_tx
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      in_flit_r     <= 1'b0;
-      source_r      <= SRC_EMPTY;
-      pay_stopped_r <= 1'b0;
+      in_flit_r      <= 1'b0;
+      source_r       <= SRC_EMPTY;
+      pay_stopped_r  <= 1'b0;
+      payload_open_r <= 1'b0;
+      cut_r          <= 1'b0;
     end else begin
       in_flit_r     <= in_flit_nxt;
       source_r      <= source_nxt;
       pay_stopped_r <= i_pay_hold && !(in_flit_nxt && (source_nxt != SRC_EMPTY));
+      if (first_load) begin
+        payload_open_r <= (stamp_kind == FLIT_PAYLOAD);
+        cut_r          <= 1'b0;
+      end else if (in_flit_r && i_flush) begin
+        cut_r <= 1'b1;
+      end
     end
   end
+
+  // A payload flit whose second beat is framed after the link went down has lost its packer
+  // beat. It leaves with an inverted crc, so that a peer still up discards it as damaged and
+  // never parses a transaction that stops short.
+  assign cut = payload_open_r && (cut_r || i_flush);
 
   assign o_pay_stopped = pay_stopped_r;
 
@@ -275,6 +293,7 @@ module acg_dll_tx
     if (a_load) begin
       a_beat_r <= load_beat;
       a_last_r <= in_flit_r;
+      a_cut_r  <= in_flit_r && cut;
     end
   end
 
@@ -283,6 +302,7 @@ module acg_dll_tx
     if (b_load) begin
       b_beat_r <= a_beat_r;
       b_last_r <= a_last_r;
+      b_cut_r  <= a_cut_r;
       b_rem_r  <= a_rem;
     end
   end
@@ -294,7 +314,7 @@ module acg_dll_tx
 
   always_comb begin
     out_beat_nxt = b_beat_r;
-    if (b_last_r) out_beat_nxt[BEAT_W-1-:CRC_W] = flit_crc;
+    if (b_last_r) out_beat_nxt[BEAT_W-1-:CRC_W] = b_cut_r ? ~flit_crc : flit_crc;
   end
 
   always_ff @(posedge i_clk) begin

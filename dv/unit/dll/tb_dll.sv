@@ -76,6 +76,9 @@ module tb_dll;
   int                        stale_reset;
   int                        dup_lag;
   int                        blank_flits      [SIDES];
+  int                        cut_flits        [SIDES];
+  int                        proto_mid_flit;
+  logic                      proto_pending;
   credit_vec_t               payload_credit   [SIDES];
   logic                      corrupt_armed    [SIDES];
   credit_vec_t               corrupt_credit   [SIDES];
@@ -310,6 +313,11 @@ module tb_dll;
     hdr        = link_hdr_t'(beat0[SLOT_W-1:0]);
     trl        = link_trl_t'(beat1[BEAT_W-1-:SLOT_W]);
     expect_crc = acg_zlib_crc32({beat1[8*(FLIT_BYTES-BEAT_BYTES-4)-1:0], beat0});
+    // a payload flit cut by the link going down leaves with its crc inverted
+    if (trl.crc === ~expect_crc && hdr.kind == FLIT_PAYLOAD && !link_up[s]) begin
+      cut_flits[s]++;
+      return;
+    end
     if (trl.crc !== expect_crc)
       fail($sformatf("side %0d crc %h expected %h", s, trl.crc, expect_crc));
     if (hdr.node !== cfg[s].node_id) fail($sformatf("side %0d node field %0d", s, hdr.node));
@@ -532,6 +540,8 @@ module tb_dll;
     if (!$value$plusargs("check_dup_ack=%d", check_dup_ack)) check_dup_ack = 0;
     if (!$value$plusargs("crc_exact=%d", crc_exact)) crc_exact = 0;
     if (!$value$plusargs("expect_wrap=%d", expect_wrap)) expect_wrap = 0;
+    if (!$value$plusargs("proto_mid_flit=%d", proto_mid_flit)) proto_mid_flit = 0;
+    proto_pending = 1'b0;
     bad_epoch_armed = 1'b0;
     bad_epoch_flit  = 1'b0;
     header_reports  = 0;
@@ -600,6 +610,7 @@ module tb_dll;
       payload_sent[s]           = 0;
       nak_sent[s]               = '0;
       blank_flits[s]            = 0;
+      cut_flits[s]              = 0;
       payload_credit[s]         = '0;
       corrupt_armed[s]          = 1'b0;
       corrupt_credit[s]         = '0;
@@ -638,7 +649,18 @@ module tb_dll;
 
     // unpacker reports
     for (int s = 0; s < SIDES; s++) rx_error_in[s] <= '0;
-    if (proto_error_at != 0 && cycle == proto_error_at) begin
+    // With proto_mid_flit at x1 pacing, the report waits for a payload flit half framed on that
+    // side, with its pipeline full and the next pcs ready two cycles after the report, so the link
+    // goes down before the second beat can be framed.
+    if (proto_error_at != 0 && cycle == proto_error_at) proto_pending = 1'b1;
+    if (proto_pending && (proto_mid_flit == 0 || ((((cycle + proto_side) % 4) == 2) &&
+        (proto_side == 0 ? (g_side[0].u_dll.u_tx.in_flit_r && g_side[0].u_dll.u_tx.payload_open_r &&
+                            g_side[0].u_dll.u_tx.a_valid_r && g_side[0].u_dll.u_tx.b_valid_r &&
+                            g_side[0].u_dll.u_tx.out_valid_r) :
+                           (g_side[1].u_dll.u_tx.in_flit_r && g_side[1].u_dll.u_tx.payload_open_r &&
+                            g_side[1].u_dll.u_tx.a_valid_r && g_side[1].u_dll.u_tx.b_valid_r &&
+                            g_side[1].u_dll.u_tx.out_valid_r))))) begin
+      proto_pending      = 1'b0;
       proto_report.valid = 1'b1;
       proto_report.cause = CAUSE_HEADER_IN_TXN;
       proto_report.slot  = FLIT_SLOT_W'(9);
@@ -1368,6 +1390,7 @@ module tb_dll;
     end
     if (reset_at != 0 && resets_seen[1-reset_side] == 0) fail("peer reset not seen");
     $display("blank flits: %0d %0d", blank_flits[0], blank_flits[1]);
+    $display("flits cut by a link down: %0d %0d", cut_flits[0], cut_flits[1]);
     $display("replays across the buffer wrap: %0d %0d", wrap_replays[0], wrap_replays[1]);
     if (expect_wrap != 0 && wrap_replays[0] + wrap_replays[1] == 0)
       fail("no replay ran across the wrap of the replay buffer");
@@ -1381,6 +1404,8 @@ module tb_dll;
     if (proto_error_at != 0) begin
       $display("protocol error link downs: %0d %0d", proto_downs[0], proto_downs[1]);
       if (proto_downs[proto_side] != 1) fail("protocol error did not take the link down once");
+      if (proto_mid_flit != 0 && cut_flits[proto_side] == 0) fail("no flit was cut by the link down");
+      if (proto_mid_flit != 0 && crc_seen[1-proto_side] == 0) fail("the cut flit was not discarded");
     end
     if (bad_epoch_at != 0 && header_reports != 1)
       fail($sformatf("%0d link header reports, expected 1", header_reports));
