@@ -181,8 +181,8 @@ malformed transaction stream found by the unpacker takes the link down.
 When a side takes the link down, by this rule, by the replay limit or for a malformed
 transaction stream, it increments its own epoch, keeps the recorded peer epoch and returns to
 initialization. A payload flit that is half sent at that moment has lost the rest of its
-packer beats, so its second beat goes out empty with the CRC inverted and the peer counts it
-as a CRC error. Link-dependent state is dropped as follows:
+packer beats, so it is completed with the CRC inverted and the peer counts it as a CRC error.
+Link-dependent state is dropped as follows:
 
 .. list-table::
    :header-rows: 1
