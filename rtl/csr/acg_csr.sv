@@ -284,8 +284,8 @@ module acg_csr
 
   assign o_irq = |(irq_status_r & rw_r[R_IRQ_ENABLE][IRQ_W-1:0]);
 
-  // first-error log, cleared by any write to ERR_INFO; a report in the cycle of the clear is
-  // kept as the first of the new log
+  // First-error log, emptied by any write to ERR_INFO. A report in the cycle of that write
+  // starts the new log.
   assign in_err_data = (word_addr >= ADDR_ERR_DATA) &&
       (word_addr < ADDR_ERR_DATA + APB_ADDR_W'(4 * ERR_WORDS));
   assign err_clear = write_access && (word_addr == ADDR_ERR_INFO);
