@@ -71,7 +71,7 @@ value clears the register together with the rest of its log).
      - ``GRANT_REQ_HDR``
      - 11:0
      - RW
-     - 128
+     - 512
      - request header credits granted to the peer
    * - 0x014
      - ``GRANT_REQ_DATA``
