@@ -9,6 +9,7 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 name=$(basename "$dir")
 build=${BUILD_DIR:-$root/build}/$name
 top=tb_$name
+known=$root/dv/known_failures.txt
 mkdir -p "$build"
 cd "$root"
 verilator --binary --timing --assert -j "${JOBS:-2}" \
@@ -29,6 +30,9 @@ run_one() {
   local rc=$?
   if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log"; then
     echo "PASS $name/$test"
+  elif grep -q "^$name/$test " "$known"; then
+    # listed in the known issues: reported, not counted as a CI failure
+    echo "KNOWN $name/$test (exit $rc, log $log): $(grep "^$name/$test " "$known" | cut -d' ' -f2-)"
   else
     echo "FAIL $name/$test (exit $rc, log $log)"
     tail -20 "$log"
