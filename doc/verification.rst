@@ -139,13 +139,14 @@ simulation seed, so a test line always sees the same flits damaged.
        previous payload flit) is damaged with a set probability
    * - malformed
      - a fresh payload flit that carries a transaction of the chosen channel (and opcode, if
-       one is chosen) is given a slot
-       of kind 3, a data slot turned empty, or a transaction header that claims one data slot
-       more or fewer than the slot map carries, and its CRC is computed again with zlib
-       ``crc32``
+       one is chosen) is given a slot of kind 3, a data slot turned empty, or a transaction
+       header that claims one data slot more or fewer than the slot map carries, or the flit
+       is given a link header of kind 3, and its CRC is computed again with zlib ``crc32``
 
 A malformed flit is recorded with its original beats, and the receive-side flit monitor checks
-the slot rules on the original, so that only the design sees the broken flit.
+the slot rules on the original, so that only the design sees the broken flit. The channel also
+works out, from the rules of the first-error log, which cause, slot and slot bytes the
+receiver must log for it.
 
 The channel follows the sender's stream as it leaves the transmit port. It counts fresh and
 replayed payload flits, replay runs (a payload flit whose sequence number is not one more
@@ -218,7 +219,8 @@ Checks
      - reference model, at the end of every test
    * - every accepted request answered exactly once
      - manager model, at the end and by the no-progress watchdog (40,000 cycles)
-   * - flit CRC equals zlib ``crc32`` over bytes 0 to 251
+   * - flit CRC equals zlib ``crc32`` over bytes 0 to 251, or its inverse for a payload flit
+       cut by a link down
      - flit monitor, every flit on both transmit ports
    * - slot rules: a header's mask and data slots follow it without gaps, no data slot
        without a header, at most one header per channel per beat, no kind 3, no payload flit
@@ -229,7 +231,9 @@ Checks
    * - the transmitter never skips a sequence number
      - flit monitor
    * - credits in use stay between zero and the peer's grant in all four pools
-     - ``tb_top``, from transmitted headers and the cumulative returns received
+     - ``tb_top``, from transmitted headers and the cumulative returns received, counted per
+       link session (the pair of epochs in the flits) and compared only when both counts
+       belong to the same session
    * - manager port shape: size 7, INCR, one or two beats inside one 256-byte block,
        ARID 0x00 to 0x7F for reads, AWID 0x40 plus the source node for writes, ID 0x80 to
        0x87 for atomics (with the lock bit, except the normal write that follows an exclusive
@@ -253,6 +257,9 @@ Checks
      - ``STATUS.LINK_UP`` polled every few cycles on both nodes, and the channel model
    * - the error events that a test provokes are set in ``IRQ_STATUS``
      - the test, after the fault
+   * - ``ERR_INFO`` and ``ERR_DATA`` after a malformed flit equal the prediction of the
+       channel model
+     - the malformed tests
 
 A cycle watchdog (400,000 cycles unless a test sets another limit) ends a hung test as a
 failure.
@@ -448,16 +455,22 @@ and random initial state. A test passes when it ends with no error and prints
    * - ``malformed_kind``, ``malformed_gap``, ``malformed_header``
      - random traffic in both directions with ``TAG_TIMEOUT`` of 4 ticks; one fresh flit of
        node A reaches node B with a good CRC and a slot of kind 3 inside a request, a data
-       slot of a response turned empty, or a request header that claims one data slot more
-       or fewer than the slot map carries
+       slot of a response turned empty, or a write request header that claims one data slot
+       fewer than the slot map carries
      - node B sets ``MALFORMED`` and ``LINK_DOWN`` and takes the link down, node A sets
        ``PEER_RESET``, the link comes up exactly once on each node, and every request is
-       answered once with its result or SLVERR
+       answered once with its result or SLVERR; node B's first-error log holds the cause,
+       slot and bytes that the channel model predicts, with a count of 1, and is empty after
+       a write to ``ERR_INFO``
    * - ``malformed_read``
      - as ``malformed_header`` with the header of a read request, which then claims one data
        slot
      - as ``malformed_header``; no request-data credit comes back for the data slot that the
        header claims, so node A's pool stays within its grant
+   * - ``malformed_link_kind``
+     - as ``malformed_kind`` with the timeout off, but the flit's link header is given kind 3
+     - node B logs cause 7 at slot 0 and sets ``MALFORMED`` only, the link stays up on both
+       nodes, the flit is replayed, and every request is answered OKAY
    * - ``malformed_no_timeout``
      - as ``malformed_header`` with a response header and the tag timeout off
      - as ``malformed_header``, so that no request can wait for a timeout

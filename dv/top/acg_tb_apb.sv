@@ -19,6 +19,7 @@ module acg_tb_apb
   int unsigned accesses;
   int unsigned wait_limit;
   bit busy;
+  longint unsigned released;
 
   initial begin
     o_psel = 1'b0;
@@ -31,13 +32,16 @@ module acg_tb_apb
     accesses = 0;
     wait_limit = 64;
     busy = 0;
+    released = NEVER;
   end
 
   // called at a clock edge, so the setup phase starts at once
   task automatic access(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                         input logic [3:0] strobe, output logic [31:0] rdata, output bit error);
     int unsigned waits;
-    while (busy) @(posedge i_clk);
+    // a setup phase never starts on the edge that ends the previous access, because Verilator
+    // does not keep the order of the two PSEL assignments made in one step
+    while (busy || released == cycle) @(posedge i_clk);
     busy = 1;
     o_psel    <= 1'b1;
     o_penable <= 1'b0;
@@ -61,6 +65,7 @@ module acg_tb_apb
     o_psel    <= 1'b0;
     o_penable <= 1'b0;
     accesses++;
+    released = cycle;
     busy = 0;
   endtask
 

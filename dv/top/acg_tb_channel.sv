@@ -38,7 +38,8 @@ module acg_tb_channel
     MALFORM_OFF,
     MALFORM_KIND3,
     MALFORM_GAP,
-    MALFORM_HEADER
+    MALFORM_HEADER,
+    MALFORM_LINK_KIND
   } malform_e;
 
   typedef enum int {
@@ -98,6 +99,11 @@ module acg_tb_channel
   logic [SEQ_W-1:0] malformed_seq;
   int unsigned malformed_slot;
   txn_hdr_t malformed_owner;
+
+  // what the receiver's first-error log must hold for the malformed flit
+  int unsigned expect_cause;
+  int unsigned expect_slot;
+  logic [SLOT_W-1:0] expect_data;
   int unsigned directive_hits;
   int unsigned blackout_drops;
 
@@ -246,6 +252,13 @@ module acg_tb_channel
       logic [BEAT_W-1:0] beat0, logic [BEAT_W-1:0] beat1, int unsigned beat_index);
     if (beat_index == 0) return beat0[MAP0_LSB+:SLOT_MAP_W];
     return beat1[TRAILER_LSB+:SLOT_MAP_W];
+  endfunction
+
+  function automatic logic [SLOT_W-1:0] payload_at(logic [BEAT_W-1:0] beat0,
+                                                   logic [BEAT_W-1:0] beat1, int unsigned index);
+    logic [BEAT_W-1:0] beat;
+    beat = (index < PAY_SLOTS ? beat0 : beat1) >> slot_offset(index / PAY_SLOTS, index % PAY_SLOTS);
+    return beat[SLOT_W-1:0];
   endfunction
 
   function automatic txn_hdr_t header_at(logic [BEAT_W-1:0] beat0, logic [BEAT_W-1:0] beat1,
@@ -452,13 +465,28 @@ module acg_tb_channel
     int unsigned beat_index;
     int unsigned slot;
     int unsigned pending;
+    int unsigned report;
     txn_hdr_t owners[FLIT_BEATS*PAY_SLOTS];
     txn_hdr_t owner;
     malformed_flit_t record;
     record.good0 = beat0;
     record.good1 = beat1;
-    pending      = open_slots;
-    owner        = open_header;
+    // a link header of unknown kind is cause 7 at slot 0
+    if (malform_mode == MALFORM_LINK_KIND) begin
+      beat0[1:0]            = 2'd3;
+      beat1[CRC_LSB+:CRC_W] = acg_zlib_crc32({beat1[CRC_LSB-1:0], beat0});
+      expect_cause          = 7;
+      expect_slot           = 0;
+      expect_data           = beat0[SLOT_W-1:0];
+      malformed_slot        = 0;
+      malformed_owner       = '0;
+      record.bad0           = beat0;
+      record.bad1           = beat1;
+      malformed_flits.push_back(record);
+      return 1;
+    end
+    pending = open_slots;
+    owner   = open_header;
     for (int unsigned index = 0; index < FLIT_BEATS * PAY_SLOTS; index++) begin
       logic [SLOT_KIND_W-1:0] kind;
       bit starts;
@@ -495,6 +523,8 @@ module acg_tb_channel
         kind = (malform_mode == MALFORM_KIND3) ? 2'd3 : SLOT_EMPTY;
         if (beat_index == 0) beat0[MAP0_LSB+slot*SLOT_KIND_W+:SLOT_KIND_W] = kind;
         else beat1[TRAILER_LSB+slot*SLOT_KIND_W+:SLOT_KIND_W] = kind;
+        expect_cause = (malform_mode == MALFORM_KIND3) ? 1 : 3;
+        report       = pick;
       end
       default: begin
         txn_hdr_t header;
@@ -503,19 +533,28 @@ module acg_tb_channel
         header = header_at(beat0, beat1, beat_index, slot);
         // one data slot fewer or one more than the slot map carries
         if (header.has_data && header.last_chunk > header.first_chunk) begin
+          report            = pick + slots_after_header(header);
+          expect_cause      = 2;
           header.last_chunk = header.last_chunk - 1'b1;
         end else if (header.has_data) begin
+          report          = pick + 1;
+          expect_cause    = 2;
           header.has_data = 1'b0;
           header.has_mask = 1'b0;
         end else begin
-          header.has_data    = 1'b1;
+          report = pick + 1;
+          expect_cause = (slot_kind(slot_map_of(beat0, beat1, report / PAY_SLOTS),
+                                    report % PAY_SLOTS) == SLOT_HEADER) ? 4 : 3;
+          header.has_data = 1'b1;
           header.first_chunk = '0;
-          header.last_chunk  = '0;
+          header.last_chunk = '0;
         end
         if (beat_index == 0) beat0[offset+:SLOT_W] = header;
         else beat1[offset+:SLOT_W] = header;
       end
     endcase
+    expect_slot           = report + 1;
+    expect_data           = payload_at(beat0, beat1, report);
     beat1[CRC_LSB+:CRC_W] = acg_zlib_crc32({beat1[CRC_LSB-1:0], beat0});
     record.bad0           = beat0;
     record.bad1           = beat1;

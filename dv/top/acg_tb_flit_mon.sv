@@ -45,6 +45,9 @@ module acg_tb_flit_mon
   bit grant_known;
   credit_vec_t payload_credit;
   int unsigned flits_blank;
+  int unsigned flits_cut;
+  // (own epoch, peer epoch) of the session that used and returned belong to, bit 16 valid
+  logic [2*EPOCH_W:0] session;
 
   initial begin
     have_first = 0;
@@ -66,6 +69,8 @@ module acg_tb_flit_mon
     grant_known = 0;
     payload_credit = '0;
     flits_blank = 0;
+    flits_cut = 0;
+    session = '0;
     foreach (used[i]) used[i] = 0;
     foreach (returned[i]) returned[i] = '0;
     foreach (grant[i]) grant[i] = '0;
@@ -202,6 +207,11 @@ module acg_tb_flit_mon
     trailer = link_trl_t'(beat1[BEAT_W-1-:SLOT_W]);
     link = link_hdr_t'(beat0[SLOT_W-1:0]);
     if (fec) fec_flits++;
+    // a payload flit cut by a link down is completed with the inverted CRC
+    if (transmit_side && link.kind == FLIT_PAYLOAD && trailer.crc == ~expected) begin
+      flits_cut++;
+      return;
+    end
     if (trailer.crc != expected) begin
       crc_bad++;
       if (!transmit_side)
@@ -216,13 +226,21 @@ module acg_tb_flit_mon
     if (fec) return;
     if (link.rsvd != '0 || trailer.rsvd != '0)
       tb_error($sformatf("monitor %0d: reserved link header or trailer bits set", MONITOR));
+    // credits used and returned are counted per link session, named by the epochs of the
+    // flits from the transmitting node's point of view
     if (link.kind == FLIT_INIT) begin
       payload_credit = '0;
+      session = '0;
       foreach (used[i]) used[i] = 0;
       foreach (returned[i]) returned[i] = '0;
       foreach (grant[i]) grant[i] = link.credit[i];
       grant_known = 1;
     end else begin
+      logic [2*EPOCH_W:0] current;
+      current = transmit_side ? {1'b1, link.epoch, link.peer_epoch} :
+          {1'b1, link.peer_epoch, link.epoch};
+      if (transmit_side && current != session) foreach (used[i]) used[i] = 0;
+      session = current;
       foreach (returned[i]) returned[i] = link.credit[i];
     end
     case (link.kind)

@@ -820,6 +820,7 @@ package acg_tb_pkg;
   localparam logic [11:0] REG_GRANT_REQ_DATA = 12'h014;
   localparam logic [11:0] REG_TAG_TIMEOUT = 12'h020;
   localparam logic [11:0] REG_REPLAY_TIMEOUT = 12'h024;
+  localparam logic [11:0] REG_ERR_INFO = 12'h800;
   localparam int unsigned IRQ_CRC_ERROR = 0;
   localparam int unsigned IRQ_LINK_DOWN = 1;
   localparam int unsigned IRQ_PEER_RESET = 2;

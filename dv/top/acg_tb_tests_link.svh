@@ -43,8 +43,7 @@
     repeat (16) @(posedge clk);
   endtask
 
-  // the poller leaves the APB port of a node free, for an access in a chosen cycle; an access
-  // must not start on the edge where another one ends, because the two NBAs to PSEL race
+  // the poller leaves the APB port of a node free, for an access in a chosen cycle
   task automatic pause_poll(int node);
     link_poll_hold[node] = 1;
     repeat (2) @(posedge clk);
@@ -53,7 +52,6 @@
   endtask
 
   task automatic resume_poll(int node);
-    @(posedge clk);
     link_poll_hold[node] = 0;
   endtask
 
@@ -630,17 +628,49 @@
              $sformatf("bandwidth_far: the replay buffer filled with a %0d-cycle channel", delay));
   endtask
 
-  // a flit that breaks the slot rules with a good CRC takes the link down
+  // the receiver's first-error log against what the channel did to the flit
+  task automatic check_error_log(int node);
+    logic [31:0] info;
+    logic [SLOT_W-1:0] data;
+    int unsigned cause;
+    int unsigned slot;
+    logic [SLOT_W-1:0] expected;
+    cause = `ACG_TB_NODE_VALUE(node, u_chan.expect_cause);
+    slot = `ACG_TB_NODE_VALUE(node, u_chan.expect_slot);
+    expected = `ACG_TB_NODE_VALUE(node, u_chan.expect_data);
+    apb_read(node, REG_ERR_INFO, info);
+    for (int word = 0; word < 4; word++) begin
+      logic [31:0] value;
+      apb_read(node, REG_ERR_INFO + 12'h4 + 12'(4 * word), value);
+      data[32*word+:32] = value;
+    end
+    $display("FIGURE malformed log cause %0d slot %0d count %0d, expected cause %0d slot %0d",
+             info[3:0], info[11:8], info[31:16], cause, slot);
+    tb_check(info[3:0] == 4'(cause) && info[11:8] == 4'(slot) && info[31:16] == 16'd1,
+             $sformatf("malformed: node %0d ERR_INFO %h, expected cause %0d slot %0d count 1",
+                       node, info, cause, slot));
+    tb_check(data == expected, $sformatf("malformed: node %0d ERR_DATA %h, expected %h", node,
+                                         data, expected));
+    apb_write(node, REG_ERR_INFO, 32'd0);
+    apb_read(node, REG_ERR_INFO, info);
+    tb_check(info == 32'd0, $sformatf("malformed: node %0d ERR_INFO %h after a clear", node, info));
+  endtask
+
+  // a flit that breaks the slot rules with a good CRC takes the link down; a link header of
+  // unknown kind only drops its flit
   task automatic test_malformed();
     int into;
     int sender;
     int unsigned rises[2];
+    int unsigned falls[2];
     int unsigned writes_held;
     bit hold;
+    bit link_stays;
     longint unsigned released;
     into = plusarg_int("malform_into", 1);
     sender = 1 - into;
     hold = plusarg_int("hold_wready", 0) != 0;
+    link_stays = plusarg_int("malform", 1) == 4;
     released = NEVER;
     set_both(REG_TAG_TIMEOUT, plusarg_int("tag_timeout", 0));
     watch_links();
@@ -658,10 +688,14 @@
                  cycle - start < plusarg_int("hold_before", 1500))
             @(posedge clk);
         end
-        fault_begin(0);
-        fault_begin(1);
+        if (!link_stays) begin
+          fault_begin(0);
+          fault_begin(1);
+        end
         rises[0] = link_rises[0];
         rises[1] = link_rises[1];
+        falls[0] = link_falls[0];
+        falls[1] = link_falls[1];
         g_node[0].u_chan.init_epochs = {};
         g_node[1].u_chan.init_epochs = {};
         writes_held = `ACG_TB_NODE_VALUE(sender, u_mgr.open_writes());
@@ -670,20 +704,24 @@
         `ACG_TB_ON_NODE(into, u_chan.malform_opcode = plusarg_int("malform_opcode", 16))
         `ACG_TB_ON_NODE(into, u_chan.malform_mode = plusarg_int("malform", 1))
         while (`ACG_TB_NODE_VALUE(into, u_chan.malformed_count) == 0) @(posedge clk);
-        fork
-          if (hold) begin
-            repeat (plusarg_int("hold_after", 4000)) @(posedge clk);
-            // the node must not have advertised its write buffer while it was held
-            tb_check(link_rises[into] == rises[into] || writes_held < 16,
-                     $sformatf("malformed: node %0d came up with WREADY held and %0d writes open",
-                               into, writes_held));
-            `ACG_TB_ON_NODE(into, u_mem.hold_wready = 0)
-            released = cycle;
-          end
-          wait_relink(rises[0], rises[1], 40000, "malformed");
-        join
-        fault_end(0);
-        fault_end(1);
+        if (link_stays) begin
+          repeat (plusarg_int("settle", 4000)) @(posedge clk);
+        end else begin
+          fork
+            if (hold) begin
+              repeat (plusarg_int("hold_after", 4000)) @(posedge clk);
+              // the node must not have advertised its write buffer while it was held
+              tb_check(link_rises[into] == rises[into] || writes_held < 16,
+                       $sformatf("malformed: node %0d came up with WREADY held, %0d writes open",
+                                 into, writes_held));
+              `ACG_TB_ON_NODE(into, u_mem.hold_wready = 0)
+              released = cycle;
+            end
+            wait_relink(rises[0], rises[1], 40000, "malformed");
+          join
+          fault_end(0);
+          fault_end(1);
+        end
       end
     join
     wait_idle(0, 60000);
@@ -693,11 +731,25 @@
     $display("FIGURE malformed link rises node A %0d node B %0d, writes open at the error %0d",
              link_rises[0] - rises[0], link_rises[1] - rises[1], writes_held);
     if (hold) $display("FIGURE malformed WREADY released at %0d", released);
-    tb_check(link_rises[0] - rises[0] == 1 && link_rises[1] - rises[1] == 1,
-             $sformatf("malformed: link came up %0d times on node A and %0d on node B",
-                       link_rises[0] - rises[0], link_rises[1] - rises[1]));
-    expect_irq(into, (32'd1 << IRQ_MALFORMED) | (32'd1 << IRQ_LINK_DOWN), "malformed receiver");
-    expect_irq(sender, 32'd1 << IRQ_PEER_RESET, "malformed sender");
+    check_error_log(into);
+    if (link_stays) begin
+      logic [31:0] status;
+      bit error;
+      tb_check(link_falls[0] == falls[0] && link_falls[1] == falls[1],
+               "malformed: the link went down for a link header of unknown kind");
+      tb_check(`ACG_TB_NODE_VALUE(into, u_chan.replay_runs) != 0,
+               "malformed: the dropped flit was not replayed");
+      apb_access(into, 1'b0, REG_IRQ_STATUS, '0, status, error);
+      tb_check(status[IRQ_LINK_DOWN] == 1'b0 && status[IRQ_PEER_RESET] == 1'b0,
+               $sformatf("malformed: node %0d IRQ_STATUS %h after a dropped flit", into, status));
+      expect_irq(into, 32'd1 << IRQ_MALFORMED, "malformed receiver");
+    end else begin
+      tb_check(link_rises[0] - rises[0] == 1 && link_rises[1] - rises[1] == 1,
+               $sformatf("malformed: link came up %0d times on node A and %0d on node B",
+                         link_rises[0] - rises[0], link_rises[1] - rises[1]));
+      expect_irq(into, (32'd1 << IRQ_MALFORMED) | (32'd1 << IRQ_LINK_DOWN), "malformed receiver");
+      expect_irq(sender, 32'd1 << IRQ_PEER_RESET, "malformed sender");
+    end
     irq_allowed[0] = 32'd1 << IRQ_TAG_TIMEOUT | 32'd1 << IRQ_LATE_RESPONSE;
     irq_allowed[1] = 32'd1 << IRQ_TAG_TIMEOUT | 32'd1 << IRQ_LATE_RESPONSE;
     if (plusarg_int("tag_timeout", 0) == 0) begin
@@ -833,7 +885,7 @@
       "single_loss": test_single_loss();
       "bandwidth_far": test_bandwidth_far();
       "malformed_kind", "malformed_gap", "malformed_header", "malformed_read",
-      "malformed_no_timeout", "malformed_wready":
+      "malformed_no_timeout", "malformed_wready", "malformed_link_kind":
       test_malformed();
       "straddle_reset": test_straddle_reset();
       "soak_1", "soak_2", "soak_3": test_soak();

@@ -400,7 +400,9 @@ module tb_top;
         foreach (u_mon_rx.returned[c]) u_mon_rx.returned[c] = '0;
         u_mon_rx.grant_known = 0;
       end
-      if (u_mon_rx.grant_known && rst_n[n] && rst_n[1-n]) begin
+      // only while what was sent and what came back belong to one link session
+      if (u_mon_rx.grant_known && rst_n[n] && rst_n[1-n] && u_mon_tx.session == u_mon_rx.session)
+      begin
         for (int c = 0; c < NUM_CREDITS; c++) begin
           logic [CREDIT_W-1:0] in_use;
           in_use = CREDIT_W'(u_mon_tx.used[c]) - u_mon_rx.returned[c];
@@ -585,10 +587,10 @@ module tb_top;
     bit error;
     allowed = 0;
     if (node == 0 && g_node[0].u_chan.flits_truncated + g_node[0].u_chan.flits_flipped +
-        g_node[0].u_chan.flits_fec != 0)
+        g_node[0].u_chan.flits_fec + g_node[1].u_mon_tx.flits_cut != 0)
       allowed = 32'h1;
     if (node == 1 && g_node[1].u_chan.flits_truncated + g_node[1].u_chan.flits_flipped +
-        g_node[1].u_chan.flits_fec != 0)
+        g_node[1].u_chan.flits_fec + g_node[0].u_mon_tx.flits_cut != 0)
       allowed = 32'h1;
     allowed |= irq_allowed[node];
     apb_access(node, 1'b0, REG_IRQ_STATUS, '0, status, error);
@@ -1209,7 +1211,8 @@ module tb_top;
           "compare_race_noexcl", "timeout_during_replay", "reset_alone_a", "reset_alone_b",
           "peer_reset_init_loss", "single_loss", "bandwidth_far", "malformed_kind",
           "malformed_gap", "malformed_header", "malformed_read", "malformed_no_timeout",
-          "malformed_wready", "straddle_reset", "soak_1", "soak_2", "soak_3", "fixed_overlap":
+          "malformed_wready", "malformed_link_kind", "straddle_reset", "soak_1", "soak_2",
+          "soak_3", "fixed_overlap":
       run_link_test(test_name);
       "random", "flood", "link_errors": traffic_both(plusarg_int("traffic", 600));
       "atomics", "atomics_noexcl": test_atomics();
