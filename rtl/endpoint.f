@@ -40,6 +40,7 @@ rtl/ibc/acg_ibc_intake.sv
 rtl/ibc/acg_ibc_rsp.sv
 rtl/ibc/acg_ibc_sched.sv
 rtl/ibc/acg_ibc_wbuf.sv
+rtl/lpm/acg_lpm_predict.sv
 rtl/lpm/acg_lpm.sv
 rtl/csr/acg_csr.sv
 rtl/top/acg_core.sv

@@ -35,7 +35,9 @@ module acg_dll
     input  logic                      i_pay_hold,
     output logic                      o_pay_stopped,
     input  pm_fields_t                i_pm_tx,
+    output logic                      o_pm_sent,
     output logic                      o_pm_rx_valid,
+    output logic                      o_pm_rx_init,
     output pm_fields_t                o_pm_rx,
     output logic                      o_tx_quiet,
     input  logic                      i_store_busy,
@@ -234,6 +236,7 @@ module acg_dll
       .i_nak_wait      (nak_wait),
       .i_credit_cum    (i_credit_cum),
       .i_pm_tx         (i_pm_tx),
+      .o_pm_sent       (o_pm_sent),
       .o_store_write   (store_write),
       .o_store_last    (store_last),
       .o_store_data    (store_data),
@@ -256,7 +259,9 @@ module acg_dll
   // peer fields
   assign o_credit_update = hdr_valid && hdr_accept;
   assign o_credit_cum    = hdr.credit;
-  assign o_pm_rx_valid   = hdr_valid;
+  // power fields of init flits, and of other flits only when they belong to the link
+  assign o_pm_rx_valid   = hdr_valid && (hdr_accept || (hdr.kind == FLIT_INIT));
+  assign o_pm_rx_init    = (hdr.kind == FLIT_INIT);
   assign o_pm_rx         = hdr.pm;
   assign o_link_up       = link_up;
   assign o_epoch         = epoch;

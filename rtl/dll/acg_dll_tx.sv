@@ -33,6 +33,7 @@ module acg_dll_tx
     input  logic                      i_nak_wait,
     input  credit_vec_t               i_credit_cum,
     input  pm_fields_t                i_pm_tx,
+    output logic                      o_pm_sent,
     // replay store
     output logic                      o_store_write,
     output logic                      o_store_last,
@@ -372,6 +373,10 @@ module acg_dll_tx
       else if (idle_timer_r != '1) idle_timer_r <= idle_timer_r + 1'b1;
     end
   end
+
+  // the power fields have left on a flit that the pcs has taken whole
+  assign o_pm_sent = (pm_sent_r == i_pm_tx) && !in_flit_r && !a_valid_r && !b_valid_r &&
+      !out_valid_r;
 
   assign o_init_sent = init_go;
   assign o_tx_quiet = i_store_empty && !owed && !force_r && !i_replay_busy && !i_nak_wait &&

@@ -160,6 +160,8 @@ module acg_core
   pm_fields_t pm_tx;
   pm_fields_t pm_rx;
   logic pm_rx_valid;
+  logic pm_rx_init;
+  logic pm_sent;
 
   // request queue
   logic req_valid;
@@ -457,7 +459,9 @@ module acg_core
       .i_pay_hold     (pay_hold),
       .o_pay_stopped  (pay_stopped),
       .i_pm_tx        (pm_tx),
+      .o_pm_sent      (pm_sent),
       .o_pm_rx_valid  (pm_rx_valid),
+      .o_pm_rx_init   (pm_rx_init),
       .o_pm_rx        (pm_rx),
       .o_tx_quiet     (tx_quiet),
       .i_store_busy   (ibc_store_busy),
@@ -469,6 +473,7 @@ module acg_core
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_link_enable  (cfg.link_enable),
+      .i_link_up      (link_up),
       .i_cfg          (cfg.pm),
       .o_pcs_lane_mask(o_pcs_lane_mask),
       .o_pcs_req      (pcs_req_int),
@@ -477,12 +482,15 @@ module acg_core
       .o_pay_hold     (pay_hold),
       .i_pay_stopped  (pay_stopped),
       .o_pm_tx        (pm_tx),
+      .i_pm_sent      (pm_sent),
       .i_pm_rx_valid  (pm_rx_valid),
+      .i_pm_rx_init   (pm_rx_init),
       .i_pm_rx        (pm_rx),
-      .i_tx_beat      (o_tx_valid && i_tx_ready),
-      .i_rx_beat      (i_rx_valid),
-      .i_backlog      (backlog),
       .i_tx_quiet     (tx_quiet),
+      .i_tx_valid     (o_tx_valid),
+      .i_tx_ready     (i_tx_ready),
+      .i_rx_valid     (i_rx_valid),
+      .i_backlog      (backlog),
       .o_width        (width)
   );
 
