@@ -221,6 +221,7 @@ module acg_lpm
         raise        = 1'b1;
         raise_width  = learned_r ? learned_width_r : WIDTH_X4;
         target_nxt   = raise_width;
+        hold_nxt     = 1'b1;
         quiesced_nxt = 1'b1;
       end
     end else if (idle_r) begin

@@ -1,6 +1,7 @@
 // Link layer of one side as the power manager sees it: flit choice at flit boundaries, init
 // flits and epochs, acknowledges, the power fields of every flit and the repeat of unanswered
-// power fields. Payload flits are never lost here, so there is no replay.
+// power fields. Payload flits are never lost here. Acknowledges can be, so the oldest flit is
+// sent again after a timeout, which the peer drops as a duplicate and acknowledges.
 module tb_lpm_link
   import acg_pkg::*;
   import tb_lpm_pkg::*;
@@ -41,11 +42,13 @@ module tb_lpm_link
   int unsigned quiet_time = 400;
   int unsigned load_ppm = 0;
   int unsigned pending_max = 64;
+  bit trace = 1'b0;
 
   // session
   bit up = 1'b0;
   logic [7:0] epoch = 8'd0;
   logic [7:0] rec_epoch = 8'd0;
+  logic [7:0] recent[$];
   int unsigned quiet_left = 0;
   int unsigned ups = 0;
   int unsigned downs = 0;
@@ -61,6 +64,9 @@ module tb_lpm_link
   int unsigned init_timer = 0;
   int unsigned idle_timer = 0;
   bit answer_owed = 1'b0;
+  int unsigned replay_timer = 0;
+  int unsigned replay_timeout = 1024;
+  longint unsigned replays = 0;
   longint unsigned payload_sent = 0;
   longint unsigned control_sent = 0;
   longint unsigned init_sent = 0;
@@ -72,9 +78,13 @@ module tb_lpm_link
   int unsigned ack_timer = 0;
   longint unsigned payload_received = 0;
 
-  function automatic logic [7:0] new_epoch(logic [7:0] old);
+  function automatic logic [7:0] new_epoch();
     logic [7:0] value;
-    do value = 8'($urandom_range(255, 1)); while (value == old);
+    // each side draws from its own half, so that the two never share an epoch
+    // and recent epochs are not reused, so that the peer always sees a reset
+    do value = {1'(SIDE), 7'($urandom_range(127, 1))}; while (value inside {recent});
+    recent.push_front(value);
+    if (recent.size() > 16) void'(recent.pop_back());
     return value;
   endfunction
 
@@ -93,7 +103,7 @@ module tb_lpm_link
   task automatic take_down();
     up = 1'b0;
     downs++;
-    epoch = new_epoch(epoch);
+    epoch = new_epoch();
     next_seq = 0;
     acked = 0;
     expected = 0;
@@ -134,7 +144,6 @@ module tb_lpm_link
     pm_rx_init  <= 1'b0;
     if (!rst_n) begin
       up         = 1'b0;
-      epoch      = new_epoch(epoch);
       rec_epoch  = 8'd0;
       quiet_left = quiet_time;
       pending    = 0;
@@ -150,12 +159,15 @@ module tb_lpm_link
 
       // receive
       if (quiet_left != 0) quiet_left--;
+      if (in_valid && trace) $display("[%0d] side %0d gets kind %0d epoch %0d/%0d, own %0d rec %0d up %0d quiet %0d",
+          cycle, SIDE, in_flit.kind, in_flit.epoch, in_flit.peer_epoch, epoch, rec_epoch, up, quiet_left);
       if (in_valid && quiet_left == 0) begin
         if (in_flit.kind == KIND_INIT) begin
           pm_rx_valid <= 1'b1;
           pm_rx_init  <= 1'b1;
           pm_rx       <= in_flit.pm;
-          if (up) begin
+          if (!link_enable) begin
+          end else if (up) begin
             if (in_flit.epoch == rec_epoch) answer_owed = 1'b1;
             else begin
               take_down();
@@ -165,13 +177,16 @@ module tb_lpm_link
             rec_epoch = in_flit.epoch;
             if (in_flit.peer_epoch == epoch) come_up();
           end
-        end else begin
-          if (!up && link_enable && in_flit.epoch == rec_epoch && in_flit.peer_epoch == epoch)
+        end else if (link_enable) begin
+          if (!up && in_flit.epoch == rec_epoch && in_flit.peer_epoch == epoch)
             come_up();
           if (up && in_flit.epoch == rec_epoch && in_flit.peer_epoch == epoch) begin
             pm_rx_valid <= 1'b1;
             pm_rx       <= in_flit.pm;
-            if (in_flit.ack + 1 - acked <= unacked()) acked = in_flit.ack + 1;
+            if (in_flit.ack + 1 - acked <= unacked() && in_flit.ack + 1 != acked) begin
+              acked = in_flit.ack + 1;
+              replay_timer = 0;
+            end
             if (in_flit.kind == KIND_PAYLOAD) begin
               if (in_flit.seq == expected) begin
                 expected++;
@@ -184,6 +199,8 @@ module tb_lpm_link
       end
       if (ack_owed) ack_timer++;
       else ack_timer = 0;
+      if (!up || unacked() == 0) replay_timer = 0;
+      else if (lanes_up) replay_timer++;
 
       // transmit beats
       if (flit_busy && tx_ready) begin
@@ -214,6 +231,12 @@ module tb_lpm_link
             init_timer = ctrl_interval;
             init_sent++;
           end
+        end else if (lanes_up && !pay_hold && unacked() != 0 && replay_timer >= replay_timeout) begin
+          cur.kind = KIND_PAYLOAD;
+          cur.seq = 16'(acked);
+          go = 1'b1;
+          replay_timer = 0;
+          replays++;
         end else if (lanes_up && !pay_hold && pending != 0 && unacked() < WINDOW) begin
           cur.kind = KIND_PAYLOAD;
           cur.seq = 16'(next_seq);

@@ -42,9 +42,11 @@ module tb_lpm_pcs
   logic [1:0] pace = '0;
   int unsigned changes = 0;
   int unsigned joint_starts = 0;
+  logic [LANES-1:0] taken[$];
   longint unsigned lane_cycles[5] = '{0, 0, 0, 0, 0};
 
   logic req_q[2] = '{1'b0, 1'b0};
+  logic rst_q[2] = '{1'b0, 1'b0};
   logic [LANES-1:0] mask_q[2];
 
   initial begin
@@ -81,7 +83,7 @@ module tb_lpm_pcs
         // handshake rules
         if (req[s] && !req_q[s] && ack[s]) fail($sformatf("side %0d request raised with ack high", s));
         if (req[s] && req_q[s] && mask[s] != mask_q[s]) fail($sformatf("side %0d mask changed", s));
-        if (!req[s] && req_q[s] && !ack[s] && phase[s] != PH_NONE)
+        if (!req[s] && req_q[s] && rst_q[s] && !ack[s] && phase[s] != PH_NONE)
           fail($sformatf("side %0d request dropped before acknowledge", s));
         case (phase[s])
           PH_NONE: begin
@@ -113,6 +115,7 @@ module tb_lpm_pcs
                 trained = 1'b1;
                 if (lanes != want[s]) changes++;
                 lanes = want[s];
+                taken.push_back(lanes);
               end
               ack[s] <= 1'b1;
               phase[s] = PH_ACKED;
@@ -133,6 +136,7 @@ module tb_lpm_pcs
       end
       req_q[s] = req[s];
       mask_q[s] = mask[s];
+      rst_q[s] = rst_n[s];
     end
 
     // joint lane-count change
@@ -151,6 +155,7 @@ module tb_lpm_pcs
     if (phase[0] == PH_JOINT && cycle >= joint_due) begin
       changes++;
       lanes = joint_mask;
+      taken.push_back(joint_mask);
       for (int s = 0; s < 2; s++) begin
         training[s] = 1'b0;
         phase[s] = PH_NONE;

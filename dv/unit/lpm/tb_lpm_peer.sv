@@ -121,6 +121,7 @@ module tb_lpm_peer
         if (link_enable && !pcs_ack && (learned || probe >= probe_cycles)) begin
           raise(learned ? learned_width : WIDTH_X4);
           target = req_width;
+          hold = 1'b1;
           quiesced = 1'b1;
         end
       end else if (idle) begin
