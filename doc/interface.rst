@@ -168,14 +168,19 @@ beat 0 is counted as a CRC error.
 PCS lane handshake
 ~~~~~~~~~~~~~~~~~~
 
-After ``CTRL.LINK_EN`` is set, the block raises ``o_pcs_req`` with ``o_pcs_lane_mask =
-4'b1111``, waits for ``i_pcs_ack`` high, lowers ``o_pcs_req`` and waits for ``i_pcs_ack``
-low. The lanes are then trained at x4. Initialization flits may be offered before the
-acknowledge, and the PCS holds them back with ``i_tx_ready``. The PCS keeps
+Every lane request is four-phase: the block raises ``o_pcs_req`` with the mask, waits for
+``i_pcs_ack`` high, lowers ``o_pcs_req`` and waits for ``i_pcs_ack`` low before it raises
+another. ``o_pcs_lane_mask`` is 4'b1111 with ``o_pcs_req`` low after reset. After
+``CTRL.LINK_EN`` is set, initialization flits are offered at once. The block requests the mask
+carried by the peer's first initialization flit, or 4'b1111 when that flit carries 4'b0000 or
+when a flit has waited 1,024 cycles with no beat accepted since reset (untrained lanes, as at
+power-on). The rules of lane changes are in *Link layer protocol*. The PCS keeps
 ``i_tx_ready`` low while lanes are training, raises it every cycle at x4, one cycle in two
 at x2 (mask 4'b0011) and one cycle in four at x1 (mask 4'b0001). A lane-count change is
 trained jointly, so the PCS acknowledges both sides only after both have requested the
-same mask. Idle (mask 4'b0000) and the return from idle to 4'b0001 are acknowledged per side.
+same mask, and until both have, it accepts beats at the old width. Idle (mask 4'b0000) and the
+return from idle to 4'b0001 are acknowledged per side, and lanes that keep their training
+across a reset of one side carry that side's beats at once.
 
 Outbound requests
 -----------------

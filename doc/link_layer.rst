@@ -201,6 +201,56 @@ dropped as follows:
 A side sends no init flit while write-data granules of the older epoch are still held, so the
 grants it advertises are free.
 
+Width selection
+---------------
+
+The power manager (acg_lpm) chooses the width that its side advertises. A width forced by
+software (``PM_CTRL.FORCE`` with ``PM_CTRL.FORCE_WIDTH`` 1 to 3) takes precedence, then a
+transmit backlog, then the traffic history. With ``PM_CTRL.PREDICT`` clear and no width forced,
+a side starts no change of its own, but it still follows every change that its peer starts.
+
+The history is kept in windows of ``PM_WINDOW`` cycles (0 means 65,536). A window counts the
+beats transmitted (every flit kind) and the beats received, each direction on its own, and is
+classed by the busier of the two.
+
+.. list-table::
+   :header-rows: 1
+
+   * - class
+     - beats in the busier direction
+   * - busy
+     - more than ``PM_THRESHOLD.UPPER``
+   * - quiet
+     - fewer than ``PM_THRESHOLD.LOWER``
+   * - medium
+     - otherwise
+
+The classes of the last eight windows are kept, and the history votes at the end of every
+window. The first line that holds gives the width.
+
+.. list-table::
+   :header-rows: 1
+
+   * - history
+     - width
+   * - at least 2 busy windows
+     - x4
+   * - at least 4 medium windows
+     - x2
+   * - at least 4 quiet windows
+     - x1
+   * - otherwise
+     - no choice
+
+A vote counts only after ``PM_DWELL`` cycles at the current width. Every lane change, and the
+bring-up, empties the history and starts a new window, so that a width is judged on traffic
+seen at that width. Leaving idle is not a lane change.
+
+The backlog is a run of cycles in which the packer holds a transaction waiting behind the one
+it is packing. A run longer than ``PM_BACKLOG`` cycles asks for x4 at once, without the
+history and without the dwell time, because a collective must not wait for eight windows. A
+forced width does not wait for the dwell time either. ``PM_BACKLOG`` at 255 never asks.
+
 Width handshake
 ---------------
 
@@ -218,31 +268,57 @@ Payload and control flits carry these power fields:
    * - pm.quiesced
      - payload is held and no payload flit is open
    * - pm.mask
-     - mask of the pending lane request, otherwise the current mask
+     - mask of the target once quiesced, otherwise the current mask
    * - pm.id
      - completed lane changes modulo 4, for tracing only
 
-A side that is up and at rest starts a change by advertising a new target. A side whose peer
-advertises a target other than the current width takes that target if it has none of its
-own, or if the peer's is wider. A side whose target differs from the current width and
-equals the peer's target stops payload at the next flit boundary and raises its lane request
-with the target's mask. The responder therefore agrees as soon as it has taken the target,
-and the initiator quiesces when it sees the responder's target. The target is fixed from the
-request until the acknowledge. The PCS acknowledges a change in the number of lanes only when
-both sides request the same mask. After its acknowledge a side resumes payload at the new
-width, with sequence numbers, replay buffer and credits untouched. Control flits repeat the
-power fields every CTRL_INTERVAL cycles until the change completes.
+A side that is up and at rest starts a change by advertising its chosen width as its target.
+A side at rest whose peer advertises a target other than the current width takes that target,
+unless its own choice is wider, in which case it advertises its own. A side that has
+advertised a target takes the peer's only if it is wider. A collision of two targets therefore
+ends at the wider one.
+
+A side whose target differs from the current width and equals the peer's target holds payload
+from the next flit boundary. When no payload flit is open it sets pm.quiesced and moves pm.mask
+to the target's mask. It raises its lane request with that mask only after a flit carrying
+these fields has been taken whole by the PCS, so that the fields are on their way before
+training can stop the transmitter. The responder therefore agrees and quiesces as soon as it
+has taken the initiator's target, and the initiator quiesces when the responder's target
+arrives.
+
+The target is fixed from the request until the acknowledge, and a request is never withdrawn.
+The PCS acknowledges a change in the number of lanes only when both sides request the same
+mask, and it accepts beats at the old width until training starts. While a change is open,
+control flits repeat the power fields every ``CTRL_INTERVAL`` cycles, so a lost advertisement
+or agreement is sent again. A side takes the new width at the rising acknowledge, resumes
+payload and lowers its request, and it raises no new request before the acknowledge has
+fallen. Sequence numbers, the replay buffer and credits are untouched.
+
+The replay timeout and the nak repeat scale with pm.mask, and both timers stop from the hold
+of payload until the new width is taken. A change takes about two channel delays and a few
+flit times on top of the PCS training time. The unit testbench measures 1,221 to 1,253 cycles
+with a 100-cycle channel and 1,000 cycles of training, with and without full traffic in both
+directions.
 
 Idle
 ----
 
-Idle belongs to one side. A side that is up at x1, at rest, with nothing unacknowledged,
-nothing owed and nothing to send requests mask 0000, and the PCS acknowledges without the
-peer. The side sends nothing while idle. It leaves idle by requesting 0001 and waiting for
-the acknowledge, which also needs no peer. A side leaves idle as soon as it has something to
-send, which includes an acknowledge owed for a received flit, an init flit or a width change
-advertised by the peer. The PCS keeps a transmit half in low-power idle only while its side
-presents mask 0000, so a side that is reset while idle can send again.
+Idle belongs to one side. A side enters idle when ``PM_CTRL.IDLE`` is set and all of the
+following hold: it is up and at rest at x1, its own choice is x1 or none, the peer advertises
+no change, ``PM_IDLE`` windows in a row have carried no beat in either direction, and the link
+layer has nothing to send, nothing unacknowledged, no acknowledge, nak or credit return owed
+and no backlog. It requests mask 0000, and the PCS acknowledges without the peer. The transmit
+half of lane 0 then sleeps, and the receive half stays on. Idle does not change the power
+fields, so entering it sends no flit.
+
+A side leaves idle by requesting 0001 and waiting for the acknowledge, which again needs no
+peer, before it sends anything. It leaves as soon as the link layer has something to send
+(a payload beat, an acknowledge, nak or credit return owed, or a changed power field), the
+link goes down, a beat is received, the packer holds a transaction, ``PM_CTRL.IDLE`` is
+cleared or its own choice is wider than x1. A peer's advertisement arrives on a flit, so it
+wakes the side as well. Payload waits in the link layer until the acknowledge. The PCS keeps a
+transmit half in low-power idle only while its side presents mask 0000, so a side that is
+reset while idle can send again.
 
 Reset during a width change
 ---------------------------
@@ -252,11 +328,23 @@ initialization. An advertised target without a request is dropped when the link 
 Init flits carry the lane state in pm.mask and pm.quiesced: the mask of a pending request
 with pm.quiesced set, otherwise the current mask, and 0000 if the sender was reset and has no
 acknowledged mask yet. A side that was reset does not know the lane width. On the first init
-flit it requests the peer's mask, or 1111 if the peer does not know either. The PCS
-acknowledges a request for the mask the lanes already have without the peer. A reset in the
-middle of a change therefore ends with both sides requesting the pending mask and completing
-the joint handshake, and payload is sent only when the link is up and the side's lanes are
-acknowledged.
+flit it requests the peer's mask, or 1111 if the peer does not know either, and it holds
+payload until the acknowledge. The PCS acknowledges a request for the mask the lanes already
+have without the peer. A reset in the middle of a change therefore ends with both sides
+requesting the pending mask and completing the joint handshake, and payload is sent only when
+the link is up and the side's lanes are acknowledged.
+
+Lanes after reset
+-----------------
+
+``o_pcs_lane_mask`` leaves reset at 1111 with ``o_pcs_req`` low, which wakes a transmit half
+that was left in low-power idle. Init flits are offered as soon as ``CTRL.LINK_EN`` is set.
+Untrained lanes accept no beat and would never carry the peer's init flit, so a side that has
+had an init flit waiting for 1,024 cycles, with no beat accepted since reset, requests 1111
+without the peer's mask. This is the path at power-on, where the PCS trains untrained lanes for
+each side alone. If the lanes were trained after all, for example because the PCS was slow to
+wake the transmit half, and 1111 is not their width, the pending request is the side's
+advertised target once the link is up, and the peer joins it like any other change.
 
 Model checking
 --------------
@@ -300,7 +388,8 @@ ready, channel errors, acknowledges, naks and timeouts as free inputs.
 Times are for eight threads on a shared machine. The depth bound of msg_replay is applied per
 thread, so its state count varies by about one percent between runs.
 
-The models leave out the following. The message model runs payload and the width handshake
+The models leave out the following. Both models start with trained lanes, so the bring-up of
+untrained lanes after power-on is not modeled. The message model runs payload and the width handshake
 in separate runs, because together they exceed five minutes, and its payload run is bounded
 in depth, so liveness of replay is checked only by the pipeline model and deadlock by the
 bounded run. Timers are abstract: a timer that must exceed the round trip expires only with

@@ -59,13 +59,13 @@ written to a bit clears it, a zero leaves it unchanged).
      - 2:1
      - RO
      - 0
-     - current width: 0 idle, 1 x1, 2 x2, 3 x4
+     - current width: 0 idle or not yet known, 1 x1, 2 x2, 3 x4
    * - 0x008
      - ``STATUS.LANES_UP``
      - 3
      - RO
      - 0
-     - PCS lanes trained
+     - lanes acknowledged and payload not held for a lane change
    * - 0x010
      - ``GRANT_REQ_HDR``
      - 11:0
@@ -148,8 +148,8 @@ written to a bit clears it, a zero leaves it unchanged).
      - ``PM_CTRL.PREDICT``
      - 0
      - RW
-     - 1
-     - the traffic predictor chooses the width
+     - 0
+     - the backlog and the traffic history choose the width
    * - 0x048
      - ``PM_CTRL.IDLE``
      - 1
@@ -161,49 +161,50 @@ written to a bit clears it, a zero leaves it unchanged).
      - 4
      - RW
      - 0
-     - the width is forced to ``PM_CTRL.FORCE_WIDTH``
+     - the width is forced to ``PM_CTRL.FORCE_WIDTH`` without waiting for the dwell time
    * - 0x048
      - ``PM_CTRL.FORCE_WIDTH``
      - 6:5
      - RW
      - 0
-     - forced width: 1 x1, 2 x2, 3 x4
+     - forced width: 1 x1, 2 x2, 3 x4; 0 forces nothing
    * - 0x04C
      - ``PM_WINDOW``
      - 15:0
      - RW
      - 1024
-     - predictor window, in cycles
+     - history window, in cycles; 0 means 65,536
    * - 0x050
      - ``PM_THRESHOLD.LOWER``
      - 15:0
      - RW
-     - 64
-     - beats per window below which a window counts as quiet
+     - 128
+     - beats per window in the busier direction below which a window is quiet
    * - 0x050
      - ``PM_THRESHOLD.UPPER``
      - 31:16
      - RW
-     - 512
-     - beats per window above which a window counts as busy
+     - 384
+     - beats per window in the busier direction above which a window is busy
    * - 0x054
      - ``PM_BACKLOG``
      - 7:0
      - RW
-     - 16
-     - transmit backlog that asks for x4 at once
+     - 128
+     - cycles in a row with a transaction waiting in the packer that ask for x4 at once; 255
+       never asks
    * - 0x058
      - ``PM_DWELL``
      - 15:0
      - RW
      - 2048
-     - minimum time at a width chosen by the predictor, in cycles
+     - cycles at a width before the history may choose another
    * - 0x05C
      - ``PM_IDLE``
      - 7:0
      - RW
      - 4
-     - windows without traffic before idle is entered
+     - windows in a row without a beat before idle is entered
    * - 0x100 + 4s
      - ``ADMIT_LIMIT[s]``
      - 7:0
@@ -310,6 +311,15 @@ is also set in ``IRQ_ENABLE``. It follows a write to either register in the next
    * - 6
      - ``HOLD_EXCESS``
      - a source held more header entries or granules in the completer than its hold limit
+
+Power management
+----------------
+
+The power registers take effect in the cycle after their write. At reset the width is left to
+the peer (``PM_CTRL.PREDICT`` clear, no width forced), so a link whose sides keep these values
+stays at x4. Software enables the predictor on both sides, or forces the same width on both.
+The rules that use these registers are in *Link layer protocol* (width selection, width
+handshake and idle).
 
 Address windows
 ---------------

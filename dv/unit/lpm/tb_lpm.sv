@@ -498,7 +498,7 @@ module tb_lpm;
 
   task automatic timed(string what, int unsigned took, int unsigned limit);
     $display("[%0d] %s took %0d cycles", cycle, what, took);
-    if (took > change_max) change_max = took;
+    if (limit != 0 && took > change_max) change_max = took;
     if (limit != 0 && took > limit) fail($sformatf("%s took %0d cycles, limit %0d", what, took,
                                                    limit));
   endtask
@@ -878,6 +878,27 @@ module tb_lpm;
     drain(20000);
   endtask
 
+  // a transmit half that wakes slowly after reset looks untrained, so x4 is requested
+  task automatic test_reset_slow_wake();
+    int unsigned took;
+    bring_up();
+    load(20000, 20000);
+    force_to(WIDTH_X1, CHANGE_LIMIT);
+    set_force(WIDTH_IDLE);
+    u_pcs.reset_wake = 1500;
+    reset_side(0, 3);
+    while (!req[0]) @(negedge clk);
+    checks++;
+    if (mask[0] != 4'b1111) fail($sformatf("side 0 requested %b after a slow wake", mask[0]));
+    settle(WIDTH_X4, 10000, took);
+    timed("slow wake after reset at x1", took, 0);
+    u_pcs.reset_wake = 0;
+    reset_side(1, 3);
+    settle(WIDTH_X4, 10000, took);
+    timed("peer reset at x4", took, 0);
+    drain(10000);
+  endtask
+
   task automatic test_reset_random();
     bring_up();
     load(20000, 20000);
@@ -977,11 +998,12 @@ module tb_lpm;
       "idle_both": test_idle_both();
       "reset_change", "reset_change_early": test_reset_change();
       "reset_random": test_reset_random();
+      "reset_slow_wake": test_reset_slow_wake();
       "random", "random_seed2": test_random();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     wait_cycles(10);
-    $display("FIGURE width_change_max_cycles %0d", change_max);
+    if (change_max != 0) $display("FIGURE width_change_max_cycles %0d (limit %0d)", change_max, CHANGE_LIMIT);
     $display("FIGURE pcs_cycles x4 %0d x2 %0d x1 %0d, lane changes %0d, joint trainings %0d",
              u_pcs.lane_cycles[4], u_pcs.lane_cycles[2], u_pcs.lane_cycles[1], u_pcs.changes,
              u_pcs.joint_starts);

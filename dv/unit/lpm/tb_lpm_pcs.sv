@@ -27,6 +27,8 @@ module tb_lpm_pcs
   int unsigned wake_delay = 200;
   int unsigned same_delay = 16;
   int unsigned release_delay = 1;
+  int unsigned reset_wake = 0;
+  longint unsigned asleep_until[2] = '{0, 0};
 
   bit trained = 1'b0;
   logic [LANES-1:0] lanes = 4'b0000;
@@ -57,7 +59,7 @@ module tb_lpm_pcs
   end
 
   function automatic bit paced(int s);
-    if (!trained || lpi[s] || training[s]) return 1'b0;
+    if (!trained || lpi[s] || training[s] || cycle < asleep_until[s]) return 1'b0;
     case (lanes)
       4'b1111: return 1'b1;
       4'b0011: return pace[0] == 1'b0;
@@ -75,6 +77,7 @@ module tb_lpm_pcs
         // the transmit half leaves low-power idle when its side is reset
         in_flit[s] = 1'b0;
         lpi[s] = 1'b0;
+        asleep_until[s] = cycle + reset_wake;
         if (phase[s] != PH_JOINT) begin
           phase[s] = PH_NONE;
           ack[s] <= 1'b0;
