@@ -37,61 +37,61 @@ module acg_lpm
   localparam int unsigned PROBE_W = $clog2(PROBE_CYCLES + 1);
 
   // lane state
-  logic                  known_r;
-  logic                  known_nxt;
-  width_e                cur_r;
-  width_e                cur_nxt;
-  logic                  idle_r;
-  logic                  idle_nxt;
+  logic                 known_r;
+  logic                 known_nxt;
+  width_e               cur_r;
+  width_e               cur_nxt;
+  logic                 idle_r;
+  logic                 idle_nxt;
 
   // pcs request
-  logic                  req_r;
-  logic                  req_nxt;
-  logic                  release_r;
-  logic                  release_nxt;
-  width_e                req_width_r;
-  width_e                req_width_nxt;
-  logic      [LANES-1:0] mask_r;
-  logic      [LANES-1:0] mask_nxt;
-  logic                  raise;
-  width_e                raise_width;
-  logic                  take;
-  logic                  lane_change;
+  logic                 req_r;
+  logic                 req_nxt;
+  logic                 release_r;
+  logic                 release_nxt;
+  width_e               req_width_r;
+  width_e               req_width_nxt;
+  logic   [  LANES-1:0] mask_r;
+  logic   [  LANES-1:0] mask_nxt;
+  logic                 raise;
+  width_e               raise_width;
+  logic                 take;
+  logic                 lane_change;
 
   // width handshake
-  width_e                target_r;
-  width_e                target_nxt;
-  logic                  hold_r;
-  logic                  hold_nxt;
-  logic                  quiesced_r;
-  logic                  quiesced_nxt;
-  logic      [      1:0] id_r;
-  logic      [      1:0] id_nxt;
-  logic                  peer_valid_r;
-  width_e                peer_target_r;
-  logic                  peer_change;
-  logic                  agree;
-  logic                  own_start;
+  width_e               target_r;
+  width_e               target_nxt;
+  logic                 hold_r;
+  logic                 hold_nxt;
+  logic                 quiesced_r;
+  logic                 quiesced_nxt;
+  logic   [        1:0] id_r;
+  logic   [        1:0] id_nxt;
+  logic                 peer_valid_r;
+  width_e               peer_target_r;
+  logic                 peer_change;
+  logic                 agree;
+  logic                 own_start;
 
   // after reset
-  logic                  learned_r;
-  width_e                learned_width_r;
-  logic                  live_r;
-  logic      [PROBE_W-1:0] probe_r;
-  logic                  probe_done;
+  logic                 learned_r;
+  width_e               learned_width_r;
+  logic                 live_r;
+  logic   [PROBE_W-1:0] probe_r;
+  logic                 probe_done;
 
   // idle
-  logic                  wake_r;
-  logic                  wake;
-  logic                  idle_ok;
+  logic                 wake_r;
+  logic                 wake;
+  logic                 idle_ok;
 
   // predictor
-  logic                  wish_valid;
-  width_e                wish;
-  logic                  forced;
-  logic                  backlog_hit;
-  logic                  dwell_done;
-  logic                  idle_ready;
+  logic                 wish_valid;
+  width_e               wish;
+  logic                 forced;
+  logic                 backlog_hit;
+  logic                 dwell_done;
+  logic                 idle_ready;
 
   function automatic logic [LANES-1:0] mask_of(input width_e width);
     case (width)
@@ -139,7 +139,7 @@ module acg_lpm
   end
 
   assign peer_change = peer_valid_r && (peer_target_r != WIDTH_IDLE) && (peer_target_r != cur_r);
-  assign agree = peer_valid_r && (peer_target_r == target_r);
+  assign agree       = peer_valid_r && (peer_target_r == target_r);
 
   // lane mask of the peer's first init flit after a reset
   always_ff @(posedge i_clk) begin
@@ -346,7 +346,9 @@ module acg_lpm
       o_pay_hold && i_pay_stopped && !o_lanes_up);
   a_target_fixed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rst_n_q && req_q && o_pcs_req |-> $stable(target_r));
+      rst_n_q && req_q && o_pcs_req |-> $stable(
+      target_r
+  ));
 
   // own changes wait for the dwell time unless forced or backlogged
   a_dwell :

@@ -26,42 +26,42 @@ module acg_lpm_predict
   localparam logic [VOTE_W-1:0] QUIET_VOTE = VOTE_W'(4);
 
   // window counting
-  logic [        15:0] cycle_r;
-  logic [        15:0] tx_count_r;
-  logic [        15:0] rx_count_r;
-  logic                window_end;
-  logic [        15:0] tx_total;
-  logic [        15:0] rx_total;
+  logic   [       15:0] cycle_r;
+  logic   [       15:0] tx_count_r;
+  logic   [       15:0] rx_count_r;
+  logic                 window_end;
+  logic   [       15:0] tx_total;
+  logic   [       15:0] rx_total;
 
   // window results
-  logic                final_valid_r;
-  logic [        15:0] final_tx_r;
-  logic [        15:0] final_rx_r;
-  logic [        15:0] level;
-  logic                busy;
-  logic                quiet;
-  logic                silent;
+  logic                 final_valid_r;
+  logic   [       15:0] final_tx_r;
+  logic   [       15:0] final_rx_r;
+  logic   [       15:0] level;
+  logic                 busy;
+  logic                 quiet;
+  logic                 silent;
 
   // history and vote
-  logic [ HISTORY-1:0] seen_r;
-  logic [ HISTORY-1:0] busy_r;
-  logic [ HISTORY-1:0] quiet_r;
-  logic [ HISTORY-1:0] mid;
-  logic [  VOTE_W-1:0] busy_votes;
-  logic [  VOTE_W-1:0] quiet_votes;
-  logic [  VOTE_W-1:0] mid_votes;
-  logic                vote_valid_r;
-  width_e              vote_r;
-  logic                tally_r;
+  logic   [HISTORY-1:0] seen_r;
+  logic   [HISTORY-1:0] busy_r;
+  logic   [HISTORY-1:0] quiet_r;
+  logic   [HISTORY-1:0] mid;
+  logic   [ VOTE_W-1:0] busy_votes;
+  logic   [ VOTE_W-1:0] quiet_votes;
+  logic   [ VOTE_W-1:0] mid_votes;
+  logic                 vote_valid_r;
+  width_e               vote_r;
+  logic                 tally_r;
 
   // backlog, dwell, idle
-  logic [         7:0] backlog_run_r;
-  logic                backlog_hit_r;
-  logic [        15:0] dwell_r;
-  logic [         7:0] silent_windows_r;
-  logic                force_on;
-  logic                wish_valid_r;
-  width_e              wish_r;
+  logic   [        7:0] backlog_run_r;
+  logic                 backlog_hit_r;
+  logic   [       15:0] dwell_r;
+  logic   [        7:0] silent_windows_r;
+  logic                 force_on;
+  logic                 wish_valid_r;
+  width_e               wish_r;
 
   function automatic logic [15:0] add_sat(input logic [15:0] count, input logic beat);
     return (beat && (count != '1)) ? count + 16'd1 : count;
@@ -208,8 +208,13 @@ module acg_lpm_predict
   logic rst_n_q;
   always_ff @(posedge i_clk) rst_n_q <= i_rst_n;
   a_wish_from_history_waits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rst_n_q && o_wish_valid && !$past(force_on) && !$past(backlog_hit_r) |-> $past(o_dwell_done));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rst_n_q && o_wish_valid && !$past(
+      force_on
+  ) && !$past(
+      backlog_hit_r
+  ) |-> $past(
+      o_dwell_done
+  ));
 `endif
 
 endmodule
