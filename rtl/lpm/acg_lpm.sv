@@ -88,8 +88,7 @@ module acg_lpm
   // predictor
   logic                 wish_valid;
   width_e               wish;
-  logic                 forced;
-  logic                 backlog_hit;
+  logic                 from_history;
   logic                 dwell_done;
   logic                 idle_ready;
 
@@ -112,19 +111,18 @@ module acg_lpm
   endfunction
 
   acg_lpm_predict u_predict (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_cfg        (i_cfg),
-      .i_tx_beat    (i_tx_valid && i_tx_ready),
-      .i_rx_beat    (i_rx_valid),
-      .i_waiting    (i_backlog >= 8'd2),
-      .i_restart    (take && lane_change),
-      .o_wish_valid (wish_valid),
-      .o_wish       (wish),
-      .o_forced     (forced),
-      .o_backlog_hit(backlog_hit),
-      .o_dwell_done (dwell_done),
-      .o_idle_ready (idle_ready)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cfg         (i_cfg),
+      .i_tx_beat     (i_tx_valid && i_tx_ready),
+      .i_rx_beat     (i_rx_valid),
+      .i_waiting     (i_backlog >= 8'd2),
+      .i_restart     (take && lane_change),
+      .o_wish_valid  (wish_valid),
+      .o_wish        (wish),
+      .o_from_history(from_history),
+      .o_dwell_done  (dwell_done),
+      .o_idle_ready  (idle_ready)
   );
 
   // peer power fields of the current link
@@ -350,11 +348,13 @@ module acg_lpm
       target_r
   ));
 
-  // own changes wait for the dwell time unless forced or backlogged
+  // changes chosen by the history wait for the dwell time
   a_dwell :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       known_r && !idle_r && !req_r && !release_r && i_link_up && (target_r == cur_r) &&
-      (target_nxt != cur_r) && !peer_change |-> forced || backlog_hit || dwell_done);
+      (target_nxt != cur_r) && !peer_change && from_history |-> $past(
+      dwell_done
+  ));
 
   // idle only from x1 with nothing to send
   a_idle_entry :

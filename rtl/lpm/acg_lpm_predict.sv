@@ -13,8 +13,7 @@ module acg_lpm_predict
     input  logic    i_restart,
     output logic    o_wish_valid,
     output width_e  o_wish,
-    output logic    o_forced,
-    output logic    o_backlog_hit,
+    output logic    o_from_history,
     output logic    o_dwell_done,
     output logic    o_idle_ready
 );
@@ -61,6 +60,7 @@ module acg_lpm_predict
   logic   [        7:0] silent_windows_r;
   logic                 force_on;
   logic                 wish_valid_r;
+  logic                 from_history_r;
   width_e               wish_r;
 
   function automatic logic [15:0] add_sat(input logic [15:0] count, input logic beat);
@@ -175,32 +175,35 @@ module acg_lpm_predict
 
   assign force_on = i_cfg.force_enable && (i_cfg.force_width != WIDTH_IDLE);
 
+  // a wish from before a lane change is dropped with the history
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wish_valid_r <= 1'b0;
-      wish_r       <= WIDTH_X4;
+    if (!i_rst_n || i_restart) begin
+      wish_valid_r   <= 1'b0;
+      wish_r         <= WIDTH_X4;
+      from_history_r <= 1'b0;
     end else begin
-      wish_valid_r <= 1'b0;
-      wish_r       <= WIDTH_X4;
+      wish_valid_r   <= 1'b0;
+      wish_r         <= WIDTH_X4;
+      from_history_r <= 1'b0;
       if (force_on) begin
         wish_valid_r <= 1'b1;
         wish_r       <= i_cfg.force_width;
       end else if (i_cfg.predict_enable) begin
         if (backlog_hit_r) wish_valid_r <= 1'b1;
         else if (vote_valid_r && o_dwell_done) begin
-          wish_valid_r <= 1'b1;
-          wish_r       <= vote_r;
+          wish_valid_r   <= 1'b1;
+          wish_r         <= vote_r;
+          from_history_r <= 1'b1;
         end
       end
     end
   end
 
-  assign o_wish_valid  = wish_valid_r;
-  assign o_wish        = wish_r;
-  assign o_forced      = force_on;
-  assign o_backlog_hit = backlog_hit_r;
-  assign o_dwell_done  = (dwell_r >= i_cfg.dwell);
-  assign o_idle_ready  = (silent_windows_r >= i_cfg.idle_windows);
+  assign o_wish_valid   = wish_valid_r;
+  assign o_wish         = wish_r;
+  assign o_from_history = from_history_r;
+  assign o_dwell_done   = (dwell_r >= i_cfg.dwell);
+  assign o_idle_ready   = (silent_windows_r >= i_cfg.idle_windows);
 
 `ifndef SYNTHESIS
   a_vote_after_window :
@@ -208,11 +211,7 @@ module acg_lpm_predict
   logic rst_n_q;
   always_ff @(posedge i_clk) rst_n_q <= i_rst_n;
   a_wish_from_history_waits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rst_n_q && o_wish_valid && !$past(
-      force_on
-  ) && !$past(
-      backlog_hit_r
-  ) |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rst_n_q && from_history_r |-> $past(
       o_dwell_done
   ));
 `endif
