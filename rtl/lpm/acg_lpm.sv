@@ -169,7 +169,7 @@ module acg_lpm
   end
 
   assign wake = !i_link_up || !i_tx_quiet || (i_backlog != '0) || wake_r || !i_cfg.idle_enable ||
-      (wish_valid && (wish != WIDTH_X1));
+      peer_change || (wish_valid && (wish != WIDTH_X1));
   assign idle_ok = (cur_r == WIDTH_X1) && i_cfg.idle_enable && idle_ready && i_tx_quiet &&
       (i_backlog == '0) && !i_rx_valid && (!wish_valid || (wish == WIDTH_X1));
 

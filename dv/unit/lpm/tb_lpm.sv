@@ -400,6 +400,19 @@ module tb_lpm;
     end
   end
 
+  // the design's own rules seen from outside
+  always @(negedge clk) begin
+    if (rst_n[0]) begin
+      if (pay_hold[0] && lanes_up[0]) fail("lanes up while payload is held");
+      // an advertised target without a request does not survive the link
+      if (!link_up[0] && !req[0] && !ack[0] && width != WIDTH_IDLE && !u_dut.release_r &&
+          width_e'(pm_tx[0].target) != width) begin
+        fail($sformatf("target %0d kept at %s with the link down", pm_tx[0].target,
+                       width_name(width)));
+      end
+    end
+  end
+
   // idle entry and wake checks on the design
   bit req_q = 1'b0;
   int unsigned wake_wait = 0;
@@ -649,6 +662,38 @@ module tb_lpm;
     drain(20000);
   endtask
 
+  // the agreement is sent before the lane request, so a PCS that stops a side's beats at its
+  // request still hears both sides
+  task automatic test_force_stop();
+    u_pcs.stop_on_request = 1'b1;
+    test_force(100_000);
+    set_force(WIDTH_IDLE);
+    peer_to(WIDTH_X1, CHANGE_LIMIT);
+    peer_to(WIDTH_X2, CHANGE_LIMIT);
+  endtask
+
+  // a side that wakes with its own wider choice and the peer's narrower target pending
+  // advertises its own
+  task automatic test_wake_collision();
+    int unsigned took;
+    int unsigned first_new;
+    cfg.window = 256;
+    cfg.idle_windows = 2;
+    cfg.idle_enable = 1'b1;
+    bring_up();
+    force_to(WIDTH_X1, CHANGE_LIMIT);
+    wait_until_idle(5000);
+    first_new = u_pcs.taken.size();
+    u_peer.command = WIDTH_X2;
+    wait_cycles(chan_delay + 20);
+    set_force(WIDTH_X4);
+    settle(WIDTH_X4, 8000, took);
+    timed("wake into a collision", took, 0);
+    checks++;
+    if (u_pcs.taken.size() <= first_new || u_pcs.taken[first_new] != 4'b1111)
+      fail("the wider choice was not trained first");
+  endtask
+
   // DR8: the flit that carries the agreement is lost on a quiet link
   task automatic test_lost_agree();
     int unsigned took;
@@ -677,7 +722,7 @@ module tb_lpm;
     cfg.window = 256;
     cfg.lower = 32;
     cfg.upper = 96;
-    cfg.dwell = 1500;
+    cfg.dwell = 300;
     bring_up();
     cfg.predict_enable = 1'b1;
     load(2000, 2000);
@@ -695,7 +740,7 @@ module tb_lpm;
     cfg.window = 256;
     cfg.lower = 16;
     cfg.upper = 48;
-    cfg.dwell = 600;
+    cfg.dwell = 200;
     bring_up();
     force_to(WIDTH_X1, CHANGE_LIMIT);
     set_force(WIDTH_IDLE);
@@ -862,6 +907,15 @@ module tb_lpm;
     endcase
     wait_cycles(extra);
     reset_side(s, 3);
+    if (s == 0) begin
+      // the reset side asks for the mask the peer's init flits carry
+      while (!req[0]) @(negedge clk);
+      checks++;
+      if (!(mask[0] == u_pcs.lanes || (req[1] && mask[0] == mask[1]))) begin
+        fail($sformatf("side 0 requested %b after reset, lanes %b, peer %0d/%b", mask[0],
+                       u_pcs.lanes, req[1], mask[1]));
+      end
+    end
     settle(to, 20000, took);
     timed($sformatf("change %s to %s with side %0d reset at phase %0d", width_name(from),
                     width_name(to), s, phase), took, 0);
@@ -989,6 +1043,8 @@ module tb_lpm;
       "force_quiet": test_force(0);
       "force_full", "force_full_early": test_force(1_000_000);
       "collision": test_collision();
+      "force_stop": test_force_stop();
+      "wake_collision": test_wake_collision();
       "lost_agree": test_lost_agree();
       "predict_quiet": test_predict_quiet();
       "predict_load": test_predict_load();

@@ -28,6 +28,7 @@ module tb_lpm_pcs
   int unsigned same_delay = 16;
   int unsigned release_delay = 1;
   int unsigned reset_wake = 0;
+  bit stop_on_request = 1'b0;
   longint unsigned asleep_until[2] = '{0, 0};
 
   bit trained = 1'b0;
@@ -60,6 +61,8 @@ module tb_lpm_pcs
 
   function automatic bit paced(int s);
     if (!trained || lpi[s] || training[s] || cycle < asleep_until[s]) return 1'b0;
+    // some PCS stop a side's beats as soon as it requests a lane-count change
+    if (stop_on_request && phase[s] == PH_WAIT && due[s] == 0 && !in_flit[s]) return 1'b0;
     case (lanes)
       4'b1111: return 1'b1;
       4'b0011: return pace[0] == 1'b0;
