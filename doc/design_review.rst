@@ -127,11 +127,12 @@ Second review
      - Local memory interleaves R beats of two reads with different IDs, and a response
        leaves with a beat of the other read.
      - high
-     - Every normal read uses one ARID, so local memory returns read bursts in order and never
-       interleaves them. Atomic reads use their own pool IDs and single beats, and never enter
-       the read response path.
-     - ``ibc`` tests with an interleaving memory model; ``top`` tests, whose memory model
-       interleaves beats of different IDs
+     - Every read uses its issued-request entry as ARID, and each R beat is stored in that
+       entry's space of the read-return buffer, so interleaved beats cannot mix. Atomic reads
+       use their own pool IDs and single beats, and do not enter the read-return buffer.
+     - ``ibc/read_reorder``, ``ibc/isolation`` and the other ``ibc`` tests, whose memory model
+       returns IDs out of order and interleaves their beats; ``top`` tests, whose memory
+       model interleaves beats of different IDs
    * - SR2
      - The link epoch does not survive reset, so a node reset alone announces the same epoch
        again and the peer takes it for a repeated init.
@@ -155,9 +156,12 @@ Second review
    * - SR5
      - One throttled source fills the shared header buffer and blocks every other source.
      - high
-     - Open. The completer's admission limit does not bound buffered headers, so isolation
-       holds only within the shared credits.
-     - listed in the known issues
+     - Requesters limit their requests and write pieces in flight per destination, which is
+       not yet built. The completer's header pool has 512 entries, so limits that sum to the
+       pool and to the 128 granules isolate strictly, and a source past its ``HOLD_LIMIT``
+       raises ``HOLD_EXCESS``.
+     - ``ibc/isolation_held``, ``ibc/isolation_held_writes``, ``ibc/pool_fill``,
+       ``ibc/hold_hdr``, ``ibc/hold_granule``; the two-node test is not yet built
    * - SR6
      - A peer reset in the middle of a width change leaves the other side waiting for a joint
        lane acknowledge.

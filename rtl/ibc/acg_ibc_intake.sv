@@ -17,6 +17,7 @@ module acg_ibc_intake
     output logic                                 o_enq_valid,
     output logic           [          SRC_W-1:0] o_enq_src,
     output logic           [      IBC_HDR_W-1:0] o_enq_entry,
+    output logic           [  IBC_GRANULE_W-1:0] o_enq_granule,
     output logic                                 o_open_valid_nxt,
     output logic           [      IBC_HDR_W-1:0] o_open_entry_nxt,
     output logic           [IBC_HDR_ENTRIES-1:0] o_aborted,
@@ -34,8 +35,6 @@ module acg_ibc_intake
     output logic           [        IBC_HDR_W:0] o_hdr_used,
     output logic           [    IBC_GRANULE_W:0] o_gran_used
 );
-
-  localparam int unsigned LANE_W = $clog2(WORD_GROUPS);
 
   logic hdr_free_valid;
   logic [IBC_HDR_W-1:0] hdr_idx;
@@ -190,11 +189,12 @@ module acg_ibc_intake
       .i_wdata(new_entry)
   );
 
-  assign o_enq_valid = i_req_hdr_valid;
-  assign o_enq_src   = i_req_hdr.src;
-  assign o_enq_entry = hdr_idx;
+  assign o_enq_valid   = i_req_hdr_valid;
+  assign o_enq_src     = i_req_hdr.src;
+  assign o_enq_entry   = hdr_idx;
+  assign o_enq_granule = gran_idx;
 
-  // slot routing
+  // slot routing, one and-or select per lane so that no slot needs a demultiplexer
   always_comb begin
     beat_lanes    = '0;
     beat_data     = '0;
@@ -205,16 +205,20 @@ module acg_ibc_intake
       for (int unsigned slot = 0; slot < PAY_SLOTS; slot++) begin
         slot_info_t info;
         logic [SLOT_W-1:0] payload;
+        logic mine;
         info    = i_req_info[slot];
         payload = i_slots[slot*SLOT_W+:SLOT_W];
-        if (info.valid && (info.is_new == 1'(txn))) begin
-          if (info.last) beat_last[txn] = 1'b1;
-          if (info.is_mask) begin
-            beat_mask_hit[txn][info.chunk[0]] = 1'b1;
-            beat_mask[txn][info.chunk[0]] |= payload;
-          end else begin
-            beat_lanes[txn][info.chunk[CHUNK_W-1]][info.chunk[LANE_W-1:0]] = 1'b1;
-            beat_data[txn][info.chunk[CHUNK_W-1]][info.chunk[LANE_W-1:0]] |= payload;
+        mine    = info.valid && (info.is_new == 1'(txn));
+        beat_last[txn] |= mine && info.last;
+        for (int unsigned word = 0; word < 2; word++) begin
+          logic hit;
+          hit = mine && info.is_mask && (info.chunk[0] == 1'(word));
+          beat_mask_hit[txn][word] |= hit;
+          beat_mask[txn][word] |= payload & {SLOT_W{hit}};
+          for (int unsigned lane = 0; lane < WORD_GROUPS; lane++) begin
+            hit = mine && !info.is_mask && (info.chunk == CHUNK_W'(word * WORD_GROUPS + lane));
+            beat_lanes[txn][word][lane] |= hit;
+            beat_data[txn][word][lane] |= payload & {SLOT_W{hit}};
           end
         end
       end

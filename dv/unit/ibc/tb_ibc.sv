@@ -10,6 +10,9 @@ module tb_ibc;
   localparam longint unsigned ERR_SLV_BASE = 64'h00EE_0000_0000;
   localparam longint unsigned ERR_DEC_BASE = 64'h00DD_0000_0000;
   localparam int unsigned MAX_SRC = 8;
+  localparam int unsigned HELD_REQ = 128;
+  localparam int unsigned HELD_WR = 32;
+  localparam real HELD_TOLERANCE = 0.1;
 
   typedef logic [BLOCK_CHUNKS-1:0][SLOT_W-1:0] block_data_t;
 
@@ -18,6 +21,10 @@ module tb_ibc;
   int unsigned num_requests;
   int unsigned mem_latency;
   int unsigned mem_jitter;
+  int unsigned mem_channels;
+  int unsigned channel_step;
+  int unsigned isolation_mode;
+  int unsigned source_cap;
   int unsigned ready_pct;
   int unsigned rsp_ready_pct;
   int unsigned idle_pct;
@@ -42,6 +49,14 @@ module tb_ibc;
   int unsigned reset_mode;
   int unsigned small_mode;
   int unsigned max_cycles_x100;
+  int unsigned pool_mode;
+  int unsigned held_mode;
+  int unsigned held_writes;
+  int unsigned held_window;
+  int unsigned slow_lat;
+  int unsigned hold_hdr_value;
+  int unsigned hold_gran_value;
+  bit hold_set;
   int unsigned sources[$];
   longint unsigned trace_block;
 
@@ -85,6 +100,8 @@ module tb_ibc;
   txn_t rsp_txn;
   logic credit_hdr, credit_data;
   logic [NUM_SOURCES-1:0][ADMIT_W-1:0] admit_limit;
+  hold_limit_t [NUM_SOURCES-1:0] hold_limit;
+  logic hold_excess;
   logic [3:0] atomic_retry_limit;
   logic [EPOCH_W-1:0] epoch;
   logic link_reset;
@@ -140,6 +157,8 @@ module tb_ibc;
       .o_credit_req_data   (credit_data),
       .i_node_id           (6'(NODE)),
       .i_admit_limit       (admit_limit),
+      .i_hold_limit        (hold_limit),
+      .o_hold_excess       (hold_excess),
       .i_atomic_retry_limit(atomic_retry_limit),
       .i_epoch             (epoch),
       .i_link_reset        (link_reset),
@@ -197,6 +216,7 @@ module tb_ibc;
     bit          shared;
     bit          old;
     bit          counted;
+    bit          wr;
     int unsigned sent_cycle;
   } expect_t;
 
@@ -317,6 +337,39 @@ module tb_ibc;
 
   pending_t next_req;
   bit made_broken;
+
+  // requester model: end-to-end limits per source, counted from request to response, where a
+  // source never has more requests open than it has tags
+  int unsigned req_limit[NUM_SOURCES];
+  int unsigned wr_limit[NUM_SOURCES];
+  int unsigned req_open[NUM_SOURCES];
+  int unsigned wr_open[NUM_SOURCES];
+  bit src_off[NUM_SOURCES];
+  bit writes_only[NUM_SOURCES];
+
+  function automatic bit src_ready(input int unsigned src);
+    if (src_off[src]) return 0;
+    if (req_limit[src] != 0 && req_open[src] >= req_limit[src]) return 0;
+    if (writes_only[src] && wr_limit[src] != 0 && wr_open[src] >= wr_limit[src]) return 0;
+    return 1;
+  endfunction
+
+  function automatic bit any_source_ready();
+    foreach (sources[i]) if (src_ready(sources[i])) return 1;
+    return 0;
+  endfunction
+
+  function automatic void recount_open();
+    foreach (req_open[i]) begin
+      req_open[i] = 0;
+      wr_open[i]  = 0;
+    end
+    foreach (expected[key]) begin
+      req_open[key/NUM_TAGS]++;
+      if (expected[key].wr) wr_open[key/NUM_TAGS]++;
+    end
+  endfunction
+
   int unsigned kind_count[4];
   int unsigned broken_pct;
   int unsigned broken_sent;
@@ -360,23 +413,32 @@ module tb_ibc;
 
     txn         = '0;
     made_broken = 0;
-    src         = sources[src_turn];
-    src_turn    = (src_turn + 1) % sources.size();
+    while (!src_ready(sources[src_turn])) src_turn = (src_turn + 1) % sources.size();
+    src      = sources[src_turn];
+    src_turn = (src_turn + 1) % sources.size();
     if (b2b_mode) src = sources[0];
-    tag           = tag_next[src];
-    tag_next[src] = (tag_next[src] + 1) % NUM_TAGS;
-    if (expected.exists(key_of(src, tag))) begin
-      fail($sformatf("tag reuse src %0d tag %0d still outstanding", src, tag));
-    end
+    // tags are taken in turn, skipping those still open
+    tag = tag_next[src];
+    while (expected.exists(key_of(src, tag))) tag = (tag + 1) % NUM_TAGS;
+    tag_next[src] = (tag + 1) % NUM_TAGS;
 
-    roll = $urandom_range(0, 99);
+    roll          = $urandom_range(0, 99);
     if (roll < pct_read) kind = 0;
     else if (roll < pct_read + pct_write) kind = 1;
     else if (roll < pct_read + pct_write + pct_atomic) kind = 2;
     else kind = 3;
     if (shared_mode) kind = 2;
+    if (writes_only[src]) kind = 1;
+    else if (kind != 0 && wr_limit[src] != 0 && wr_open[src] >= wr_limit[src]) kind = 0;
 
     block = region_of(src) + 256 * $urandom_range(0, num_blocks - 1);
+    // the first source reads only the fastest channel and the others only the slowest
+    if (isolation_mode)
+      block = region_of(
+          src
+      ) + 256 * (mem_channels * $urandom_range(
+          0, num_blocks - 1
+      ) + ((src == sources[0]) ? 0 : mem_channels - 1));
     if (b2b_mode) block = region_of(src) + 256 * (generated % num_blocks);
     if (pct_memerr != 0 && $urandom_range(0, 99) < pct_memerr)
       block = ($urandom_range(
@@ -602,7 +664,10 @@ module tb_ibc;
     exp.hdr.len_m1             = txn.hdr.len_m1;
     exp.hdr.size               = txn.hdr.size;
     exp.hdr.atop               = txn.hdr.atop;
+    exp.wr                     = txn.hdr.has_data;
     expected[key_of(src, tag)] = exp;
+    req_open[src]++;
+    if (exp.wr) wr_open[src]++;
     kind_count[kind]++;
     if (trace_block != 0 && (txn.hdr.addr >> 8) == (trace_block >> 8))
       $display("[%0d] gen %s", cycle, hdr_str(txn.hdr));
@@ -645,6 +710,20 @@ module tb_ibc;
     if (items.size() > 0) items[items.size()-1].last = 1;
   endfunction
 
+  // hold model of the first source, exact while that source is blocked at admission
+  int unsigned held_hdr_model;
+  int unsigned held_gran_model;
+  int unsigned want_excess;
+  int unsigned src0_sent;
+
+  function automatic void hold_model(input bit has_data);
+    held_hdr_model++;
+    if (has_data) held_gran_model++;
+    if (hold_set && (held_hdr_model > hold_hdr_value ||
+        (has_data && held_gran_model > hold_gran_value)))
+      want_excess++;
+  endfunction
+
   task automatic drive_beat();
     int unsigned pos;
     item_t items[$];
@@ -672,7 +751,7 @@ module tb_ibc;
         pos++;
       end
       if (open_items.size() == 0 && gap_pct != 0 && $urandom_range(0, 99) < gap_pct) pos++;
-      if (!next_req.valid && !gen_paused && generated < num_requests) begin
+      if (!next_req.valid && !gen_paused && generated < num_requests && any_source_ready()) begin
         make_request(next_req.txn);
         next_req.valid  = 1;
         next_req.broken = made_broken;
@@ -682,11 +761,17 @@ module tb_ibc;
               next_req.txn.hdr.addr & ~64'hFF
           ) && outstanding_reads[next_req.txn.hdr.addr&~64'hFF] != 0) &&
               (!next_req.txn.hdr.has_data || data_credits > 0)) begin
-        hdr_valid                = 1;
-        hdr                      = next_req.txn.hdr;
+        hdr_valid = 1;
+        hdr       = next_req.txn.hdr;
+        if (expected.exists(key_of(hdr.src, hdr.tag)))
+          expected[key_of(hdr.src, hdr.tag)].sent_cycle = cycle;
         beat[SLOT_W*pos+:SLOT_W] = next_req.txn.hdr;
         hdr_credits--;
         if (next_req.txn.hdr.has_data) data_credits--;
+        if (hdr.src == sources[0]) begin
+          src0_sent++;
+          hold_model(hdr.has_data);
+        end
         pos++;
         items_of(next_req.txn, items);
         if (next_req.broken) begin
@@ -727,6 +812,9 @@ module tb_ibc;
     int unsigned            due;
     logic [1:0][BEAT_W-1:0] data;
     logic [AXI_RESP_W-1:0]  resp;
+    int unsigned            sent;
+    longint unsigned        order;
+    bit [1:0]               bad_beat;
   } axreq_t;
 
   // a write waits here with its data and takes effect when its b is sent
@@ -737,16 +825,20 @@ module tb_ibc;
     int unsigned                due;
   } bresp_t;
 
-  axreq_t read_queue[$];
-  axreq_t atomic_reads[$];
+  // reads wait per id and leave each id in order, while ids are free to pass each other
+  axreq_t read_q[1<<M_ID_W][$];
+  int unsigned read_ids[$];
+  bit r_locked;
+  int unsigned r_cur_id;
+  longint unsigned read_order;
+  longint unsigned open_orders[$];
+  int unsigned reads_out_of_order;
+  int unsigned beats_interleaved;
   axreq_t aw_queue[$];
   bresp_t b_queue[$];
   logic [BEAT_W-1:0] w_data_q[$];
   logic [AXI_STRB_W-1:0] w_strb_q[$];
   bit w_last_q[$];
-  int unsigned read_beat;
-  bit read_active;
-  axreq_t read_cur;
   bit monitor_valid[int unsigned];
   longint unsigned monitor_addr[int unsigned];
   int unsigned last_b_due[int unsigned];
@@ -769,8 +861,18 @@ module tb_ibc;
     return NUM_SOURCES;
   endfunction
 
-  function automatic int unsigned delay();
-    return mem_latency + ((mem_jitter != 0) ? $urandom_range(0, mem_jitter) : 0);
+  // blocks are spread over channels by address, each with its own extra latency
+  function automatic int unsigned channel_of(input longint unsigned addr);
+    return (addr >> BLOCK_OFS_W) % mem_channels;
+  endfunction
+
+  // the first source's region is the slow one when a slow latency is set
+  function automatic int unsigned delay(input longint unsigned addr);
+    int unsigned base;
+    int unsigned jitter;
+    base   = (slow_lat != 0 && src_of(addr) == sources[0]) ? slow_lat : mem_latency;
+    jitter = (mem_jitter != 0) ? $urandom_range(0, mem_jitter) : 0;
+    return base + channel_of(addr) * channel_step + jitter;
   endfunction
 
   function automatic bit coin(input int unsigned pct);
@@ -791,7 +893,7 @@ module tb_ibc;
       last         = w_last_q.pop_front();
       if (last != (beat == aw.beats - 1)) fail("wlast does not match awlen");
     end
-    due = cycle + delay();
+    due = cycle + delay(aw.addr);
     if (last_b_due.exists(aw.id) && due < last_b_due[aw.id]) due = last_b_due[aw.id];
     last_b_due[aw.id] = due;
     b.due             = due;
@@ -841,8 +943,11 @@ module tb_ibc;
 
   // reads see memory as it is when their address is taken
   function automatic void mem_snapshot(ref axreq_t ar);
-    ar.resp = region_resp(ar.addr);
-    ar.data = '0;
+    ar.resp     = region_resp(ar.addr);
+    ar.data     = '0;
+    // an error may sit on one beat of two, and the response must still carry it
+    ar.bad_beat = 2'b11;
+    if (ar.beats == 2) ar.bad_beat = 2'($urandom_range(1, 3));
     if (ar.resp == RESP_OKAY) begin
       for (int unsigned beat = 0; beat < ar.beats; beat++)
       ar.data[beat] = mem_get((ar.addr >> 7) + beat);
@@ -863,10 +968,10 @@ module tb_ibc;
       m_wready  <= 0;
       m_rvalid  <= 0;
       m_bvalid  <= 0;
-      read_active = 0;
-      read_beat   = 0;
-      read_queue.delete();
-      atomic_reads.delete();
+      foreach (read_q[id]) read_q[id].delete();
+      read_ids.delete();
+      open_orders.delete();
+      r_locked = 0;
       aw_queue.delete();
       b_queue.delete();
       w_data_q.delete();
@@ -885,22 +990,26 @@ module tb_ibc;
         ar.addr  = m_araddr;
         ar.beats = m_arlen + 1;
         ar.lock  = m_arlock;
-        ar.due   = cycle + delay();
+        ar.due   = cycle + delay(m_araddr);
+        ar.sent  = 0;
+        ar.order = read_order++;
         mem_snapshot(ar);
-        if (m_arid == MID_READ) begin
+        // every read owns its id until its last beat, so no id ever has two reads open
+        if (read_q[m_arid].size() != 0)
+          fail($sformatf("arid %h reused while a read is open", m_arid));
+        if (m_arid < MID_ATOMIC_BASE) begin
           if (m_arlock) fail("normal read with arlock");
-          read_queue.push_back(ar);
           reads_in_flight++;
           if (reads_in_flight > max_reads_in_flight) max_reads_in_flight = reads_in_flight;
           if (src_of(ar.addr) < NUM_SOURCES) src_in_flight[src_of(ar.addr)]++;
         end else begin
-          if (m_arid < MID_ATOMIC_BASE || m_arid >= MID_ATOMIC_BASE + ATOMIC_POOL)
-            fail($sformatf("bad arid %h", m_arid));
+          if (m_arid >= MID_ATOMIC_BASE + ATOMIC_POOL) fail($sformatf("bad arid %h", m_arid));
           if (!m_arlock) fail("atomic read without arlock");
           if (m_arlen != 0) fail("atomic read longer than one beat");
-          foreach (atomic_reads[i]) if (atomic_reads[i].id == m_arid) fail("atomic id reused");
-          atomic_reads.push_back(ar);
         end
+        if (read_q[m_arid].size() == 0) read_ids.push_back(m_arid);
+        read_q[m_arid].push_back(ar);
+        open_orders.push_back(ar.order);
       end
       if (m_awvalid && m_awready) begin
         axreq_t aw;
@@ -958,42 +1067,56 @@ module tb_ibc;
         end
       end
 
-      // r channel with id 0 bursts in order and whole, atomic beats slipping between their beats
+      // r channel: any id whose head is due may send, and beats of different ids interleave
       if (m_rvalid && m_rready) begin
         m_rvalid <= 0;
-        if (m_rid == MID_READ && m_rlast) reads_in_flight--;
+        read_q[r_cur_id][0].sent++;
+        if (m_rlast) begin
+          axreq_t done;
+          done = read_q[r_cur_id].pop_front();
+          // a read that ends while an older one is still open has passed it
+          if (open_orders[0] != done.order) reads_out_of_order++;
+          foreach (open_orders[i]) begin
+            if (open_orders[i] == done.order) begin
+              open_orders.delete(i);
+              break;
+            end
+          end
+          if (read_q[r_cur_id].size() == 0) begin
+            foreach (read_ids[i]) begin
+              if (read_ids[i] == r_cur_id) begin
+                read_ids.delete(i);
+                break;
+              end
+            end
+          end
+          if (r_cur_id < MID_ATOMIC_BASE) reads_in_flight--;
+          r_locked = 0;
+        end else begin
+          r_locked = !interleave;
+        end
       end
       if (!m_rvalid || m_rready) begin
-        int atomic_pick;
-        bit read_ready;
-        atomic_pick = -1;
-        foreach (atomic_reads[i])
-        if (atomic_pick < 0 && atomic_reads[i].due <= cycle) atomic_pick = i;
-        read_ready = read_active || (read_queue.size() > 0 && read_queue[0].due <= cycle);
-        if (atomic_pick >= 0 && (!read_active || (interleave && coin(50)) || !read_ready)) begin
-          axreq_t ar;
-          ar = atomic_reads[atomic_pick];
-          if (coin(ready_pct)) begin
-            atomic_reads.delete(atomic_pick);
-            m_rvalid <= 1;
-            m_rid    <= ar.id;
-            m_rresp  <= ar.resp;
-            m_rlast  <= 1;
-            m_rdata  <= ar.data[0];
-          end
-        end else if (read_ready && coin(ready_pct)) begin
-          if (!read_active) begin
-            read_cur    = read_queue.pop_front();
-            read_active = 1;
-            read_beat   = 0;
-          end
+        int unsigned ready_ids[$];
+        ready_ids.delete();
+        if (r_locked) ready_ids.push_back(r_cur_id);
+        else begin
+          foreach (read_ids[i])
+          if (read_q[read_ids[i]][0].due <= cycle) ready_ids.push_back(read_ids[i]);
+        end
+        if (ready_ids.size() != 0 && coin(ready_pct)) begin
+          int unsigned id;
+          axreq_t head;
+          id = ready_ids[$urandom_range(0, ready_ids.size()-1)];
+          if (id != r_cur_id && read_q[r_cur_id].size() != 0 && read_q[r_cur_id][0].sent != 0)
+            beats_interleaved++;
+          r_cur_id = id;
+          head     = read_q[id][0];
           m_rvalid <= 1;
-          m_rid    <= MID_READ;
-          m_rresp  <= read_cur.resp;
-          m_rlast  <= (read_beat == read_cur.beats - 1);
-          m_rdata  <= read_cur.data[read_beat];
-          read_beat++;
-          if (read_beat == read_cur.beats) read_active = 0;
+          m_rid    <= M_ID_W'(id);
+          m_rresp  <= head.bad_beat[head.sent] ? head.resp : RESP_OKAY;
+          m_rlast  <= (head.sent == head.beats - 1);
+          m_rdata  <= head.data[head.sent];
         end
       end
 
@@ -1005,6 +1128,9 @@ module tb_ibc;
 
   // response checker
   int unsigned rsp_cycles[$];
+  longint unsigned latency_sum[NUM_SOURCES];
+  int unsigned latency_count[NUM_SOURCES];
+  bit rst_n_q;
   bit rsp_seen_valid;
   bit rsp_seen_taken;
   int unsigned hdr_pulses;
@@ -1015,6 +1141,14 @@ module tb_ibc;
   int unsigned want_decerr;
   int unsigned want_slverr;
   int unsigned slverr_pulses;
+  int unsigned excess_pulses;
+  int unsigned rsp_count[NUM_SOURCES];
+
+  // rready stays high from the cycle after reset, so local memory never waits on the link
+  always @(posedge clk) begin
+    rst_n_q <= rst_n;
+    if (rst_n && rst_n_q && !m_rready) fail("rready low");
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -1031,6 +1165,7 @@ module tb_ibc;
       if (hdr_credits > IBC_HDR_ENTRIES) fail("header credits above the grant");
       if (data_credits > IBC_GRANULES) fail("data credits above the grant");
       if (decerr) decerr_pulses++;
+      if (hold_excess) excess_pulses++;
       if (slverr) slverr_pulses++;
 
       // the consumer drops whatever it takes during a link reset
@@ -1047,6 +1182,8 @@ module tb_ibc;
         end else begin
           expect_t exp;
           exp = expected[key];
+          latency_sum[got.dst] += cycle - exp.sent_cycle;
+          latency_count[got.dst]++;
           if (exp.old)
             fail($sformatf("response of an older epoch dst %0d tag %0d", got.dst, got.tag));
           if (exp.shared) begin
@@ -1084,6 +1221,9 @@ module tb_ibc;
             if (outstanding_reads.exists(block) && outstanding_reads[block] > 0)
               outstanding_reads[block]--;
           end
+          rsp_count[key/NUM_TAGS]++;
+          req_open[key/NUM_TAGS]--;
+          if (exp.wr) wr_open[key/NUM_TAGS]--;
           expected.delete(key);
         end
       end
@@ -1161,6 +1301,9 @@ module tb_ibc;
     end
   endtask
 
+  longint unsigned alone_sum;
+  int unsigned alone_count;
+
   initial begin
     int unsigned seed;
     int unsigned nsrc;
@@ -1168,6 +1311,10 @@ module tb_ibc;
     if (!$value$plusargs("n=%d", num_requests)) num_requests = 400;
     if (!$value$plusargs("lat=%d", mem_latency)) mem_latency = 20;
     if (!$value$plusargs("jitter=%d", mem_jitter)) mem_jitter = 30;
+    if (!$value$plusargs("chans=%d", mem_channels)) mem_channels = 4;
+    if (!$value$plusargs("chanstep=%d", channel_step)) channel_step = 30;
+    if (!$value$plusargs("isolation=%d", isolation_mode)) isolation_mode = 0;
+    if (!$value$plusargs("cap=%d", source_cap)) source_cap = 0;
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 70;
     if (!$value$plusargs("rspready=%d", rsp_ready_pct)) rsp_ready_pct = 70;
     if (!$value$plusargs("idle=%d", idle_pct)) idle_pct = 10;
@@ -1193,6 +1340,16 @@ module tb_ibc;
     if (!$value$plusargs("small=%d", small_mode)) small_mode = 0;
     if (!$value$plusargs("maxcycles=%d", max_cycles_x100)) max_cycles_x100 = 240;
     if (!$value$plusargs("broken=%d", broken_pct)) broken_pct = 0;
+    if (!$value$plusargs("pool=%d", pool_mode)) pool_mode = 0;
+    if (!$value$plusargs("held=%d", held_mode)) held_mode = 0;
+    if (!$value$plusargs("heldwrites=%d", held_writes)) held_writes = 0;
+    if (!$value$plusargs("window=%d", held_window)) held_window = 10000;
+    if (!$value$plusargs("slowlat=%d", slow_lat)) slow_lat = 0;
+    hold_set = 0;
+    if ($value$plusargs("holdhdr=%d", hold_hdr_value)) hold_set = 1;
+    else hold_hdr_value = HOLD_HDR_LIMIT;
+    if ($value$plusargs("holdgran=%d", hold_gran_value)) hold_set = 1;
+    else hold_gran_value = HOLD_GRANULE_LIMIT;
     if (!$value$plusargs("sources=%d", nsrc)) nsrc = 5;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("trace=%h", trace_block)) trace_block = 0;
@@ -1219,6 +1376,40 @@ module tb_ibc;
       foreach (sources[i]) admit_limit[sources[i]] = 8'(i == 0 ? admit_value : admit_value + i);
     end
     if (block_mode) admit_limit[sources[0]] = 8'd0;
+    for (int unsigned s = 0; s < NUM_SOURCES; s++) begin
+      hold_limit[s].granule = HOLD_GRANULE_W'(HOLD_GRANULE_LIMIT);
+      hold_limit[s].hdr     = HOLD_HDR_W'(HOLD_HDR_LIMIT);
+      req_limit[s]          = (source_cap != 0) ? source_cap : NUM_TAGS;
+      wr_limit[s]           = 0;
+      src_off[s]            = 0;
+      writes_only[s]        = 0;
+    end
+    hold_limit[sources[0]].granule = HOLD_GRANULE_W'(hold_gran_value);
+    hold_limit[sources[0]].hdr     = HOLD_HDR_W'(hold_hdr_value);
+    if (pool_mode) begin
+      // every source blocked and held to its share of the granules while the pool fills
+      foreach (sources[i]) begin
+        admit_limit[sources[i]] = 8'd0;
+        wr_limit[sources[i]]    = IBC_GRANULES / sources.size();
+      end
+    end
+    if (held_mode) begin
+      // the first source is held behind slow memory at its own end-to-end limits, and the
+      // limits of all sources sum to the pool and to the granules
+      admit_limit[sources[0]] = 8'd1;
+      req_limit[sources[0]]   = HELD_REQ;
+      wr_limit[sources[0]]    = HELD_WR;
+      writes_only[sources[0]] = held_writes;
+      src_off[sources[0]]     = 1;
+      for (int unsigned i = 1; i < sources.size(); i++) begin
+        req_limit[sources[i]] = (IBC_HDR_ENTRIES - HELD_REQ) / (sources.size() - 1);
+        wr_limit[sources[i]]  = (IBC_GRANULES - HELD_WR) / (sources.size() - 1);
+      end
+      foreach (sources[i]) begin
+        hold_limit[sources[i]].granule = HOLD_GRANULE_W'(wr_limit[sources[i]]);
+        hold_limit[sources[i]].hdr     = HOLD_HDR_W'(req_limit[sources[i]]);
+      end
+    end
     hdr_credits    = IBC_HDR_ENTRIES;
     data_credits   = IBC_GRANULES;
     next_req.valid = 0;
@@ -1233,6 +1424,26 @@ module tb_ibc;
     rst_n <= 1;
     @(posedge clk);
 
+    if (isolation_mode) begin
+      // the fast source runs alone first, then beside a source that reads the slowest channel
+      int unsigned both  [$];
+      int unsigned total;
+      both         = sources;
+      total        = num_requests;
+      sources      = '{both[0]};
+      num_requests = total / 2;
+      wait_idle(timeout_cycles);
+      alone_sum   = latency_sum[both[0]];
+      alone_count = latency_count[both[0]];
+      foreach (latency_sum[i]) begin
+        latency_sum[i]   = 0;
+        latency_count[i] = 0;
+      end
+      sources      = both;
+      src_turn     = 0;
+      num_requests = total;
+    end
+
     if (reset_mode) begin
       // reset in mid-traffic, where memory keeps what was written and all in flight is dropped
       while (generated < num_requests / 2) @(posedge clk);
@@ -1244,6 +1455,7 @@ module tb_ibc;
       open_items.delete();
       next_req.valid = 0;
       foreach (src_in_flight[i]) src_in_flight[i] = 0;
+      recount_open();
       repeat (3) @(posedge clk);
       foreach (mem_words[word_addr]) ref_words[word_addr] = mem_words[word_addr];
       foreach (ref_words[word_addr]) ref_words[word_addr] = mem_get(word_addr);
@@ -1287,6 +1499,7 @@ module tb_ibc;
         foreach (expected[key]) if (expected[key].old) keys.push_back(key);
         foreach (keys[i]) expected.delete(keys[i]);
       end
+      recount_open();
       outstanding_reads.delete();
       // the aborted write never happened, so the model adopts what memory holds for its block
       foreach (unknown_blocks[i]) begin
@@ -1300,6 +1513,74 @@ module tb_ibc;
       gen_paused = 0;
     end
 
+    if (pool_mode) begin
+      // every source is blocked until the peer has spent all header credits
+      int unsigned start;
+      int unsigned sent;
+      start = cycle;
+      while (hdr_credits != 0 && cycle - start < timeout_cycles) @(posedge clk);
+      repeat (500) @(posedge clk);
+      sent = generated - (next_req.valid ? 1 : 0);
+      $display("pool: %0d headers held, %0d credits left, %0d responses", sent, hdr_credits,
+               responses);
+      if (hdr_credits != 0) fail("the header pool never filled");
+      if (sent != IBC_HDR_ENTRIES) fail($sformatf("%0d headers sent into the pool", sent));
+      if (hdr_pulses != 0 || responses != 0) fail("a request left the pool while all were blocked");
+      foreach (sources[i]) begin
+        if (src_max_in_flight[sources[i]] != 0) fail("a blocked source reached local memory");
+      end
+      // blocking, because Verilator keeps only the last nonblocking write of this loop
+      foreach (sources[i]) admit_limit[sources[i]] = 8'd128;
+    end
+
+    if (held_mode) begin
+      // throughput of the other sources without and with the held source sending at its limit
+      real rate_alone[MAX_SRC];
+      real rate_held[MAX_SRC];
+      int unsigned held_min;
+      int unsigned held_target;
+      int unsigned start;
+      int unsigned base[MAX_SRC];
+      held_target = held_writes ? HELD_WR : HELD_REQ;
+      repeat (2000) @(posedge clk);
+      foreach (sources[i]) base[i] = rsp_count[sources[i]];
+      repeat (held_window) @(posedge clk);
+      foreach (sources[i]) rate_alone[i] = real'(rsp_count[sources[i]] - base[i]) / held_window;
+
+      src_off[sources[0]] = 0;
+      start               = cycle;
+      while ((held_writes ? wr_open[sources[0]] : req_open[sources[0]]) < held_target &&
+             cycle - start < timeout_cycles)
+      @(posedge clk);
+      if (cycle - start >= timeout_cycles) fail("the held source never reached its limit");
+      repeat (2000) @(posedge clk);
+      foreach (sources[i]) base[i] = rsp_count[sources[i]];
+      held_min = held_target;
+      repeat (held_window) begin
+        @(posedge clk);
+        if ((held_writes ? wr_open[sources[0]] : req_open[sources[0]]) < held_min)
+          held_min = held_writes ? wr_open[sources[0]] : req_open[sources[0]];
+      end
+      foreach (sources[i]) rate_held[i] = real'(rsp_count[sources[i]] - base[i]) / held_window;
+
+      $display("held: source %0d at %0d of %0d open (lowest in window), %0d done", sources[0],
+               held_min, held_target, rsp_count[sources[0]]);
+      if (held_min + 1 < held_target) fail("the held source fell below its limit in the window");
+      for (int unsigned i = 1; i < sources.size(); i++) begin
+        real ratio;
+        ratio = (rate_alone[i] > 0.0) ? rate_held[i] / rate_alone[i] : 0.0;
+        $display("held: source %0d %0.4f requests per cycle alone, %0.4f beside, ratio %0.3f",
+                 sources[i], rate_alone[i], rate_held[i], ratio);
+        if (rate_alone[i] == 0.0) fail("a streaming source completed nothing");
+        if (ratio < 1.0 - HELD_TOLERANCE || ratio > 1.0 + HELD_TOLERANCE)
+          fail($sformatf("source %0d throughput changed by a factor of %0.3f", sources[i], ratio));
+      end
+
+      // stop new requests and let the held source drain
+      num_requests = generated;
+      admit_limit[sources[0]] <= 8'd128;
+    end
+
     if (block_mode) begin
       // a source at limit 0 is held while the others run, then drains when opened
       int unsigned start;
@@ -1311,6 +1592,8 @@ module tb_ibc;
         if (key / NUM_TAGS != sources[0]) fail("an open source was held behind a blocked one");
       end
       if (expected.size() == 0) fail("blocked source had no requests");
+      if (hold_set && excess_pulses != want_excess)
+        fail($sformatf("%0d hold events while blocked, want %0d", excess_pulses, want_excess));
       admit_limit[sources[0]] <= 8'd3;
     end
 
@@ -1353,6 +1636,18 @@ module tb_ibc;
       );
       if (src_max_in_flight[sources[0]] != admit_value) fail("admission limit never reached");
     end
+    $display("hold excess events %0d, first source sent %0d", excess_pulses, src0_sent);
+    if (hold_set && block_mode) begin
+      $display("hold excess events predicted %0d", want_excess);
+      if (want_excess == 0) fail("the hold limits were never passed");
+      if (excess_pulses != want_excess)
+        fail($sformatf("%0d hold excess events, want %0d", excess_pulses, want_excess));
+    end else if (hold_set) begin
+      if (excess_pulses == 0 || excess_pulses > src0_sent)
+        fail($sformatf("%0d hold events for %0d requests of the source", excess_pulses, src0_sent));
+    end else if (excess_pulses != 0) begin
+      fail($sformatf("%0d hold excess events with every source within its limits", excess_pulses));
+    end
     if (bandwidth_mode) begin
       int unsigned first_idx;
       int unsigned last_idx;
@@ -1368,8 +1663,43 @@ module tb_ibc;
             "bandwidth below one 256-byte response per %0.2f cycles", real'(max_cycles_x100) / 100.0
             ));
     end
+    if (isolation_mode) begin
+      int unsigned fast;
+      int unsigned slow;
+      real alone;
+      real beside;
+      real slow_mean;
+      fast = sources[0];
+      slow = sources[1];
+      if (alone_count == 0 || latency_count[fast] == 0 || latency_count[slow] == 0) begin
+        fail("an isolation phase has no reads");
+      end else begin
+        alone     = real'(alone_sum) / real'(alone_count);
+        beside    = real'(latency_sum[fast]) / real'(latency_count[fast]);
+        slow_mean = real'(latency_sum[slow]) / real'(latency_count[slow]);
+        $display("isolation: fast source alone %0.1f cycles over %0d reads", alone, alone_count);
+        $display("isolation: fast source beside the slow one %0.1f cycles over %0d reads", beside,
+                 latency_count[fast]);
+        $display("isolation: slow source %0.1f cycles over %0d reads", slow_mean,
+                 latency_count[slow]);
+        // the slow source shares only one-per-cycle paths with the fast one and sends one
+        // request in tens of cycles, so it may cost the fast source 10% and a few cycles
+        if (beside > alone * 1.1 + 5.0)
+          fail($sformatf(
+               "fast source slowed from %0.1f to %0.1f cycles by the slow source", alone, beside));
+        if (slow_mean < real'(channel_step * (mem_channels - 1)))
+          fail("the slow source never waited on the slow channel");
+      end
+    end
     $display("reads %0d writes %0d atomics %0d errors %0d", kind_count[0], kind_count[1],
              kind_count[2], kind_count[3]);
+    $display("reads returned out of issue order %0d, r beats interleaved %0d", reads_out_of_order,
+             beats_interleaved);
+    if (mem_channels > 1 && channel_step != 0 && max_reads_in_flight > 1 &&
+        kind_count[0] >= 200 && reads_out_of_order == 0)
+      fail("no read returned out of issue order");
+    if (interleave && kind_count[0] >= 200 && beats_interleaved == 0)
+      fail("no r beats of different ids interleaved");
     $display("requests %0d responses %0d decerr %0d slverr %0d broken %0d cycles %0d", generated,
              responses, decerr_pulses, slverr_pulses, broken_sent, cycle);
     if (!epoch_mode && !reset_mode &&
