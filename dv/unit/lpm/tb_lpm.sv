@@ -208,6 +208,7 @@ module tb_lpm;
 
   // reference predictor, sampled like the design at the rising edge
   logic ref_req_n = 1'b0;
+  logic ref_lanes_n = 1'b0;
   logic [LANES-1:0] ref_mask_n = '0;
   bit ref_idle = 1'b0;
   bit ref_known = 1'b0;
@@ -230,8 +231,9 @@ module tb_lpm;
   int unsigned windows_seen = 0;
 
   always @(negedge clk) begin
-    ref_req_n  <= req[0];
-    ref_mask_n <= mask[0];
+    ref_req_n   <= req[0];
+    ref_mask_n  <= mask[0];
+    ref_lanes_n <= lanes_up[0];
   end
 
   function automatic int unsigned sat16(int unsigned value);
@@ -273,8 +275,9 @@ module tb_lpm;
         else restart = 1'b1;
       end
       // backlog first, it does not wait for windows
-      ref_hit = (backlog >= 2) && (ref_run > cfg.backlog);
-      if (backlog >= 2) ref_run = (ref_run < 255) ? ref_run + 1 : 255;
+      // transactions held back by a lane change or idle are no backlog
+      ref_hit = (backlog >= 2) && ref_lanes_n && (ref_run > cfg.backlog);
+      if (backlog >= 2 && ref_lanes_n) ref_run = (ref_run < 255) ? ref_run + 1 : 255;
       else ref_run = 0;
       if (restart) begin
         ref_clear();
@@ -782,6 +785,18 @@ module tb_lpm;
     backlog = 8'd0;
     // the forced x1, then the backlog
     if (proposals != 2) fail($sformatf("%0d proposals", proposals));
+    // transactions held back while the lanes change are no backlog
+    set_force(WIDTH_X1);
+    while (!pay_hold[0]) @(negedge clk);
+    backlog = 8'd5;
+    settle(WIDTH_X1, 3000, took);
+    backlog = 8'd0;
+    set_force(WIDTH_IDLE);
+    wait_cycles(3000);
+    checks++;
+    if (width != WIDTH_X1 || proposals != 3) fail($sformatf(
+        "%0d proposals, width %s after a backlog held by a lane change", proposals,
+        width_name(width)));
   endtask
 
   task automatic test_predict_dwell();
