@@ -178,13 +178,13 @@ written to a bit clears it, a zero leaves it unchanged).
      - ``PM_THRESHOLD.LOWER``
      - 15:0
      - RW
-     - 128
+     - 224
      - beats per window in the busier direction below which a window is quiet
    * - 0x050
      - ``PM_THRESHOLD.UPPER``
      - 31:16
      - RW
-     - 384
+     - 448
      - beats per window in the busier direction above which a window is busy
    * - 0x054
      - ``PM_BACKLOG``

@@ -54,7 +54,7 @@
 #define ACG_IRQ_ENABLE_RESET        0u
 #define ACG_PM_CTRL_RESET           0x00000002u
 #define ACG_PM_WINDOW_RESET         1024u
-#define ACG_PM_THRESHOLD_RESET      0x01800080u
+#define ACG_PM_THRESHOLD_RESET      0x01C000E0u
 #define ACG_PM_BACKLOG_RESET        128u
 #define ACG_PM_DWELL_RESET          2048u
 #define ACG_PM_IDLE_RESET           4u

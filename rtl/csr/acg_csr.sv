@@ -90,7 +90,7 @@ module acg_csr
       R_IRQ_ENABLE: return '{12'h044, 32'd0, 32'h0000_007F};
       R_PM_CTRL: return '{12'h048, 32'h0000_0002, 32'h0000_0073};
       R_PM_WINDOW: return '{12'h04C, 32'd1024, 32'h0000_FFFF};
-      R_PM_THRESHOLD: return '{12'h050, {16'd384, 16'd128}, 32'hFFFF_FFFF};
+      R_PM_THRESHOLD: return '{12'h050, {16'd448, 16'd224}, 32'hFFFF_FFFF};
       R_PM_BACKLOG: return '{12'h054, 32'd128, 32'h0000_00FF};
       R_PM_DWELL: return '{12'h058, 32'd2048, 32'h0000_FFFF};
       R_PM_IDLE: return '{12'h05C, 32'd4, 32'h0000_00FF};

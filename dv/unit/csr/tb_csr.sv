@@ -122,7 +122,7 @@ module tb_csr;
     add_reg(IRQ_ENABLE_ADDR, "IRQ_ENABLE", KIND_RW, 32'd0, IRQ_ALL);
     add_reg('h048, "PM_CTRL", KIND_RW, 32'h2, 32'h0000_0073);
     add_reg('h04C, "PM_WINDOW", KIND_RW, 32'd1024, 32'h0000_FFFF);
-    add_reg('h050, "PM_THRESHOLD", KIND_RW, 32'h0180_0080, 32'hFFFF_FFFF);
+    add_reg('h050, "PM_THRESHOLD", KIND_RW, 32'h01C0_00E0, 32'hFFFF_FFFF);
     add_reg('h054, "PM_BACKLOG", KIND_RW, 32'd128, 32'h0000_00FF);
     add_reg('h058, "PM_DWELL", KIND_RW, 32'd2048, 32'h0000_FFFF);
     add_reg('h05C, "PM_IDLE", KIND_RW, 32'd4, 32'h0000_00FF);
