@@ -242,6 +242,11 @@ window. The first line that holds gives the width.
    * - otherwise
      - no choice
 
+Beats are counted, not payload slots. A lightly loaded link sends partly filled payload flits
+and control flits, so the beat count runs well above what the payload alone would fill. At 5%
+of the x4 payload capacity in both directions, the busier direction carries about 180 beats
+per 1,024 cycles at x2 and x1, which the default thresholds class as quiet.
+
 A vote counts only after ``PM_DWELL`` cycles at the current width. Every lane change, and the
 bring-up, empties the history and starts a new window, so that a width is judged on traffic
 seen at that width. Leaving idle is not a lane change.
