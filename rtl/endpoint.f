@@ -10,6 +10,7 @@ rtl/common/acg_ram_1r1w.sv
 rtl/ore/acg_ore.sv
 rtl/ore/acg_ore_front.sv
 rtl/ore/acg_ore_wbuf.sv
+rtl/ore/acg_ore_limit.sv
 rtl/rob/acg_rob.sv
 rtl/rob/acg_rob_bank.sv
 rtl/rob/acg_rob_bdrain.sv

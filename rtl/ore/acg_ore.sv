@@ -26,9 +26,7 @@ module acg_ore
     input  logic    [  AXI_BURST_W-1:0] i_s_arburst,
     input  logic    [       NODE_W-1:0] i_node_id,
     input  window_t [  NUM_WINDOWS-1:0] i_windows,
-    // verilator lint_off UNUSEDSIGNAL
     input  dst_limit_t [NUM_NODES-1:0]  i_dst_limit,
-    // verilator lint_on UNUSEDSIGNAL
     input  logic                        i_tag_valid,
     input  logic    [        TAG_W-1:0] i_tag,
     input  logic    [        GEN_W-1:0] i_tag_gen,
@@ -42,10 +40,12 @@ module acg_ore
     output logic                        o_req_valid,
     input  logic                        i_req_ready,
     output txn_t                        o_req_txn,
-    // waiting pieces hold no tag yet, so a link reset leaves them in place
-    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                        i_release_valid,
+    input  logic    [        TAG_W-1:0] i_release_tag,
+    input  logic    [       NODE_W-1:0] i_release_dst,
+    input  logic                        i_release_write,
+    // a link reset clears the counts; waiting pieces hold no tag yet and stay
     input  logic                        i_link_reset,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                        o_decerr
 );
 
@@ -68,6 +68,10 @@ module acg_ore
   logic   [BLOCK_BYTES*8-1:0] wr_data;
   logic   [  BLOCK_BYTES-1:0] wr_strb;
 
+  logic   [    NUM_NODES-1:0] req_open;
+  logic   [    NUM_NODES-1:0] write_open;
+  logic   [        SIDES-1:0] resources;
+  logic   [        SIDES-1:0] under_limit;
   logic   [        SIDES-1:0] eligible;
   logic   [        SIDES-1:0] arb_req;
   logic   [        SIDES-1:0] grant;
@@ -150,11 +154,37 @@ module acg_ore
   );
 
   // tag and granule check
-  assign eligible[SIDE_READ] = rd_valid && i_tag_valid && (i_granule_valid || rd_piece.local_err);
-  assign eligible[SIDE_WRITE] = wr_valid && i_tag_valid &&
+  assign resources[SIDE_READ] = rd_valid && i_tag_valid &&
+      (i_granule_valid || rd_piece.local_err);
+  assign resources[SIDE_WRITE] = wr_valid && i_tag_valid &&
       (i_granule_valid || !wr_piece.on_r || wr_piece.local_err);
 
-  // an offered push stays with its side until the queue takes it
+  // destination limits; a local answer never reaches the link
+  acg_ore_limit u_limit (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_dst_limit    (i_dst_limit),
+      .i_link_reset   (i_link_reset),
+      .i_alloc_valid  (o_alloc_valid && !sel.local_err),
+      .i_alloc_tag    (i_tag),
+      .i_alloc_dst    (sel.dst),
+      .i_alloc_write  (sel_write),
+      .i_release_valid(i_release_valid),
+      .i_release_tag  (i_release_tag),
+      .i_release_dst  (i_release_dst),
+      .i_release_write(i_release_write),
+      .i_offered      (o_req_valid),
+      .o_req_open     (req_open),
+      .o_write_open   (write_open)
+  );
+
+  assign under_limit[SIDE_READ] = rd_piece.local_err || req_open[rd_piece.dst];
+  assign under_limit[SIDE_WRITE] = wr_piece.local_err ||
+      (req_open[wr_piece.dst] && write_open[wr_piece.dst]);
+  assign eligible = resources & under_limit;
+
+  // an offered push stays with its side until the queue takes it, even past a limit lowered
+  // by software in the meantime
   always_comb begin
     arb_req = eligible;
     if (lock_r) begin
@@ -259,7 +289,10 @@ module acg_ore
       o_req_txn.mask
   ))));
   a_lock_eligible :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) lock_r |-> eligible[lock_write_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lock_r |-> resources[lock_write_r]);
+  a_alloc_under_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_alloc_valid && !lock_r |-> under_limit[sel_write]);
 
   // manager side of the axi handshakes
   a_ar_hold :

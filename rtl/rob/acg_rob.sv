@@ -16,9 +16,7 @@ module acg_rob
     output logic                               o_granule_valid,
     output logic           [ROB_GRANULE_W-1:0] o_granule,
     input  logic                               i_alloc_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  alloc_t                             i_alloc,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                               i_rsp_hdr_valid,
     input  txn_hdr_t                           i_rsp_hdr,
     input  slot_info_vec_t                     i_rsp_info,
@@ -38,7 +36,11 @@ module acg_rob
     input  logic           [      STAMP_W-1:0] i_tag_timeout,
     input  logic                               i_link_reset,
     output logic                               o_timeout,
-    output logic                               o_late_rsp
+    output logic                               o_late_rsp,
+    output logic                               o_release_valid,
+    output logic           [        TAG_W-1:0] o_release_tag,
+    output logic           [       NODE_W-1:0] o_release_dst,
+    output logic                               o_release_write
 );
 
   localparam int unsigned LIST_R = 0;
@@ -58,6 +60,9 @@ module acg_rob
   logic [AXI_RESP_W-1:0] claim_resp;
   logic claim_accept;
   logic [ID_W-1:0] claim_id;
+  logic [NODE_W-1:0] claim_dst;
+  logic claim_write;
+  logic claim_late;
   logic claim_on_r;
   logic claim_on_b;
   logic data_end_valid;
@@ -76,6 +81,8 @@ module acg_rob
   logic fail_on_r;
   logic fail_on_b;
   logic timeout;
+  logic reclaim_valid;
+  tag_entry_t reclaim;
   logic fence_r;
 
   // lists
@@ -112,8 +119,6 @@ module acg_rob
   // b drain
   logic [TAG_W-1:0] b_lookup_tag;
   logic [AXI_RESP_W-1:0] b_lookup_resp;
-  logic b_lookup_last_piece;
-  logic [ID_W-1:0] b_lookup_id;
   logic b_release_free;
   logic [GEN_W-1:0] b_release_gen;
 
@@ -136,6 +141,10 @@ module acg_rob
   logic hdr_credit_r;
   logic late_r;
   logic timeout_r;
+  logic release_valid_r;
+  logic [TAG_W-1:0] release_tag_r;
+  logic [NODE_W-1:0] release_dst_r;
+  logic release_write_r;
 
   // free lists
   acg_rob_free_list #(
@@ -187,6 +196,8 @@ module acg_rob
       .i_alloc_id         (i_alloc.id),
       .i_alloc_has_granule(i_alloc.needs_granule),
       .i_alloc_granule    (o_granule),
+      .i_alloc_dst        (i_alloc.dst),
+      .i_alloc_write      (i_alloc.on_b),
       .i_rsp_hdr_valid    (i_rsp_hdr_valid),
       .i_rsp_hdr          (i_rsp_hdr),
       .i_rsp_info         (i_rsp_info),
@@ -194,6 +205,8 @@ module acg_rob
       .o_claim_valid      (claim_valid),
       .o_claim_tag        (claim_tag),
       .o_claim_id         (claim_id),
+      .o_claim_dst        (claim_dst),
+      .o_claim_write      (claim_write),
       .o_claim_gen        (claim_gen),
       .o_claim_complete   (claim_complete),
       .o_claim_data       (claim_data),
@@ -221,7 +234,6 @@ module acg_rob
       .i_alloc_id           (i_alloc.id),
       .i_alloc_on_r         (i_alloc.on_r),
       .i_alloc_on_b         (i_alloc.on_b),
-      .i_alloc_last_piece   (i_alloc.last_piece),
       .i_alloc_done         (i_alloc.local_err),
       .i_alloc_resp         (i_alloc.local_resp),
       .i_claim_valid        (claim_valid),
@@ -231,6 +243,7 @@ module acg_rob
       .i_claim_data         (claim_data),
       .i_claim_resp         (claim_resp),
       .o_claim_accept       (claim_accept),
+      .o_claim_late         (claim_late),
       .o_claim_on_r         (claim_on_r),
       .o_claim_on_b         (claim_on_b),
       .i_data_end_valid     (data_end_valid),
@@ -241,6 +254,8 @@ module acg_rob
       .o_fail_on_r          (fail_on_r),
       .o_fail_on_b          (fail_on_b),
       .o_timeout            (timeout),
+      .o_reclaim_valid      (reclaim_valid),
+      .o_reclaim            (reclaim),
       .i_probe_tag          (next_tag),
       .o_probe_sendable     (next_sendable),
       .i_r_lookup_tag       (r_lookup_tag),
@@ -253,8 +268,6 @@ module acg_rob
       .o_r_release_gen      (r_release_gen),
       .i_b_lookup_tag       (b_lookup_tag),
       .o_b_lookup_resp      (b_lookup_resp),
-      .o_b_lookup_last_piece(b_lookup_last_piece),
-      .o_b_lookup_id        (b_lookup_id),
       .i_b_release_valid    (retire_valid[LIST_B]),
       .i_b_release_tag      (retire_tag[LIST_B]),
       .o_b_release_free     (b_release_free),
@@ -356,6 +369,10 @@ module acg_rob
   ) u_bdrain (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
+      .i_alloc_valid      (i_alloc_valid && i_alloc.on_b),
+      .i_alloc_tag        (o_tag),
+      .i_alloc_id         (i_alloc.id),
+      .i_alloc_last_piece (i_alloc.last_piece),
       .i_ready_valid      (ready_valid[LIST_B]),
       .i_ready_tag        (ready_tag[LIST_B]),
       .o_pick             (pick[LIST_B]),
@@ -364,8 +381,6 @@ module acg_rob
       .o_retire_tag       (retire_tag[LIST_B]),
       .o_lookup_tag       (b_lookup_tag),
       .i_lookup_resp      (b_lookup_resp),
-      .i_lookup_last_piece(b_lookup_last_piece),
-      .i_lookup_id        (b_lookup_id),
       .i_release_count    (b_return_count),
       .o_s_bvalid         (o_s_bvalid),
       .o_s_bid            (o_s_bid),
@@ -406,16 +421,17 @@ module acg_rob
       .o_count(b_return_count)
   );
 
+  // a tag leaving quarantine goes first; the drains' returns wait a cycle in their fifos
   always_comb begin
-    r_return_pop   = r_return_valid && (!b_return_valid || !return_turn_r);
-    b_return_pop   = b_return_valid && !r_return_pop;
-    tag_push       = r_return_pop || b_return_pop;
-    tag_push_entry = r_return_pop ? r_return : b_return;
+    r_return_pop   = r_return_valid && !reclaim_valid && (!b_return_valid || !return_turn_r);
+    b_return_pop   = b_return_valid && !reclaim_valid && !r_return_pop;
+    tag_push       = reclaim_valid || r_return_pop || b_return_pop;
+    tag_push_entry = reclaim_valid ? reclaim : (r_return_pop ? r_return : b_return);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) return_turn_r <= 1'b0;
-    else if (r_return_valid && b_return_valid) return_turn_r <= !return_turn_r;
+    else if (r_return_valid && b_return_valid && !reclaim_valid) return_turn_r <= !return_turn_r;
   end
 
   // credits and events
@@ -440,12 +456,49 @@ module acg_rob
     end
   end
 
+  // the destination's count is released by the response, or by the late response of a timeout
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) release_valid_r <= 1'b0;
+    else release_valid_r <= claim_accept || claim_late;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (claim_accept || claim_late) begin
+      release_tag_r   <= claim_tag;
+      release_dst_r   <= claim_dst;
+      release_write_r <= claim_write;
+    end
+  end
+
+  assign o_release_valid   = release_valid_r;
+  assign o_release_tag     = release_tag_r;
+  assign o_release_dst     = release_dst_r;
+  assign o_release_write   = release_write_r;
+
   assign o_credit_rsp_data = (data_credits_r != '0);
   assign o_credit_rsp_hdr  = hdr_credit_r;
   assign o_late_rsp        = late_r;
   assign o_timeout         = timeout_r;
 
 `ifndef SYNTHESIS
+  // a remote request leaves its destination's count exactly once, by a response or a link reset
+  logic [NUM_TAGS-1:0] counted_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_link_reset) begin
+      counted_r <= '0;
+    end else begin
+      if (claim_accept || claim_late) counted_r[claim_tag] <= 1'b0;
+      if (i_alloc_valid && !i_alloc.local_err) counted_r[o_tag] <= 1'b1;
+    end
+  end
+
+  a_release_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      claim_accept || claim_late |-> counted_r[claim_tag]);
+  a_reuse_released :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_alloc_valid |-> !counted_r[o_tag]);
   a_alloc_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> o_tag_valid);
   a_alloc_granule :

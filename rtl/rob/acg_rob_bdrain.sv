@@ -10,6 +10,10 @@ module acg_rob_bdrain
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
+    input  logic                       i_alloc_valid,
+    input  logic [          TAG_W-1:0] i_alloc_tag,
+    input  logic [           ID_W-1:0] i_alloc_id,
+    input  logic                       i_alloc_last_piece,
     input  logic                       i_ready_valid,
     input  logic [          TAG_W-1:0] i_ready_tag,
     output logic                       o_pick,
@@ -18,8 +22,6 @@ module acg_rob_bdrain
     output logic [          TAG_W-1:0] o_retire_tag,
     output logic [          TAG_W-1:0] o_lookup_tag,
     input  logic [     AXI_RESP_W-1:0] i_lookup_resp,
-    input  logic                       i_lookup_last_piece,
-    input  logic [           ID_W-1:0] i_lookup_id,
     input  logic [RELEASE_COUNT_W-1:0] i_release_count,
     output logic                       o_s_bvalid,
     output logic [           ID_W-1:0] o_s_bid,
@@ -31,6 +33,17 @@ module acg_rob_bdrain
     logic [ID_W-1:0]       id;
     logic [AXI_RESP_W-1:0] resp;
   } b_rsp_t;
+
+  // static fields of a write piece
+  typedef struct packed {
+    logic [ID_W-1:0] id;
+    logic            last_piece;
+  } b_piece_t;
+
+  b_piece_t alloc_piece;
+  b_piece_t piece_rdata;
+  logic [ID_W-1:0] lookup_id;
+  logic lookup_last_piece;
 
   logic fetch_valid_r;
   logic [TAG_W-1:0] fetch_tag_r;
@@ -47,16 +60,34 @@ module acg_rob_bdrain
       ((32'(out_count) + 32'(fetch_valid_r)) < OUT_DEPTH) &&
       ((32'(i_release_count) + 32'(fetch_valid_r)) < RELEASE_DEPTH);
   assign o_lookup_tag = fetch_tag_r;
+
+  assign alloc_piece = '{id: i_alloc_id, last_piece: i_alloc_last_piece};
+
+  acg_ram_1r1w #(
+      .DEPTH(NUM_TAGS),
+      .WIDTH($bits(b_piece_t))
+  ) u_piece (
+      .i_clk  (i_clk),
+      .i_ren  (o_pick),
+      .i_raddr(i_ready_tag),
+      .o_rdata(piece_rdata),
+      .i_wen  (i_alloc_valid),
+      .i_waddr(i_alloc_tag),
+      .i_wdata(alloc_piece)
+  );
+
+  assign lookup_id         = piece_rdata.id;
+  assign lookup_last_piece = piece_rdata.last_piece;
   assign o_retire_valid = fetch_valid_r;
-  assign o_retire_id = i_lookup_id;
+  assign o_retire_id = lookup_id;
   assign o_retire_tag = fetch_tag_r;
 
   // worst status over the pieces of a burst
-  assign burst_resp = worst_valid_r[i_lookup_id] ? worse_resp(
-      worst_r[i_lookup_id], i_lookup_resp
+  assign burst_resp = worst_valid_r[lookup_id] ? worse_resp(
+      worst_r[lookup_id], i_lookup_resp
   ) : i_lookup_resp;
-  assign send = fetch_valid_r && i_lookup_last_piece;
-  assign b_in.id = i_lookup_id;
+  assign send = fetch_valid_r && lookup_last_piece;
+  assign b_in.id = lookup_id;
   assign b_in.resp = burst_resp;
 
   always_ff @(posedge i_clk) begin
@@ -65,13 +96,13 @@ module acg_rob_bdrain
       worst_valid_r <= '0;
     end else begin
       fetch_valid_r <= o_pick;
-      if (fetch_valid_r) worst_valid_r[i_lookup_id] <= !i_lookup_last_piece;
+      if (fetch_valid_r) worst_valid_r[lookup_id] <= !lookup_last_piece;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (o_pick) fetch_tag_r <= i_ready_tag;
-    if (fetch_valid_r) worst_r[i_lookup_id] <= burst_resp;
+    if (fetch_valid_r) worst_r[lookup_id] <= burst_resp;
   end
 
   acg_fifo #(

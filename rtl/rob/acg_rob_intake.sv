@@ -14,6 +14,8 @@ module acg_rob_intake
     input  logic           [ AXI_ID_MAX_W-1:0]              i_alloc_id,
     input  logic                                            i_alloc_has_granule,
     input  logic           [ROB_GRANULE_W-1:0]              i_alloc_granule,
+    input  logic           [       NODE_W-1:0]              i_alloc_dst,
+    input  logic                                            i_alloc_write,
     input  logic                                            i_rsp_hdr_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     input  txn_hdr_t                                        i_rsp_hdr,
@@ -23,6 +25,8 @@ module acg_rob_intake
     output logic                                            o_claim_valid,
     output logic           [        TAG_W-1:0]              o_claim_tag,
     output logic           [ AXI_ID_MAX_W-1:0]              o_claim_id,
+    output logic           [       NODE_W-1:0]              o_claim_dst,
+    output logic                                            o_claim_write,
     output logic           [        GEN_W-1:0]              o_claim_gen,
     output logic                                            o_claim_complete,
     output logic                                            o_claim_data,
@@ -73,10 +77,17 @@ module acg_rob_intake
   logic [WORD_LANES-1:0] merge_mask_r;
   logic [BEAT_W-1:0] merge_data_r;
 
-  // claim lookup: id, granule flag, granule
-  localparam int unsigned LOOKUP_W = AXI_ID_MAX_W + 1 + ROB_GRANULE_W;
+  // claim lookup
+  typedef struct packed {
+    logic [NODE_W-1:0]        dst;
+    logic                     write;
+    logic [AXI_ID_MAX_W-1:0]  id;
+    logic                     has_granule;
+    logic [ROB_GRANULE_W-1:0] granule;
+  } lookup_t;
 
-  logic [LOOKUP_W-1:0] lookup_rdata;
+  lookup_t lookup_rdata;
+  lookup_t lookup_wdata;
   logic new_has_granule;
   logic [ROB_GRANULE_W-1:0] new_granule;
   logic new_keep;
@@ -162,9 +173,17 @@ module acg_rob_intake
     end
   end
 
+  assign lookup_wdata = '{
+          dst: i_alloc_dst,
+          write: i_alloc_write,
+          id: i_alloc_id,
+          has_granule: i_alloc_has_granule,
+          granule: i_alloc_granule
+      };
+
   acg_ram_1r1w #(
       .DEPTH(NUM_TAGS),
-      .WIDTH(LOOKUP_W)
+      .WIDTH($bits(lookup_t))
   ) u_lookup (
       .i_clk  (i_clk),
       .i_ren  (i_rsp_hdr_valid),
@@ -172,12 +191,14 @@ module acg_rob_intake
       .o_rdata(lookup_rdata),
       .i_wen  (i_alloc_valid),
       .i_waddr(i_alloc_tag),
-      .i_wdata({i_alloc_id, i_alloc_has_granule, i_alloc_granule})
+      .i_wdata(lookup_wdata)
   );
 
-  assign o_claim_id = lookup_rdata[LOOKUP_W-1-:AXI_ID_MAX_W];
-  assign new_has_granule = lookup_rdata[ROB_GRANULE_W];
-  assign new_granule = lookup_rdata[ROB_GRANULE_W-1:0];
+  assign o_claim_id = lookup_rdata.id;
+  assign o_claim_dst = lookup_rdata.dst;
+  assign o_claim_write = lookup_rdata.write;
+  assign new_has_granule = lookup_rdata.has_granule;
+  assign new_granule = lookup_rdata.granule;
 
   // claim
   assign o_claim_valid = hdr_valid_r && !i_link_reset;

@@ -8,11 +8,14 @@ package acg_rob_pkg;
   localparam int unsigned STAMP_W = 16;
   localparam int unsigned TICK_W = 8;
 
-  typedef enum logic [1:0] {
-    TAG_FREE    = 2'd0,
-    TAG_WAITING = 2'd1,
-    TAG_FILLING = 2'd2,
-    TAG_DONE    = 2'd3
+  // a timed-out tag owes its late response: expired until its SLVERR drains, then quarantined
+  typedef enum logic [2:0] {
+    TAG_FREE       = 3'd0,
+    TAG_WAITING    = 3'd1,
+    TAG_FILLING    = 3'd2,
+    TAG_DONE       = 3'd3,
+    TAG_EXPIRED    = 3'd4,
+    TAG_QUARANTINE = 3'd5
   } tag_state_e;
 
   // static fields of a piece, written once at allocation

@@ -16,7 +16,6 @@ module acg_rob_tags
     input  logic [      ID_W-1:0]            i_alloc_id,
     input  logic                             i_alloc_on_r,
     input  logic                             i_alloc_on_b,
-    input  logic                             i_alloc_last_piece,
     input  logic                             i_alloc_done,
     input  logic [AXI_RESP_W-1:0]            i_alloc_resp,
     input  logic                             i_claim_valid,
@@ -26,6 +25,7 @@ module acg_rob_tags
     input  logic                             i_claim_data,
     input  logic [AXI_RESP_W-1:0]            i_claim_resp,
     output logic                             o_claim_accept,
+    output logic                             o_claim_late,
     output logic                             o_claim_on_r,
     output logic                             o_claim_on_b,
     input  logic                             i_data_end_valid,
@@ -36,6 +36,8 @@ module acg_rob_tags
     output logic                             o_fail_on_r,
     output logic                             o_fail_on_b,
     output logic                             o_timeout,
+    output logic                             o_reclaim_valid,
+    output tag_entry_t                       o_reclaim,
     input  logic [    PROBES-1:0][TAG_W-1:0] i_probe_tag,
     output logic [    PROBES-1:0]            o_probe_sendable,
     input  logic [     TAG_W-1:0]            i_r_lookup_tag,
@@ -48,23 +50,31 @@ module acg_rob_tags
     output logic [     GEN_W-1:0]            o_r_release_gen,
     input  logic [     TAG_W-1:0]            i_b_lookup_tag,
     output logic [AXI_RESP_W-1:0]            o_b_lookup_resp,
-    output logic                             o_b_lookup_last_piece,
-    output logic [      ID_W-1:0]            o_b_lookup_id,
     input  logic                             i_b_release_valid,
     input  logic [     TAG_W-1:0]            i_b_release_tag,
     output logic                             o_b_release_free,
     output logic [     GEN_W-1:0]            o_b_release_gen
 );
 
+  // what a failed tag reports, kept with its stamp
+  typedef struct packed {
+    logic [ID_W-1:0] id;
+    logic            on_r;
+    logic            on_b;
+  } scan_info_t;
+
+  typedef struct packed {
+    scan_info_t         info;
+    logic [STAMP_W-1:0] stamp;
+  } scan_entry_t;
+
   tag_state_e state_r[NUM_TAGS];
   logic [NUM_TAGS-1:0][GEN_W-1:0] gen_r;
   logic [NUM_TAGS-1:0][AXI_RESP_W-1:0] resp_r;
-  logic [NUM_TAGS-1:0][ID_W-1:0] id_r;
   logic [NUM_TAGS-1:0] r_pending_r;
   logic [NUM_TAGS-1:0] b_pending_r;
   logic [NUM_TAGS-1:0] has_data_r;
-  logic [NUM_TAGS-1:0] last_piece_r;
-  logic [NUM_TAGS-1:0] doomed_r;
+  logic [NUM_TAGS-1:0] sweep_r;
 
   logic [TICK_W-1:0] tick_r;
   logic [STAMP_W-1:0] now_r;
@@ -72,42 +82,67 @@ module acg_rob_tags
   logic scan_valid_r;
   logic [TAG_W-1:0] scan_tag_r;
   logic scan_stale_r;
-  logic [STAMP_W-1:0] scan_stamp;
+  scan_entry_t scan_rdata;
+  scan_entry_t alloc_entry;
   logic [STAMP_W-1:0] scan_age;
   logic check_valid_r;
   logic [TAG_W-1:0] check_tag_r;
+  scan_info_t check_info_r;
   logic check_over_r;
   logic check_stale_r;
+  tag_state_e check_state;
+  logic check_swept;
   logic scan_active;
   logic scan_expired;
   logic scan_doomed;
+  logic scan_settle;
+  logic scan_reclaim;
   logic fail_valid;
+  logic reclaim_valid_r;
+  tag_entry_t reclaim_r;
+  tag_state_e claim_state;
+  logic claim_late;
+  logic r_owed;
+  logic r_release_last;
   logic r_release_free;
+  logic b_owed;
+  logic b_release_last;
   logic b_release_free;
   logic [PROBES-1:0][TAG_W-1:0] probe_tag_r;
 
-  // claim resolution
+  // claim resolution: a waiting tag takes its response, a timed-out one drops its late response
+  assign claim_state = state_r[i_claim_tag];
   assign o_claim_accept = i_claim_valid && (state_r[i_claim_tag] == TAG_WAITING) &&
-      (gen_r[i_claim_tag] == i_claim_gen) && !doomed_r[i_claim_tag];
+      (gen_r[i_claim_tag] == i_claim_gen) && !sweep_r[i_claim_tag];
+  assign claim_late = i_claim_valid &&
+      ((claim_state == TAG_EXPIRED) || (claim_state == TAG_QUARANTINE)) &&
+      ((i_claim_gen + 1'b1) == gen_r[i_claim_tag]) && !sweep_r[i_claim_tag];
+  assign o_claim_late = claim_late;
   assign o_claim_on_r = r_pending_r[i_claim_tag];
   assign o_claim_on_b = b_pending_r[i_claim_tag];
 
-  // timeout and link-reset scanner: read stamp, compare age, then check state
-  assign scan_active = !i_fence && ((i_tag_timeout != '0) || (doomed_r != '0));
-  assign scan_age = now_r - scan_stamp;
-  assign scan_expired = check_over_r && !check_stale_r && !doomed_r[check_tag_r] &&
+  // timeout scanner: read stamp, compare age, then check state
+  // a swept tag is settled by the scanner: failed after a link reset, or freed from quarantine
+  assign scan_active = !i_fence && ((i_tag_timeout != '0) || (sweep_r != '0));
+  assign scan_age = now_r - scan_rdata.stamp;
+  assign check_state = state_r[check_tag_r];
+  assign check_swept = check_valid_r && sweep_r[check_tag_r] && !check_stale_r && !i_fence &&
+      !i_link_reset;
+  assign scan_expired = check_over_r && !check_stale_r && !sweep_r[check_tag_r] &&
       (state_r[check_tag_r] == TAG_WAITING);
-  assign scan_doomed = doomed_r[check_tag_r] && !i_fence &&
-      ((state_r[check_tag_r] == TAG_WAITING) || (state_r[check_tag_r] == TAG_FILLING));
+  assign scan_doomed = check_swept &&
+      ((check_state == TAG_WAITING) || (check_state == TAG_FILLING));
+  assign scan_settle = check_swept && (check_state == TAG_EXPIRED);
+  assign scan_reclaim = check_swept && (check_state == TAG_QUARANTINE);
 
   // an arriving response beats a timeout on the same tag
   assign fail_valid = check_valid_r && !i_link_reset && (scan_expired || scan_doomed) &&
       !(o_claim_accept && (i_claim_tag == check_tag_r));
   assign o_fail_valid = fail_valid;
   assign o_fail_tag = check_tag_r;
-  assign o_fail_id = id_r[check_tag_r];
-  assign o_fail_on_r = r_pending_r[check_tag_r];
-  assign o_fail_on_b = b_pending_r[check_tag_r];
+  assign o_fail_id = check_info_r.id;
+  assign o_fail_on_r = check_info_r.on_r;
+  assign o_fail_on_b = check_info_r.on_b;
   assign o_timeout = fail_valid && !scan_doomed;
 
   // a stamp read in the cycle its tag was allocated is stale
@@ -134,6 +169,7 @@ module acg_rob_tags
   always_ff @(posedge i_clk) begin
     if (scan_valid_r) begin
       check_tag_r  <= scan_tag_r;
+      check_info_r <= scan_rdata.info;
       check_over_r <= (i_tag_timeout != '0) && (scan_age > i_tag_timeout);
     end
   end
@@ -142,18 +178,36 @@ module acg_rob_tags
     if (scan_active) scan_tag_r <= scan_ptr_r;
   end
 
+  assign alloc_entry = '{
+          info: '{id: i_alloc_id, on_r: i_alloc_on_r, on_b: i_alloc_on_b},
+          stamp: now_r
+      };
+
   acg_ram_1r1w #(
       .DEPTH(NUM_TAGS),
-      .WIDTH(STAMP_W)
+      .WIDTH($bits(scan_entry_t))
   ) u_stamp (
       .i_clk  (i_clk),
       .i_ren  (scan_active),
       .i_raddr(scan_ptr_r),
-      .o_rdata(scan_stamp),
+      .o_rdata(scan_rdata),
       .i_wen  (i_alloc_valid),
       .i_waddr(i_alloc_tag),
-      .i_wdata(now_r)
+      .i_wdata(alloc_entry)
   );
+
+  // a tag freed from quarantine goes to the free list ahead of the drains' returns
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) reclaim_valid_r <= 1'b0;
+    else reclaim_valid_r <= scan_reclaim;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (scan_reclaim) reclaim_r <= '{gen: gen_r[check_tag_r], tag: check_tag_r};
+  end
+
+  assign o_reclaim_valid = reclaim_valid_r;
+  assign o_reclaim = reclaim_r;
 
   // sendable probes answer a cycle later and see that cycle's updates
   always_ff @(posedge i_clk) begin
@@ -164,62 +218,71 @@ module acg_rob_tags
     for (int unsigned probe = 0; probe < PROBES; probe++) begin
       o_probe_sendable[probe] = (state_r[probe_tag_r[probe]] == TAG_FILLING) ||
           (state_r[probe_tag_r[probe]] == TAG_DONE) ||
+          (state_r[probe_tag_r[probe]] == TAG_EXPIRED) ||
           (o_claim_accept && (i_claim_tag == probe_tag_r[probe])) ||
           (fail_valid && (check_tag_r == probe_tag_r[probe])) ||
           (i_alloc_valid && i_alloc_done && (i_alloc_tag == probe_tag_r[probe]));
     end
   end
 
-  // drain lookups and release
+  // drain lookups and release; a tag that still owes its late response is not freed
   assign o_r_lookup_resp = resp_r[i_r_lookup_tag];
-  assign o_r_lookup_done = (state_r[i_r_lookup_tag] == TAG_DONE);
-  assign r_release_free = !b_pending_r[i_r_release_tag] ||
+  assign o_r_lookup_done = (state_r[i_r_lookup_tag] == TAG_DONE) ||
+      (state_r[i_r_lookup_tag] == TAG_EXPIRED);
+  assign r_owed = (state_r[i_r_release_tag] == TAG_EXPIRED) && !sweep_r[i_r_release_tag];
+  assign r_release_last = !b_pending_r[i_r_release_tag] ||
       (i_b_release_valid && (i_b_release_tag == i_r_release_tag));
+  assign r_release_free = r_release_last && !r_owed;
   assign o_r_release_free = r_release_free;
   assign o_r_release_data = has_data_r[i_r_release_tag];
   assign o_r_release_gen = gen_r[i_r_release_tag];
   assign o_b_lookup_resp = resp_r[i_b_lookup_tag];
-  assign o_b_lookup_last_piece = last_piece_r[i_b_lookup_tag];
-  assign o_b_lookup_id = id_r[i_b_lookup_tag];
-  assign b_release_free = !r_pending_r[i_b_release_tag] &&
+  assign b_owed = (state_r[i_b_release_tag] == TAG_EXPIRED) && !sweep_r[i_b_release_tag];
+  assign b_release_last = !r_pending_r[i_b_release_tag] &&
       !(i_r_release_valid && (i_r_release_tag == i_b_release_tag));
+  assign b_release_free = b_release_last && !b_owed;
   assign o_b_release_free = b_release_free;
   assign o_b_release_gen = gen_r[i_b_release_tag];
 
-  // control state
+  // control state; later writes win where two reach one tag
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int unsigned tag = 0; tag < NUM_TAGS; tag++) state_r[tag] <= TAG_FREE;
       r_pending_r <= '0;
       b_pending_r <= '0;
-      doomed_r    <= '0;
+      sweep_r     <= '0;
     end else begin
       if (i_link_reset) begin
         for (int unsigned tag = 0; tag < NUM_TAGS; tag++) begin
-          doomed_r[tag] <= (state_r[tag] == TAG_WAITING) || (state_r[tag] == TAG_FILLING);
+          sweep_r[tag] <= (state_r[tag] == TAG_WAITING) || (state_r[tag] == TAG_FILLING) ||
+              (state_r[tag] == TAG_EXPIRED) || (state_r[tag] == TAG_QUARANTINE);
         end
       end
-      if (check_valid_r && doomed_r[check_tag_r] && !i_link_reset && !i_fence) begin
-        doomed_r[check_tag_r] <= 1'b0;
-      end
-      if (fail_valid) state_r[check_tag_r] <= TAG_DONE;
+      if (check_swept) sweep_r[check_tag_r] <= 1'b0;
+      if (fail_valid) state_r[check_tag_r] <= scan_doomed ? TAG_DONE : TAG_EXPIRED;
+      if (scan_settle) state_r[check_tag_r] <= TAG_DONE;
+      if (scan_reclaim) state_r[check_tag_r] <= TAG_FREE;
       if (o_claim_accept) begin
         state_r[i_claim_tag] <= i_claim_complete ? TAG_DONE : TAG_FILLING;
+      end
+      if (claim_late) begin
+        sweep_r[i_claim_tag] <= 1'b1;
+        if (claim_state == TAG_EXPIRED) state_r[i_claim_tag] <= TAG_DONE;
       end
       if (i_data_end_valid) state_r[i_data_end_tag] <= TAG_DONE;
       if (i_r_release_valid) begin
         r_pending_r[i_r_release_tag] <= 1'b0;
-        if (r_release_free) state_r[i_r_release_tag] <= TAG_FREE;
+        if (r_release_last) state_r[i_r_release_tag] <= r_owed ? TAG_QUARANTINE : TAG_FREE;
       end
       if (i_b_release_valid) begin
         b_pending_r[i_b_release_tag] <= 1'b0;
-        if (b_release_free) state_r[i_b_release_tag] <= TAG_FREE;
+        if (b_release_last) state_r[i_b_release_tag] <= b_owed ? TAG_QUARANTINE : TAG_FREE;
       end
       if (i_alloc_valid) begin
         state_r[i_alloc_tag]     <= i_alloc_done ? TAG_DONE : TAG_WAITING;
         r_pending_r[i_alloc_tag] <= i_alloc_on_r;
         b_pending_r[i_alloc_tag] <= i_alloc_on_b;
-        doomed_r[i_alloc_tag]    <= i_link_reset && !i_alloc_done;
+        sweep_r[i_alloc_tag]     <= i_link_reset && !i_alloc_done;
       end
     end
   end
@@ -236,11 +299,9 @@ module acg_rob_tags
       has_data_r[i_claim_tag] <= i_claim_data;
     end
     if (i_alloc_valid) begin
-      gen_r[i_alloc_tag]        <= i_alloc_gen;
-      resp_r[i_alloc_tag]       <= i_alloc_done ? i_alloc_resp : RESP_OKAY;
-      has_data_r[i_alloc_tag]   <= 1'b0;
-      id_r[i_alloc_tag]         <= i_alloc_id;
-      last_piece_r[i_alloc_tag] <= i_alloc_last_piece;
+      gen_r[i_alloc_tag]      <= i_alloc_gen;
+      resp_r[i_alloc_tag]     <= i_alloc_done ? i_alloc_resp : RESP_OKAY;
+      has_data_r[i_alloc_tag] <= 1'b0;
     end
   end
 
@@ -263,11 +324,23 @@ module acg_rob_tags
   a_r_release_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_r_release_valid |-> r_pending_r[i_r_release_tag] &&
-      (state_r[i_r_release_tag] == TAG_DONE));
+      ((state_r[i_r_release_tag] == TAG_DONE) || (state_r[i_r_release_tag] == TAG_EXPIRED)));
   a_b_release_sent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_b_release_valid |-> b_pending_r[i_b_release_tag] &&
-      ((state_r[i_b_release_tag] == TAG_DONE) || (state_r[i_b_release_tag] == TAG_FILLING)));
+      ((state_r[i_b_release_tag] == TAG_DONE) || (state_r[i_b_release_tag] == TAG_FILLING) ||
+       (state_r[i_b_release_tag] == TAG_EXPIRED)));
+  a_one_claim_winner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_claim_accept && claim_late));
+  a_quarantine_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      scan_reclaim |-> !r_pending_r[check_tag_r] && !b_pending_r[check_tag_r]);
+  a_late_keeps_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      claim_late |-> !(i_alloc_valid && (i_alloc_tag == i_claim_tag)));
+  a_scan_runs_while_swept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (sweep_r != '0) && !i_fence |-> scan_active);
 `endif
 
 endmodule

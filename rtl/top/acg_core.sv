@@ -179,6 +179,10 @@ module acg_core
   logic [ROB_GRANULE_W-1:0] granule;
   logic alloc_valid;
   alloc_t alloc;
+  logic release_valid;
+  logic [TAG_W-1:0] release_tag;
+  logic [NODE_W-1:0] release_dst;
+  logic release_write;
 
   // packer to link layer
   logic pay_valid;
@@ -261,6 +265,10 @@ module acg_core
         .o_req_valid    (req_valid),
         .i_req_ready    (req_ready),
         .o_req_txn      (req_txn),
+        .i_release_valid(release_valid),
+        .i_release_tag  (release_tag),
+        .i_release_dst  (release_dst),
+        .i_release_write(release_write),
         .i_link_reset   (link_reset),
         .o_decerr       (ore_decerr)
     );
@@ -294,7 +302,11 @@ module acg_core
         .i_tag_timeout    (cfg.tag_timeout),
         .i_link_reset     (link_reset),
         .o_timeout        (rob_timeout),
-        .o_late_rsp       (rob_late_rsp)
+        .o_late_rsp       (rob_late_rsp),
+        .o_release_valid  (release_valid),
+        .o_release_tag    (release_tag),
+        .o_release_dst    (release_dst),
+        .o_release_write  (release_write)
     );
   end else begin : g_no_requester
     assign s_awready_int = 1'b0;
@@ -320,6 +332,10 @@ module acg_core
     assign ore_decerr = 1'b0;
     assign rob_timeout = 1'b0;
     assign rob_late_rsp = 1'b0;
+    assign release_valid = 1'b0;
+    assign release_tag = '0;
+    assign release_dst = '0;
+    assign release_write = 1'b0;
     assign credit_rsp_hdr = rsp_hdr_valid;
     assign credit_rsp_data = rsp_hdr_valid && rsp_hdr.has_data;
   end

@@ -32,10 +32,16 @@ module tb_ore;
     longint                 w_need;
   } exp_t;
 
+  // a tag in use is answered at ready_at; a counted one is then released to the engine and
+  // freed some cycles later, as the reorder unit does
   typedef struct {
-    logic [TAG_W-1:0] tag;
-    logic [GEN_W-1:0] gen;
-    longint           ready_at;
+    logic [TAG_W-1:0]  tag;
+    logic [GEN_W-1:0]  gen;
+    longint            ready_at;
+    bit                counted;
+    bit                answered;
+    logic [NODE_W-1:0] dst;
+    bit                write;
   } tag_entry_t;
 
   logic                           clk;
@@ -64,6 +70,11 @@ module tb_ore;
   txn_t                           req_txn;
   logic                           link_reset;
   logic                           decerr;
+  dst_limit_t [    NUM_NODES-1:0] dst_limit;
+  logic                           release_valid;
+  logic       [        TAG_W-1:0] release_tag;
+  logic       [       NODE_W-1:0] release_dst;
+  logic                           release_write;
 
   // test knobs
   string                          test;
@@ -87,6 +98,14 @@ module tb_ore;
   int                             reset_every;
   int                             link_reset_pct;
   int                             max_cycles;
+  int                             num_dsts;
+  int                             req_limit;
+  int                             req_limit_max;
+  int                             write_limit;
+  int                             write_limit_max;
+  int                             limit_change_pct;
+  int                             dead_dst;
+  int                             release_pct;
 
   // scoreboard state
   areq_t                          ar_q              [$];
@@ -98,6 +117,7 @@ module tb_ore;
   tag_entry_t                     tag_busy          [$];
   tag_entry_t                     gran_free         [$];
   tag_entry_t                     gran_busy         [$];
+  tag_entry_t                     release_q         [$];
   longint                         cycle;
   int                             errors;
   int                             generated;
@@ -130,6 +150,20 @@ module tb_ore;
   bit                             write_expected;
   int                             w_budget;
   bit                             stall_watch;
+
+  // destination count model
+  int                             model_reqs        [NUM_NODES];
+  int                             model_writes      [NUM_NODES];
+  dst_limit_t [    NUM_NODES-1:0] limit_prev;
+  bit                             offer_held;
+  int                             limit_waits;
+  int                             limit_meets;
+  int                             limit_full_seen;
+  int                             link_resets_seen;
+  int                             releases;
+  int                             max_reqs;
+  int                             max_writes;
+  int                             reinit_resumes;
 
   acg_ore u_dut (
       .i_clk          (clk),
@@ -166,6 +200,11 @@ module tb_ore;
       .o_req_valid    (req_valid),
       .i_req_ready    (req_ready),
       .o_req_txn      (req_txn),
+      .i_dst_limit    (dst_limit),
+      .i_release_valid(release_valid),
+      .i_release_tag  (release_tag),
+      .i_release_dst  (release_dst),
+      .i_release_write(release_write),
       .i_link_reset   (link_reset),
       .o_decerr       (decerr)
   );
@@ -199,7 +238,7 @@ module tb_ore;
       windows[window].mask                      = mask;
       windows[window].base                      = {$urandom, $urandom} & mask;
       windows[window].base[ADDR_W-WINDOW_LSB-1] = 1'b0;
-      windows[window].dst                       = NODE_W'($urandom);
+      windows[window].dst                       = NODE_W'($urandom % num_dsts);
       windows[window].enable                    = chance(80);
       // overlap an earlier window so that the lowest index must win
       if (window > 0 && chance(40)) begin
@@ -596,22 +635,38 @@ module tb_ore;
     tag_busy.delete();
     gran_free.delete();
     gran_busy.delete();
+    release_q.delete();
     for (int entry = 0; entry < tag_pool; entry++) begin
-      tag_free.push_back('{tag: TAG_W'(entry), gen: GEN_W'($urandom), ready_at: 0});
+      tag_free.push_back('{tag: TAG_W'(entry), gen: GEN_W'($urandom), default: 0});
     end
     for (int entry = 0; entry < granule_pool; entry++) begin
-      gran_free.push_back('{tag: TAG_W'(entry), gen: '0, ready_at: 0});
+      gran_free.push_back('{tag: TAG_W'(entry), gen: '0, default: 0});
     end
+    for (int node = 0; node < NUM_NODES; node++) begin
+      model_reqs[node]   = 0;
+      model_writes[node] = 0;
+    end
+    offer_held = 1'b0;
   endtask
 
+  // a counted tag is answered first and freed only after its release reached the engine;
+  // the tags of a dead destination are never answered
   task automatic release_pools();
     for (int entry = tag_busy.size() - 1; entry >= 0; entry--) begin
       if (tag_busy[entry].ready_at <= cycle) begin
-        tag_entry_t freed;
-        freed     = tag_busy[entry];
-        freed.gen = freed.gen + 1'b1;
-        tag_free.push_back(freed);
-        tag_busy.delete(entry);
+        if (tag_busy[entry].counted && !tag_busy[entry].answered) begin
+          if (dead_dst < 0 || int'(tag_busy[entry].dst) != dead_dst) begin
+            tag_busy[entry].answered = 1'b1;
+            tag_busy[entry].ready_at = longint'(1) << 62;
+            release_q.push_back(tag_busy[entry]);
+          end
+        end else begin
+          tag_entry_t freed;
+          freed     = tag_busy[entry];
+          freed.gen = freed.gen + 1'b1;
+          tag_free.push_back(freed);
+          tag_busy.delete(entry);
+        end
       end
     end
     for (int entry = gran_busy.size() - 1; entry >= 0; entry--) begin
@@ -716,6 +771,10 @@ module tb_ore;
       tag_entry_t used;
       used          = tag_free.pop_front();
       used.ready_at = cycle + urange(1, return_max);
+      used.counted  = !got.local_err && !link_reset;
+      used.answered = 1'b0;
+      used.dst      = got.dst;
+      used.write    = got.on_b;
       tag_busy.push_back(used);
     end
     if (got.needs_granule) begin
@@ -779,9 +838,122 @@ module tb_ore;
           errors++;
         end
       end
+      check_offer();
       check_alloc();
+      update_counts();
     end
   end
+
+  // a piece is offered only while its destination is under both of its limits, as they stood
+  // in the cycle before; an offer the queue has not yet taken stays offered
+  task automatic check_offer();
+    int node;
+    if (req_valid && !offer_held) begin
+      node = int'(req_txn.hdr.dst);
+      if (model_reqs[node] >= int'(limit_prev[node].req)) begin
+        $error("request offered to node %0d with %0d in flight, limit %0d at cycle %0d", node,
+               model_reqs[node], limit_prev[node].req, cycle);
+        errors++;
+      end
+      if (req_txn.hdr.has_data && model_writes[node] >= int'(limit_prev[node].write)) begin
+        $error("write offered to node %0d with %0d in flight, limit %0d at cycle %0d", node,
+               model_writes[node], limit_prev[node].write, cycle);
+        errors++;
+      end
+    end
+    offer_held = req_valid && !req_ready;
+    if (u_dut.resources != '0 && (u_dut.resources & ~u_dut.under_limit) != '0) limit_waits++;
+    limit_prev = dst_limit;
+  endtask
+
+  // destination counts as the engine must keep them
+  task automatic update_counts();
+    if (link_reset) begin
+      for (int node = 0; node < NUM_NODES; node++) begin
+        model_reqs[node]   = 0;
+        model_writes[node] = 0;
+      end
+      link_resets_seen++;
+      return;
+    end
+    if (release_valid) begin
+      releases++;
+      model_reqs[release_dst]--;
+      if (release_write) model_writes[release_dst]--;
+      if (alloc_valid && !alloc.local_err && alloc.dst == release_dst) limit_meets++;
+    end
+    if (alloc_valid && !alloc.local_err) begin
+      model_reqs[alloc.dst]++;
+      if (alloc.on_b) model_writes[alloc.dst]++;
+      if (model_reqs[alloc.dst] > max_reqs) max_reqs = model_reqs[alloc.dst];
+      if (model_writes[alloc.dst] > max_writes) max_writes = model_writes[alloc.dst];
+      if (model_reqs[alloc.dst] == int'(dst_limit[alloc.dst].req)) limit_full_seen++;
+      if (dead_dst >= 0 && int'(alloc.dst) == dead_dst) reinit_resumes++;
+    end
+  endtask
+
+  // the engine's counts against the model, after the edge
+  task automatic compare_counts();
+    for (int node = 0; node < NUM_NODES; node++) begin
+      if (int'(u_dut.u_limit.req_count_r[node]) != model_reqs[node] ||
+          int'(u_dut.u_limit.write_count_r[node]) != model_writes[node]) begin
+        $error("node %0d counts %0d requests and %0d writes, model %0d and %0d at cycle %0d",
+               node, u_dut.u_limit.req_count_r[node], u_dut.u_limit.write_count_r[node],
+               model_reqs[node], model_writes[node], cycle);
+        errors++;
+      end
+    end
+  endtask
+
+  // releases reach the engine one per cycle; a tag is freed some cycles after its release
+  task automatic drive_release();
+    release_valid = 1'b0;
+    release_tag   = TAG_W'($urandom);
+    release_dst   = NODE_W'($urandom);
+    release_write = 1'($urandom);
+    if (release_q.size() == 0 || !chance(release_pct)) return;
+    release_valid = 1'b1;
+    release_tag   = release_q[0].tag;
+    release_dst   = release_q[0].dst;
+    release_write = release_q[0].write;
+    void'(release_q.pop_front());
+    foreach (tag_busy[entry]) begin
+      if (tag_busy[entry].tag == release_tag && tag_busy[entry].answered) begin
+        tag_busy[entry].counted  = 1'b0;
+        tag_busy[entry].ready_at = cycle + urange(1, return_max);
+      end
+    end
+  endtask
+
+  // a link reset ends every count; answered tags are freed and the rest return unanswered
+  task automatic drop_counts();
+    release_q.delete();
+    foreach (tag_busy[entry]) begin
+      if (tag_busy[entry].counted) begin
+        tag_busy[entry].counted = 1'b0;
+        if (tag_busy[entry].answered || tag_busy[entry].ready_at > cycle + return_max) begin
+          tag_busy[entry].ready_at = cycle + urange(1, return_max);
+        end
+      end
+    end
+  endtask
+
+  task automatic change_limit();
+    int node;
+    node = urange(0, num_dsts - 1);
+    dst_limit[node].req = REQ_LIMIT_W'(urange(1, req_limit_max));
+    dst_limit[node].write = WR_LIMIT_W'(urange(1, write_limit_max));
+  endtask
+
+  task automatic setup_limits();
+    for (int node = 0; node < NUM_NODES; node++) begin
+      dst_limit[node].req   = REQ_LIMIT_W'(req_limit);
+      dst_limit[node].write = WR_LIMIT_W'(write_limit);
+      if (req_limit_max > 0) dst_limit[node].req = REQ_LIMIT_W'(urange(1, req_limit_max));
+      if (write_limit_max > 0) dst_limit[node].write = WR_LIMIT_W'(urange(1, write_limit_max));
+    end
+    limit_prev = dst_limit;
+  endtask
 
   // drivers, after the edge
   always @(negedge clk) begin
@@ -812,7 +984,11 @@ module tb_ore;
     ar_fire = 1'b0;
     aw_fire = 1'b0;
     w_fire  = 1'b0;
+    if (rst_n) compare_counts();
+    if (link_reset) drop_counts();
     release_pools();
+    drive_release();
+    if (rst_n && chance(limit_change_pct)) change_limit();
     tag_valid     = tag_free.size() != 0;
     tag           = tag_valid ? tag_free[0].tag : TAG_W'($urandom);
     tag_gen       = tag_valid ? tag_free[0].gen : GEN_W'($urandom);
@@ -1167,6 +1343,57 @@ module tb_ore;
     check_write_pieces(needs, "end");
   endtask
 
+  // every answered tag is released and every count returns to zero
+  function automatic bit counts_pending();
+    if (release_q.size() != 0) return 1'b1;
+    foreach (tag_busy[entry]) begin
+      if (tag_busy[entry].counted && int'(tag_busy[entry].dst) != dead_dst) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic settle_counts();
+    int waited;
+    waited = 0;
+    while (counts_pending() && waited < 100000) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (4) @(negedge clk);
+    for (int node = 0; node < NUM_NODES; node++) begin
+      if (dead_dst >= 0 && node == dead_dst) continue;
+      if (u_dut.u_limit.req_count_r[node] != '0 || u_dut.u_limit.write_count_r[node] != '0) begin
+        $error("node %0d idle with %0d requests and %0d writes counted", node,
+               u_dut.u_limit.req_count_r[node], u_dut.u_limit.write_count_r[node]);
+        errors++;
+      end
+    end
+  endtask
+
+  // the limit tests must have met what they aim at
+  task automatic check_coverage();
+    if (req_limit_max > 0 || req_limit < 8) begin
+      if (limit_full_seen == 0 || limit_waits == 0) begin
+        $error("no destination reached its limit");
+        errors++;
+      end
+      if (limit_meets == 0 && (req_limit_max > 1 || (req_limit > 1 && req_limit < 8))) begin
+        $error("no allocation met a release on one destination");
+        errors++;
+      end
+    end
+    if (dead_dst >= 0) begin
+      int limit_dead;
+      limit_dead = int'(dst_limit[dead_dst].req);
+      $display("%0d allocations to the unanswering node %0d, limit %0d", reinit_resumes,
+               dead_dst, limit_dead);
+      if (reinit_resumes <= limit_dead || link_resets_seen == 0) begin
+        $error("link resets did not release the unanswering node's count");
+        errors++;
+      end
+    end
+  endtask
+
   task automatic get_knobs();
     if (!$value$plusargs("test=%s", test)) test = "random";
     if (!$value$plusargs("bursts=%d", n_bursts)) n_bursts = 2000;
@@ -1189,6 +1416,14 @@ module tb_ore;
     if (!$value$plusargs("reset_every=%d", reset_every)) reset_every = 0;
     if (!$value$plusargs("link_reset_pct=%d", link_reset_pct)) link_reset_pct = 0;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;
+    if (!$value$plusargs("dsts=%d", num_dsts)) num_dsts = NUM_NODES;
+    if (!$value$plusargs("req_limit=%d", req_limit)) req_limit = DST_REQ_LIMIT;
+    if (!$value$plusargs("req_limit_max=%d", req_limit_max)) req_limit_max = 0;
+    if (!$value$plusargs("write_limit=%d", write_limit)) write_limit = DST_WRITE_LIMIT;
+    if (!$value$plusargs("write_limit_max=%d", write_limit_max)) write_limit_max = 0;
+    if (!$value$plusargs("limit_change_pct=%d", limit_change_pct)) limit_change_pct = 0;
+    if (!$value$plusargs("dead_dst=%d", dead_dst)) dead_dst = -1;
+    if (!$value$plusargs("release_pct=%d", release_pct)) release_pct = 100;
   endtask
 
   // cycle watchdog
@@ -1231,7 +1466,20 @@ module tb_ore;
     write_expected    = 1'b0;
     w_budget          = -1;
     stall_watch       = 1'b0;
+    limit_waits       = 0;
+    limit_meets       = 0;
+    limit_full_seen   = 0;
+    link_resets_seen  = 0;
+    releases          = 0;
+    max_reqs          = 0;
+    max_writes        = 0;
+    reinit_resumes    = 0;
+    release_valid     = 1'b0;
+    release_tag       = '0;
+    release_dst       = '0;
+    release_write     = 1'b0;
     get_knobs();
+    setup_limits();
     node_id = NODE_W'($urandom);
     setup_windows();
     fill_pools();
@@ -1261,6 +1509,7 @@ module tb_ore;
       $error("pieces never allocated: read %0d, write %0d", rd_exp.size(), wr_exp.size());
       errors++;
     end
+    settle_counts();
     if (resets_done != 0 && first_cycle_fires != resets_done) begin
       $error("%0d of %0d bursts offered right after reset were taken", first_cycle_fires,
              resets_done);
@@ -1271,6 +1520,11 @@ module tb_ore;
     $display("largest piece %0d R beats, %0d pieces of 256 beats, %0d masked writes", max_beats,
              full_block_pieces, hole_pieces);
     $display("%0d bursts hit more than one window", overlap_hits);
+    $display("largest count %0d requests and %0d writes, %0d allocations reached a limit",
+             max_reqs, max_writes, limit_full_seen);
+    $display("%0d cycles waited on a limit, %0d releases (%0d met an allocation), %0d link resets",
+             limit_waits, releases, limit_meets, link_resets_seen);
+    check_coverage();
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
     $display("TEST PASSED");
     $finish;
