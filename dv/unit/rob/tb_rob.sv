@@ -60,6 +60,13 @@ module tb_rob;
     bit b_done;
     bit missing_word1;
     bit link_failed;
+    bit timed_out;
+    bit rsp_sent;
+    int dst;
+    bit counted;
+    bit released;
+    bit stale_sent;
+    Piece prev_owner;
   endclass
 
   // one response on the wire
@@ -103,6 +110,10 @@ module tb_rob;
   logic i_link_reset;
   logic o_timeout;
   logic o_late_rsp;
+  logic o_release_valid;
+  logic [TAG_W-1:0] o_release_tag;
+  logic [NODE_W-1:0] o_release_dst;
+  logic o_release_write;
 
   // settings
   string test_name;
@@ -161,6 +172,10 @@ module tb_rob;
   longint late_expected = 0;
   longint late_seen = 0;
   longint timeouts_seen = 0;
+  longint releases_seen = 0;
+  longint late_releases = 0;
+  Piece tag_owner[NUM_TAGS];
+  bit watch_tag[NUM_TAGS];
   longint race_lost = 0;
   longint race_meets = 0;
   longint dr5_meets = 0;
@@ -212,7 +227,11 @@ module tb_rob;
       .i_tag_timeout    (i_tag_timeout),
       .i_link_reset     (i_link_reset),
       .o_timeout        (o_timeout),
-      .o_late_rsp       (o_late_rsp)
+      .o_late_rsp       (o_late_rsp),
+      .o_release_valid  (o_release_valid),
+      .o_release_tag    (o_release_tag),
+      .o_release_dst    (o_release_dst),
+      .o_release_write  (o_release_write)
   );
 
   function automatic int urand(int n);
@@ -249,6 +268,7 @@ module tb_rob;
     piece.outcome      = OUT_PENDING;
     piece.first_rvalid = -1;
     piece.ready_cycle  = -1;
+    piece.dst          = urand(NUM_NODES);
     case (kind)
       KIND_READ, KIND_READ_MISS: begin
         piece.size  = short_mode ? urand(5) : (chance(50) ? 7 : urand(8));
@@ -410,7 +430,8 @@ module tb_rob;
     end else if (!piece.withheld) begin
       fail($sformatf("%s timeout for tag %0d that was not withheld", channel, piece.tag));
     end
-    piece.outcome = OUT_FAILED;
+    piece.outcome   = OUT_FAILED;
+    piece.timed_out = 1'b1;
   endtask
 
   task automatic check_r_beat();
@@ -547,12 +568,19 @@ module tb_rob;
     i_alloc.start         = BLOCK_OFS_W'(piece.start);
     i_alloc.size          = AXI_SIZE_W'(piece.size);
     i_alloc.beats         = BEATS_W'(piece.beats);
-    i_alloc.dst           = NODE_W'(1);
+    i_alloc.dst           = NODE_W'(piece.dst);
     piece.tag             = int'(o_tag);
     piece.gen             = int'(o_tag_gen);
     piece.alloc_cycle     = cycle;
     piece.allocated       = 1'b1;
     piece.stamp           = int'(u_dut.u_tags.now_r);
+    piece.counted         = !piece.local_err && (cycle != last_link_reset);
+    check_reuse(piece);
+    // a tag that is reused while watched never answers, so an alias would show
+    if (watch_tag[piece.tag] && !piece.scripted && !piece.local_err) begin
+      piece.scripted = 1'b1;
+      piece.withheld = 1'b1;
+    end
     outstanding++;
     if (piece.on_r) rq[piece.id].push_back(piece);
     if (piece.on_b) bq[piece.id].push_back(piece);
@@ -567,6 +595,53 @@ module tb_rob;
         if (chance(p_late)) schedule(make_late(piece), cycle + min_delay + urand(max_delay + 1));
       end
     end
+  endtask
+
+  // a tag is reused only after its last request left the count, with the generation of its
+  // last life, one higher when that life ended in a timeout
+  task automatic check_reuse(Piece piece);
+    Piece prev = tag_owner[piece.tag];
+    int   step = -1;
+    if (prev != null) begin
+      if (prev.counted && !prev.released)
+        fail($sformatf(
+             "tag %0d reused while its request to node %0d is in flight", piece.tag, prev.dst));
+      if (prev.timed_out) step = 1;
+      else if (prev.outcome == OUT_RESPONDED || prev.outcome == OUT_LOCAL) step = 0;
+      else if (prev.outcome == OUT_RACED && prev.race_result != 0) step = prev.race_result - 1;
+      if (step >= 0 && piece.gen != ((prev.gen + step) & 7))
+        fail($sformatf(
+             "tag %0d reused with generation %0d after %0d", piece.tag, piece.gen, prev.gen));
+    end
+    tag_owner[piece.tag] = piece;
+  endtask
+
+  // each counted request is released once, by its response or the late response of a timeout
+  task automatic check_release();
+    Piece piece;
+    int   tag;
+    if (!o_release_valid) return;
+    releases_seen++;
+    tag   = int'(o_release_tag);
+    piece = tag_owner[tag];
+    if (piece == null || !piece.counted || piece.released) begin
+      fail($sformatf("release of tag %0d that has no request counted", tag));
+      return;
+    end
+    if (!piece.rsp_sent && !piece.stale_sent)
+      fail($sformatf("release of tag %0d before any response", tag));
+    if (int'(o_release_dst) != piece.dst || o_release_write != piece.on_b)
+      fail($sformatf(
+           "release of tag %0d for node %0d write %0d, allocated for node %0d write %0d",
+           tag,
+           o_release_dst,
+           o_release_write,
+           piece.dst,
+           piece.on_b
+           ));
+    piece.released = 1'b1;
+    watch_tag[tag] = 1'b0;
+    if (piece.timed_out || piece.race_result == 2) late_releases++;
   endtask
 
   // responses that are due become ready to send
@@ -638,7 +713,9 @@ module tb_rob;
         hdr_data_at.push_back(txn.hdr.has_data);
         if (txn.late) begin
           late_expected++;
+          if (txn.hdr.gen == GEN_W'(txn.piece.gen)) txn.piece.stale_sent = 1'b1;
         end else begin
+          txn.piece.rsp_sent    = 1'b1;
           txn.piece.header_sent = 1'b1;
           txn.piece.hdr_cycle   = cycle;
           if (txn.piece.outcome == OUT_PENDING) txn.piece.outcome = OUT_RESPONDED;
@@ -668,6 +745,8 @@ module tb_rob;
     waiting.delete();
     foreach (all_pieces[index]) begin
       Piece piece = all_pieces[index];
+      piece.counted = 1'b0;
+      if (piece.allocated) watch_tag[piece.tag] = 1'b0;
       if (piece.allocated && !piece.local_err) begin
         if (piece.outcome == OUT_PENDING) begin
           piece.outcome     = OUT_FAILED;
@@ -736,6 +815,7 @@ module tb_rob;
       i_tag_timeout   = 16'(timeout_ticks);
     end else begin
       i_link_reset = 1'b0;
+      check_release();
       // optionally wait for a response that is cut in the middle of its data
       if (link_reset_at >= 0 && longint'(link_reset_at) == cycle) begin
         if (link_reset_open == 0 || (open_txn != null && !open_txn.late &&
@@ -819,6 +899,10 @@ module tb_rob;
     end
     open_txn    = null;
     outstanding = 0;
+    for (int tag = 0; tag < NUM_TAGS; tag++) begin
+      tag_owner[tag] = null;
+      watch_tag[tag] = 1'b0;
+    end
     hdr_at.delete();
     hdr_data_at.delete();
     hdr_credits   = 0;
@@ -971,6 +1055,93 @@ module tb_rob;
     end
   endtask
 
+  // quarantine: timed-out tags stay out of use until their late response or a link reset
+  Piece held[$];
+
+  task automatic churn_until(longint end_cycle);
+    while (cycle < end_cycle) begin
+      if (to_alloc.size() < 8) queue_random_burst();
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic churn_pieces(int count);
+    int start = piece_count;
+    while (piece_count < start + count) begin
+      if (to_alloc.size() < 8) queue_random_burst();
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic hold_pieces(int count);
+    held.delete();
+    for (int index = 0; index < count; index++) begin
+      Piece piece;
+      piece          = new_piece(index % 2 == 0 ? KIND_READ : KIND_WRITE, urand(num_ids), 1'b1);
+      piece.scripted = 1'b1;
+      piece.withheld = 1'b1;
+      to_alloc.push_back(piece);
+      all_pieces.push_back(piece);
+      held.push_back(piece);
+    end
+    foreach (held[index]) wait_allocated(held[index]);
+    foreach (held[index]) watch_tag[held[index].tag] = 1'b1;
+  endtask
+
+  task automatic wait_held_failed();
+    bit busy = 1'b1;
+    while (busy) begin
+      @(posedge clk);
+      busy = 1'b0;
+      foreach (held[index]) begin
+        if (!(held[index].on_r ? held[index].r_done : held[index].b_done)) busy = 1'b1;
+      end
+    end
+  endtask
+
+  task automatic check_held_reused(bit expect_release);
+    foreach (held[index]) begin
+      Piece piece = held[index];
+      if (!piece.timed_out) fail($sformatf("held tag %0d did not time out", piece.tag));
+      if (piece.released != expect_release)
+        fail($sformatf("held tag %0d released %0d, expected %0d", piece.tag, piece.released,
+                       expect_release));
+      if (tag_owner[piece.tag] == piece)
+        fail($sformatf("held tag %0d was never used again", piece.tag));
+    end
+  endtask
+
+  // repeated timeouts, then the late responses: each dropped and counted, and each tag used
+  // again only after its own late response
+  task automatic run_quarantine();
+    hold_pieces(8);
+    churn_until(cycle + 25000);
+    wait_held_failed();
+    foreach (held[index]) begin
+      if (held[index].released) fail($sformatf("tag %0d released by its timeout", held[index].tag));
+      schedule(make_stale(held[index]), cycle + 1 + 200 * index);
+    end
+    churn_until(cycle + 2000);
+    churn_pieces(1600);
+    wait_drained();
+    check_held_reused(1'b1);
+  endtask
+
+  // a link reset ends the quarantine; late responses after it are dropped and release nothing
+  task automatic run_quarantine_link();
+    hold_pieces(8);
+    churn_until(cycle + 3000);
+    wait_held_failed();
+    wait_drained();
+    link_reset_at = int'(cycle) + 2;
+    wait_cycles(45);
+    delivery_paused = 1'b0;
+    foreach (held[index]) schedule(make_stale(held[index]), cycle + 1 + 20 * index);
+    churn_pieces(1600);
+    wait_drained();
+    check_held_reused(1'b0);
+  endtask
+
   // main sequence
   initial begin
     rst_n = 1'b0;
@@ -997,6 +1168,14 @@ module tb_rob;
         idle = 0;
         run_dr6();
         if (timeouts_seen != 0) fail("a filling tag timed out");
+      end
+      "quarantine": begin
+        run_quarantine();
+        if (late_releases != 8) fail($sformatf("%0d late releases, expected 8", late_releases));
+      end
+      "quarantine_link": begin
+        run_quarantine_link();
+        if (late_releases != 0) fail($sformatf("%0d late releases, expected 0", late_releases));
       end
       "latency": begin
         gap  = 0;
@@ -1151,6 +1330,12 @@ module tb_rob;
              ));
     end
     if (link_reset_open != 0 && link_fuzzy == 0) fail("no response was cut by the link reset");
+    foreach (all_pieces[index]) begin
+      Piece piece = all_pieces[index];
+      if (piece.counted && !piece.released && (piece.rsp_sent || piece.stale_sent))
+        fail($sformatf("tag %0d was answered but its request was never released", piece.tag));
+    end
+    $display("count releases %0d, after a timeout %0d", releases_seen, late_releases);
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
     $display("TEST PASSED");
     $finish;
