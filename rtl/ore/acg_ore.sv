@@ -2,51 +2,51 @@ module acg_ore
   import acg_pkg::*;
   import acg_ore_pkg::*;
 (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  logic                        i_s_awvalid,
-    output logic                        o_s_awready,
-    input  logic    [ AXI_ID_MAX_W-1:0] i_s_awid,
-    input  logic    [       ADDR_W-1:0] i_s_awaddr,
-    input  logic    [    AXI_LEN_W-1:0] i_s_awlen,
-    input  logic    [   AXI_SIZE_W-1:0] i_s_awsize,
-    input  logic    [  AXI_BURST_W-1:0] i_s_awburst,
-    input  logic    [   AXI_ATOP_W-1:0] i_s_awatop,
-    input  logic                        i_s_wvalid,
-    output logic                        o_s_wready,
-    input  logic    [   AXI_DATA_W-1:0] i_s_wdata,
-    input  logic    [   AXI_STRB_W-1:0] i_s_wstrb,
-    input  logic                        i_s_wlast,
-    input  logic                        i_s_arvalid,
-    output logic                        o_s_arready,
-    input  logic    [ AXI_ID_MAX_W-1:0] i_s_arid,
-    input  logic    [       ADDR_W-1:0] i_s_araddr,
-    input  logic    [    AXI_LEN_W-1:0] i_s_arlen,
-    input  logic    [   AXI_SIZE_W-1:0] i_s_arsize,
-    input  logic    [  AXI_BURST_W-1:0] i_s_arburst,
-    input  logic    [       NODE_W-1:0] i_node_id,
-    input  window_t [  NUM_WINDOWS-1:0] i_windows,
-    input  dst_limit_t [NUM_NODES-1:0]  i_dst_limit,
-    input  logic                        i_tag_valid,
-    input  logic    [        TAG_W-1:0] i_tag,
-    input  logic    [        GEN_W-1:0] i_tag_gen,
-    input  logic                        i_granule_valid,
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic                           i_s_awvalid,
+    output logic                           o_s_awready,
+    input  logic       [ AXI_ID_MAX_W-1:0] i_s_awid,
+    input  logic       [       ADDR_W-1:0] i_s_awaddr,
+    input  logic       [    AXI_LEN_W-1:0] i_s_awlen,
+    input  logic       [   AXI_SIZE_W-1:0] i_s_awsize,
+    input  logic       [  AXI_BURST_W-1:0] i_s_awburst,
+    input  logic       [   AXI_ATOP_W-1:0] i_s_awatop,
+    input  logic                           i_s_wvalid,
+    output logic                           o_s_wready,
+    input  logic       [   AXI_DATA_W-1:0] i_s_wdata,
+    input  logic       [   AXI_STRB_W-1:0] i_s_wstrb,
+    input  logic                           i_s_wlast,
+    input  logic                           i_s_arvalid,
+    output logic                           o_s_arready,
+    input  logic       [ AXI_ID_MAX_W-1:0] i_s_arid,
+    input  logic       [       ADDR_W-1:0] i_s_araddr,
+    input  logic       [    AXI_LEN_W-1:0] i_s_arlen,
+    input  logic       [   AXI_SIZE_W-1:0] i_s_arsize,
+    input  logic       [  AXI_BURST_W-1:0] i_s_arburst,
+    input  logic       [       NODE_W-1:0] i_node_id,
+    input  window_t    [  NUM_WINDOWS-1:0] i_windows,
+    input  dst_limit_t [    NUM_NODES-1:0] i_dst_limit,
+    input  logic                           i_tag_valid,
+    input  logic       [        TAG_W-1:0] i_tag,
+    input  logic       [        GEN_W-1:0] i_tag_gen,
+    input  logic                           i_granule_valid,
     // the reorder unit takes the granule it shows, so only its valid is needed here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic    [ROB_GRANULE_W-1:0] i_granule,
+    input  logic       [ROB_GRANULE_W-1:0] i_granule,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                        o_alloc_valid,
-    output alloc_t                      o_alloc,
-    output logic                        o_req_valid,
-    input  logic                        i_req_ready,
-    output txn_t                        o_req_txn,
-    input  logic                        i_release_valid,
-    input  logic    [        TAG_W-1:0] i_release_tag,
-    input  logic    [       NODE_W-1:0] i_release_dst,
-    input  logic                        i_release_write,
+    output logic                           o_alloc_valid,
+    output alloc_t                         o_alloc,
+    output logic                           o_req_valid,
+    input  logic                           i_req_ready,
+    output txn_t                           o_req_txn,
+    input  logic                           i_release_valid,
+    input  logic       [        TAG_W-1:0] i_release_tag,
+    input  logic       [       NODE_W-1:0] i_release_dst,
+    input  logic                           i_release_write,
     // a link reset clears the counts; waiting pieces hold no tag yet and stay
-    input  logic                        i_link_reset,
-    output logic                        o_decerr
+    input  logic                           i_link_reset,
+    output logic                           o_decerr
 );
 
   localparam int unsigned SIDES = 2;
@@ -154,8 +154,7 @@ module acg_ore
   );
 
   // tag and granule check
-  assign resources[SIDE_READ] = rd_valid && i_tag_valid &&
-      (i_granule_valid || rd_piece.local_err);
+  assign resources[SIDE_READ] = rd_valid && i_tag_valid && (i_granule_valid || rd_piece.local_err);
   assign resources[SIDE_WRITE] = wr_valid && i_tag_valid &&
       (i_granule_valid || !wr_piece.on_r || wr_piece.local_err);
 

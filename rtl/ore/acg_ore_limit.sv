@@ -4,29 +4,29 @@ module acg_ore_limit
     localparam int unsigned REQ_COUNT_W   = REQ_LIMIT_W,
     localparam int unsigned WRITE_COUNT_W = WR_LIMIT_W
 ) (
-    input  logic                              i_clk,
-    input  logic                              i_rst_n,
-    input  dst_limit_t [NUM_NODES-1:0]        i_dst_limit,
-    input  logic                              i_link_reset,
-    input  logic                              i_alloc_valid,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  dst_limit_t [NUM_NODES-1:0] i_dst_limit,
+    input  logic                       i_link_reset,
+    input  logic                       i_alloc_valid,
     // tags are carried for the checks only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic       [    TAG_W-1:0]        i_alloc_tag,
+    input  logic       [    TAG_W-1:0] i_alloc_tag,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic       [   NODE_W-1:0]        i_alloc_dst,
-    input  logic                              i_alloc_write,
-    input  logic                              i_release_valid,
+    input  logic       [   NODE_W-1:0] i_alloc_dst,
+    input  logic                       i_alloc_write,
+    input  logic                       i_release_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic       [    TAG_W-1:0]        i_release_tag,
+    input  logic       [    TAG_W-1:0] i_release_tag,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic       [   NODE_W-1:0]        i_release_dst,
-    input  logic                              i_release_write,
+    input  logic       [   NODE_W-1:0] i_release_dst,
+    input  logic                       i_release_write,
     // a piece offered to the request queue may complete after a limit write
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                              i_offered,
+    input  logic                       i_offered,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic       [NUM_NODES-1:0]        o_req_open,
-    output logic       [NUM_NODES-1:0]        o_write_open
+    output logic       [NUM_NODES-1:0] o_req_open,
+    output logic       [NUM_NODES-1:0] o_write_open
 );
 
   logic [NUM_NODES-1:0][  REQ_COUNT_W-1:0] req_count_r;
@@ -40,7 +40,8 @@ module acg_ore_limit
   logic [NUM_NODES-1:0]                    req_open_r;
   logic [NUM_NODES-1:0]                    write_open_r;
 
-  // next counts; an allocation and a release on one destination cancel
+  // next counts
+  // an allocation and a release that meet on one destination cancel
   always_comb begin
     for (int unsigned node = 0; node < NUM_NODES; node++) begin
       req_inc[node]   = i_alloc_valid && (i_alloc_dst == NODE_W'(node));
@@ -93,18 +94,18 @@ module acg_ore_limit
 
 `ifndef SYNTHESIS
   // reference bookkeeping by tag: destination and kind of every request still in flight
-  logic       [NUM_TAGS-1:0]             inflight_r;
-  logic       [NUM_TAGS-1:0][NODE_W-1:0] inflight_dst_r;
-  logic       [NUM_TAGS-1:0]             inflight_write_r;
-  int                                    inflight_reqs   [NUM_NODES];
-  int                                    inflight_writes [NUM_NODES];
-  dst_limit_t [NUM_NODES-1:0]            limit_prev_r;
-  logic       [NUM_NODES-1:0]            req_lowered_r;
-  logic       [NUM_NODES-1:0]            write_lowered_r;
-  logic       [NUM_NODES-1:0]            req_cut;
-  logic       [NUM_NODES-1:0]            write_cut;
-  logic       [NUM_NODES-1:0]            held;
-  logic                                  offer_wait_r;
+  logic       [ NUM_TAGS-1:0]             inflight_r;
+  logic       [ NUM_TAGS-1:0][NODE_W-1:0] inflight_dst_r;
+  logic       [ NUM_TAGS-1:0]             inflight_write_r;
+  int                                     inflight_reqs    [NUM_NODES];
+  int                                     inflight_writes  [NUM_NODES];
+  dst_limit_t [NUM_NODES-1:0]             limit_prev_r;
+  logic       [NUM_NODES-1:0]             req_lowered_r;
+  logic       [NUM_NODES-1:0]             write_lowered_r;
+  logic       [NUM_NODES-1:0]             req_cut;
+  logic       [NUM_NODES-1:0]             write_cut;
+  logic       [NUM_NODES-1:0]             held;
+  logic                                   offer_wait_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_link_reset) begin

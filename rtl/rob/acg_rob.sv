@@ -223,55 +223,55 @@ module acg_rob
   );
 
   acg_rob_tags u_tags (
-      .i_clk                (i_clk),
-      .i_rst_n              (i_rst_n),
-      .i_link_reset         (i_link_reset),
-      .i_tag_timeout        (i_tag_timeout),
-      .i_fence              (fence_r),
-      .i_alloc_valid        (i_alloc_valid),
-      .i_alloc_tag          (o_tag),
-      .i_alloc_gen          (o_tag_gen),
-      .i_alloc_id           (i_alloc.id),
-      .i_alloc_on_r         (i_alloc.on_r),
-      .i_alloc_on_b         (i_alloc.on_b),
-      .i_alloc_done         (i_alloc.local_err),
-      .i_alloc_resp         (i_alloc.local_resp),
-      .i_claim_valid        (claim_valid),
-      .i_claim_tag          (claim_tag),
-      .i_claim_gen          (claim_gen),
-      .i_claim_complete     (claim_complete),
-      .i_claim_data         (claim_data),
-      .i_claim_resp         (claim_resp),
-      .o_claim_accept       (claim_accept),
-      .o_claim_late         (claim_late),
-      .o_claim_on_r         (claim_on_r),
-      .o_claim_on_b         (claim_on_b),
-      .i_data_end_valid     (data_end_valid),
-      .i_data_end_tag       (data_end_tag),
-      .o_fail_valid         (fail_valid),
-      .o_fail_tag           (fail_tag),
-      .o_fail_id            (fail_id),
-      .o_fail_on_r          (fail_on_r),
-      .o_fail_on_b          (fail_on_b),
-      .o_timeout            (timeout),
-      .o_reclaim_valid      (reclaim_valid),
-      .o_reclaim            (reclaim),
-      .i_probe_tag          (next_tag),
-      .o_probe_sendable     (next_sendable),
-      .i_r_lookup_tag       (r_lookup_tag),
-      .o_r_lookup_resp      (r_lookup_resp),
-      .o_r_lookup_done      (r_lookup_done),
-      .i_r_release_valid    (r_release_valid),
-      .i_r_release_tag      (r_release_tag),
-      .o_r_release_free     (r_release_free),
-      .o_r_release_data     (r_release_data),
-      .o_r_release_gen      (r_release_gen),
-      .i_b_lookup_tag       (b_lookup_tag),
-      .o_b_lookup_resp      (b_lookup_resp),
-      .i_b_release_valid    (retire_valid[LIST_B]),
-      .i_b_release_tag      (retire_tag[LIST_B]),
-      .o_b_release_free     (b_release_free),
-      .o_b_release_gen      (b_release_gen)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_link_reset     (i_link_reset),
+      .i_tag_timeout    (i_tag_timeout),
+      .i_fence          (fence_r),
+      .i_alloc_valid    (i_alloc_valid),
+      .i_alloc_tag      (o_tag),
+      .i_alloc_gen      (o_tag_gen),
+      .i_alloc_id       (i_alloc.id),
+      .i_alloc_on_r     (i_alloc.on_r),
+      .i_alloc_on_b     (i_alloc.on_b),
+      .i_alloc_done     (i_alloc.local_err),
+      .i_alloc_resp     (i_alloc.local_resp),
+      .i_claim_valid    (claim_valid),
+      .i_claim_tag      (claim_tag),
+      .i_claim_gen      (claim_gen),
+      .i_claim_complete (claim_complete),
+      .i_claim_data     (claim_data),
+      .i_claim_resp     (claim_resp),
+      .o_claim_accept   (claim_accept),
+      .o_claim_late     (claim_late),
+      .o_claim_on_r     (claim_on_r),
+      .o_claim_on_b     (claim_on_b),
+      .i_data_end_valid (data_end_valid),
+      .i_data_end_tag   (data_end_tag),
+      .o_fail_valid     (fail_valid),
+      .o_fail_tag       (fail_tag),
+      .o_fail_id        (fail_id),
+      .o_fail_on_r      (fail_on_r),
+      .o_fail_on_b      (fail_on_b),
+      .o_timeout        (timeout),
+      .o_reclaim_valid  (reclaim_valid),
+      .o_reclaim        (reclaim),
+      .i_probe_tag      (next_tag),
+      .o_probe_sendable (next_sendable),
+      .i_r_lookup_tag   (r_lookup_tag),
+      .o_r_lookup_resp  (r_lookup_resp),
+      .o_r_lookup_done  (r_lookup_done),
+      .i_r_release_valid(r_release_valid),
+      .i_r_release_tag  (r_release_tag),
+      .o_r_release_free (r_release_free),
+      .o_r_release_data (r_release_data),
+      .o_r_release_gen  (r_release_gen),
+      .i_b_lookup_tag   (b_lookup_tag),
+      .o_b_lookup_resp  (b_lookup_resp),
+      .i_b_release_valid(retire_valid[LIST_B]),
+      .i_b_release_tag  (retire_tag[LIST_B]),
+      .o_b_release_free (b_release_free),
+      .o_b_release_gen  (b_release_gen)
   );
 
   // per-id lists, r then b
@@ -367,25 +367,25 @@ module acg_rob
   acg_rob_bdrain #(
       .RELEASE_DEPTH(B_RELEASE_DEPTH)
   ) u_bdrain (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .i_alloc_valid      (i_alloc_valid && i_alloc.on_b),
-      .i_alloc_tag        (o_tag),
-      .i_alloc_id         (i_alloc.id),
-      .i_alloc_last_piece (i_alloc.last_piece),
-      .i_ready_valid      (ready_valid[LIST_B]),
-      .i_ready_tag        (ready_tag[LIST_B]),
-      .o_pick             (pick[LIST_B]),
-      .o_retire_valid     (retire_valid[LIST_B]),
-      .o_retire_id        (retire_id[LIST_B]),
-      .o_retire_tag       (retire_tag[LIST_B]),
-      .o_lookup_tag       (b_lookup_tag),
-      .i_lookup_resp      (b_lookup_resp),
-      .i_release_count    (b_return_count),
-      .o_s_bvalid         (o_s_bvalid),
-      .o_s_bid            (o_s_bid),
-      .o_s_bresp          (o_s_bresp),
-      .i_s_bready         (i_s_bready)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_alloc_valid     (i_alloc_valid && i_alloc.on_b),
+      .i_alloc_tag       (o_tag),
+      .i_alloc_id        (i_alloc.id),
+      .i_alloc_last_piece(i_alloc.last_piece),
+      .i_ready_valid     (ready_valid[LIST_B]),
+      .i_ready_tag       (ready_tag[LIST_B]),
+      .o_pick            (pick[LIST_B]),
+      .o_retire_valid    (retire_valid[LIST_B]),
+      .o_retire_id       (retire_id[LIST_B]),
+      .o_retire_tag      (retire_tag[LIST_B]),
+      .o_lookup_tag      (b_lookup_tag),
+      .i_lookup_resp     (b_lookup_resp),
+      .i_release_count   (b_return_count),
+      .o_s_bvalid        (o_s_bvalid),
+      .o_s_bid           (o_s_bid),
+      .o_s_bresp         (o_s_bresp),
+      .i_s_bready        (i_s_bready)
   );
 
   // released tags back to the free list, one per cycle
@@ -421,7 +421,7 @@ module acg_rob
       .o_count(b_return_count)
   );
 
-  // a tag leaving quarantine goes first; the drains' returns wait a cycle in their fifos
+  // a tag leaving quarantine goes first, and the drains' returns wait a cycle in their fifos
   always_comb begin
     r_return_pop   = r_return_valid && !reclaim_valid && (!b_return_valid || !return_turn_r);
     b_return_pop   = b_return_valid && !reclaim_valid && !r_return_pop;
@@ -497,8 +497,7 @@ module acg_rob
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       claim_accept || claim_late |-> counted_r[claim_tag]);
   a_reuse_released :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_alloc_valid |-> !counted_r[o_tag]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> !counted_r[o_tag]);
   a_alloc_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> o_tag_valid);
   a_alloc_granule :

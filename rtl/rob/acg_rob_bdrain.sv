@@ -76,7 +76,7 @@ module acg_rob_bdrain
       .i_wdata(alloc_piece)
   );
 
-  assign lookup_id         = piece_rdata.id;
+  assign lookup_id = piece_rdata.id;
   assign lookup_last_piece = piece_rdata.last_piece;
   assign o_retire_valid = fetch_valid_r;
   assign o_retire_id = lookup_id;

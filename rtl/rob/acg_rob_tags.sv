@@ -5,55 +5,55 @@ module acg_rob_tags
     localparam int unsigned ID_W   = AXI_ID_MAX_W,
     localparam int unsigned PROBES = 2
 ) (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
-    input  logic                             i_link_reset,
-    input  logic [   STAMP_W-1:0]            i_tag_timeout,
-    input  logic                             i_fence,
-    input  logic                             i_alloc_valid,
-    input  logic [     TAG_W-1:0]            i_alloc_tag,
-    input  logic [     GEN_W-1:0]            i_alloc_gen,
-    input  logic [      ID_W-1:0]            i_alloc_id,
-    input  logic                             i_alloc_on_r,
-    input  logic                             i_alloc_on_b,
-    input  logic                             i_alloc_done,
-    input  logic [AXI_RESP_W-1:0]            i_alloc_resp,
-    input  logic                             i_claim_valid,
-    input  logic [     TAG_W-1:0]            i_claim_tag,
-    input  logic [     GEN_W-1:0]            i_claim_gen,
-    input  logic                             i_claim_complete,
-    input  logic                             i_claim_data,
-    input  logic [AXI_RESP_W-1:0]            i_claim_resp,
-    output logic                             o_claim_accept,
-    output logic                             o_claim_late,
-    output logic                             o_claim_on_r,
-    output logic                             o_claim_on_b,
-    input  logic                             i_data_end_valid,
-    input  logic [     TAG_W-1:0]            i_data_end_tag,
-    output logic                             o_fail_valid,
-    output logic [     TAG_W-1:0]            o_fail_tag,
-    output logic [      ID_W-1:0]            o_fail_id,
-    output logic                             o_fail_on_r,
-    output logic                             o_fail_on_b,
-    output logic                             o_timeout,
-    output logic                             o_reclaim_valid,
-    output tag_entry_t                       o_reclaim,
-    input  logic [    PROBES-1:0][TAG_W-1:0] i_probe_tag,
-    output logic [    PROBES-1:0]            o_probe_sendable,
-    input  logic [     TAG_W-1:0]            i_r_lookup_tag,
-    output logic [AXI_RESP_W-1:0]            o_r_lookup_resp,
-    output logic                             o_r_lookup_done,
-    input  logic                             i_r_release_valid,
-    input  logic [     TAG_W-1:0]            i_r_release_tag,
-    output logic                             o_r_release_free,
-    output logic                             o_r_release_data,
-    output logic [     GEN_W-1:0]            o_r_release_gen,
-    input  logic [     TAG_W-1:0]            i_b_lookup_tag,
-    output logic [AXI_RESP_W-1:0]            o_b_lookup_resp,
-    input  logic                             i_b_release_valid,
-    input  logic [     TAG_W-1:0]            i_b_release_tag,
-    output logic                             o_b_release_free,
-    output logic [     GEN_W-1:0]            o_b_release_gen
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  logic                                   i_link_reset,
+    input  logic       [   STAMP_W-1:0]            i_tag_timeout,
+    input  logic                                   i_fence,
+    input  logic                                   i_alloc_valid,
+    input  logic       [     TAG_W-1:0]            i_alloc_tag,
+    input  logic       [     GEN_W-1:0]            i_alloc_gen,
+    input  logic       [      ID_W-1:0]            i_alloc_id,
+    input  logic                                   i_alloc_on_r,
+    input  logic                                   i_alloc_on_b,
+    input  logic                                   i_alloc_done,
+    input  logic       [AXI_RESP_W-1:0]            i_alloc_resp,
+    input  logic                                   i_claim_valid,
+    input  logic       [     TAG_W-1:0]            i_claim_tag,
+    input  logic       [     GEN_W-1:0]            i_claim_gen,
+    input  logic                                   i_claim_complete,
+    input  logic                                   i_claim_data,
+    input  logic       [AXI_RESP_W-1:0]            i_claim_resp,
+    output logic                                   o_claim_accept,
+    output logic                                   o_claim_late,
+    output logic                                   o_claim_on_r,
+    output logic                                   o_claim_on_b,
+    input  logic                                   i_data_end_valid,
+    input  logic       [     TAG_W-1:0]            i_data_end_tag,
+    output logic                                   o_fail_valid,
+    output logic       [     TAG_W-1:0]            o_fail_tag,
+    output logic       [      ID_W-1:0]            o_fail_id,
+    output logic                                   o_fail_on_r,
+    output logic                                   o_fail_on_b,
+    output logic                                   o_timeout,
+    output logic                                   o_reclaim_valid,
+    output tag_entry_t                             o_reclaim,
+    input  logic       [    PROBES-1:0][TAG_W-1:0] i_probe_tag,
+    output logic       [    PROBES-1:0]            o_probe_sendable,
+    input  logic       [     TAG_W-1:0]            i_r_lookup_tag,
+    output logic       [AXI_RESP_W-1:0]            o_r_lookup_resp,
+    output logic                                   o_r_lookup_done,
+    input  logic                                   i_r_release_valid,
+    input  logic       [     TAG_W-1:0]            i_r_release_tag,
+    output logic                                   o_r_release_free,
+    output logic                                   o_r_release_data,
+    output logic       [     GEN_W-1:0]            o_r_release_gen,
+    input  logic       [     TAG_W-1:0]            i_b_lookup_tag,
+    output logic       [AXI_RESP_W-1:0]            o_b_lookup_resp,
+    input  logic                                   i_b_release_valid,
+    input  logic       [     TAG_W-1:0]            i_b_release_tag,
+    output logic                                   o_b_release_free,
+    output logic       [     GEN_W-1:0]            o_b_release_gen
 );
 
   // what a failed tag reports, kept with its stamp
@@ -110,7 +110,8 @@ module acg_rob_tags
   logic b_release_free;
   logic [PROBES-1:0][TAG_W-1:0] probe_tag_r;
 
-  // claim resolution: a waiting tag takes its response, a timed-out one drops its late response
+  // claim resolution
+  // a waiting tag takes its response, and a timed-out one drops its late response
   assign claim_state = state_r[i_claim_tag];
   assign o_claim_accept = i_claim_valid && (state_r[i_claim_tag] == TAG_WAITING) &&
       (gen_r[i_claim_tag] == i_claim_gen) && !sweep_r[i_claim_tag];
@@ -122,7 +123,8 @@ module acg_rob_tags
   assign o_claim_on_b = b_pending_r[i_claim_tag];
 
   // timeout scanner: read stamp, compare age, then check state
-  // a swept tag is settled by the scanner: failed after a link reset, or freed from quarantine
+  // the scanner also settles a swept tag, failing it after a link reset or freeing it from
+  // quarantine
   assign scan_active = !i_fence && ((i_tag_timeout != '0) || (sweep_r != '0));
   assign scan_age = now_r - scan_rdata.stamp;
   assign check_state = state_r[check_tag_r];
@@ -207,7 +209,7 @@ module acg_rob_tags
   end
 
   assign o_reclaim_valid = reclaim_valid_r;
-  assign o_reclaim = reclaim_r;
+  assign o_reclaim       = reclaim_r;
 
   // sendable probes answer a cycle later and see that cycle's updates
   always_ff @(posedge i_clk) begin
@@ -225,7 +227,8 @@ module acg_rob_tags
     end
   end
 
-  // drain lookups and release; a tag that still owes its late response is not freed
+  // drain lookups and release
+  // a tag that still owes its late response is quarantined instead of freed
   assign o_r_lookup_resp = resp_r[i_r_lookup_tag];
   assign o_r_lookup_done = (state_r[i_r_lookup_tag] == TAG_DONE) ||
       (state_r[i_r_lookup_tag] == TAG_EXPIRED);
@@ -244,7 +247,8 @@ module acg_rob_tags
   assign o_b_release_free = b_release_free;
   assign o_b_release_gen = gen_r[i_b_release_tag];
 
-  // control state; later writes win where two reach one tag
+  // control state
+  // where two writes reach one tag in a cycle, the later one below wins
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int unsigned tag = 0; tag < NUM_TAGS; tag++) state_r[tag] <= TAG_FREE;
