@@ -207,6 +207,80 @@ inside the range is zero, a 256-bit byte mask is sent ahead of the data, and onl
 with strobes set are written at the destination. Strobes outside the beat's active byte
 lanes are ignored.
 
+Destination limits
+~~~~~~~~~~~~~~~~~~
+
+The requester keeps two counts for every destination node: the remote requests in flight,
+and among them the write pieces in flight (writes and atomics, which carry data). A request
+enters its counts when its tag is allocated. It leaves them when its response header is
+received, or when the link is initialized again after a link-down or a peer reset. Each count
+is compared with its limit in ``DST_LIMIT[d]`` (see *Registers*). A piece whose destination
+has reached either limit waits before tag allocation, and the AR or AW channel that carries
+it stalls behind it. A piece on the other channel bound for another destination is not held
+up. Pieces answered locally (a window miss or an illegal atomic) are neither counted nor
+held.
+
+The reset limits are 256 requests and 128 write pieces per destination. One source that reads
+at 90% of the x4 payload capacity over a 1 µs round trip has about 185 requests in flight,
+so the reset request limit does not hold it back. Writes are counted for the whole round trip
+too, so at the reset write limit one source's 256-byte writes to one destination reach at
+most about 65% of the payload capacity over a 1 µs round trip.
+
+A new limit applies to pieces offered to the request queue from the second cycle after its
+register write. Lowering a limit cancels nothing. A piece that was offered before the new
+limit applied is still sent, so a count can stand above a lowered limit by the requests
+already in flight and that one piece. Further pieces to the destination wait until the count
+has fallen below the new limit. A limit of zero stops every request to the destination.
+
+Isolation at a completer
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A completer keeps the requests of all its sources in one pool of 512 request header entries
+and 128 write-data granules. A request leaves the requester's count only after the completer
+has released everything it held for it, so the requesters' limits bound what each source can
+hold in a completer. Isolation between sources is strict when, for every completer, the
+request limits that all requesters set toward it sum to at most 512 and their write limits
+sum to at most 128. Every source then finds room for its requests up to its own limits,
+however slowly the completer's local memory serves the other sources.
+
+A write holds its granule only until its data has been written to local memory, but it is
+counted for the whole round trip. The write configurations that isolate strictly are those
+whose write limits toward one completer sum to at most 128, for example one writing source at
+the reset limit of 128, or four sources at 32 each. Two sources at the reset write limit
+oversubscribe the granules of a completer that both write to.
+
+Oversubscribed limits are allowed. Every request is still executed and answered exactly once,
+and no source holds more in a completer than its own limits allow. A source may then wait for
+header credits or granules that other sources hold, so its latency and bandwidth depend on
+theirs until they release them.
+
+Timeouts and late responses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A request times out when its response header has not arrived ``TAG_TIMEOUT`` ticks of 256
+cycles after its tag was allocated. A scanner visits one tag per cycle, so the timeout is
+taken more than ``256 * TAG_TIMEOUT`` and at most ``256 * (TAG_TIMEOUT + 1) + 516`` cycles
+after allocation. The request completes in its place in AXI order with SLVERR. Its R beats
+carry zero data, and its B status enters the worst status of its burst. Once its response
+header has arrived a request no longer times out, even while the rest of its data is held up
+by a replay. A response header and a timeout that reach one tag in the same cycle resolve in
+favour of the response.
+
+A timed-out tag is quarantined. Its response granule is freed once its SLVERR has been
+returned, but the tag is not used again and the request stays in its destination's counts,
+because the completer may still hold it. The quarantine ends when the late response arrives
+or when the link is initialized again. A late response is recognized by its tag and by the
+generation the request was sent with. It is dropped before it reaches the response buffer,
+its credits are returned, it is counted as a late response, and its request leaves the
+destination's counts. The tag then returns to the free list with its generation increased by
+one. A response that matches no request in flight by tag and generation is dropped and
+counted in the same way and changes nothing else.
+
+A destination that stops answering keeps its timed-out requests, at most its request limit,
+until the link is initialized again, and further requests to it wait at the limit. When the
+request limits of all destinations sum to more than the 512 tags, destinations that stop
+answering can take every tag, and then every request waits for the next link initialization.
+
 Responses
 ~~~~~~~~~
 
@@ -345,9 +419,11 @@ Errors
    * - local memory answers SLVERR or DECERR
      - passed on in the response, with no data
    * - no response before ``TAG_TIMEOUT``
-     - SLVERR in its place in AXI order; the tag's generation changes
+     - SLVERR in its place in AXI order, and the tag is quarantined (see *Timeouts and late
+       responses*)
    * - response for a timed-out tag (late response)
-     - dropped before it reaches the data buffer, counted; its credits are returned
+     - dropped before it reaches the data buffer and counted, its credits are returned, and
+       the quarantine of its tag ends
    * - flit with a CRC error or the FEC flag
      - discarded and counted; recovered by replay (see *Link layer protocol*)
    * - flit contents that break the slot rules with a good CRC

@@ -95,7 +95,8 @@ written to a bit clears it, a zero leaves it unchanged).
      - 15:0
      - RW
      - 0
-     - outstanding tag timeout in ticks of 256 cycles, 0 disables it
+     - outstanding request timeout in ticks of 256 cycles, 0 disables it (see *Timeouts and
+       late responses*)
    * - 0x024
      - ``REPLAY_TIMEOUT``
      - 15:0
@@ -215,13 +216,14 @@ written to a bit clears it, a zero leaves it unchanged).
      - 9:0
      - RW
      - 256
-     - remote requests in flight to destination node d (0 to 63)
+     - remote requests in flight to destination node d (0 to 63), 0 stops requests to the
+       node (see *Destination limits*)
    * - 0x200 + 4d
      - ``DST_LIMIT[d].WRITE``
      - 23:16
      - RW
      - 128
-     - write pieces in flight to destination node d
+     - write pieces (writes and atomics) in flight to destination node d
    * - 0x300 + 4s
      - ``HOLD_LIMIT[s].HDR``
      - 9:0
