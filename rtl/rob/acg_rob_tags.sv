@@ -56,15 +56,9 @@ module acg_rob_tags
     output logic       [     GEN_W-1:0]            o_b_release_gen
 );
 
-  // what a failed tag reports, kept with its stamp
+  // the id that a failed tag reports is kept with its stamp
   typedef struct packed {
-    logic [ID_W-1:0] id;
-    logic            on_r;
-    logic            on_b;
-  } scan_info_t;
-
-  typedef struct packed {
-    scan_info_t         info;
+    logic [ID_W-1:0]    id;
     logic [STAMP_W-1:0] stamp;
   } scan_entry_t;
 
@@ -87,7 +81,7 @@ module acg_rob_tags
   logic [STAMP_W-1:0] scan_age;
   logic check_valid_r;
   logic [TAG_W-1:0] check_tag_r;
-  scan_info_t check_info_r;
+  logic [ID_W-1:0] check_id_r;
   logic check_over_r;
   logic check_stale_r;
   tag_state_e check_state;
@@ -142,9 +136,9 @@ module acg_rob_tags
       !(o_claim_accept && (i_claim_tag == check_tag_r));
   assign o_fail_valid = fail_valid;
   assign o_fail_tag = check_tag_r;
-  assign o_fail_id = check_info_r.id;
-  assign o_fail_on_r = check_info_r.on_r;
-  assign o_fail_on_b = check_info_r.on_b;
+  assign o_fail_id = check_id_r;
+  assign o_fail_on_r = r_pending_r[check_tag_r];
+  assign o_fail_on_b = b_pending_r[check_tag_r];
   assign o_timeout = fail_valid && !scan_doomed;
 
   // a stamp read in the cycle its tag was allocated is stale
@@ -171,7 +165,7 @@ module acg_rob_tags
   always_ff @(posedge i_clk) begin
     if (scan_valid_r) begin
       check_tag_r  <= scan_tag_r;
-      check_info_r <= scan_rdata.info;
+      check_id_r   <= scan_rdata.id;
       check_over_r <= (i_tag_timeout != '0) && (scan_age > i_tag_timeout);
     end
   end
@@ -180,10 +174,7 @@ module acg_rob_tags
     if (scan_active) scan_tag_r <= scan_ptr_r;
   end
 
-  assign alloc_entry = '{
-          info: '{id: i_alloc_id, on_r: i_alloc_on_r, on_b: i_alloc_on_b},
-          stamp: now_r
-      };
+  assign alloc_entry = '{id: i_alloc_id, stamp: now_r};
 
   acg_ram_1r1w #(
       .DEPTH(NUM_TAGS),
