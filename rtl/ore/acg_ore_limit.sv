@@ -29,16 +29,26 @@ module acg_ore_limit
     output logic       [NUM_NODES-1:0] o_write_open
 );
 
-  logic [NUM_NODES-1:0][  REQ_COUNT_W-1:0] req_count_r;
-  logic [NUM_NODES-1:0][  REQ_COUNT_W-1:0] req_count_nxt;
-  logic [NUM_NODES-1:0][WRITE_COUNT_W-1:0] write_count_r;
-  logic [NUM_NODES-1:0][WRITE_COUNT_W-1:0] write_count_nxt;
-  logic [NUM_NODES-1:0]                    req_inc;
-  logic [NUM_NODES-1:0]                    req_dec;
-  logic [NUM_NODES-1:0]                    write_inc;
-  logic [NUM_NODES-1:0]                    write_dec;
-  logic [NUM_NODES-1:0]                    req_open_r;
-  logic [NUM_NODES-1:0]                    write_open_r;
+  logic [    NUM_NODES-1:0][  REQ_COUNT_W-1:0] req_count_r;
+  logic [    NUM_NODES-1:0][  REQ_COUNT_W-1:0] req_count_nxt;
+  logic [    NUM_NODES-1:0][WRITE_COUNT_W-1:0] write_count_r;
+  logic [    NUM_NODES-1:0][WRITE_COUNT_W-1:0] write_count_nxt;
+  logic [    NUM_NODES-1:0]                    req_inc;
+  logic [    NUM_NODES-1:0]                    req_dec;
+  logic [    NUM_NODES-1:0]                    write_inc;
+  logic [    NUM_NODES-1:0]                    write_dec;
+  logic [    NUM_NODES-1:0]                    req_open_r;
+  logic [    NUM_NODES-1:0]                    write_open_r;
+  logic [  REQ_COUNT_W-1:0]                    alloc_req_count;
+  logic [WRITE_COUNT_W-1:0]                    alloc_write_count;
+  logic [  REQ_COUNT_W-1:0]                    release_req_count;
+  logic [WRITE_COUNT_W-1:0]                    release_write_count;
+
+  // one allocation and one release per cycle, so two shared adders serve every destination
+  assign alloc_req_count     = req_count_r[i_alloc_dst] + 1'b1;
+  assign alloc_write_count   = write_count_r[i_alloc_dst] + 1'b1;
+  assign release_req_count   = req_count_r[i_release_dst] - 1'b1;
+  assign release_write_count = write_count_r[i_release_dst] - 1'b1;
 
   // next counts
   // an allocation and a release that meet on one destination cancel
@@ -52,36 +62,43 @@ module acg_ore_limit
       unique case ({
         req_inc[node], req_dec[node]
       })
-        2'b10:   req_count_nxt[node] = req_count_r[node] + 1'b1;
-        2'b01:   req_count_nxt[node] = req_count_r[node] - 1'b1;
+        2'b10:   req_count_nxt[node] = alloc_req_count;
+        2'b01:   req_count_nxt[node] = release_req_count;
         default: req_count_nxt[node] = req_count_r[node];
       endcase
 
       unique case ({
         write_inc[node], write_dec[node]
       })
-        2'b10:   write_count_nxt[node] = write_count_r[node] + 1'b1;
-        2'b01:   write_count_nxt[node] = write_count_r[node] - 1'b1;
+        2'b10:   write_count_nxt[node] = alloc_write_count;
+        2'b01:   write_count_nxt[node] = release_write_count;
         default: write_count_nxt[node] = write_count_r[node];
       endcase
+    end
+  end
 
-      if (i_link_reset) begin
-        req_count_nxt[node]   = '0;
-        write_count_nxt[node] = '0;
-      end
+  // a link reset ends every request in flight
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_link_reset) begin
+      req_count_r   <= '0;
+      write_count_r <= '0;
+    end else begin
+      req_count_r   <= req_count_nxt;
+      write_count_r <= write_count_nxt;
     end
   end
 
   // the open flags are registered from the next counts, so the arbiter reads flops only
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      req_count_r   <= '0;
-      write_count_r <= '0;
-      req_open_r    <= '0;
-      write_open_r  <= '0;
+      req_open_r   <= '0;
+      write_open_r <= '0;
+    end else if (i_link_reset) begin
+      for (int unsigned node = 0; node < NUM_NODES; node++) begin
+        req_open_r[node]   <= i_dst_limit[node].req != '0;
+        write_open_r[node] <= i_dst_limit[node].write != '0;
+      end
     end else begin
-      req_count_r   <= req_count_nxt;
-      write_count_r <= write_count_nxt;
       for (int unsigned node = 0; node < NUM_NODES; node++) begin
         req_open_r[node]   <= req_count_nxt[node] < i_dst_limit[node].req;
         write_open_r[node] <= write_count_nxt[node] < i_dst_limit[node].write;
@@ -153,9 +170,10 @@ module acg_ore_limit
       offer_wait_r <= i_offered && !i_alloc_valid;
       for (int unsigned node = 0; node < NUM_NODES; node++) begin
         req_lowered_r[node] <= (req_lowered_r[node] || req_cut[node]) &&
-            ((req_count_nxt[node] > i_dst_limit[node].req) || held[node]);
+            ((!i_link_reset && (req_count_nxt[node] > i_dst_limit[node].req)) || held[node]);
         write_lowered_r[node] <= (write_lowered_r[node] || write_cut[node]) &&
-            ((write_count_nxt[node] > i_dst_limit[node].write) || held[node]);
+            ((!i_link_reset && (write_count_nxt[node] > i_dst_limit[node].write)) ||
+             held[node]);
       end
     end
   end
