@@ -196,6 +196,7 @@ module acg_tb_flit_mon
     link_trl_t trailer;
     logic [2015:0] covered;
     logic [CRC_W-1:0] expected;
+    if (!transmit_side) restore_malformed(beat0, beat1);
     covered = {beat1[BEAT_W-CRC_W-1:0], beat0};
     expected = acg_zlib_crc32(covered);
     trailer = link_trl_t'(beat1[BEAT_W-1-:SLOT_W]);
@@ -257,7 +258,9 @@ module acg_tb_flit_mon
       end
       FLIT_INIT: begin
         flits_init++;
-        seq_known = 0;
+        // the first payload flit of the next link is sequence 0, even if the channel loses it
+        seq_known = 1;
+        seq_expected = '0;
         pending_slots = 0;
       end
       default: tb_error($sformatf("monitor %0d: reserved flit kind %0d", MONITOR, link.kind));
