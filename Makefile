@@ -5,7 +5,7 @@ TOP_TB := dv/top
 LINT_TOPS := acg_link_endpoint
 export TMPDIR := /tmp
 
-.PHONY: all ci lint test elab model synth mutants format clean
+.PHONY: all ci lint test elab model synth synth-units synth-hier mutants format clean
 
 all: ci
 
@@ -30,6 +30,14 @@ model:
 
 synth:
 	syn/synth.sh acg_link_endpoint rtl/endpoint.f
+
+# each unit as its own top, three at a time; UNITS picks a subset
+synth-units:
+	syn/synth_units.sh $(UNITS)
+
+# the whole endpoint with the units kept apart, for cells per unit
+synth-hier:
+	ACG_HIER=1 syn/synth.sh acg_link_endpoint rtl/endpoint.f acg_link_endpoint_hier
 
 mutants:
 	scripts/mutants.sh run

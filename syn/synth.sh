@@ -29,23 +29,29 @@ case "$filelist" in /*) ;; *) filelist=$root/$filelist ;; esac
 mkdir -p "$work"
 flatten "$filelist" "$root" > "$work/sources.f"
 
+# ABC_AREA=1 maps for area, which is faster on the largest units
 make_args=(-C "$flow" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work"
-  ACG_TOP="$top" ACG_FILELIST="$work/sources.f")
-# ACG_HIER=1 keeps the units apart, so the report can give cells per unit
+  ACG_TOP="$top" ACG_FILELIST="$work/sources.f" ABC_AREA="${ABC_AREA:-0}")
+# ACG_HIER=1 keeps the units apart, so the report can give cells per unit; the huge minimum
+# size stops the flow from keeping every mid-sized module as well
 if [ "${ACG_HIER:-0}" = 1 ]; then
-  make_args+=(SYNTH_HIERARCHICAL=1 "SYNTH_KEEP_MODULES=${ACG_KEEP_MODULES:-}")
+  keep=${ACG_KEEP_MODULES:-acg_ore acg_rob acg_ibc acg_txp acg_rxu acg_dll acg_lpm acg_csr}
+  make_args+=(SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=1000000000 "SYNTH_KEEP_MODULES=$keep")
 fi
-make "${make_args[@]}" clean_synth > "$work/make.log" 2>&1 || true
-if ! make "${make_args[@]}" synth >> "$work/make.log" 2>&1; then
-  tail -30 "$work/make.log"
-  echo "FAIL synth $name: synthesis"
-  exit 1
+# ACG_RETIME=1 times the existing netlist again, for a changed constraint or report
+if [ "${ACG_RETIME:-0}" != 1 ]; then
+  make "${make_args[@]}" clean_synth > "$work/make.log" 2>&1 || true
+  if ! make "${make_args[@]}" synth >> "$work/make.log" 2>&1; then
+    tail -30 "$work/make.log"
+    echo "FAIL synth $name: synthesis"
+    exit 1
+  fi
 fi
 
 results=$work/results/asap7/$top/base
 platform=$flow/platforms/asap7
 export ACG_NETLIST=$results/1_2_yosys.v
-export ACG_SDC=$results/1_synth.sdc
+export ACG_SDC=$root/syn/constraints.sdc
 export ACG_TOP=$top
 export ACG_LIBS="$(ls "$platform"/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*) \
 $platform/lib/NLDM/fakeram_256x128.lib $platform/lib/NLDM/fakeregfile_128x64.lib"
@@ -61,6 +67,8 @@ report=$work/summary.rpt
   echo "design $top"
   grep -h -i 'problems' "$work/reports/asap7/$top/base/synth_check.txt" || true
   sed -n '/^== cells$/,$p' "$work/timing.rpt"
+  echo "== run time"
+  echo "$SECONDS s"
 } > "$report"
 
 status=0

@@ -48,6 +48,16 @@ print_instances * 2
 puts "== worst setup slack"
 report_worst_slack -max -digits 1
 report_tns -digits 1
+set failing [find_timing_paths -path_delay max -slack_max 0 -group_path_count 100000 \
+  -endpoint_path_count 1]
+puts "failing endpoints [llength $failing]"
+set reg_paths [find_timing_paths -path_delay max -group_path_count 1 \
+  -from [all_registers -clock_pins] -to [all_registers -data_pins]]
+if { [llength $reg_paths] > 0 } {
+  puts [format "reg2reg slack %.1f" [get_property [lindex $reg_paths 0] slack]]
+} else {
+  puts "reg2reg slack none"
+}
 
 # one line per start and end register, bus bits folded
 proc bus_name { name } {
@@ -56,8 +66,20 @@ proc bus_name { name } {
   return $name
 }
 
+# cell outputs between start and end
+proc path_levels { path } {
+  set points [get_property $path points]
+  set levels 0
+  foreach point [lrange $points 1 end-1] {
+    if { [get_property [get_property $point pin] direction] == "output" } {
+      incr levels
+    }
+  }
+  return $levels
+}
+
 puts "== worst paths"
-puts [format "%9s  %-60s %s" slack startpoint endpoint]
+puts [format "%9s %6s  %-60s %s" slack levels startpoint endpoint]
 set seen [dict create]
 foreach path [find_timing_paths -path_delay max -group_path_count 10000 -endpoint_path_count 1 \
     -unique_paths_to_endpoint] {
@@ -67,7 +89,7 @@ foreach path [find_timing_paths -path_delay max -group_path_count 10000 -endpoin
     continue
   }
   dict set seen "$start $end" 1
-  puts [format "%9.1f  %-60s %s" [get_property $path slack] $start $end]
+  puts [format "%9.1f %6d  %-60s %s" [get_property $path slack] [path_levels $path] $start $end]
   if { [dict size $seen] >= 25 } {
     break
   }
