@@ -1,9 +1,22 @@
+# ACG_SIZED=1 under openroad: size and buffer the netlist first, as the floorplan and resize
+# steps of the flow would, but with no placement and so no wire load
+set sized [expr { [info exists ::env(ACG_SIZED)] && $::env(ACG_SIZED) == 1 }]
+if { $sized } {
+  foreach lef $::env(ACG_LEFS) {
+    read_lef $lef
+  }
+}
 foreach lib $::env(ACG_LIBS) {
   read_liberty $lib
 }
 read_verilog $::env(ACG_NETLIST)
 link_design $::env(ACG_TOP)
 read_sdc $::env(ACG_SDC)
+if { $sized } {
+  source $::env(ACG_RC)
+  repair_design
+  repair_timing -setup -skip_last_gasp -sequence "unbuffer,sizeup,swap"
+}
 
 # leaf cells and their area below a hierarchical instance
 proc leaf_stats { pattern } {
