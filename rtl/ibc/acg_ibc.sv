@@ -50,6 +50,10 @@ module acg_ibc
     output logic                                          o_credit_req_data,
     input  logic           [     NODE_W-1:0]              i_node_id,
     input  logic           [NUM_SOURCES-1:0][ADMIT_W-1:0] i_admit_limit,
+    // verilator lint_off UNUSEDSIGNAL
+    input  hold_limit_t    [NUM_SOURCES-1:0]              i_hold_limit,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                                          o_hold_excess,
     input  logic           [            3:0]              i_atomic_retry_limit,
     input  logic           [    EPOCH_W-1:0]              i_epoch,
     input  logic                                          i_link_reset,
@@ -254,7 +258,7 @@ module acg_ibc
 
   assign ar_in = atomic_ar_req ?
       {MID_ATOMIC_BASE + M_ID_W'(atomic_ar_slot), atomic_ar_addr, AXI_LEN_W'(0), 1'b1} :
-      {MID_READ, sched_ar_addr, AXI_LEN_W'(sched_ar_len), 1'b0};
+      {MID_READ_BASE | M_ID_W'(irt_idx), sched_ar_addr, AXI_LEN_W'(sched_ar_len), 1'b0};
 
   acg_skid #(
       .WIDTH(AX_W)
@@ -270,6 +274,9 @@ module acg_ibc
   );
 
   assign {o_m_arid, o_m_araddr, o_m_arlen, o_m_arlock} = ar_out;
+  // hold limits are not enforced yet
+  assign o_hold_excess = 1'b0;
+
   assign o_m_arsize = AXI_SIZE_W'(7);
   assign o_m_arburst = BURST_INCR;
   assign o_m_arcache = 4'b0011;
@@ -387,6 +394,7 @@ module acg_ibc
       .i_irt_alloc        (irt_alloc),
       .i_irt_ctx          (irt_ctx),
       .i_read_issue       (sched_ar_valid),
+      .i_read_len         (sched_ar_len),
       .i_write_issue      (sched_aw_valid),
       .i_write_src        (sched_aw_src),
       .i_err_valid        (err_valid),
@@ -443,7 +451,7 @@ module acg_ibc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(atomic_aw_grant && sched_aw_valid));
   a_read_ids :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_m_arvalid && !o_m_arlock |-> o_m_arid == MID_READ);
+      o_m_arvalid && !o_m_arlock |-> o_m_arid[M_ID_W-1:IRT_W] == MID_READ_BASE[M_ID_W-1:IRT_W]);
   a_credit_hdr_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_credit_req_hdr |-> hdr_used != '0);
   a_credit_data_held :
