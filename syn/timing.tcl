@@ -110,3 +110,7 @@ foreach path [find_timing_paths -path_delay max -group_path_count 10000 -endpoin
 
 puts "== worst path detail"
 report_checks -path_delay max -group_path_count 3 -fields {fanout} -digits 1
+
+puts "== worst reg2reg path detail"
+report_checks -path_delay max -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+  -fields {fanout} -digits 1
