@@ -1,5 +1,6 @@
-# ACG_SIZED=1 under openroad: size and buffer the netlist first, as the floorplan and resize
-# steps of the flow would, but with no placement and so no wire load
+# ACG_SIZED=1 under openroad: fix slew, capacitance and fanout by sizing and buffering first,
+# as the resize step of the flow would, but with no placement and so no wire load. setup repair
+# is left out, because it is slow on a unit with thousands of failing endpoints.
 set sized [expr { [info exists ::env(ACG_SIZED)] && $::env(ACG_SIZED) == 1 }]
 if { $sized } {
   foreach lef $::env(ACG_LEFS) {
@@ -15,7 +16,6 @@ read_sdc $::env(ACG_SDC)
 if { $sized } {
   source $::env(ACG_RC)
   repair_design
-  repair_timing -setup -skip_last_gasp -sequence "unbuffer,sizeup,swap"
 }
 
 # leaf cells and their area below a hierarchical instance
