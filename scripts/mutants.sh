@@ -18,7 +18,7 @@ draw() {
     exit 2
   fi
   local next half
-  next=$(($(tail -n +2 "$table" | wc -l) + 1))
+  next=$(($(tail -n +2 "$table" | cut -f1 | sort -n | tail -1) + 1))
   half=$(((count + 1) / 2))
   {
     scripts/mutant_lines.py "$unit" | awk -F'\t' '$3 == "control"' |
