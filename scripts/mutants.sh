@@ -8,6 +8,7 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 enabled=$root/dv/mutants/enabled.txt
 waivers=$root/dv/mutants/waivers.tsv
+equivalent=$root/dv/mutants/equivalent.tsv
 cd "$root"
 
 draw() {
@@ -70,12 +71,26 @@ run_one() {
     result="TIMEOUT"
   elif [ $rc -ne 0 ]; then
     result="KILLED"
+  elif cut -f1 "$equivalent" | grep -qx "$id" && prove "$work" "$file"; then
+    result="EQUIVALENT"
   else
     result="SURVIVED"
   fi
   echo "$result $id $unit $file:$line '$old' -> '$new' ($test)"
   rm -rf "$work"
-  [ "$result" = KILLED ]
+  [ "$result" = KILLED ] || [ "$result" = EQUIVALENT ]
+}
+
+# eqy proof that a surviving mutant's module equals the original
+prove() {
+  local work=$1 file=$2 top packages
+  top=$(basename "$file" .sv)
+  packages=$(ls "$root"/rtl/pkg/*_pkg.sv "$root"/rtl/*/*_pkg.sv | sort -u | grep -v "/$top.sv" | tr '\n' ' ')
+  mkdir -p "$work/eqy"
+  printf '[gold]\nread_slang %s %s --top %s\nprep -top %s\n\n[gate]\nread_slang %s %s --top %s\nprep -top %s\n\n[strategy sat]\nuse sat\ndepth 5\n' \
+    "$packages" "$root/$file" "$top" "$top" "$packages" "$work/$file" "$top" "$top" > "$work/eqy/proof.eqy"
+  (cd "$work/eqy" && timeout 600 eqy -f proof.eqy > proof.log 2>&1) &&
+    grep -q "Successfully proved designs equivalent" "$work/eqy/proof.log"
 }
 
 run() {
@@ -99,7 +114,9 @@ run() {
   cat "$out"/* 2>/dev/null
   local killed
   killed=$(cat "$out"/* 2>/dev/null | grep -c '^KILLED')
-  echo "mutants: $rows run, $killed killed, $((rows - killed)) not killed"
+  local proved
+  proved=$(cat "$out"/* 2>/dev/null | grep -c '^EQUIVALENT')
+  echo "mutants: $rows run, $killed killed, $proved proved equivalent, $((rows - killed - proved)) not killed"
   rm -rf "$out"
   local waived
   waived=$(tail -n +2 "$waivers" | wc -l)
@@ -107,7 +124,7 @@ run() {
     echo "more than two waived mutants"
     return 1
   fi
-  [ "$rows" -gt 0 ] && [ "$killed" -eq "$rows" ]
+  [ "$rows" -gt 0 ] && [ $((killed + proved)) -eq "$rows" ]
 }
 
 case "${1:-}" in
