@@ -61,33 +61,35 @@ First review
      - high
      - A response header moves its tag to a filling state that the timeout scanner skips; only a
        link reset fails a filling tag.
-     - ``rob/dr6``; the two-node test with a dropped second flit is not yet built
+     - ``rob/dr6``; ``top/timeout_during_replay`` (tag timeout shorter than the replay, second
+       flit of a response dropped)
    * - DR7
      - Repeated init flits from a resetting peer are each taken as a new peer reset.
      - high
      - Init flits carry the sender's epoch and the echo of the peer's; only a different epoch is
        a peer reset.
-     - ``dll/peer_reset``, ``dll/peer_reset_dup_drop``, ``dll/peer_reset_side_a``; the
-       two-node test is not yet built
+     - ``dll/peer_reset``, ``dll/peer_reset_dup_drop``, ``dll/peer_reset_side_a``;
+       ``top/peer_reset_init_loss``, ``top/reset_alone_a``, ``top/reset_alone_b``
    * - DR8
      - The width-agreement control flit is lost on a quiet link and nothing repeats it.
      - high
      - Every unanswered level is repeated on a control flit at the ``CTRL_INTERVAL`` period.
-     - not yet built (width changes)
+     - ``top/width_agree_lost``; ``dll/ctrl_repeat``
    * - DR9
      - A nak read as a level restarts the replay at every flit; read as an edge, its repeat has
        no effect.
      - high
      - A 2-bit nak count, one replay per change, one nak outstanding, a repeat timer longer than
        the ack round trip.
-     - ``dll/crc_errors``, ``dll/drops_and_fec``, ``dll/x1_errors``; the message model of the
-       link protocol
+     - ``dll/crc_errors``, ``dll/drops_and_fec``, ``dll/x1_errors``, ``dll/nak_once``;
+       ``top/single_loss``; the message model of the link protocol
    * - DR10
      - The ack of the last flit before a downshift is lost; the replayed flit is dropped as a
        duplicate and never acked.
      - medium
      - A dropped duplicate schedules an ack.
-     - ``dll/lost_acks_duplicates``; the downshift case is not yet built
+     - ``dll/lost_acks_duplicates``, ``dll/dup_ack``; ``top/width_last_ack`` (see the known
+       issues: the run does not reach the duplicate-drop path)
    * - DR11
      - A 256-byte response spans two flits, so RVALID comes 11 cycles after the first flit.
      - medium
@@ -98,14 +100,13 @@ First review
        never asks.
      - high
      - Idle is per side, and its acknowledge needs no peer.
-     - not yet built (idle)
+     - ``top/idle_wake``, ``top/idle_race``
    * - DR13
      - Stored as whole beats, 32 KB holds 128 flits, short of the round trip, and the bandwidth
        target is missed at the longest channel delay.
      - medium
      - Payload-only storage of 910 bits a word, 144 flits.
-     - ``dll/x4_both_full`` at a 100-cycle channel; the bandwidth run at the largest channel
-       delay is not yet built
+     - ``dll/x4_both_full`` at a 100-cycle channel; ``top/bandwidth_far``
 
 Two points were settled without being faults. The power proxy is taken per wide register, and
 the largest share is reported. A forced width written by software does not wait for the
@@ -139,8 +140,8 @@ Second review
      - high
      - After reset a side announces epoch 0 (unknown) and adopts the epoch that the peer last
        received from it, plus one.
-     - ``dll/peer_reset_side_a``, ``dll/x1_peer_reset``; the two-node test of one node reset
-       alone is not yet built
+     - ``dll/peer_reset_side_a``, ``dll/x1_peer_reset``; ``top/reset_alone_a``,
+       ``top/reset_alone_b``
    * - SR3
      - A write's tag fails before its W data arrives, so B precedes WLAST.
      - high
@@ -152,20 +153,106 @@ Second review
      - high
      - Init flits are withheld while the completer still holds granules or requests of an older
        epoch.
-     - ``dll/init_waits_for_store``; the two-node test is not yet built
+     - ``dll/init_waits_for_store``, ``dll/protocol_error_down``; ``top/malformed_wready``
    * - SR5
      - One throttled source fills the shared header buffer and blocks every other source.
      - high
-     - Requesters limit their requests and write pieces in flight per destination, which is
-       not yet built. The completer's header pool has 512 entries, so limits that sum to the
+     - Requesters limit their requests and write pieces in flight per destination
+       (``DST_LIMIT``). The completer's header pool has 512 entries, so limits that sum to the
        pool and to the 128 granules isolate strictly, and a source past its ``HOLD_LIMIT``
        raises ``HOLD_EXCESS``.
      - ``ibc/isolation_held``, ``ibc/isolation_held_writes``, ``ibc/pool_fill``,
-       ``ibc/hold_hdr``, ``ibc/hold_granule``; the two-node test is not yet built
+       ``ibc/hold_hdr``, ``ibc/hold_granule``; ``ore/limit_one``, ``ore/limits``,
+       ``ore/limit_reinit``
    * - SR6
      - A peer reset in the middle of a width change leaves the other side waiting for a joint
        lane acknowledge.
      - high
      - Init flits carry the pending lane mask, and a reset side requests that mask before either
        side resumes payload (see *Link layer protocol*).
-     - not yet built (width changes)
+     - ``top/width_peer_reset``
+
+Review of the revised plan
+--------------------------
+
+The revision of the plan that followed the first landed endpoint was reviewed against the
+requirements and the whole plan, and the landed endpoint was read as a whole. The rows RV1 to
+RV5 are the review of the revision, and LR1 to LR4 are findings on the landed design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or status
+     - Covered by
+   * - RV1
+     - With per-source limits summing to a 128-entry header pool, one requester can have at
+       most 128 reads in flight over a 1 us round trip, 65% of x4 payload capacity.
+     - high
+     - The header pool has 512 entries behind the 1R1W wrapper, with its credits.
+     - ``top/bandwidth`` with the default limits; ``ibc/pool_fill``, ``ibc/isolation_held``
+   * - RV2
+     - A timeout returns the requester's count while the request still waits in the completer,
+       so a throttled source fills the pool timeout by timeout.
+     - high
+     - A timed-out tag answers SLVERR and frees its granule but stays in quarantine, out of
+       the free list and in its destination's count, until its late response arrives or the
+       link is initialized.
+     - ``rob/quarantine``, ``rob/quarantine_link``, ``ore/limit_reinit``
+   * - RV3
+     - Any fixed-width generation aliases when the completer holds a request for more timeouts
+       than the generation counts.
+     - high
+     - The quarantine of RV2 removes the aliasing; the generation stays as a check.
+     - ``rob/quarantine``, ``top/tag_timeout``
+   * - RV4
+     - A malformed flit takes the link down while old writes hold granules behind a stalled
+       WREADY, and an init that grants the full pool overflows the write buffer.
+     - high
+     - Init flits are withheld while the completer holds entries of an older epoch, and
+       old-epoch releases return no credit.
+     - ``dll/protocol_error_down``; ``top/malformed_wready`` (a known failure of the
+       testbench)
+   * - RV5
+     - A peer reset arrives while a response straddles two flits.
+     - medium
+     - A peer reset takes the link-down path for filling tags and the unpacker's open
+       transaction.
+     - ``top/straddle_reset``, ``txprxu/unpacker_malformed``
+   * - LR1
+     - One source held at its admission limit fills the completer's shared header buffer and
+       write granules, and every other source waits for link credits.
+     - high
+     - Per-destination limits at the requester, the 512-entry pool and per-source hold limits
+       at the completer (SR5, RV1, RV2).
+     - ``ibc/isolation_held``, ``ibc/isolation_held_writes``, ``ore/limits``; the two-node
+       test with a stalled memory is not yet in the suite
+   * - LR2
+     - Every inbound read uses ARID 0x00, so local memory returns reads in issue order and a
+       source on a slow memory channel delays every other source.
+     - high
+     - Each read uses its issued-request entry as ARID, and a 32 KB read-return buffer takes
+       interleaved beats of any ID with RREADY held high.
+     - ``ibc/isolation``, ``ibc/read_reorder``, ``ibc/bandwidth_channels``;
+       ``top/bandwidth`` with four memory channels
+   * - LR3
+     - The unpacker drops a CRC-good flit that breaks the slot rules, and its requests are never
+       answered when the tag timeout is disabled.
+     - high
+     - A malformed flit is a link protocol error. It is logged with its first failing slot,
+       raises ``MALFORMED``, and takes the link down, which fails every outstanding tag to the
+       peer with SLVERR exactly once.
+     - ``txprxu/unpacker_malformed``, ``dll/protocol_error_down``,
+       ``dll/protocol_error_side_b``; ``top/malformed_kind``, ``top/malformed_gap``,
+       ``top/malformed_header``, ``top/malformed_read``, ``top/malformed_no_timeout``,
+       ``top/malformed_wready`` are in the suite but fail in the testbench (see the README's
+       known issues)
+   * - LR4
+     - The two-node reference model accepted only the last beat's value of a FIXED write burst
+       for an overlapping read.
+     - low
+     - The model accepts the value of any beat, as the specification allows.
+     - ``top/fixed_overlap``
