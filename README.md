@@ -99,13 +99,15 @@ regenerates the register list of `dv/top/acg_tb_power_probe.sv` after a design c
 | link at x1 or idle at 5% load, predictor on | at least 80% of the time | 17.9% (missed) | `make test` (`top/power`) |
 | largest wide-register enable share at 5% load | at most 10% of cycles | 38.1%, packer `past_slots` (missed) | `make test` (`top/power`) |
 | OpenSTA power from simulation activity | reported beside the power proxy | not run | |
-| setup slack at 450 MHz, ASAP7 slow corner, before placement | no negative slack | per unit, each its own top, on the design before this revision: acg_dll -109 ps (a replay RAM address with an unbuffered fan-out to 16 macros, from a register input); acg_txp +345 ps, acg_ore +439 ps, acg_rxu +556 ps, acg_csr +1,010 ps; acg_rob and acg_ibc did not finish; the revised design is not yet synthesized | `make synth-units` |
+| setup slack at 450 MHz, ASAP7 slow corner, before placement | no negative slack | per unit, each its own top, on the design before this revision: acg_dll -109 ps (a replay RAM address with an unbuffered fan-out to 16 macros, from a register input); acg_ibc -286 ps (from the unpacker's slot routing input to the write-data staging and intake assembly registers, 36 to 41 levels); acg_rob +99 ps with the area-oriented mapping; acg_txp +345 ps, acg_ore +439 ps, acg_rxu +556 ps, acg_csr +1,010 ps; the revised design is not yet synthesized | `make synth-units` |
 
 The bandwidth figure is the ceiling of the flit format. A 256-byte read response takes 17
 slots (its header and 16 data chunks), so 256-byte reads can fill at most 16/17 (94.1%) of
 the payload capacity. Cell counts of the units before this revision, each synthesized as its
-own top: acg_txp 120,201, acg_dll 58,831 (with 16 replay RAM macros), acg_csr 38,854, acg_ore
-38,185, acg_rxu 6,914.
+own top: acg_rob 338,903 (area-oriented mapping), acg_ibc 330,890, acg_txp 120,201, acg_dll
+58,831 (with 16 replay RAM macros), acg_csr 38,854, acg_ore 38,185, acg_rxu 6,914. The
+synthesis of acg_rob and acg_ibc with the timing-oriented mapping took more than 30 minutes
+each.
 
 ## Known issues
 
@@ -123,8 +125,10 @@ own top: acg_txp 120,201, acg_dll 58,831 (with 16 replay RAM macros), acg_csr 38
   `dll/protocol_error_*`). The tests are listed in `dv/known_failures.txt`.
 - Timing is not shown to be met. The per-unit synthesis of the design before this revision
   found -109 ps in the link layer, on a replay RAM address that fans out to 16 macros without
-  buffers, and the reorder unit and completer did not finish synthesis. The revised design
-  has not been synthesized, and layout has not been run.
+  buffers, and -286 ps in the completer, from the unpacker's slot routing into the
+  write-data staging and intake assembly registers. Both start at unit inputs, whose 30%
+  input delay budget is pessimistic for paths that start at registers in the whole design.
+  The revised design has not been synthesized, and layout has not been run.
 - The design was about 1.17 million cells after synthesis. The completer intake, header pool
   links and read-return data, and the packer's waiting transactions, now sit in RAM wrappers.
   The packer's store is 8 entries deep on 128-entry register-file macros, so its area grew
