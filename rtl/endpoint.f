@@ -10,6 +10,7 @@ rtl/common/acg_ram_1r1w.sv
 rtl/ore/acg_ore.sv
 rtl/ore/acg_ore_front.sv
 rtl/ore/acg_ore_wbuf.sv
+rtl/ore/acg_ore_limit.sv
 rtl/rob/acg_rob.sv
 rtl/rob/acg_rob_bank.sv
 rtl/rob/acg_rob_bdrain.sv
@@ -42,6 +43,7 @@ rtl/ibc/acg_ibc_rbuf.sv
 rtl/ibc/acg_ibc_rsp.sv
 rtl/ibc/acg_ibc_sched.sv
 rtl/ibc/acg_ibc_wbuf.sv
+rtl/lpm/acg_lpm_predict.sv
 rtl/lpm/acg_lpm.sv
 rtl/csr/acg_csr.sv
 rtl/top/acg_core.sv

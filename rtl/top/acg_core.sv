@@ -160,6 +160,8 @@ module acg_core
   pm_fields_t pm_tx;
   pm_fields_t pm_rx;
   logic pm_rx_valid;
+  logic pm_rx_init;
+  logic pm_sent;
 
   // request queue
   logic req_valid;
@@ -179,6 +181,10 @@ module acg_core
   logic [ROB_GRANULE_W-1:0] granule;
   logic alloc_valid;
   alloc_t alloc;
+  logic release_valid;
+  logic [TAG_W-1:0] release_tag;
+  logic [NODE_W-1:0] release_dst;
+  logic release_write;
 
   // packer to link layer
   logic pay_valid;
@@ -262,6 +268,10 @@ module acg_core
         .o_req_valid    (req_valid),
         .i_req_ready    (req_ready),
         .o_req_txn      (req_txn),
+        .i_release_valid(release_valid),
+        .i_release_tag  (release_tag),
+        .i_release_dst  (release_dst),
+        .i_release_write(release_write),
         .i_link_reset   (link_reset),
         .o_decerr       (ore_decerr)
     );
@@ -295,7 +305,11 @@ module acg_core
         .i_tag_timeout    (cfg.tag_timeout),
         .i_link_reset     (link_reset),
         .o_timeout        (rob_timeout),
-        .o_late_rsp       (rob_late_rsp)
+        .o_late_rsp       (rob_late_rsp),
+        .o_release_valid  (release_valid),
+        .o_release_tag    (release_tag),
+        .o_release_dst    (release_dst),
+        .o_release_write  (release_write)
     );
   end else begin : g_no_requester
     assign s_awready_int = 1'b0;
@@ -321,6 +335,10 @@ module acg_core
     assign ore_decerr = 1'b0;
     assign rob_timeout = 1'b0;
     assign rob_late_rsp = 1'b0;
+    assign release_valid = 1'b0;
+    assign release_tag = '0;
+    assign release_dst = '0;
+    assign release_write = 1'b0;
     assign credit_rsp_hdr = rsp_hdr_valid;
     assign credit_rsp_data = rsp_hdr_valid && rsp_hdr.has_data;
   end
@@ -458,7 +476,9 @@ module acg_core
       .i_pay_hold     (pay_hold),
       .o_pay_stopped  (pay_stopped),
       .i_pm_tx        (pm_tx),
+      .o_pm_sent      (pm_sent),
       .o_pm_rx_valid  (pm_rx_valid),
+      .o_pm_rx_init   (pm_rx_init),
       .o_pm_rx        (pm_rx),
       .o_tx_quiet     (tx_quiet),
       .i_store_busy   (ibc_store_busy),
@@ -472,6 +492,7 @@ module acg_core
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_link_enable  (cfg.link_enable),
+      .i_link_up      (link_up),
       .i_cfg          (cfg.pm),
       .o_pcs_lane_mask(o_pcs_lane_mask),
       .o_pcs_req      (pcs_req_int),
@@ -480,12 +501,15 @@ module acg_core
       .o_pay_hold     (pay_hold),
       .i_pay_stopped  (pay_stopped),
       .o_pm_tx        (pm_tx),
+      .i_pm_sent      (pm_sent),
       .i_pm_rx_valid  (pm_rx_valid),
+      .i_pm_rx_init   (pm_rx_init),
       .i_pm_rx        (pm_rx),
-      .i_tx_beat      (o_tx_valid && i_tx_ready),
-      .i_rx_beat      (i_rx_valid),
-      .i_backlog      (backlog),
       .i_tx_quiet     (tx_quiet),
+      .i_tx_valid     (o_tx_valid),
+      .i_tx_ready     (i_tx_ready),
+      .i_rx_valid     (i_rx_valid),
+      .i_backlog      (backlog),
       .o_width        (width)
   );
 
