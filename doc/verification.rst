@@ -592,9 +592,8 @@ Not covered
 -----------
 
 The flood of short transactions runs at x4 only, and x2 is reached only by the collision
-test. The counters and error logs are not built, so the counts of replays, naks and CRC errors
-are taken from the channel model, and the failing header of a malformed flit is not checked.
-No test aims a received beat at the first cycle after a reset. The same-cycle retire and
+test. The counters are not built, so the counts of replays, naks and CRC errors are taken
+from the channel model. No test aims a received beat at the first cycle after a reset. The same-cycle retire and
 arrival race of the reorder unit's ready queue is internal and is not visible at the ports.
 
 Unit testbenches
