@@ -822,14 +822,19 @@ module tb_lpm;
 
   task automatic test_idle();
     int unsigned took;
+    int unsigned quiet_entries;
+    int unsigned quiet_wakes;
     cfg.window = 256;
     cfg.idle_windows = 3;
     cfg.idle_enable = 1'b1;
     bring_up();
     force_to(WIDTH_X1, CHANGE_LIMIT);
     wait_until_idle(5000);
+    quiet_entries = idle_entries;
+    quiet_wakes = wakes;
     wait_cycles(1000);
     if (!u_pcs.lpi[0]) fail("left idle without a reason");
+    if (wakes != quiet_wakes || idle_entries != quiet_entries) fail("woke while nothing happened");
     // traffic wakes the side, which sends after its own acknowledge
     u_link_a.add(3);
     settle(WIDTH_X1, 3000, took);
