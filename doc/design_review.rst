@@ -214,8 +214,7 @@ RV5 are the review of the revision, and LR1 to LR4 are findings on the landed de
      - high
      - Init flits are withheld while the completer holds entries of an older epoch, and
        old-epoch releases return no credit.
-     - ``dll/protocol_error_down``; ``top/malformed_wready`` (a known failure of the
-       testbench)
+     - ``top/malformed_wready``; ``dll/protocol_error_down``
    * - RV5
      - A peer reset arrives while a response straddles two flits.
      - medium
@@ -245,11 +244,10 @@ RV5 are the review of the revision, and LR1 to LR4 are findings on the landed de
      - A malformed flit is a link protocol error. It is logged with its first failing slot,
        raises ``MALFORMED``, and takes the link down, which fails every outstanding tag to the
        peer with SLVERR exactly once.
-     - ``txprxu/unpacker_malformed``, ``dll/protocol_error_down``,
-       ``dll/protocol_error_side_b``; ``top/malformed_kind``, ``top/malformed_gap``,
-       ``top/malformed_header``, ``top/malformed_read``, ``top/malformed_no_timeout``,
-       ``top/malformed_wready`` are in the suite but fail in the testbench (see the README's
-       known issues)
+     - ``top/malformed_kind``, ``top/malformed_gap``, ``top/malformed_header``,
+       ``top/malformed_read``, ``top/malformed_no_timeout``, ``top/malformed_wready``;
+       ``txprxu/unpacker_malformed``, ``dll/protocol_error_down``,
+       ``dll/protocol_error_side_b``
    * - LR4
      - The two-node reference model accepted only the last beat's value of a FIXED write burst
        for an overlapping read.

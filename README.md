@@ -118,11 +118,6 @@ each.
   limits and the reworked channel model were merged; the cause of the difference has not been
   found. `top/power` is listed in `dv/known_failures.txt`. OpenSTA power from simulation
   activity has not been run.
-- The six `top/malformed_*` tests fail in the testbench, which does not yet follow a link
-  re-initialization: its credit check keeps the old link's counts and its flit monitor flags
-  the cut flit that the link layer sends with an inverted CRC. The link layer and unpacker
-  handle malformed flits in their unit tests (`txprxu/unpacker_malformed`,
-  `dll/protocol_error_*`). The tests are listed in `dv/known_failures.txt`.
 - Timing is not shown to be met. The per-unit synthesis of the design before this revision
   found -109 ps in the link layer, on a replay RAM address that fans out to 16 macros without
   buffers, and -286 ps in the completer, from the unpacker's slot routing into the
