@@ -65,7 +65,7 @@ PCS with 256-byte flits. The block is written in SystemVerilog and runs on one 4
 | `make elab` | Yosys reads the whole design and checks for latches, loops and driver faults |
 | `make test` | every unit testbench and the two-node top-level testbench |
 | `make mutants` | the planted-fault table for the units that have joined it |
-| `make ci` | the four targets above; this is the test command that CI runs |
+| `make ci` | the four targets above; this is the test command that CI runs (12 minutes on 8 cores and about 38 CPU-minutes for `.ci/run` on a clean clone; not timed on 2 cores) |
 | `make model` | the Murphi models of the link protocol (not in CI) |
 | `make synth` | ASAP7 synthesis and slow-corner timing of the whole endpoint (not in CI) |
 | `make synth-units` | the same for each unit as its own top, three at a time, with a table of cells, area and slack (not in CI) |
