@@ -42,6 +42,12 @@ module acg_rob_bdrain
 
   b_piece_t alloc_piece;
   b_piece_t piece_rdata;
+  logic write_valid_r;
+  logic [TAG_W-1:0] write_tag_r;
+  b_piece_t write_piece_r;
+  logic bypass_r;
+  b_piece_t bypass_piece_r;
+  b_piece_t piece;
   logic [ID_W-1:0] lookup_id;
   logic lookup_last_piece;
 
@@ -63,6 +69,26 @@ module acg_rob_bdrain
 
   assign alloc_piece = '{id: i_alloc_id, last_piece: i_alloc_last_piece};
 
+  // the piece is written a cycle after its allocation to keep load off the allocation bus, so a
+  // pick in the cycle of that write takes the word from the write register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_valid_r <= 1'b0;
+      bypass_r      <= 1'b0;
+    end else begin
+      write_valid_r <= i_alloc_valid;
+      if (o_pick) bypass_r <= write_valid_r && (write_tag_r == i_ready_tag);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_alloc_valid) begin
+      write_tag_r   <= i_alloc_tag;
+      write_piece_r <= alloc_piece;
+    end
+    if (o_pick) bypass_piece_r <= write_piece_r;
+  end
+
   acg_ram_1r1w #(
       .DEPTH(NUM_TAGS),
       .WIDTH($bits(b_piece_t))
@@ -71,13 +97,14 @@ module acg_rob_bdrain
       .i_ren  (o_pick),
       .i_raddr(i_ready_tag),
       .o_rdata(piece_rdata),
-      .i_wen  (i_alloc_valid),
-      .i_waddr(i_alloc_tag),
-      .i_wdata(alloc_piece)
+      .i_wen  (write_valid_r),
+      .i_waddr(write_tag_r),
+      .i_wdata(write_piece_r)
   );
 
-  assign lookup_id = piece_rdata.id;
-  assign lookup_last_piece = piece_rdata.last_piece;
+  assign piece = bypass_r ? bypass_piece_r : piece_rdata;
+  assign lookup_id = piece.id;
+  assign lookup_last_piece = piece.last_piece;
   assign o_retire_valid = fetch_valid_r;
   assign o_retire_id = lookup_id;
   assign o_retire_tag = fetch_tag_r;

@@ -78,6 +78,9 @@ module acg_rob_tags
   logic scan_stale_r;
   scan_entry_t scan_rdata;
   scan_entry_t alloc_entry;
+  logic stamp_write_r;
+  logic [TAG_W-1:0] stamp_tag_r;
+  scan_entry_t stamp_entry_r;
   logic [STAMP_W-1:0] scan_age;
   logic check_valid_r;
   logic [TAG_W-1:0] check_tag_r;
@@ -155,8 +158,9 @@ module acg_rob_tags
       tick_r <= tick_r + 1'b1;
       if (tick_r == '1) now_r <= now_r + 1'b1;
       if (scan_active) scan_ptr_r <= scan_ptr_r + 1'b1;
-      scan_valid_r  <= scan_active;
-      scan_stale_r  <= i_alloc_valid && (i_alloc_tag == scan_ptr_r);
+      scan_valid_r <= scan_active;
+      scan_stale_r  <= (i_alloc_valid && (i_alloc_tag == scan_ptr_r)) ||
+          (stamp_write_r && (stamp_tag_r == scan_ptr_r));
       check_valid_r <= scan_valid_r;
       check_stale_r <= scan_stale_r || (i_alloc_valid && (i_alloc_tag == scan_tag_r));
     end
@@ -176,6 +180,20 @@ module acg_rob_tags
 
   assign alloc_entry = '{id: i_alloc_id, stamp: now_r};
 
+  // the stamp is written a cycle after allocation to keep load off the allocation bus, and a
+  // read in that cycle is stale as well
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) stamp_write_r <= 1'b0;
+    else stamp_write_r <= i_alloc_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_alloc_valid) begin
+      stamp_tag_r   <= i_alloc_tag;
+      stamp_entry_r <= alloc_entry;
+    end
+  end
+
   acg_ram_1r1w #(
       .DEPTH(NUM_TAGS),
       .WIDTH($bits(scan_entry_t))
@@ -184,9 +202,9 @@ module acg_rob_tags
       .i_ren  (scan_active),
       .i_raddr(scan_ptr_r),
       .o_rdata(scan_rdata),
-      .i_wen  (i_alloc_valid),
-      .i_waddr(i_alloc_tag),
-      .i_wdata(alloc_entry)
+      .i_wen  (stamp_write_r),
+      .i_waddr(stamp_tag_r),
+      .i_wdata(stamp_entry_r)
   );
 
   // a tag freed from quarantine goes to the free list ahead of the drains' returns
