@@ -168,14 +168,19 @@ beat 0 is counted as a CRC error.
 PCS lane handshake
 ~~~~~~~~~~~~~~~~~~
 
-After ``CTRL.LINK_EN`` is set, the block raises ``o_pcs_req`` with ``o_pcs_lane_mask =
-4'b1111``, waits for ``i_pcs_ack`` high, lowers ``o_pcs_req`` and waits for ``i_pcs_ack``
-low. The lanes are then trained at x4. Initialization flits may be offered before the
-acknowledge, and the PCS holds them back with ``i_tx_ready``. The PCS keeps
+Every lane request is four-phase: the block raises ``o_pcs_req`` with the mask, waits for
+``i_pcs_ack`` high, lowers ``o_pcs_req`` and waits for ``i_pcs_ack`` low before it raises
+another. ``o_pcs_lane_mask`` is 4'b1111 with ``o_pcs_req`` low after reset. After
+``CTRL.LINK_EN`` is set, initialization flits are offered at once. The block requests the mask
+carried by the peer's first initialization flit, or 4'b1111 when that flit carries 4'b0000 or
+when a flit has waited 1,024 cycles with no beat accepted since reset (untrained lanes, as at
+power-on). The rules of lane changes are in *Link layer protocol*. The PCS keeps
 ``i_tx_ready`` low while lanes are training, raises it every cycle at x4, one cycle in two
 at x2 (mask 4'b0011) and one cycle in four at x1 (mask 4'b0001). A lane-count change is
 trained jointly, so the PCS acknowledges both sides only after both have requested the
-same mask. Idle (mask 4'b0000) and the return from idle to 4'b0001 are acknowledged per side.
+same mask, and until both have, it accepts beats at the old width. Idle (mask 4'b0000) and the
+return from idle to 4'b0001 are acknowledged per side, and lanes that keep their training
+across a reset of one side carry that side's beats at once.
 
 Outbound requests
 -----------------
@@ -319,12 +324,6 @@ that does not match the address and length or leaves the 256-byte block, a ``has
 ``has_mask`` flag that does not fit the opcode, an atomic with an illegal size, operation or
 alignment, and a request whose data was cut off by a link reset. Both are counted.
 
-Each source node has an admission limit (``ADMIT_LIMIT``). A request is issued only while
-its source has fewer requests in flight than its limit, counting from issue until the
-response has been built; zero stops the source. A source that waits at its limit does not
-delay another source's requests at the scheduler, but its waiting requests keep their header
-buffer entries (see the known issues in the README).
-
 Local memory transactions use the following IDs and shapes:
 
 .. list-table::
@@ -333,7 +332,8 @@ Local memory transactions use the following IDs and shapes:
    * - Request
      - Local transaction
    * - read
-     - ARID 0x00, one or two 128-byte beats covering the chunks of the range
+     - ARID 0x00 + issued-request entry (0 to 127), one or two 128-byte beats covering the
+       chunks of the range
    * - write
      - AWID 0x40 + source node, one or two 128-byte beats; WSTRB from the byte mask, or
        the bytes of the range when no mask was sent
@@ -341,10 +341,31 @@ Local memory transactions use the following IDs and shapes:
      - exclusive read and exclusive write (ARLOCK, AWLOCK) with ID 0x80 + pool index (0 to 7),
        one beat each
 
-All normal reads share one ID, so local memory returns them in order and does not
-interleave their beats. Beats of different IDs may interleave freely. Responses are sent in
-the order local memory completes them, with local memory's status; a response that carries
-data uses the worst status of its beats.
+Responses are sent in the order local memory completes them, with local memory's status. A
+response that carries data uses the worst status of its beats.
+
+Read return
+~~~~~~~~~~~
+
+A read takes an entry of the 128-entry issued-request table when it is issued, and the
+entry's index is its ARID. The entry is held until the response has been built, so no two
+open reads share an ARID, whether they come from one source or from two. One ID per entry
+is used rather than one ID per source because a multi-channel memory can then return each
+read as soon as its own channel answers. With one ID per source, the reads of a source would
+still wait behind its slowest channel.
+
+Local memory may return reads in any order and may interleave the R beats of different IDs,
+including the single beats of atomic reads, at any beat. The beats of one read must arrive
+in order with RLAST on the last. ``o_m_rready`` rises one cycle after reset is released and
+stays high, so local memory does not wait on the R channel. Each table entry owns 256 bytes
+of a 32 KB read-return buffer, which stores one R beat per cycle, and a read's response is
+queued for the link when its RLAST beat has been stored. Because that space is reserved at
+issue, a response channel held up by the link does not reach back into local memory. A source
+whose reads wait on a slow memory channel holds at most its admission limit of entries, and
+the reads of other sources complete at the speed of their own channels.
+
+Read and write IDs are separate AXI ID spaces. The read IDs 0x40 to 0x7F imply no order
+against writes that use the same values as AWID.
 
 Atomics are executed by the completer as an exclusive read, the operation, and an
 exclusive write. If the exclusive write is answered OKAY after an EXOKAY read, the
@@ -355,6 +376,67 @@ answers OKAY with the original value. If the exclusive read is answered OKAY, lo
 has no exclusive support. The write is then issued as a normal write and never retried,
 because a retry would apply the operation twice, and the operation is atomic only against
 other traffic through this completer.
+
+Buffers and admission
+~~~~~~~~~~~~~~~~~~~~~
+
+Every arriving request takes one of 512 header entries. A request that carries data (a write
+or an atomic) also takes one of 128 write-data granules of 256 bytes. The request-header
+credits granted to the peer count header entries and the request-data credits count granules,
+so the completer never refuses a request. A header entry is freed, and its credit returned,
+when the request is issued to local memory. A granule is freed, and its credit returned, when
+its data has been read out toward local memory. The requests of one source wait in their own
+queue in arrival order.
+
+Each source node has an admission limit (``ADMIT_LIMIT``). A request is issued only while its
+source has fewer requests in flight than its limit, counting from issue until the response has
+been built. Zero stops the source. A source whose oldest waiting request is held at the
+admission limit or behind an address hazard delays no request of another source.
+
+Hold limits
+~~~~~~~~~~~
+
+The completer counts, for each source, the header entries and the granules that its requests
+hold. When a request arrives and its source, counting that request, holds more header entries
+than ``HOLD_LIMIT[s].HDR``, or the request carries data and its source holds more granules
+than ``HOLD_LIMIT[s].GRANULE``, the ``HOLD_EXCESS`` event is raised once for that request.
+Entries and granules freed in the cycle in which the request arrives count as freed. The
+request is still buffered and executed, because the peer sent it under credit and its space
+exists. The event is a protocol error of the peer. It shows that a requester did not keep the
+end-to-end limit by which the completer's buffers were divided.
+
+Isolation of sources
+~~~~~~~~~~~~~~~~~~~~
+
+Requesters keep an end-to-end limit per destination node (``DST_LIMIT[d].REQ`` for requests
+and ``DST_LIMIT[d].WRITE`` for write pieces), counted from tag allocation to the response. A
+request holds its header entry and granule only between its arrival and its response, so a
+source never holds more of them than its requester's limits allow. The completer isolates
+sources by these rules:
+
+* When the request limits of all requesters toward this node sum to at most 512 and their
+  write limits to at most 128, isolation is strict. A source that is stopped at its admission
+  limit or waits on slow local memory holds at most its own share. The rest covers the limits
+  of every other source, and their requests see the same buffer space, credits and scheduling
+  as if that source were absent. With ``HOLD_LIMIT`` set to each source's share, the
+  ``HOLD_EXCESS`` event does not occur.
+* A write holds its granule only until its data has been read out, so a source whose writes
+  flow holds fewer granules than its write limit. Its writes keep their granules while they
+  wait at the admission limit, behind a hazard, or for a local memory that does not take W
+  data. Write limits that sum to more than 128 therefore isolate only while no source's
+  writes wait.
+* Oversubscribed limits are allowed. A source can then hold header entries or granules that
+  the requests of other sources need, and those requests wait for credit at their requesters
+  until it frees them. A source still never delays another at the scheduler, and the
+  ``HOLD_EXCESS`` event names the requests that take a source past its ``HOLD_LIMIT``.
+* An issued request holds an issued-request entry, and an atomic one of the eight atomic
+  slots, until its response has been built. A request that finds no entry free, or an atomic
+  that finds no slot free, holds up the issue of every source until one is freed. A source
+  holds at most ``ADMIT_LIMIT[s]`` of each, so isolation from a source on slow local memory
+  also needs the admission limits to sum to at most 128, and the atomics that such sources
+  may have issued to stay below eight.
+* Local memory delays the transactions of one source on behalf of another only where they
+  share an AXI ID, as listed above.
 
 Ordering and conflicts
 ----------------------
@@ -416,6 +498,8 @@ Errors
      - DECERR response from the completer, counted
    * - request that cannot be parsed
      - SLVERR response, counted
+   * - request that takes its source past its ``HOLD_LIMIT``
+     - executed and answered as usual, with a ``HOLD_EXCESS`` event
    * - local memory answers SLVERR or DECERR
      - passed on in the response, with no data
    * - no response before ``TAG_TIMEOUT``
@@ -427,9 +511,11 @@ Errors
    * - flit with a CRC error or the FEC flag
      - discarded and counted; recovered by replay (see *Link layer protocol*)
    * - flit contents that break the slot rules with a good CRC
-     - the transaction is dropped and counted
+     - link protocol error: the flit's payload is dropped, the error is logged and counted
+       (see *First-error log*), and the link goes down and is initialized again
    * - link down or peer reset
-     - every outstanding request to the peer completes with SLVERR exactly once
+     - every outstanding request to the peer completes with SLVERR exactly once; a write or
+       atomic answered this way may or may not have been executed at the peer
 
 Flit format
 -----------
@@ -442,7 +528,9 @@ beat.
 
 The CRC is the IEEE 802.3 CRC-32 computed as zlib ``crc32`` (reflected, initial value
 0xFFFFFFFF, final inversion) over flit bytes 0 to 251, and is stored in bytes 252 to 255
-(trailer bits 127 to 96) with its least significant byte at byte 252.
+(trailer bits 127 to 96) with its least significant byte at byte 252. A payload flit whose
+beat 0 has left when the link goes down, and whose beat 1 had not yet been framed, is
+completed with the inverted CRC, so that a peer still up discards it as damaged.
 
 Link header (slot 0)
 ~~~~~~~~~~~~~~~~~~~~
@@ -653,7 +741,7 @@ Credits
 -------
 
 Each side grants its peer four credit pools in its init flits: request headers (header
-buffer entries, default 128), request data (256-byte write-data granules, default 128),
+entries, default 512), request data (256-byte write-data granules, default 128),
 response headers (default 512) and response data (response granules, default 256). The
 grants are taken from the ``GRANT_*`` registers. A request takes one request-header credit
 and, when it carries data, one request-data credit; a response takes one response-header

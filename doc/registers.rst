@@ -17,8 +17,9 @@ and a write has no effect.
 Register map
 ------------
 
-Offsets are in bytes. Access types are RO (read-only), RW (read-write) and W1C (a one
-written to a bit clears it, a zero leaves it unchanged).
+Offsets are in bytes. Access types are RO (read-only), RW (read-write), W1C (a one
+written to a bit clears it, a zero leaves it unchanged) and WC (read-only, and a write of any
+value clears the register together with the rest of its log).
 
 .. list-table::
    :header-rows: 1
@@ -59,18 +60,18 @@ written to a bit clears it, a zero leaves it unchanged).
      - 2:1
      - RO
      - 0
-     - current width: 0 idle, 1 x1, 2 x2, 3 x4
+     - current width: 0 idle or not yet known, 1 x1, 2 x2, 3 x4
    * - 0x008
      - ``STATUS.LANES_UP``
      - 3
      - RO
      - 0
-     - PCS lanes trained
+     - lanes acknowledged and payload not held for a lane change
    * - 0x010
      - ``GRANT_REQ_HDR``
      - 11:0
      - RW
-     - 128
+     - 512
      - request header credits granted to the peer
    * - 0x014
      - ``GRANT_REQ_DATA``
@@ -149,8 +150,8 @@ written to a bit clears it, a zero leaves it unchanged).
      - ``PM_CTRL.PREDICT``
      - 0
      - RW
-     - 1
-     - the traffic predictor chooses the width
+     - 0
+     - the backlog and the traffic history choose the width
    * - 0x048
      - ``PM_CTRL.IDLE``
      - 1
@@ -162,49 +163,50 @@ written to a bit clears it, a zero leaves it unchanged).
      - 4
      - RW
      - 0
-     - the width is forced to ``PM_CTRL.FORCE_WIDTH``
+     - the width is forced to ``PM_CTRL.FORCE_WIDTH`` without waiting for the dwell time
    * - 0x048
      - ``PM_CTRL.FORCE_WIDTH``
      - 6:5
      - RW
      - 0
-     - forced width: 1 x1, 2 x2, 3 x4
+     - forced width: 1 x1, 2 x2, 3 x4; 0 forces nothing
    * - 0x04C
      - ``PM_WINDOW``
      - 15:0
      - RW
      - 1024
-     - predictor window, in cycles
+     - history window, in cycles; 0 means 65,536
    * - 0x050
      - ``PM_THRESHOLD.LOWER``
      - 15:0
      - RW
-     - 64
-     - beats per window below which a window counts as quiet
+     - 224
+     - beats per window in the busier direction below which a window is quiet
    * - 0x050
      - ``PM_THRESHOLD.UPPER``
      - 31:16
      - RW
-     - 512
-     - beats per window above which a window counts as busy
+     - 448
+     - beats per window in the busier direction above which a window is busy
    * - 0x054
      - ``PM_BACKLOG``
      - 7:0
      - RW
-     - 16
-     - transmit backlog that asks for x4 at once
+     - 128
+     - cycles in a row with a transaction waiting in the packer that ask for x4 at once; 255
+       never asks
    * - 0x058
      - ``PM_DWELL``
      - 15:0
      - RW
      - 2048
-     - minimum time at a width chosen by the predictor, in cycles
+     - cycles at a width before the history may choose another
    * - 0x05C
      - ``PM_IDLE``
      - 7:0
      - RW
      - 4
-     - windows without traffic before idle is entered
+     - windows in a row without a beat before idle is entered
    * - 0x100 + 4s
      - ``ADMIT_LIMIT[s]``
      - 7:0
@@ -272,9 +274,33 @@ written to a bit clears it, a zero leaves it unchanged).
      - RW
      - 0
      - mask of address bits 47:44
+   * - 0x800
+     - ``ERR_INFO.CAUSE``
+     - 3:0
+     - WC
+     - 0
+     - cause of the first malformed flit since the log was cleared, 0 while the log is empty
+   * - 0x800
+     - ``ERR_INFO.SLOT``
+     - 11:8
+     - WC
+     - 0
+     - slot of that flit, 1 to 7 in beat 0 and 8 to 14 in beat 1, or 0 for the link header
+   * - 0x800
+     - ``ERR_INFO.COUNT``
+     - 31:16
+     - WC
+     - 0
+     - malformed flits since the log was cleared, saturating at 65,535
+   * - 0x804 + 4w
+     - ``ERR_DATA[w]``
+     - 31:0
+     - WC
+     - 0
+     - bytes 4w to 4w+3 of that slot (w = 0 to 3)
 
 Every other offset from 0x000 to 0xFFC answers ``PSLVERR``. The ranges 0x080 to 0x0FC and
-0x800 to 0xFFC are held for the counters and error logs.
+0x814 to 0xFFC are held for the counters and further error logs.
 
 Interrupts
 ----------
@@ -308,10 +334,19 @@ is also set in ``IRQ_ENABLE``. It follows a write to either register in the next
      - a response for a timed-out tag arrived and was dropped
    * - 5
      - ``MALFORMED``
-     - a received transaction could not be parsed
+     - a good flit was malformed (see *First-error log*)
    * - 6
      - ``HOLD_EXCESS``
      - a source held more header entries or granules in the completer than its hold limit
+
+Power management
+----------------
+
+The power registers take effect in the cycle after their write. At reset the width is left to
+the peer (``PM_CTRL.PREDICT`` clear, no width forced), so a link whose sides keep these values
+stays at x4. Software enables the predictor on both sides, or forces the same width on both.
+The rules that use these registers are in *Link layer protocol* (width selection, width
+handshake and idle).
 
 Address windows
 ---------------
@@ -322,3 +357,46 @@ A request that hits no window is answered with DECERR and never reaches the link
 word of a window takes effect in the cycle after its write. Software should clear
 ``ENABLE`` while it rewrites a window that is in use, to avoid matches on a half-written
 window.
+
+First-error log
+---------------
+
+A flit that passes its CRC but breaks the slot rules of the interface specification, or
+carries a header that cannot be parsed, is a link protocol error. The first one is kept in
+``ERR_INFO`` and ``ERR_DATA``, later ones only increment ``ERR_INFO.COUNT``, and every one
+sets ``IRQ_STATUS.MALFORMED``. A write of any value to ``ERR_INFO`` empties the log. A report
+in the same cycle as that write becomes the first entry of the new log. Within one flit the
+slots are checked in order, and the first slot that breaks a rule is reported with the first
+cause below that applies to it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Cause
+     - Slot
+   * - 1
+     - a slot of kind 3
+   * - 2
+     - a data slot that belongs to no transaction, including one past the last slot of a
+       transaction
+   * - 3
+     - an empty slot inside a transaction
+   * - 4
+     - a header inside a transaction
+   * - 5
+     - a second header of one channel in a beat
+   * - 6
+     - a header that cannot be parsed, either a response-channel header whose opcode is not a
+       response opcode or a header whose last chunk is below its first chunk while
+       ``has_data`` is set
+   * - 7
+     - the link header of a good flit of unknown kind, or of a payload or control flit whose
+       epochs are not those of the link session
+
+Causes 1 to 6 are found by the unpacker. The beat that holds the slot delivers nothing, no
+later beat is delivered, and the link is taken down and initialized again, so every request
+outstanding to the peer completes with SLVERR exactly once. A request header with an opcode
+outside the request set is not malformed, because it can be parsed, and the completer answers
+it with SLVERR. Cause 7 drops only that flit, which replay then recovers, and the link stays
+up.

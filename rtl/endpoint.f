@@ -22,7 +22,7 @@ rtl/rob/acg_rob_ready_queue.sv
 rtl/rob/acg_rob_tags.sv
 rtl/txp/acg_txp.sv
 rtl/txp/acg_txp_credit.sv
-rtl/txp/acg_txp_queue.sv
+rtl/txp/acg_txp_store.sv
 rtl/rxu/acg_rxu.sv
 rtl/dll/acg_dll.sv
 rtl/dll/acg_dll_crc.sv
@@ -37,10 +37,13 @@ rtl/ibc/acg_ibc_feeder.sv
 rtl/ibc/acg_ibc_fifo2.sv
 rtl/ibc/acg_ibc_freelist.sv
 rtl/ibc/acg_ibc_hazard.sv
+rtl/ibc/acg_ibc_hold.sv
 rtl/ibc/acg_ibc_intake.sv
+rtl/ibc/acg_ibc_rbuf.sv
 rtl/ibc/acg_ibc_rsp.sv
 rtl/ibc/acg_ibc_sched.sv
 rtl/ibc/acg_ibc_wbuf.sv
+rtl/lpm/acg_lpm_predict.sv
 rtl/lpm/acg_lpm.sv
 rtl/csr/acg_csr.sv
 rtl/top/acg_core.sv

@@ -29,23 +29,29 @@ case "$filelist" in /*) ;; *) filelist=$root/$filelist ;; esac
 mkdir -p "$work"
 flatten "$filelist" "$root" > "$work/sources.f"
 
+# ABC_AREA=1 maps for area, which is faster on the largest units
 make_args=(-C "$flow" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work"
-  ACG_TOP="$top" ACG_FILELIST="$work/sources.f")
-# ACG_HIER=1 keeps the units apart, so the report can give cells per unit
+  ACG_TOP="$top" ACG_FILELIST="$work/sources.f" ABC_AREA="${ABC_AREA:-0}")
+# ACG_HIER=1 keeps the units apart, so the report can give cells per unit; the huge minimum
+# size stops the flow from keeping every mid-sized module as well
 if [ "${ACG_HIER:-0}" = 1 ]; then
-  make_args+=(SYNTH_HIERARCHICAL=1 "SYNTH_KEEP_MODULES=${ACG_KEEP_MODULES:-}")
+  keep=${ACG_KEEP_MODULES:-acg_ore acg_rob acg_ibc acg_txp acg_rxu acg_dll acg_lpm acg_csr}
+  make_args+=(SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=1000000000 "SYNTH_KEEP_MODULES=$keep")
 fi
-make "${make_args[@]}" clean_synth > "$work/make.log" 2>&1 || true
-if ! make "${make_args[@]}" synth >> "$work/make.log" 2>&1; then
-  tail -30 "$work/make.log"
-  echo "FAIL synth $name: synthesis"
-  exit 1
+# ACG_RETIME=1 times the existing netlist again, for a changed constraint or report
+if [ "${ACG_RETIME:-0}" != 1 ]; then
+  make "${make_args[@]}" clean_synth > "$work/make.log" 2>&1 || true
+  if ! make "${make_args[@]}" synth >> "$work/make.log" 2>&1; then
+    tail -30 "$work/make.log"
+    echo "FAIL synth $name: synthesis"
+    exit 1
+  fi
 fi
 
 results=$work/results/asap7/$top/base
 platform=$flow/platforms/asap7
 export ACG_NETLIST=$results/1_2_yosys.v
-export ACG_SDC=$results/1_synth.sdc
+export ACG_SDC=$root/syn/constraints.sdc
 export ACG_TOP=$top
 export ACG_LIBS="$(ls "$platform"/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*) \
 $platform/lib/NLDM/fakeram_256x128.lib $platform/lib/NLDM/fakeregfile_128x64.lib"
@@ -56,15 +62,32 @@ if ! sta -no_splash -exit "$root/syn/timing.tcl" > "$work/timing.rpt" 2>&1 ||
   exit 1
 fi
 
+# the same report after sizing and buffering without placement, which the raw mapping lacks
+export ACG_SIZED=1
+export ACG_RC=$platform/setRC.tcl
+export ACG_LEFS="$platform/lef/asap7_tech_1x_201209.lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef \
+$platform/lef/fakeram_256x128.lef $platform/lef/fakeregfile_128x64.lef"
+if ! openroad -no_splash -exit "$root/syn/timing.tcl" > "$work/timing_sized.rpt" 2>&1 ||
+  grep -q '^\[ERROR' "$work/timing_sized.rpt"; then
+  grep -m5 '^\[ERROR' "$work/timing_sized.rpt" || tail -30 "$work/timing_sized.rpt"
+  echo "FAIL synth $name: sized timing"
+  exit 1
+fi
+
 report=$work/summary.rpt
 {
   echo "design $top"
   grep -h -i 'problems' "$work/reports/asap7/$top/base/synth_check.txt" || true
   sed -n '/^== cells$/,$p' "$work/timing.rpt"
+  sed -n '/^== worst setup slack$/,/^== worst path detail$/p' "$work/timing_sized.rpt" |
+    sed -e '/^== worst path detail$/d' -e 's/^== /== sized, /'
+  echo "== run time"
+  echo "$SECONDS s"
 } > "$report"
 
 status=0
-for section in "== cells" "== area" "== worst setup slack" "== worst paths"; do
+for section in "== cells" "== area" "== worst setup slack" "== worst paths" \
+  "== sized, worst setup slack" "== sized, worst paths"; do
   awk -v s="$section" '$0 == s { found = 1; next }
     found && NF { ok = ($0 !~ /^==/); exit } END { exit !ok }' "$report" || { echo "missing section: $section"; status=1; }
 done

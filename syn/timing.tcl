@@ -1,9 +1,22 @@
+# ACG_SIZED=1 under openroad: fix slew, capacitance and fanout by sizing and buffering first,
+# as the resize step of the flow would, but with no placement and so no wire load. setup repair
+# is left out, because it is slow on a unit with thousands of failing endpoints.
+set sized [expr { [info exists ::env(ACG_SIZED)] && $::env(ACG_SIZED) == 1 }]
+if { $sized } {
+  foreach lef $::env(ACG_LEFS) {
+    read_lef $lef
+  }
+}
 foreach lib $::env(ACG_LIBS) {
   read_liberty $lib
 }
 read_verilog $::env(ACG_NETLIST)
 link_design $::env(ACG_TOP)
 read_sdc $::env(ACG_SDC)
+if { $sized } {
+  source $::env(ACG_RC)
+  repair_design
+}
 
 # leaf cells and their area below a hierarchical instance
 proc leaf_stats { pattern } {
@@ -48,6 +61,16 @@ print_instances * 2
 puts "== worst setup slack"
 report_worst_slack -max -digits 1
 report_tns -digits 1
+set failing [find_timing_paths -path_delay max -slack_max 0 -group_path_count 100000 \
+  -endpoint_path_count 1]
+puts "failing endpoints [llength $failing]"
+set reg_paths [find_timing_paths -path_delay max -group_path_count 1 \
+  -from [all_registers -clock_pins] -to [all_registers -data_pins]]
+if { [llength $reg_paths] > 0 } {
+  puts [format "reg2reg slack %.1f" [get_property [lindex $reg_paths 0] slack]]
+} else {
+  puts "reg2reg slack none"
+}
 
 # one line per start and end register, bus bits folded
 proc bus_name { name } {
@@ -56,8 +79,20 @@ proc bus_name { name } {
   return $name
 }
 
+# cell outputs between start and end
+proc path_levels { path } {
+  set points [get_property $path points]
+  set levels 0
+  foreach point [lrange $points 1 end-1] {
+    if { [get_property [get_property $point pin] direction] == "output" } {
+      incr levels
+    }
+  }
+  return $levels
+}
+
 puts "== worst paths"
-puts [format "%9s  %-60s %s" slack startpoint endpoint]
+puts [format "%9s %6s  %-60s %s" slack levels startpoint endpoint]
 set seen [dict create]
 foreach path [find_timing_paths -path_delay max -group_path_count 10000 -endpoint_path_count 1 \
     -unique_paths_to_endpoint] {
@@ -67,7 +102,7 @@ foreach path [find_timing_paths -path_delay max -group_path_count 10000 -endpoin
     continue
   }
   dict set seen "$start $end" 1
-  puts [format "%9.1f  %-60s %s" [get_property $path slack] $start $end]
+  puts [format "%9.1f %6d  %-60s %s" [get_property $path slack] [path_levels $path] $start $end]
   if { [dict size $seen] >= 25 } {
     break
   }
@@ -75,3 +110,7 @@ foreach path [find_timing_paths -path_delay max -group_path_count 10000 -endpoin
 
 puts "== worst path detail"
 report_checks -path_delay max -group_path_count 3 -fields {fanout} -digits 1
+
+puts "== worst reg2reg path detail"
+report_checks -path_delay max -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+  -fields {fanout} -digits 1

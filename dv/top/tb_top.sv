@@ -37,6 +37,8 @@ module tb_top;
   // cycle count moves on the falling edge so every process sees one value per rising edge
   always @(negedge clk) cycle++;
 
+  `include "dv/top/acg_tb_tests_power.svh"
+
   for (genvar n = 0; n < 2; n++) begin : g_node
     logic s_awvalid;
     logic s_awready;
@@ -117,6 +119,7 @@ module tb_top;
     logic pcs_req;
     logic pcs_ack;
     logic [LANES-1:0] pcs_lanes;
+    logic pcs_stopped;
 
     logic apb_psel;
     logic apb_penable;
@@ -213,8 +216,8 @@ module tb_top;
         .i_tx_ready     (tx_ready),
         .o_tx_data      (tx_data),
         .o_tx_last      (tx_last),
-        .i_rx_valid     (rx_valid),
-        .i_rx_data      (rx_data),
+        .i_rx_valid     (rx_valid && !tap_drop[n]),
+        .i_rx_data      (rx_data ^ tap_flip[n]),
         .i_rx_last      (rx_last),
         .i_rx_fec_err   (rx_fec_err),
         .o_pcs_lane_mask(pcs_lane_mask),
@@ -334,10 +337,12 @@ module tb_top;
         .i_mask     (pcs_lane_mask),
         .i_peer_req (g_node[1-n].pcs_req),
         .i_peer_mask(g_node[1-n].pcs_lane_mask),
+        .i_peer_stopped(g_node[1-n].pcs_stopped),
         .i_tx_valid (tx_valid),
         .i_tx_last  (tx_last),
         .o_tx_ready (tx_ready),
         .o_ack      (pcs_ack),
+        .o_stopped  (pcs_stopped),
         .o_lanes    (pcs_lanes)
     );
 
@@ -373,8 +378,8 @@ module tb_top;
     ) u_mon_rx (
         .i_clk    (clk),
         .i_rst_n  (rst_n[1-n]),
-        .i_valid  (rx_valid),
-        .i_data   (rx_data),
+        .i_valid  (rx_valid && !tap_drop[n]),
+        .i_data   (rx_data ^ tap_flip[n]),
         .i_last   (rx_last),
         .i_fec_err(rx_fec_err)
     );
@@ -395,7 +400,9 @@ module tb_top;
         foreach (u_mon_rx.returned[c]) u_mon_rx.returned[c] = '0;
         u_mon_rx.grant_known = 0;
       end
-      if (u_mon_rx.grant_known && rst_n[n] && rst_n[1-n]) begin
+      // only while what was sent and what came back belong to one link session
+      if (u_mon_rx.grant_known && rst_n[n] && rst_n[1-n] && u_mon_tx.session == u_mon_rx.session)
+      begin
         for (int c = 0; c < NUM_CREDITS; c++) begin
           logic [CREDIT_W-1:0] in_use;
           in_use = CREDIT_W'(u_mon_tx.used[c]) - u_mon_rx.returned[c];
@@ -580,11 +587,12 @@ module tb_top;
     bit error;
     allowed = 0;
     if (node == 0 && g_node[0].u_chan.flits_truncated + g_node[0].u_chan.flits_flipped +
-        g_node[0].u_chan.flits_fec != 0)
+        g_node[0].u_chan.flits_fec + g_node[1].u_mon_tx.flits_cut != 0)
       allowed = 32'h1;
     if (node == 1 && g_node[1].u_chan.flits_truncated + g_node[1].u_chan.flits_flipped +
-        g_node[1].u_chan.flits_fec != 0)
+        g_node[1].u_chan.flits_fec + g_node[0].u_mon_tx.flits_cut != 0)
       allowed = 32'h1;
+    allowed |= irq_allowed[node];
     apb_access(node, 1'b0, REG_IRQ_STATUS, '0, status, error);
     tb_check((status & ~allowed) == 0 && !error,
              $sformatf("node %0d IRQ_STATUS %h at the end", node, status));
@@ -657,6 +665,7 @@ module tb_top;
       g_node[N].u_mgr.short_only = plusarg_int("short", 0); \
       g_node[N].u_mem.latency_min = plusarg_int("mem_lat_min", 10); \
       g_node[N].u_mem.latency_max = plusarg_int("mem_lat_max", 60); \
+      g_node[N].u_mem.class_step = plusarg_int("mem_class_step", 0); \
       g_node[N].u_mem.ready_pct = plusarg_int("mem_ready", 80); \
       g_node[N].u_mem.valid_pct = plusarg_int("mem_valid", 80); \
       g_node[N].u_mem.exclusive_enable = plusarg_int("excl", 1) != 0; \
@@ -1031,6 +1040,8 @@ module tb_top;
                                            per_cycle));
   endtask
 
+  `include "dv/top/acg_tb_tests_link.svh"
+
   // occupancy seen at the ports
   int unsigned max_requests_open[2];
   longint unsigned credit_in_use_max[2][NUM_CREDITS];
@@ -1196,6 +1207,13 @@ module tb_top;
 
     case (test_name)
       "smoke": test_smoke();
+      "seq_wrap", "credit_loss", "credit_loss_payload", "tag_timeout", "compare_race",
+          "compare_race_noexcl", "timeout_during_replay", "reset_alone_a", "reset_alone_b",
+          "peer_reset_init_loss", "single_loss", "bandwidth_far", "malformed_kind",
+          "malformed_gap", "malformed_header", "malformed_read", "malformed_no_timeout",
+          "malformed_wready", "malformed_link_kind", "straddle_reset", "soak_1", "soak_2",
+          "soak_3", "fixed_overlap":
+      run_link_test(test_name);
       "random", "flood", "link_errors": traffic_both(plusarg_int("traffic", 600));
       "atomics", "atomics_noexcl": test_atomics();
       "decerr": test_decerr();
@@ -1203,6 +1221,9 @@ module tb_top;
       "reset": test_reset();
       "latency": test_latency();
       "bandwidth": test_bandwidth();
+      "width_change", "power", "width_collision", "width_agree_lost", "idle_wake", "idle_race",
+          "width_replay", "width_last_ack", "width_peer_reset":
+      run_power_test();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

@@ -52,7 +52,7 @@ package acg_pkg;
   // storage sizes
   localparam int unsigned ROB_GRANULES = 256;
   localparam int unsigned ROB_GRANULE_W = $clog2(ROB_GRANULES);
-  localparam int unsigned IBC_HDR_ENTRIES = 128;
+  localparam int unsigned IBC_HDR_ENTRIES = 512;
   localparam int unsigned IBC_HDR_W = $clog2(IBC_HDR_ENTRIES);
   localparam int unsigned IBC_GRANULES = 128;
   localparam int unsigned IBC_GRANULE_W = $clog2(IBC_GRANULES);
@@ -83,7 +83,7 @@ package acg_pkg;
   localparam int unsigned HOLD_GRANULE_LIMIT = 128;
 
   // local manager ids
-  localparam logic [M_ID_W-1:0] MID_READ = 8'h00;
+  localparam logic [M_ID_W-1:0] MID_READ_BASE = 8'h00;
   localparam logic [M_ID_W-1:0] MID_WRITE_BASE = 8'h40;
   localparam logic [M_ID_W-1:0] MID_ATOMIC_BASE = 8'h80;
   localparam int unsigned ATOMIC_POOL = 8;
@@ -250,6 +250,28 @@ package acg_pkg;
   } slot_info_t;
 
   typedef slot_info_t [PAY_SLOTS-1:0] slot_info_vec_t;
+
+  // causes of a malformed flit, in the first-error log
+  typedef enum logic [3:0] {
+    CAUSE_NONE          = 4'd0,
+    CAUSE_SLOT_KIND     = 4'd1,
+    CAUSE_ORPHAN_DATA   = 4'd2,
+    CAUSE_EMPTY_IN_TXN  = 4'd3,
+    CAUSE_HEADER_IN_TXN = 4'd4,
+    CAUSE_SECOND_HEADER = 4'd5,
+    CAUSE_BAD_HEADER    = 4'd6,
+    CAUSE_LINK_HEADER   = 4'd7
+  } err_cause_e;
+
+  localparam int unsigned FLIT_SLOT_W = 4;
+
+  // one malformed-flit report: the cause, the flit slot (0 for the link header) and its bytes
+  typedef struct packed {
+    logic                   valid;
+    err_cause_e             cause;
+    logic [FLIT_SLOT_W-1:0] slot;
+    logic [SLOT_W-1:0]      data;
+  } err_report_t;
 
   // outbound piece registered with the reorder unit at tag allocation
   typedef struct packed {

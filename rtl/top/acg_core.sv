@@ -160,6 +160,8 @@ module acg_core
   pm_fields_t pm_tx;
   pm_fields_t pm_rx;
   logic pm_rx_valid;
+  logic pm_rx_init;
+  logic pm_sent;
 
   // request queue
   logic req_valid;
@@ -202,7 +204,8 @@ module acg_core
   txn_hdr_t rsp_hdr;
   slot_info_vec_t rsp_info;
   logic [PAY_W-1:0] rx_slots;
-  logic malformed;
+  err_report_t rx_error;
+  err_report_t link_error;
 
   // credits
   logic credit_req_hdr;
@@ -442,7 +445,7 @@ module acg_core
       .i_credit_rsp_data(credit_rsp_data),
       .o_credit_cum     (own_credit_cum),
       .i_link_reset     (link_reset),
-      .o_malformed      (malformed)
+      .o_error          (rx_error)
   );
 
   acg_dll u_dll (
@@ -473,10 +476,14 @@ module acg_core
       .i_pay_hold     (pay_hold),
       .o_pay_stopped  (pay_stopped),
       .i_pm_tx        (pm_tx),
+      .o_pm_sent      (pm_sent),
       .o_pm_rx_valid  (pm_rx_valid),
+      .o_pm_rx_init   (pm_rx_init),
       .o_pm_rx        (pm_rx),
       .o_tx_quiet     (tx_quiet),
       .i_store_busy   (ibc_store_busy),
+      .i_rx_error     (rx_error),
+      .o_error        (link_error),
       .i_cfg          (cfg),
       .o_events       (dll_events)
   );
@@ -485,6 +492,7 @@ module acg_core
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_link_enable  (cfg.link_enable),
+      .i_link_up      (link_up),
       .i_cfg          (cfg.pm),
       .o_pcs_lane_mask(o_pcs_lane_mask),
       .o_pcs_req      (pcs_req_int),
@@ -493,12 +501,15 @@ module acg_core
       .o_pay_hold     (pay_hold),
       .i_pay_stopped  (pay_stopped),
       .o_pm_tx        (pm_tx),
+      .i_pm_sent      (pm_sent),
       .i_pm_rx_valid  (pm_rx_valid),
+      .i_pm_rx_init   (pm_rx_init),
       .i_pm_rx        (pm_rx),
-      .i_tx_beat      (o_tx_valid && i_tx_ready),
-      .i_rx_beat      (i_rx_valid),
-      .i_backlog      (backlog),
       .i_tx_quiet     (tx_quiet),
+      .i_tx_valid     (o_tx_valid),
+      .i_tx_ready     (i_tx_ready),
+      .i_rx_valid     (i_rx_valid),
+      .i_backlog      (backlog),
       .o_width        (width)
   );
 
@@ -509,7 +520,7 @@ module acg_core
     events.late_response = rob_late_rsp;
     events.decerr_tx = ibc_decerr || ore_decerr;
     events.slverr_tx = ibc_slverr;
-    events.malformed = dll_events.malformed || malformed;
+    events.malformed = dll_events.malformed;
     events.hold_excess = ibc_hold_excess;
   end
 
@@ -532,6 +543,7 @@ module acg_core
       .o_dst_limit  (dst_limit),
       .o_hold_limit (hold_limit),
       .i_events     (events),
+      .i_error      (link_error),
       .i_width      (width),
       .i_link_up    (link_up),
       .i_lanes_up   (lanes_up),
