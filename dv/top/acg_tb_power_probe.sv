@@ -186,7 +186,7 @@ bind acg_csr acg_tb_power_probe_site #(
     .BITS ($bits(err_data_r) == 128 ? 128 : 0)
 ) u_power_probe_17 (
     .i_clk(i_clk),
-    .i_enable((((i_rst_n) && ((((i_error >> 32'h88) & {1{1'b1}}) & (err_clear | (4'h0 == err_cause_r))))) || ((i_rst_n) && (!((((i_error >> 32'h88) & {1{1'b1}}) & (err_clear | (4'h0 == err_cause_r))))) && (err_clear))) != 0)
+    .i_enable((((i_rst_n) && ((((malformed_report >> 32'h88) & {1{1'b1}}) & (err_clear | (4'h0 == err_cause_r))))) || ((i_rst_n) && (!((((malformed_report >> 32'h88) & {1{1'b1}}) & (err_clear | (4'h0 == err_cause_r))))) && (err_clear))) != 0)
 );
 
 bind acg_ore_wbuf acg_tb_power_probe_site #(

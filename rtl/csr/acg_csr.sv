@@ -23,7 +23,8 @@ module acg_csr
     output dst_limit_t  [  NUM_NODES-1:0]              o_dst_limit,
     output hold_limit_t [NUM_SOURCES-1:0]              o_hold_limit,
     input  csr_event_t                                 i_events,
-    input  err_report_t                                i_error,
+    input  err_report_vec_t                            i_err,
+    input  logic        [NUM_SOURCES-1:0]              i_admit_stall,
     input  width_e                                     i_width,
     input  logic                                       i_link_up,
     input  logic                                       i_lanes_up,
@@ -159,6 +160,7 @@ module acg_csr
   logic        [  ERR_WORDS-1:0][ APB_DATA_W-1:0]                 err_data_r;
   logic                                                           err_clear;
   logic                                                           in_err_data;
+  err_report_t                                                    malformed_report;
   dst_limit_t  [  NUM_NODES-1:0]                                  dst_limit_r;
   hold_limit_t [NUM_SOURCES-1:0]                                  hold_limit_r;
 
@@ -286,6 +288,7 @@ module acg_csr
 
   // First-error log, emptied by any write to ERR_INFO. A report in the cycle of that write
   // starts the new log.
+  assign malformed_report = i_err[ERR_MALFORMED];
   assign in_err_data = (word_addr >= ADDR_ERR_DATA) &&
       (word_addr < ADDR_ERR_DATA + APB_ADDR_W'(4 * ERR_WORDS));
   assign err_clear = write_access && (word_addr == ADDR_ERR_INFO);
@@ -297,17 +300,17 @@ module acg_csr
       err_count_r <= '0;
       err_data_r  <= '0;
     end else begin
-      if (i_error.valid && (err_clear || (err_cause_r == CAUSE_NONE))) begin
-        err_cause_r <= i_error.cause;
-        err_slot_r  <= i_error.slot;
-        err_data_r  <= i_error.data;
+      if (malformed_report.valid && (err_clear || (err_cause_r == CAUSE_NONE))) begin
+        err_cause_r <= err_cause_e'(malformed_report.cause);
+        err_slot_r  <= malformed_report.slot;
+        err_data_r  <= malformed_report.data;
       end else if (err_clear) begin
         err_cause_r <= CAUSE_NONE;
         err_slot_r  <= '0;
         err_data_r  <= '0;
       end
-      if (err_clear) err_count_r <= ERR_COUNT_W'(i_error.valid);
-      else if (i_error.valid && (err_count_r != '1)) err_count_r <= err_count_r + 1'b1;
+      if (err_clear) err_count_r <= ERR_COUNT_W'(malformed_report.valid);
+      else if (malformed_report.valid && (err_count_r != '1)) err_count_r <= err_count_r + 1'b1;
     end
   end
 
@@ -466,6 +469,14 @@ module acg_csr
     i_events.replay,
     i_events.decerr_tx,
     i_events.slverr_tx,
+    i_events.nak_rx,
+    i_events.replay_limit,
+    i_events.width_change,
+    i_events.rsp_dropped,
+    i_events.credit_overflow,
+    i_events.axi_protocol,
+    i_err,
+    i_admit_stall,
     i_apb_paddr[1:0]
   };
 

@@ -264,14 +264,35 @@ package acg_pkg;
   } err_cause_e;
 
   localparam int unsigned FLIT_SLOT_W = 4;
+  localparam int unsigned ERR_CAUSE_W = 4;
 
-  // one malformed-flit report: the cause, the flit slot (0 for the link header) and its bytes
+  // One error report: a cause whose codes belong to its log class (err_cause_e for malformed
+  // flits), a slot or index, and the failing header's 16 bytes.
   typedef struct packed {
     logic                   valid;
-    err_cause_e             cause;
+    logic [ERR_CAUSE_W-1:0] cause;
     logic [FLIT_SLOT_W-1:0] slot;
     logic [SLOT_W-1:0]      data;
   } err_report_t;
+
+  // error log classes, one first-error log each
+  typedef enum logic [3:0] {
+    ERR_MALFORMED       = 4'd0,
+    ERR_CRC             = 4'd1,
+    ERR_NAK             = 4'd2,
+    ERR_REPLAY_LIMIT    = 4'd3,
+    ERR_LINK_DOWN       = 4'd4,
+    ERR_TIMEOUT         = 4'd5,
+    ERR_LATE_RSP        = 4'd6,
+    ERR_DECERR          = 4'd7,
+    ERR_SLVERR          = 4'd8,
+    ERR_CREDIT_OVERFLOW = 4'd9,
+    ERR_AXI_PROTOCOL    = 4'd10
+  } err_class_e;
+
+  localparam int unsigned NUM_ERR_CLASSES = 11;
+
+  typedef err_report_t [NUM_ERR_CLASSES-1:0] err_report_vec_t;
 
   // outbound piece registered with the reorder unit at tag allocation
   typedef struct packed {
@@ -356,6 +377,12 @@ package acg_pkg;
     logic slverr_tx;
     logic malformed;
     logic hold_excess;
+    logic nak_rx;
+    logic replay_limit;
+    logic width_change;
+    logic rsp_dropped;
+    logic credit_overflow;
+    logic axi_protocol;
   } csr_event_t;
 
   function automatic logic [SLOT_KIND_W-1:0] slot_kind(input logic [SLOT_MAP_W-1:0] map,

@@ -227,6 +227,10 @@ module acg_core
   logic ibc_store_busy;
   logic ibc_hold_excess;
 
+  // error logs and admission stalls
+  err_report_vec_t err_reports;
+  logic [NUM_SOURCES-1:0] admit_stall;
+
   // subordinate ids are carried at full width inside
   logic [AXI_ID_MAX_W-1:0] s_bid;
   logic [AXI_ID_MAX_W-1:0] s_rid;
@@ -524,6 +528,13 @@ module acg_core
     events.hold_excess = ibc_hold_excess;
   end
 
+  always_comb begin
+    err_reports = '0;
+    err_reports[ERR_MALFORMED] = link_error;
+  end
+
+  assign admit_stall = '0;
+
   acg_csr u_csr (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -543,7 +554,8 @@ module acg_core
       .o_dst_limit  (dst_limit),
       .o_hold_limit (hold_limit),
       .i_events     (events),
-      .i_error      (link_error),
+      .i_err        (err_reports),
+      .i_admit_stall(admit_stall),
       .i_width      (width),
       .i_link_up    (link_up),
       .i_lanes_up   (lanes_up),

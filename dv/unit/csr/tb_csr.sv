@@ -43,6 +43,12 @@ module tb_csr;
   hold_limit_t [NUM_SOURCES-1:0] hold_limit;
   csr_event_t events = '0;
   err_report_t error_in = '0;
+  err_report_vec_t err_in;
+
+  always_comb begin
+    err_in = '0;
+    err_in[ERR_MALFORMED] = error_in;
+  end
   width_e width = WIDTH_IDLE;
   logic link_up = 1'b0;
   logic lanes_up = 1'b0;
@@ -87,7 +93,8 @@ module tb_csr;
       .o_dst_limit  (dst_limit),
       .o_hold_limit (hold_limit),
       .i_events     (events),
-      .i_error      (error_in),
+      .i_err        (err_in),
+      .i_admit_stall('0),
       .i_width      (width),
       .i_link_up    (link_up),
       .i_lanes_up   (lanes_up),
