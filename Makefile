@@ -2,7 +2,7 @@ SHELL := /bin/bash
 BUILD ?= build
 UNIT_TBS := $(sort $(wildcard dv/unit/*))
 TOP_TB := dv/top
-LINT_TOPS := acg_link_endpoint
+LINT_TOPS := acg_link_endpoint acg_link_completer
 export TMPDIR := /tmp
 
 .PHONY: all ci lint test elab model synth synth-units synth-hier mutants format clean
@@ -11,14 +11,21 @@ all: ci
 
 ci: lint elab test mutants
 
+# each shipped build: the full endpoint and the completer-only variant
 lint:
-	verilator --lint-only -Wall rtl/lint_waivers.vlt -f rtl/endpoint.f --top-module acg_link_endpoint
-	verilator --lint-only -Wall -DACG_MACROS rtl/lint_waivers.vlt syn/macros_bb.v -f rtl/endpoint.f --top-module acg_link_endpoint
-	slang --quiet -Werror -f rtl/endpoint.f --top acg_link_endpoint
+	@set -e; for top in $(LINT_TOPS); do \
+	  flist=rtl/$${top#acg_link_}.f; \
+	  echo "lint $$top"; \
+	  verilator --lint-only -Wall rtl/lint_waivers.vlt -f $$flist --top-module $$top; \
+	  verilator --lint-only -Wall -DACG_MACROS rtl/lint_waivers.vlt syn/macros_bb.v -f $$flist --top-module $$top; \
+	  slang --quiet -Werror -f $$flist --top $$top; \
+	done
 
 elab:
-	mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/yosys.log -c scripts/elab.tcl
+	@set -e; mkdir -p $(BUILD)/elab; for top in $(LINT_TOPS); do \
+	  echo "elab $$top"; \
+	  ELAB_TOP=$$top ELAB_FILES=rtl/$${top#acg_link_}.f yosys -q -l $(BUILD)/elab/$$top.log -c scripts/elab.tcl; \
+	done
 
 test:
 	@fail=0; for tb in $(UNIT_TBS) $(TOP_TB); do \

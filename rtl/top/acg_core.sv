@@ -4,108 +4,108 @@ module acg_core
     parameter int unsigned ID_W = 8,
     parameter bit REQUESTER = 1'b1
 ) (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
     // axi subordinate
-    input  logic                  i_s_awvalid,
-    output logic                  o_s_awready,
-    input  logic [ID_W-1:0]       i_s_awid,
-    input  logic [ADDR_W-1:0]     i_s_awaddr,
-    input  logic [AXI_LEN_W-1:0]  i_s_awlen,
-    input  logic [AXI_SIZE_W-1:0] i_s_awsize,
+    input  logic                   i_s_awvalid,
+    output logic                   o_s_awready,
+    input  logic [       ID_W-1:0] i_s_awid,
+    input  logic [     ADDR_W-1:0] i_s_awaddr,
+    input  logic [  AXI_LEN_W-1:0] i_s_awlen,
+    input  logic [ AXI_SIZE_W-1:0] i_s_awsize,
     input  logic [AXI_BURST_W-1:0] i_s_awburst,
-    input  logic [AXI_ATOP_W-1:0] i_s_awatop,
-    input  logic                  i_s_wvalid,
-    output logic                  o_s_wready,
-    input  logic [AXI_DATA_W-1:0] i_s_wdata,
-    input  logic [AXI_STRB_W-1:0] i_s_wstrb,
-    input  logic                  i_s_wlast,
-    output logic                  o_s_bvalid,
-    input  logic                  i_s_bready,
-    output logic [ID_W-1:0]       o_s_bid,
-    output logic [AXI_RESP_W-1:0] o_s_bresp,
-    input  logic                  i_s_arvalid,
-    output logic                  o_s_arready,
-    input  logic [ID_W-1:0]       i_s_arid,
-    input  logic [ADDR_W-1:0]     i_s_araddr,
-    input  logic [AXI_LEN_W-1:0]  i_s_arlen,
-    input  logic [AXI_SIZE_W-1:0] i_s_arsize,
+    input  logic [ AXI_ATOP_W-1:0] i_s_awatop,
+    input  logic                   i_s_wvalid,
+    output logic                   o_s_wready,
+    input  logic [ AXI_DATA_W-1:0] i_s_wdata,
+    input  logic [ AXI_STRB_W-1:0] i_s_wstrb,
+    input  logic                   i_s_wlast,
+    output logic                   o_s_bvalid,
+    input  logic                   i_s_bready,
+    output logic [       ID_W-1:0] o_s_bid,
+    output logic [ AXI_RESP_W-1:0] o_s_bresp,
+    input  logic                   i_s_arvalid,
+    output logic                   o_s_arready,
+    input  logic [       ID_W-1:0] i_s_arid,
+    input  logic [     ADDR_W-1:0] i_s_araddr,
+    input  logic [  AXI_LEN_W-1:0] i_s_arlen,
+    input  logic [ AXI_SIZE_W-1:0] i_s_arsize,
     input  logic [AXI_BURST_W-1:0] i_s_arburst,
-    output logic                  o_s_rvalid,
-    input  logic                  i_s_rready,
-    output logic [ID_W-1:0]       o_s_rid,
-    output logic [AXI_DATA_W-1:0] o_s_rdata,
-    output logic [AXI_RESP_W-1:0] o_s_rresp,
-    output logic                  o_s_rlast,
+    output logic                   o_s_rvalid,
+    input  logic                   i_s_rready,
+    output logic [       ID_W-1:0] o_s_rid,
+    output logic [ AXI_DATA_W-1:0] o_s_rdata,
+    output logic [ AXI_RESP_W-1:0] o_s_rresp,
+    output logic                   o_s_rlast,
 
     // axi manager
-    output logic                  o_m_awvalid,
-    input  logic                  i_m_awready,
-    output logic [M_ID_W-1:0]     o_m_awid,
-    output logic [ADDR_W-1:0]     o_m_awaddr,
-    output logic [AXI_LEN_W-1:0]  o_m_awlen,
-    output logic [AXI_SIZE_W-1:0] o_m_awsize,
+    output logic                   o_m_awvalid,
+    input  logic                   i_m_awready,
+    output logic [     M_ID_W-1:0] o_m_awid,
+    output logic [     ADDR_W-1:0] o_m_awaddr,
+    output logic [  AXI_LEN_W-1:0] o_m_awlen,
+    output logic [ AXI_SIZE_W-1:0] o_m_awsize,
     output logic [AXI_BURST_W-1:0] o_m_awburst,
-    output logic                  o_m_awlock,
+    output logic                   o_m_awlock,
     output logic [AXI_CACHE_W-1:0] o_m_awcache,
-    output logic [AXI_PROT_W-1:0] o_m_awprot,
-    output logic                  o_m_wvalid,
-    input  logic                  i_m_wready,
-    output logic [AXI_DATA_W-1:0] o_m_wdata,
-    output logic [AXI_STRB_W-1:0] o_m_wstrb,
-    output logic                  o_m_wlast,
-    input  logic                  i_m_bvalid,
-    output logic                  o_m_bready,
-    input  logic [M_ID_W-1:0]     i_m_bid,
-    input  logic [AXI_RESP_W-1:0] i_m_bresp,
-    output logic                  o_m_arvalid,
-    input  logic                  i_m_arready,
-    output logic [M_ID_W-1:0]     o_m_arid,
-    output logic [ADDR_W-1:0]     o_m_araddr,
-    output logic [AXI_LEN_W-1:0]  o_m_arlen,
-    output logic [AXI_SIZE_W-1:0] o_m_arsize,
+    output logic [ AXI_PROT_W-1:0] o_m_awprot,
+    output logic                   o_m_wvalid,
+    input  logic                   i_m_wready,
+    output logic [ AXI_DATA_W-1:0] o_m_wdata,
+    output logic [ AXI_STRB_W-1:0] o_m_wstrb,
+    output logic                   o_m_wlast,
+    input  logic                   i_m_bvalid,
+    output logic                   o_m_bready,
+    input  logic [     M_ID_W-1:0] i_m_bid,
+    input  logic [ AXI_RESP_W-1:0] i_m_bresp,
+    output logic                   o_m_arvalid,
+    input  logic                   i_m_arready,
+    output logic [     M_ID_W-1:0] o_m_arid,
+    output logic [     ADDR_W-1:0] o_m_araddr,
+    output logic [  AXI_LEN_W-1:0] o_m_arlen,
+    output logic [ AXI_SIZE_W-1:0] o_m_arsize,
     output logic [AXI_BURST_W-1:0] o_m_arburst,
-    output logic                  o_m_arlock,
+    output logic                   o_m_arlock,
     output logic [AXI_CACHE_W-1:0] o_m_arcache,
-    output logic [AXI_PROT_W-1:0] o_m_arprot,
-    input  logic                  i_m_rvalid,
-    output logic                  o_m_rready,
-    input  logic [M_ID_W-1:0]     i_m_rid,
-    input  logic [AXI_DATA_W-1:0] i_m_rdata,
-    input  logic [AXI_RESP_W-1:0] i_m_rresp,
-    input  logic                  i_m_rlast,
+    output logic [ AXI_PROT_W-1:0] o_m_arprot,
+    input  logic                   i_m_rvalid,
+    output logic                   o_m_rready,
+    input  logic [     M_ID_W-1:0] i_m_rid,
+    input  logic [ AXI_DATA_W-1:0] i_m_rdata,
+    input  logic [ AXI_RESP_W-1:0] i_m_rresp,
+    input  logic                   i_m_rlast,
 
     // flit transmit
-    output logic                  o_tx_valid,
-    input  logic                  i_tx_ready,
-    output logic [BEAT_W-1:0]     o_tx_data,
-    output logic                  o_tx_last,
+    output logic              o_tx_valid,
+    input  logic              i_tx_ready,
+    output logic [BEAT_W-1:0] o_tx_data,
+    output logic              o_tx_last,
 
     // flit receive
-    input  logic                  i_rx_valid,
-    input  logic [BEAT_W-1:0]     i_rx_data,
-    input  logic                  i_rx_last,
-    input  logic                  i_rx_fec_err,
+    input logic              i_rx_valid,
+    input logic [BEAT_W-1:0] i_rx_data,
+    input logic              i_rx_last,
+    input logic              i_rx_fec_err,
 
     // pcs lane control
-    output logic [LANES-1:0]      o_pcs_lane_mask,
-    output logic                  o_pcs_req,
-    input  logic                  i_pcs_ack,
+    output logic [LANES-1:0] o_pcs_lane_mask,
+    output logic             o_pcs_req,
+    input  logic             i_pcs_ack,
 
     // apb
-    input  logic                  i_apb_psel,
-    input  logic                  i_apb_penable,
-    input  logic                  i_apb_pwrite,
-    input  logic [11:0]           i_apb_paddr,
-    input  logic [31:0]           i_apb_pwdata,
-    input  logic [3:0]            i_apb_pstrb,
-    input  logic [2:0]            i_apb_pprot,
-    output logic [31:0]           o_apb_prdata,
-    output logic                  o_apb_pready,
-    output logic                  o_apb_pslverr,
+    input  logic        i_apb_psel,
+    input  logic        i_apb_penable,
+    input  logic        i_apb_pwrite,
+    input  logic [11:0] i_apb_paddr,
+    input  logic [31:0] i_apb_pwdata,
+    input  logic [ 3:0] i_apb_pstrb,
+    input  logic [ 2:0] i_apb_pprot,
+    output logic [31:0] o_apb_prdata,
+    output logic        o_apb_pready,
+    output logic        o_apb_pslverr,
 
-    output logic                  o_irq
+    output logic o_irq
 );
 
   // handshake outputs held low during reset
@@ -124,20 +124,20 @@ module acg_core
   logic apb_pready_int;
   logic irq_int;
 
-  assign o_s_awready = s_awready_int && i_rst_n;
-  assign o_s_wready = s_wready_int && i_rst_n;
-  assign o_s_arready = s_arready_int && i_rst_n;
-  assign o_s_rvalid = s_rvalid_int && i_rst_n;
-  assign o_s_bvalid = s_bvalid_int && i_rst_n;
-  assign o_m_awvalid = m_awvalid_int && i_rst_n;
-  assign o_m_wvalid = m_wvalid_int && i_rst_n;
-  assign o_m_bready = m_bready_int && i_rst_n;
-  assign o_m_arvalid = m_arvalid_int && i_rst_n;
-  assign o_m_rready = m_rready_int && i_rst_n;
-  assign o_tx_valid = tx_valid_int && i_rst_n;
-  assign o_pcs_req = pcs_req_int && i_rst_n;
+  assign o_s_awready  = s_awready_int && i_rst_n;
+  assign o_s_wready   = s_wready_int && i_rst_n;
+  assign o_s_arready  = s_arready_int && i_rst_n;
+  assign o_s_rvalid   = s_rvalid_int && i_rst_n;
+  assign o_s_bvalid   = s_bvalid_int && i_rst_n;
+  assign o_m_awvalid  = m_awvalid_int && i_rst_n;
+  assign o_m_wvalid   = m_wvalid_int && i_rst_n;
+  assign o_m_bready   = m_bready_int && i_rst_n;
+  assign o_m_arvalid  = m_arvalid_int && i_rst_n;
+  assign o_m_rready   = m_rready_int && i_rst_n;
+  assign o_tx_valid   = tx_valid_int && i_rst_n;
+  assign o_pcs_req    = pcs_req_int && i_rst_n;
   assign o_apb_pready = apb_pready_int && i_rst_n;
-  assign o_irq = irq_int && i_rst_n;
+  assign o_irq        = irq_int && i_rst_n;
 
   // register block outputs
   csr_cfg_t cfg;
@@ -172,19 +172,6 @@ module acg_core
   logic rsp_valid;
   logic rsp_ready;
   txn_t rsp_txn;
-
-  // tag allocation
-  logic tag_valid;
-  logic [TAG_W-1:0] tag;
-  logic [GEN_W-1:0] tag_gen;
-  logic granule_valid;
-  logic [ROB_GRANULE_W-1:0] granule;
-  logic alloc_valid;
-  alloc_t alloc;
-  logic release_valid;
-  logic [TAG_W-1:0] release_tag;
-  logic [NODE_W-1:0] release_dst;
-  logic release_write;
 
   // packer to link layer
   logic pay_valid;
@@ -226,16 +213,31 @@ module acg_core
   logic ibc_slverr;
   logic ibc_store_busy;
   logic ibc_hold_excess;
+  logic rsp_dropped;
 
   // error logs and admission stalls
   err_report_vec_t err_reports;
   logic [NUM_SOURCES-1:0] admit_stall;
 
-  // subordinate ids are carried at full width inside
-  logic [AXI_ID_MAX_W-1:0] s_bid;
-  logic [AXI_ID_MAX_W-1:0] s_rid;
 
   if (REQUESTER) begin : g_requester
+    // tag allocation
+    logic tag_valid;
+    logic [TAG_W-1:0] tag;
+    logic [GEN_W-1:0] tag_gen;
+    logic granule_valid;
+    logic [ROB_GRANULE_W-1:0] granule;
+    logic alloc_valid;
+    alloc_t alloc;
+    logic release_valid;
+    logic [TAG_W-1:0] release_tag;
+    logic [NODE_W-1:0] release_dst;
+    logic release_write;
+
+    // subordinate ids are carried at full width inside
+    logic [AXI_ID_MAX_W-1:0] s_bid;
+    logic [AXI_ID_MAX_W-1:0] s_rid;
+
     acg_ore u_ore (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
@@ -315,40 +317,62 @@ module acg_core
         .o_release_dst    (release_dst),
         .o_release_write  (release_write)
     );
+
+    assign rsp_dropped = 1'b0;
+    assign o_s_rid     = ID_W'(s_rid);
+    assign o_s_bid     = ID_W'(s_bid);
   end else begin : g_no_requester
-    assign s_awready_int = 1'b0;
-    assign s_wready_int = 1'b0;
-    assign s_arready_int = 1'b0;
-    assign s_rvalid_int = 1'b0;
-    assign o_s_rdata = '0;
-    assign o_s_rresp = '0;
-    assign o_s_rlast = 1'b0;
-    assign s_bvalid_int = 1'b0;
-    assign o_s_bresp = '0;
-    assign s_rid = '0;
-    assign s_bid = '0;
-    assign req_valid = 1'b0;
-    assign req_txn = '0;
-    assign tag_valid = 1'b0;
-    assign tag = '0;
-    assign tag_gen = '0;
-    assign granule_valid = 1'b0;
-    assign granule = '0;
-    assign alloc_valid = 1'b0;
-    assign alloc = '0;
-    assign ore_decerr = 1'b0;
-    assign rob_timeout = 1'b0;
-    assign rob_late_rsp = 1'b0;
-    assign release_valid = 1'b0;
-    assign release_tag = '0;
-    assign release_dst = '0;
-    assign release_write = 1'b0;
-    assign credit_rsp_hdr = rsp_hdr_valid;
+    assign s_awready_int   = 1'b0;
+    assign s_wready_int    = 1'b0;
+    assign s_arready_int   = 1'b0;
+    assign s_rvalid_int    = 1'b0;
+    assign o_s_rdata       = '0;
+    assign o_s_rresp       = '0;
+    assign o_s_rlast       = 1'b0;
+    assign s_bvalid_int    = 1'b0;
+    assign o_s_bresp       = '0;
+    assign o_s_rid         = '0;
+    assign o_s_bid         = '0;
+    assign req_valid       = 1'b0;
+    assign req_txn         = '0;
+    assign ore_decerr      = 1'b0;
+    assign rob_timeout     = 1'b0;
+    assign rob_late_rsp    = 1'b0;
+    // a response has no tag here, so it is dropped and counted and its credits returned
+    assign rsp_dropped     = rsp_hdr_valid;
+    assign credit_rsp_hdr  = rsp_hdr_valid;
     assign credit_rsp_data = rsp_hdr_valid && rsp_hdr.has_data;
+
+    // no subordinate port behind this core
+    logic unused_subordinate;
+    assign unused_subordinate = ^{
+      i_s_awvalid,
+      i_s_awid,
+      i_s_awaddr,
+      i_s_awlen,
+      i_s_awsize,
+      i_s_awburst,
+      i_s_awatop,
+      i_s_wvalid,
+      i_s_wdata,
+      i_s_wstrb,
+      i_s_wlast,
+      i_s_bready,
+      i_s_arvalid,
+      i_s_arid,
+      i_s_araddr,
+      i_s_arlen,
+      i_s_arsize,
+      i_s_arburst,
+      i_s_rready,
+      dst_limit,
+      windows,
+      req_ready,
+      rsp_hdr,
+      rsp_info
+    };
   end
 
-  assign o_s_rid = ID_W'(s_rid);
-  assign o_s_bid = ID_W'(s_bid);
 
   acg_ibc u_ibc (
       .i_clk               (i_clk),
@@ -519,17 +543,18 @@ module acg_core
 
   // unit event pulses into the counters
   always_comb begin
-    events = dll_events;
-    events.tag_timeout = rob_timeout;
+    events               = dll_events;
+    events.tag_timeout   = rob_timeout;
     events.late_response = rob_late_rsp;
-    events.decerr_tx = ibc_decerr || ore_decerr;
-    events.slverr_tx = ibc_slverr;
-    events.malformed = dll_events.malformed;
-    events.hold_excess = ibc_hold_excess;
+    events.decerr_tx     = ibc_decerr || ore_decerr;
+    events.slverr_tx     = ibc_slverr;
+    events.malformed     = dll_events.malformed;
+    events.hold_excess   = ibc_hold_excess;
+    events.rsp_dropped   = rsp_dropped;
   end
 
   always_comb begin
-    err_reports = '0;
+    err_reports                = '0;
     err_reports[ERR_MALFORMED] = link_error;
   end
 
