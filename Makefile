@@ -1,7 +1,7 @@
 SHELL := /bin/bash
 BUILD ?= build
 UNIT_TBS := $(sort $(wildcard dv/unit/*))
-TOP_TB := dv/top
+TOP_TB := dv/top dv/top_completer
 LINT_TOPS := acg_link_endpoint acg_link_completer
 export TMPDIR := /tmp
 

@@ -133,6 +133,21 @@ module acg_tb_channel
   int unsigned credit_changes;
   logic [EPOCH_W-1:0] init_epochs[$];
 
+  // response transactions put into the sender's fresh payload flits, which a sender that
+  // never receives requests does not send by itself
+  injection_t inject_queue[$];
+  int unsigned injected_count;
+  int unsigned injected_data;
+  logic [SEQ_W-1:0] injected_seq[$];
+
+  // credit returns of the sender as it sent them, before any are taken out
+  localparam int unsigned CREDIT_LSB = 28;
+  localparam int unsigned SESSION_LSB = 76;
+  logic [CREDIT_W-1:0] raw_credit[NUM_CREDITS];
+  logic [CREDIT_W-1:0] raw_payload_credit[NUM_CREDITS];
+  int unsigned credit_taken[NUM_CREDITS];
+  logic [2*EPOCH_W-1:0] raw_session;
+
   beat_entry_t line[$];
   beat_entry_t held;
   longint unsigned held_cycle;
@@ -200,6 +215,14 @@ module acg_tb_channel
     credit_changes       = 0;
     holding              = 0;
     first_in_reset       = 0;
+    injected_count       = 0;
+    injected_data        = 0;
+    raw_session          = '0;
+    foreach (raw_credit[c]) begin
+      raw_credit[c]         = '0;
+      raw_payload_credit[c] = '0;
+      credit_taken[c]       = 0;
+    end
     forget_stream();
   end
 
@@ -562,6 +585,122 @@ module acg_tb_channel
     return 1;
   endfunction
 
+  // the first run of empty slots that takes the next queued transaction whole, outside any
+  // transaction of the sender and in a beat where no response header starts
+  function automatic bit inject(inout logic [BEAT_W-1:0] beat0, inout logic [BEAT_W-1:0] beat1,
+                                input int unsigned carried);
+    injection_t item;
+    int unsigned need;
+    int unsigned pending;
+    int unsigned start;
+    bit found;
+    bit rsp_start[FLIT_BEATS];
+    logic [SLOT_KIND_W-1:0] kinds[FLIT_BEATS*PAY_SLOTS];
+    item = inject_queue[0];
+    need = 1 + item.chunks;
+    pending = carried;
+    found = 0;
+    start = 0;
+    rsp_start[0] = 0;
+    rsp_start[1] = 0;
+    for (int unsigned index = 0; index < FLIT_BEATS * PAY_SLOTS; index++) begin
+      int unsigned beat_index;
+      int unsigned slot;
+      beat_index = index / PAY_SLOTS;
+      slot = index % PAY_SLOTS;
+      kinds[index] = slot_kind(slot_map_of(beat0, beat1, beat_index), slot);
+      if (pending != 0) begin
+        pending--;
+      end else if (kinds[index] == SLOT_HEADER) begin
+        txn_hdr_t header;
+        header = header_at(beat0, beat1, beat_index, slot);
+        if (header.vc == VC_RSP) rsp_start[beat_index] = 1;
+        pending = slots_after_header(header);
+      end
+    end
+    pending = carried;
+    for (int unsigned index = 0; index < FLIT_BEATS * PAY_SLOTS && !found; index++) begin
+      bit room;
+      if (pending != 0) begin
+        pending--;
+        continue;
+      end
+      if (kinds[index] == SLOT_HEADER)
+        pending = slots_after_header(header_at(beat0, beat1, index / PAY_SLOTS, index % PAY_SLOTS));
+      if (kinds[index] != SLOT_EMPTY || rsp_start[index/PAY_SLOTS]) continue;
+      if (index + need > FLIT_BEATS * PAY_SLOTS) break;
+      room = 1;
+      for (int unsigned k = 0; k < need; k++) if (kinds[index+k] != SLOT_EMPTY) room = 0;
+      if (room) begin
+        found = 1;
+        start = index;
+      end
+    end
+    if (!found) return 0;
+    for (int unsigned k = 0; k < need; k++) begin
+      int unsigned beat_index;
+      int unsigned slot;
+      logic [SLOT_W-1:0] contents;
+      logic [SLOT_KIND_W-1:0] kind;
+      beat_index = (start + k) / PAY_SLOTS;
+      slot = (start + k) % PAY_SLOTS;
+      contents = (k == 0) ? item.header : item.data[k-1];
+      kind = (k == 0) ? SLOT_HEADER : SLOT_DATA;
+      if (beat_index == 0) begin
+        beat0[slot_offset(0, slot)+:SLOT_W] = contents;
+        beat0[MAP0_LSB+slot*SLOT_KIND_W+:SLOT_KIND_W] = kind;
+      end else begin
+        beat1[slot_offset(1, slot)+:SLOT_W] = contents;
+        beat1[TRAILER_LSB+slot*SLOT_KIND_W+:SLOT_KIND_W] = kind;
+      end
+    end
+    beat1[CRC_LSB+:CRC_W] = acg_zlib_crc32({beat1[CRC_LSB-1:0], beat0});
+    void'(inject_queue.pop_front());
+    return 1;
+  endfunction
+
+  // returns of the credits that injected transactions used are taken out of the sender's
+  // cumulative counters, and the CRC is computed again, inverted if it was bad before
+  function automatic void strip_returns(inout logic [BEAT_W-1:0] beat0,
+                                        inout logic [BEAT_W-1:0] beat1);
+    logic [1:0] kind;
+    bit good;
+    bit changed;
+    logic [2*EPOCH_W-1:0] session;
+    kind = beat0[1:0];
+    good = beat1[CRC_LSB+:CRC_W] == acg_zlib_crc32({beat1[CRC_LSB-1:0], beat0});
+    if (!good || kind == FLIT_INIT) return;
+    session = beat0[SESSION_LSB+:2*EPOCH_W];
+    // counters start again with every link session
+    if (session != raw_session) begin
+      raw_session = session;
+      foreach (raw_credit[c]) begin
+        raw_credit[c] = '0;
+        raw_payload_credit[c] = '0;
+        credit_taken[c] = 0;
+        credit_strip[SENDER][c] = 0;
+      end
+    end
+    changed = 0;
+    for (int c = 0; c < NUM_CREDITS; c++) begin
+      logic [CREDIT_W-1:0] raw;
+      logic [CREDIT_W-1:0] delta;
+      int unsigned take;
+      raw = beat0[CREDIT_LSB+c*CREDIT_W+:CREDIT_W];
+      delta = raw - raw_credit[c];
+      raw_credit[c] = raw;
+      if (kind == FLIT_PAYLOAD) raw_payload_credit[c] = raw;
+      take = credit_strip[SENDER][c] - credit_taken[c];
+      if (int'(delta) < take) take = delta;
+      credit_taken[c] += take;
+      if (credit_taken[c] != 0) begin
+        beat0[CREDIT_LSB+c*CREDIT_W+:CREDIT_W] = raw - CREDIT_W'(credit_taken[c]);
+        changed = 1;
+      end
+    end
+    if (changed) beat1[CRC_LSB+:CRC_W] = acg_zlib_crc32({beat1[CRC_LSB-1:0], beat0});
+  endfunction
+
   function automatic void push(beat_entry_t entry, longint unsigned arrival);
     longint unsigned due;
     due = arrival + delay + extra_delay;
@@ -585,6 +724,7 @@ module acg_tb_channel
     bit credit_new;
     bit blank;
     int unsigned flip_beat;
+    int unsigned carried;
     beat0 = first.data;
     beat1 = second.data;
     link  = link_hdr_t'(beat0[SLOT_W-1:0]);
@@ -624,9 +764,11 @@ module acg_tb_channel
       if (link.kind == FLIT_PAYLOAD && blank) credit_blank_lost++;
     end
 
+    carried = open_slots;
     fresh = follow_stream(beat0, beat1);
     if (link.kind != FLIT_INIT) credit_last = link.credit;
     if (link.kind == FLIT_PAYLOAD) credit_last_payload = link.credit;
+    strip_returns(beat0, beat1);
 
     // aimed at one sequence number
     if (link.kind == FLIT_PAYLOAD) begin
@@ -674,6 +816,19 @@ module acg_tb_channel
       end
     end
     if (fresh) follow_slots(beat0, beat1, link.seq);
+    if (fresh && inject_queue.size() != 0) begin
+      bit has_data;
+      has_data = inject_queue[0].chunks != 0;
+      if (inject(beat0, beat1, carried)) begin
+        injected_count++;
+        if (has_data) injected_data++;
+        injected_seq.push_back(link.seq);
+        credit_strip[RECEIVER][CR_RSP_HDR]++;
+        if (has_data) credit_strip[RECEIVER][CR_RSP_DATA]++;
+        $display("[%0d] channel into node %0d: response put into flit seq %0d", cycle, RECEIVER,
+                 link.seq);
+      end
+    end
 
     if (blackout) begin
       drop = 1;

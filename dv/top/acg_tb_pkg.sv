@@ -866,6 +866,18 @@ package acg_tb_pkg;
     logic [SEQ_W-1:0] ack;
   } ack_arrival_t;
 
+  // a transaction that a channel puts into empty slots: its header and data slots
+  typedef struct {
+    logic [SLOT_W-1:0] header;
+    logic [SLOT_W-1:0] data[4];
+    int unsigned chunks;
+  } injection_t;
+
+  // credits of responses that the channel into a node put into its flits; the channel out of
+  // that node takes their returns back out of its link headers, so that the peer's pools stay
+  // as the peer itself used them
+  int unsigned credit_strip[NODES][NUM_CREDITS];
+
   longint unsigned seq_sent_at[NODES][1 << SEQ_W];
   ack_arrival_t ack_arrivals[NODES][$];
   bit [SEQ_W-1:0] ack_at_rx[NODES];

@@ -136,6 +136,90 @@ module tb_top;
     wire bfm_rst_n = rst_n[n] || rst_release[n];
     wire tx_beat = tx_valid && tx_ready;
 
+`ifdef ACG_TB_COMPLETER_B
+    // node B as the completer-only variant, which has no subordinate port
+    if (n == NODE_B) begin : g_completer
+      acg_link_completer u_dut (
+          .i_clk          (clk),
+          .i_rst_n        (rst_n[n]),
+          .o_m_awvalid    (m_awvalid),
+          .i_m_awready    (m_awready),
+          .o_m_awid       (m_awid),
+          .o_m_awaddr     (m_awaddr),
+          .o_m_awlen      (m_awlen),
+          .o_m_awsize     (m_awsize),
+          .o_m_awburst    (m_awburst),
+          .o_m_awlock     (m_awlock),
+          .o_m_awcache    (m_awcache),
+          .o_m_awprot     (m_awprot),
+          .o_m_wvalid     (m_wvalid),
+          .i_m_wready     (m_wready),
+          .o_m_wdata      (m_wdata),
+          .o_m_wstrb      (m_wstrb),
+          .o_m_wlast      (m_wlast),
+          .i_m_bvalid     (m_bvalid),
+          .o_m_bready     (m_bready),
+          .i_m_bid        (m_bid),
+          .i_m_bresp      (m_bresp),
+          .o_m_arvalid    (m_arvalid),
+          .i_m_arready    (m_arready),
+          .o_m_arid       (m_arid),
+          .o_m_araddr     (m_araddr),
+          .o_m_arlen      (m_arlen),
+          .o_m_arsize     (m_arsize),
+          .o_m_arburst    (m_arburst),
+          .o_m_arlock     (m_arlock),
+          .o_m_arcache    (m_arcache),
+          .o_m_arprot     (m_arprot),
+          .i_m_rvalid     (m_rvalid),
+          .o_m_rready     (m_rready),
+          .i_m_rid        (m_rid),
+          .i_m_rdata      (m_rdata),
+          .i_m_rresp      (m_rresp),
+          .i_m_rlast      (m_rlast),
+          .o_tx_valid     (tx_valid),
+          .i_tx_ready     (tx_ready),
+          .o_tx_data      (tx_data),
+          .o_tx_last      (tx_last),
+          .i_rx_valid     (rx_valid && !tap_drop[n]),
+          .i_rx_data      (rx_data ^ tap_flip[n]),
+          .i_rx_last      (rx_last),
+          .i_rx_fec_err   (rx_fec_err),
+          .o_pcs_lane_mask(pcs_lane_mask),
+          .o_pcs_req      (pcs_req),
+          .i_pcs_ack      (pcs_ack),
+          .i_apb_psel     (apb_psel),
+          .i_apb_penable  (apb_penable),
+          .i_apb_pwrite   (apb_pwrite),
+          .i_apb_paddr    (apb_paddr),
+          .i_apb_pwdata   (apb_pwdata),
+          .i_apb_pstrb    (apb_pstrb),
+          .i_apb_pprot    (apb_pprot),
+          .o_apb_prdata   (apb_prdata),
+          .o_apb_pready   (apb_pready),
+          .o_apb_pslverr  (apb_pslverr),
+          .o_irq          (irq)
+      );
+
+      // the manager model stays in place for the shared test code but talks to nothing, and
+      // a request that a test puts on it fails at once instead of hanging
+      assign s_awready = 1'b0;
+      assign s_wready = 1'b0;
+      assign s_arready = 1'b0;
+      assign s_bvalid = 1'b0;
+      assign s_bid = '0;
+      assign s_bresp = '0;
+      assign s_rvalid = 1'b0;
+      assign s_rid = '0;
+      assign s_rdata = '0;
+      assign s_rresp = '0;
+      assign s_rlast = 1'b0;
+
+      assert property (@(posedge clk) disable iff (!bfm_rst_n)
+          !s_awvalid && !s_arvalid && !s_wvalid)
+      else tb_fault("completer_subordinate_used", "node B has no subordinate port to issue on");
+    end else begin : g_endpoint
+`endif
     acg_link_endpoint #(
         .ID_W(ID_W)
     ) u_dut (
@@ -235,6 +319,9 @@ module tb_top;
         .o_apb_pslverr  (apb_pslverr),
         .o_irq          (irq)
     );
+`ifdef ACG_TB_COMPLETER_B
+    end
+`endif
 
     acg_tb_axi_mgr #(
         .NODE(n),
@@ -1042,6 +1129,10 @@ module tb_top;
 
   `include "dv/top/acg_tb_tests_link.svh"
 
+`ifdef ACG_TB_COMPLETER_B
+  `include "dv/top_completer/acg_tb_tests_completer.svh"
+`endif
+
   // occupancy seen at the ports
   int unsigned max_requests_open[2];
   longint unsigned credit_in_use_max[2][NUM_CREDITS];
@@ -1205,6 +1296,9 @@ module tb_top;
     hold_reset(1, 1, 20);
     bring_up();
 
+`ifdef ACG_TB_COMPLETER_B
+    run_completer_test(test_name);
+`else
     case (test_name)
       "smoke": test_smoke();
       "seq_wrap", "credit_loss", "credit_loss_payload", "tag_timeout", "compare_race",
@@ -1226,6 +1320,7 @@ module tb_top;
       run_power_test();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
+`endif
 
     wait_idle(0, 60000);
     wait_idle(1, 60000);
