@@ -138,6 +138,7 @@ module acg_tb_channel
   injection_t inject_queue[$];
   int unsigned injected_count;
   int unsigned injected_data;
+  int unsigned injected_beside_request;
   logic [SEQ_W-1:0] injected_seq[$];
 
   // credit returns of the sender as it sent them, before any are taken out
@@ -217,6 +218,7 @@ module acg_tb_channel
     first_in_reset       = 0;
     injected_count       = 0;
     injected_data        = 0;
+    injected_beside_request = 0;
     raw_session          = '0;
     foreach (raw_credit[c]) begin
       raw_credit[c]         = '0;
@@ -595,6 +597,7 @@ module acg_tb_channel
     int unsigned start;
     bit found;
     bit rsp_start[FLIT_BEATS];
+    bit req_start[FLIT_BEATS];
     logic [SLOT_KIND_W-1:0] kinds[FLIT_BEATS*PAY_SLOTS];
     item = inject_queue[0];
     need = 1 + item.chunks;
@@ -603,6 +606,8 @@ module acg_tb_channel
     start = 0;
     rsp_start[0] = 0;
     rsp_start[1] = 0;
+    req_start[0] = 0;
+    req_start[1] = 0;
     for (int unsigned index = 0; index < FLIT_BEATS * PAY_SLOTS; index++) begin
       int unsigned beat_index;
       int unsigned slot;
@@ -615,6 +620,7 @@ module acg_tb_channel
         txn_hdr_t header;
         header = header_at(beat0, beat1, beat_index, slot);
         if (header.vc == VC_RSP) rsp_start[beat_index] = 1;
+        else req_start[beat_index] = 1;
         pending = slots_after_header(header);
       end
     end
@@ -655,6 +661,7 @@ module acg_tb_channel
       end
     end
     beat1[CRC_LSB+:CRC_W] = acg_zlib_crc32({beat1[CRC_LSB-1:0], beat0});
+    if (req_start[start/PAY_SLOTS]) injected_beside_request++;
     void'(inject_queue.pop_front());
     return 1;
   endfunction
@@ -816,18 +823,17 @@ module acg_tb_channel
       end
     end
     if (fresh) follow_slots(beat0, beat1, link.seq);
-    if (fresh && inject_queue.size() != 0) begin
+    while (fresh && inject_queue.size() != 0) begin
       bit has_data;
       has_data = inject_queue[0].chunks != 0;
-      if (inject(beat0, beat1, carried)) begin
-        injected_count++;
-        if (has_data) injected_data++;
-        injected_seq.push_back(link.seq);
-        credit_strip[RECEIVER][CR_RSP_HDR]++;
-        if (has_data) credit_strip[RECEIVER][CR_RSP_DATA]++;
-        $display("[%0d] channel into node %0d: response put into flit seq %0d", cycle, RECEIVER,
-                 link.seq);
-      end
+      if (!inject(beat0, beat1, carried)) break;
+      injected_count++;
+      if (has_data) injected_data++;
+      injected_seq.push_back(link.seq);
+      credit_strip[RECEIVER][CR_RSP_HDR]++;
+      if (has_data) credit_strip[RECEIVER][CR_RSP_DATA]++;
+      $display("[%0d] channel into node %0d: response put into flit seq %0d", cycle, RECEIVER,
+               link.seq);
     end
 
     if (blackout) begin

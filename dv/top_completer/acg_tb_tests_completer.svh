@@ -379,13 +379,18 @@
     base_data = g_node[0].u_chan.raw_payload_credit[CR_RSP_DATA];
     fork
       g_node[0].u_mgr.random_traffic(plusarg_int("traffic", 300));
-      for (int unsigned i = 0; i < count; i++) begin
+      // single responses, and bursts that can put one in each beat of a flit
+      for (int unsigned i = 0; i < count;) begin
+        int unsigned burst;
+        burst = (i % 3 == 2) ? 4 : 1;
+        if (burst > count - i) burst = count - i;
         repeat (rand_range(100, 400)) @(posedge clk);
-        queue_response(i);
+        for (int unsigned k = 0; k < burst; k++) queue_response(i + k);
+        i += burst;
         start = cycle;
-        while (g_node[1].u_chan.injected_count <= i && cycle - start < 20000) @(posedge clk);
-        if (g_node[1].u_chan.injected_count <= i) begin
-          tb_error($sformatf("response %0d found no room in node A's flits", i));
+        while (g_node[1].u_chan.injected_count < i && cycle - start < 20000) @(posedge clk);
+        if (g_node[1].u_chan.injected_count < i) begin
+          tb_error($sformatf("responses up to %0d found no room in node A's flits", i));
           break;
         end
       end
@@ -400,9 +405,11 @@
       returned_data = g_node[0].u_chan.raw_payload_credit[CR_RSP_DATA] - base_data;
     end while ((returned_hdr != g_node[1].u_chan.injected_count ||
                 returned_data != g_node[1].u_chan.injected_data) && cycle - start < 10000);
-    $display("FIGURE rsp_dropped injected %0d (%0d with data), node B returned %0d header and %0d data credits on payload flits",
-             g_node[1].u_chan.injected_count, g_node[1].u_chan.injected_data, returned_hdr,
-             returned_data);
+    $display("FIGURE rsp_dropped injected %0d (%0d with data, %0d in a beat with a request header), node B returned %0d header and %0d data credits on payload flits",
+             g_node[1].u_chan.injected_count, g_node[1].u_chan.injected_data,
+             g_node[1].u_chan.injected_beside_request, returned_hdr, returned_data);
+    tb_check(g_node[1].u_chan.injected_beside_request != 0,
+             "rsp_dropped: no response shared a beat with a request header");
     tb_check(g_node[1].u_chan.injected_count == count,
              $sformatf("rsp_dropped: %0d of %0d responses put into flits",
                        g_node[1].u_chan.injected_count, count));
@@ -450,16 +457,71 @@
     report_channels();
   endtask
 
+  // a flit that breaks the slot rules reaches one node, which takes the link down
+  task automatic completer_malformed();
+    int into;
+    int sender;
+    int unsigned rises[2];
+    longint unsigned start;
+    into = plusarg_int("malform_into", 1);
+    sender = 1 - into;
+    set_both(REG_TAG_TIMEOUT, plusarg_int("tag_timeout", 0));
+    watch_links();
+    fork
+      g_node[0].u_mgr.random_traffic(plusarg_int("traffic", 500));
+      begin
+        repeat (plusarg_int("malform_at", 2500)) @(posedge clk);
+        fault_begin(0);
+        rises[0] = link_rises[0];
+        rises[1] = link_rises[1];
+        g_node[0].u_chan.init_epochs = {};
+        g_node[1].u_chan.init_epochs = {};
+        if (into == 0) begin
+          g_node[0].u_chan.malform_after = 2;
+          g_node[0].u_chan.malform_vc = plusarg_int("malform_vc", 2);
+          g_node[0].u_chan.malform_opcode = plusarg_int("malform_opcode", 16);
+          g_node[0].u_chan.malform_mode = plusarg_int("malform", 1);
+        end else begin
+          g_node[1].u_chan.malform_after = 2;
+          g_node[1].u_chan.malform_vc = plusarg_int("malform_vc", 2);
+          g_node[1].u_chan.malform_opcode = plusarg_int("malform_opcode", 16);
+          g_node[1].u_chan.malform_mode = plusarg_int("malform", 1);
+        end
+        start = cycle;
+        while ((into == 0 ? g_node[0].u_chan.malformed_count : g_node[1].u_chan.malformed_count)
+               == 0 && cycle - start < 40000)
+          @(posedge clk);
+        if (cycle - start >= 40000) tb_error("malformed: no flit of the chosen kind was sent");
+        else wait_relink(rises[0], rises[1], 40000, "malformed");
+        fault_end(0);
+      end
+    join
+    wait_idle(0, 60000);
+    stop_watching();
+    report_channels();
+    $display("FIGURE malformed into node %s, link rises node A %0d node B %0d",
+             into == 0 ? "A" : "B", link_rises[0] - rises[0], link_rises[1] - rises[1]);
+    check_error_log(into);
+    tb_check(link_rises[0] - rises[0] == 1 && link_rises[1] - rises[1] == 1,
+             $sformatf("malformed: link came up %0d times on node A and %0d on node B",
+                       link_rises[0] - rises[0], link_rises[1] - rises[1]));
+    expect_irq(into, (32'd1 << IRQ_MALFORMED) | (32'd1 << IRQ_LINK_DOWN), "malformed receiver");
+    expect_irq(sender, 32'd1 << IRQ_PEER_RESET, "malformed sender");
+  endtask
+
   task automatic run_completer_test(string name);
     case (name)
       "smoke": completer_smoke();
-      "random", "link_errors": completer_random();
+      "random", "link_errors", "flood_short", "atomics_random": completer_random();
+      "latency": test_latency();
+      "bandwidth": test_bandwidth();
       "width_change": completer_width_change(0);
       "width_change_b": completer_width_change(1);
       "power_idle": completer_power_idle();
       "reset_alone_a": completer_reset_alone(0);
       "reset_alone_b": completer_reset_alone(1);
       "rsp_dropped": completer_rsp_dropped();
+      "malformed_b_kind", "malformed_b_header", "malformed_a_gap": completer_malformed();
       default: $fatal(1, "unknown completer test %s", name);
     endcase
     if (name == "width_change" || name == "width_change_b" || name == "power_idle") begin
