@@ -101,14 +101,14 @@
     g_node[0].u_mgr.random_traffic(plusarg_int("traffic", 600));
     wait_idle(0, 60000);
     report_channels();
-    if (test_name == "link_errors") begin
+    if (test_name == "link_errors" || test_name == "soak") begin
       tb_check(g_node[1].u_chan.flits_dropped + g_node[1].u_chan.flits_flipped != 0 &&
                    g_node[0].u_chan.flits_dropped + g_node[0].u_chan.flits_flipped != 0,
-               "link_errors: the channel did not damage flits in both directions");
+               $sformatf("%s: the channel did not damage flits in both directions", test_name));
       tb_check(g_node[0].u_mon_tx.flits_replayed != 0,
-               "link_errors: node A replayed no flit");
+               $sformatf("%s: node A replayed no flit", test_name));
       tb_check(g_node[1].u_mon_tx.flits_replayed != 0,
-               "link_errors: node B replayed no flit");
+               $sformatf("%s: node B replayed no flit", test_name));
     end
   endtask
 
@@ -509,10 +509,78 @@
     expect_irq(sender, 32'd1 << IRQ_PEER_RESET, "malformed sender");
   endtask
 
+  // node A's requests on the link with no response yet, a lower bound of its count toward B
+  bit in_flight_watch;
+  int unsigned in_flight_max;
+
+  initial begin
+    in_flight_watch = 0;
+    in_flight_max = 0;
+  end
+
+  always @(posedge clk) begin
+    if (in_flight_watch) begin
+      int unsigned in_flight;
+      in_flight = g_node[1].u_chan.request_headers - g_node[0].u_chan.response_headers;
+      if (in_flight > in_flight_max) in_flight_max = in_flight;
+    end
+  end
+
+  // node B's local memory stops for many timeout periods under node A's traffic; the
+  // destination limits hold node A back, the timeouts answer, and the late responses end the
+  // quarantine of their tags
+  task automatic completer_memory_stall();
+    int unsigned request_limit;
+    int unsigned write_limit;
+    int unsigned slverr_start;
+    int unsigned responses_start;
+    logic [31:0] limit_value;
+    request_limit = plusarg_int("request_limit", 16);
+    write_limit = plusarg_int("write_limit", 8);
+    limit_value = {8'd0, 8'(write_limit), 6'd0, 10'(request_limit)};
+    apb_write(0, REG_DST_LIMIT + 12'(4 * node_ids[1]), limit_value);
+    apb_write(1, REG_HOLD_LIMIT + 12'(4 * node_ids[0]), limit_value);
+    apb_write(0, REG_TAG_TIMEOUT, plusarg_int("tag_timeout", 4));
+    slverr_start = g_node[0].u_mgr.slverr_count;
+    in_flight_max = 0;
+    in_flight_watch = 1;
+    fork
+      g_node[0].u_mgr.random_traffic(plusarg_int("traffic", 1500));
+      begin
+        repeat (plusarg_int("stall_at", 2000)) @(posedge clk);
+        fault_window[0] = 1;
+        g_node[0].u_mgr.mark_may_fail();
+        g_node[1].u_mem.stall = 1;
+        $display("[%0d] node B's memory stalls", cycle);
+        repeat (plusarg_int("stall_cycles", 12000)) @(posedge clk);
+        g_node[1].u_mem.stall = 0;
+        responses_start = g_node[0].u_chan.response_headers;
+        $display("[%0d] node B's memory resumes, %0d requests of node A answered SLVERR so far",
+                 cycle, g_node[0].u_mgr.slverr_count - slverr_start);
+        repeat (plusarg_int("recover", 4000)) @(posedge clk);
+        fault_window[0] = 0;
+      end
+    join
+    wait_idle(0, 60000);
+    in_flight_watch = 0;
+    $display("FIGURE memory_stall node A requests on the link without a response at most %0d, limit %0d",
+             in_flight_max, request_limit);
+    $display("FIGURE memory_stall requests answered SLVERR %0d, responses after the stall %0d, memory stalled %0d cycles",
+             g_node[0].u_mgr.slverr_count - slverr_start,
+             g_node[0].u_chan.response_headers - responses_start, g_node[1].u_mem.stall_cycles);
+    tb_check(in_flight_max <= request_limit,
+             $sformatf("memory_stall: %0d requests in flight to node B, limit %0d", in_flight_max,
+                       request_limit));
+    tb_check(g_node[0].u_mgr.slverr_count > slverr_start,
+             "memory_stall: no request timed out while node B's memory stalled");
+    expect_irq(0, (32'd1 << IRQ_TAG_TIMEOUT) | (32'd1 << IRQ_LATE_RESPONSE), "memory_stall");
+    apb_write(0, REG_TAG_TIMEOUT, 0);
+  endtask
+
   task automatic run_completer_test(string name);
     case (name)
       "smoke": completer_smoke();
-      "random", "link_errors", "flood_short", "atomics_random": completer_random();
+      "random", "link_errors", "soak", "flood_short", "atomics_random": completer_random();
       "latency": test_latency();
       "bandwidth": test_bandwidth();
       "width_change": completer_width_change(0);
@@ -521,6 +589,7 @@
       "reset_alone_a": completer_reset_alone(0);
       "reset_alone_b": completer_reset_alone(1);
       "rsp_dropped": completer_rsp_dropped();
+      "memory_stall": completer_memory_stall();
       "malformed_b_kind", "malformed_b_header", "malformed_a_gap": completer_malformed();
       default: $fatal(1, "unknown completer test %s", name);
     endcase
