@@ -112,12 +112,18 @@
     end
   endtask
 
-  // forced x4 to x1 and back under full traffic, started by either node
+  // forced x4 to x1 and back under full traffic, started by either node; the 2,000-cycle
+  // target holds on a clean link, and with channel errors a change may wait for a replay
+  // timeout at the narrow width, so only its completion is required
   task automatic completer_width_change(int initiator);
     longint unsigned down;
     longint unsigned up;
+    longint unsigned limit;
     int unsigned payload_start[2];
     bit reached;
+    bit impaired;
+    impaired = plusarg_int("flip", 0) + plusarg_int("drop", 0) + plusarg_int("dup", 0) != 0;
+    limit = impaired ? 30000 : 3 * WIDTH_CHANGE_LIMIT;
     set_pm(pm_ctrl(0, 0, 0, WIDTH_X4), pm_ctrl(0, 0, 0, WIDTH_X4));
     traffic_stop = 0;
     fork
@@ -126,8 +132,7 @@
         repeat (plusarg_int("settle", 3000)) @(posedge clk);
         tb_check(lanes_settled(4'b1111), $sformatf("lanes %b %b before the change", lanes_of(0),
                                                    lanes_of(1)));
-        width_change(initiator, WIDTH_X1, pm_ctrl(0, 0, 1, WIDTH_X1), 1, 3 * WIDTH_CHANGE_LIMIT,
-                     down);
+        width_change(initiator, WIDTH_X1, pm_ctrl(0, 0, 1, WIDTH_X1), 1, limit, down);
         payload_start[0] = payload_sent[0];
         payload_start[1] = payload_sent[1];
         repeat (plusarg_int("hold", 4000)) @(posedge clk);
@@ -135,8 +140,7 @@
                                                    lanes_of(1)));
         tb_check(payload_sent[0] > payload_start[0] && payload_sent[1] > payload_start[1],
                  "no payload flit sent at x1");
-        width_change(initiator, WIDTH_X4, pm_ctrl(0, 0, 1, WIDTH_X4), 1, 3 * WIDTH_CHANGE_LIMIT,
-                     up);
+        width_change(initiator, WIDTH_X4, pm_ctrl(0, 0, 1, WIDTH_X4), 1, limit, up);
         repeat (plusarg_int("settle", 3000)) @(posedge clk);
         traffic_stop = 1;
       end
@@ -144,6 +148,14 @@
     wait_idle(0, 60000);
     wait_lanes(4'b1111, 100, reached);
     tb_check(reached, $sformatf("lanes %b %b at the end", lanes_of(0), lanes_of(1)));
+    if (impaired) begin
+      $display("FIGURE width_change_with_link_errors x4 to x1 %0d, x1 to x4 %0d cycles, started by node %s",
+               figure(down), figure(up), initiator == 0 ? "A" : "B");
+      tb_check(down != NEVER && up != NEVER, "a width change with link errors did not complete");
+      tb_check(g_node[0].u_mon_tx.flits_replayed != 0 && g_node[1].u_mon_tx.flits_replayed != 0,
+               "width change with link errors: a node replayed no flit");
+      return;
+    end
     $display("FIGURE width_change_x4_to_x1_cycles %0d started by node %s (target at most %0d)",
              figure(down), initiator == 0 ? "A" : "B", WIDTH_CHANGE_LIMIT);
     $display("FIGURE width_change_x1_to_x4_cycles %0d started by node %s (target at most %0d)",
@@ -347,6 +359,10 @@
                epochs);
       tb_check(epochs == 1, $sformatf("reset_alone: node %0d sent init flits with %0d new epochs",
                                       1 - into, epochs));
+      if (plusarg_int("init_drop", 0) != 0)
+        tb_check((into == 0 ? g_node[0].u_chan.init_dropped * g_node[0].u_chan.init_duplicated :
+                  g_node[1].u_chan.init_dropped * g_node[1].u_chan.init_duplicated) != 0,
+                 $sformatf("reset_alone: no init flit dropped and duplicated into node %0d", into));
     end
     // requests open at node A when node B was reset complete with SLVERR
     if (node == 1) begin
@@ -462,15 +478,26 @@
     int into;
     int sender;
     int unsigned rises[2];
+    int unsigned writes_held;
     longint unsigned start;
+    bit hold;
     into = plusarg_int("malform_into", 1);
     sender = 1 - into;
+    hold = plusarg_int("hold_wready", 0) != 0 && into == 1;
+    writes_held = 0;
     set_both(REG_TAG_TIMEOUT, plusarg_int("tag_timeout", 0));
     watch_links();
     fork
       g_node[0].u_mgr.random_traffic(plusarg_int("traffic", 500));
       begin
         repeat (plusarg_int("malform_at", 2500)) @(posedge clk);
+        if (hold) begin
+          // node B's memory stops taking write data while old writes still hold granules
+          g_node[1].u_mem.hold_wready = 1;
+          start = cycle;
+          while (g_node[0].u_mgr.open_writes() < 16 && cycle - start < 1500) @(posedge clk);
+          writes_held = g_node[0].u_mgr.open_writes();
+        end
         fault_begin(0);
         rises[0] = link_rises[0];
         rises[1] = link_rises[1];
@@ -492,15 +519,28 @@
                == 0 && cycle - start < 40000)
           @(posedge clk);
         if (cycle - start >= 40000) tb_error("malformed: no flit of the chosen kind was sent");
-        else wait_relink(rises[0], rises[1], 40000, "malformed");
+        else if (hold) begin
+          fork
+            begin
+              repeat (plusarg_int("hold_after", 4000)) @(posedge clk);
+              // node B must not advertise write granules that old writes still hold
+              tb_check(link_rises[1] == rises[1] || writes_held < 16,
+                       $sformatf("malformed: node B came up with WREADY held, %0d writes open",
+                                 writes_held));
+              g_node[1].u_mem.hold_wready = 0;
+            end
+            wait_relink(rises[0], rises[1], 40000, "malformed");
+          join
+        end else wait_relink(rises[0], rises[1], 40000, "malformed");
         fault_end(0);
       end
     join
     wait_idle(0, 60000);
     stop_watching();
     report_channels();
-    $display("FIGURE malformed into node %s, link rises node A %0d node B %0d",
-             into == 0 ? "A" : "B", link_rises[0] - rises[0], link_rises[1] - rises[1]);
+    $display("FIGURE malformed into node %s, link rises node A %0d node B %0d, writes open %0d",
+             into == 0 ? "A" : "B", link_rises[0] - rises[0], link_rises[1] - rises[1],
+             writes_held);
     check_error_log(into);
     tb_check(link_rises[0] - rises[0] == 1 && link_rises[1] - rises[1] == 1,
              $sformatf("malformed: link came up %0d times on node A and %0d on node B",
@@ -583,17 +623,18 @@
       "random", "link_errors", "soak", "flood_short", "atomics_random": completer_random();
       "latency": test_latency();
       "bandwidth": test_bandwidth();
-      "width_change": completer_width_change(0);
+      "width_change", "width_change_errors": completer_width_change(0);
       "width_change_b": completer_width_change(1);
       "power_idle": completer_power_idle();
       "reset_alone_a": completer_reset_alone(0);
-      "reset_alone_b": completer_reset_alone(1);
+      "reset_alone_b", "reset_b_init_loss": completer_reset_alone(1);
       "rsp_dropped": completer_rsp_dropped();
       "memory_stall": completer_memory_stall();
-      "malformed_b_kind", "malformed_b_header", "malformed_a_gap": completer_malformed();
+      "malformed_b_kind", "malformed_b_header", "malformed_a_gap", "malformed_b_wready":
+      completer_malformed();
       default: $fatal(1, "unknown completer test %s", name);
     endcase
-    if (name == "width_change" || name == "width_change_b" || name == "power_idle") begin
+    if (name.substr(0, 4) == "width" || name == "power_idle") begin
       tb_check(pcs_violations() == 0, $sformatf("%0d PCS protocol violations", pcs_violations()));
       $display("FIGURE pcs_stopped_cycles node A %0d node B %0d", g_node[0].u_pcs.stopped_cycles,
                g_node[1].u_pcs.stopped_cycles);
