@@ -182,6 +182,23 @@ same mask, and until both have, it accepts beats at the old width. Idle (mask 4'
 return from idle to 4'b0001 are acknowledged per side, and lanes that keep their training
 across a reset of one side carry that side's beats at once.
 
+Completer-only variant
+~~~~~~~~~~~~~~~~~~~~~~
+
+``acg_link_completer`` has the ports of ``acg_link_endpoint`` except the AXI subordinate
+(every ``i_s_*`` and ``o_s_*`` port) and the ``ID_W`` parameter. It is built from
+``rtl/completer.f``, which leaves out the outbound request engine and the response reorder
+unit, so the 64 KB response buffer is not built. Inbound requests are served exactly as in the
+endpoint, and the transmitter sends responses, control flits and initialization flits only.
+
+The variant never sends a request, so a response can only reach it through a fault of the
+peer or the switch. Such a response is dropped as it is unpacked, with its data slots. It is
+counted in ``RSP_DROPPED`` and raises interrupt bit ``RSP_DROPPED``, and its header and data
+credits are returned to the peer as if it had been delivered, so the peer's credit counts stay
+within their grants. The registers of the outbound side (window table, ``DST_LIMIT``,
+``TAG_TIMEOUT``) read and write as in the endpoint and have no effect. The response grants
+(``GRANT_RSP_HDR``, ``GRANT_RSP_DATA``) are advertised as set, because no response is stored.
+
 Outbound requests
 -----------------
 
@@ -508,6 +525,8 @@ Errors
    * - response for a timed-out tag (late response)
      - dropped before it reaches the data buffer and counted, its credits are returned, and
        the quarantine of its tag ends
+   * - response received by the completer-only variant
+     - dropped and counted in ``RSP_DROPPED``, and its credits are returned
    * - flit with a CRC error or the FEC flag
      - discarded and counted; recovered by replay (see *Link layer protocol*)
    * - flit contents that break the slot rules with a good CRC
