@@ -617,6 +617,62 @@
     apb_write(0, REG_TAG_TIMEOUT, 0);
   endtask
 
+  // outbound registers of the completer read and write with no effect, and its init flits
+  // advertise the grants as set
+  task automatic completer_registers();
+    logic [11:0] limit_reg;
+    logic [11:0] window_reg;
+    logic [31:0] value;
+    logic [CREDIT_W-1:0] grants[NUM_CREDITS];
+    limit_reg = REG_DST_LIMIT + 12'(4 * node_ids[0]);
+    window_reg = REG_WINDOW + 12'h10 * 5;
+    g_node[1].u_apb.read_expect(REG_TAG_TIMEOUT, 32'd0);
+    g_node[1].u_apb.read_expect(limit_reg, 32'h0080_0100);
+    apb_write(1, REG_TAG_TIMEOUT, 32'h0000_0001);
+    apb_write(1, limit_reg, 32'h0000_0000);
+    apb_write(1, window_reg + 12'h0, 32'h0010_0000);
+    apb_write(1, window_reg + 12'h4, 32'h8000_0503);
+    apb_write(1, window_reg + 12'h8, 32'hFFFF_F000);
+    apb_write(1, window_reg + 12'hC, 32'h0000_000F);
+    g_node[1].u_apb.read_expect(REG_TAG_TIMEOUT, 32'h0000_0001);
+    g_node[1].u_apb.read_expect(limit_reg, 32'h0000_0000);
+    g_node[1].u_apb.read_expect(window_reg + 12'h0, 32'h0010_0000);
+    g_node[1].u_apb.read_expect(window_reg + 12'h4, 32'h8000_0503);
+    g_node[1].u_apb.read_expect(window_reg + 12'h8, 32'hFFFF_F000);
+    g_node[1].u_apb.read_expect(window_reg + 12'hC, 32'h0000_000F);
+
+    // default grants, then chosen ones after both nodes start again
+    for (int c = 0; c < NUM_CREDITS; c++) grants[c] = g_node[0].u_mon_rx.grant[c];
+    $display("[%0d] node B grants %0d %0d %0d %0d", cycle, grants[0], grants[1], grants[2],
+             grants[3]);
+    tb_check(grants[0] == 512 && grants[1] == 128 && grants[2] == 512 && grants[3] == 256,
+             $sformatf("node B advertised grants %0d %0d %0d %0d, reset values 512 128 512 256",
+                       grants[0], grants[1], grants[2], grants[3]));
+    g_node[0].u_mgr.random_traffic(plusarg_int("traffic", 300));
+    wait_idle(0, 60000);
+    hold_reset(1, 1, 16);
+    g_node[0].u_mgr.reset_state();
+    apb_write(1, REG_GRANT_REQ_HDR, 32'd40);
+    apb_write(1, REG_GRANT_REQ_DATA, 32'd12);
+    apb_write(1, REG_GRANT_REQ_DATA + 12'h4, 32'd48);
+    apb_write(1, REG_GRANT_REQ_DATA + 12'h8, 32'd24);
+    bring_up();
+    for (int c = 0; c < NUM_CREDITS; c++) grants[c] = g_node[0].u_mon_rx.grant[c];
+    $display("[%0d] node B grants %0d %0d %0d %0d", cycle, grants[0], grants[1], grants[2],
+             grants[3]);
+    tb_check(grants[0] == 40 && grants[1] == 12 && grants[2] == 48 && grants[3] == 24,
+             $sformatf("node B advertised grants %0d %0d %0d %0d, set 40 12 48 24", grants[0],
+                       grants[1], grants[2], grants[3]));
+    foreach (g_node[0].credit_max[c]) g_node[0].credit_max[c] = 0;
+    g_node[0].u_mgr.random_traffic(plusarg_int("traffic", 300));
+    wait_idle(0, 60000);
+    $display("FIGURE credits_in_use_max node A toward node B with the set grants req_hdr %0d req_data %0d",
+             g_node[0].credit_max[0], g_node[0].credit_max[1]);
+    tb_check(g_node[0].credit_max[0] <= 40 && g_node[0].credit_max[1] <= 12 &&
+                 g_node[0].credit_max[0] != 0,
+             "registers: node A's request pools against the set grants");
+  endtask
+
   task automatic run_completer_test(string name);
     case (name)
       "smoke": completer_smoke();
@@ -630,6 +686,7 @@
       "reset_alone_b", "reset_b_init_loss": completer_reset_alone(1);
       "rsp_dropped": completer_rsp_dropped();
       "memory_stall": completer_memory_stall();
+      "registers": completer_registers();
       "malformed_b_kind", "malformed_b_header", "malformed_a_gap", "malformed_b_wready":
       completer_malformed();
       default: $fatal(1, "unknown completer test %s", name);
