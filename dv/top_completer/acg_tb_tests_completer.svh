@@ -14,6 +14,18 @@
       tb_fault("endpoint_memory_used", "node A's local memory was accessed");
   end
 
+  // the completer's local read channel never waits, from shortly after its reset
+  int unsigned cycles_out_of_reset;
+
+  initial cycles_out_of_reset = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n[1]) cycles_out_of_reset <= 0;
+    else if (cycles_out_of_reset < 3) cycles_out_of_reset <= cycles_out_of_reset + 1;
+    if (rst_n[1] && cycles_out_of_reset >= 2 && !g_node[1].m_rready)
+      tb_fault("completer_rready_low", "node B lowered RREADY on its manager port");
+  end
+
   // a transaction header laid out by the interface specification
   function automatic logic [SLOT_W-1:0] response_header(logic [3:0] opcode, int src, int dst,
                                                         int unsigned tag, int unsigned gen,
