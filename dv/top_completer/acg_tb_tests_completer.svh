@@ -685,6 +685,82 @@
              "registers: node A's request pools against the set grants");
   endtask
 
+  // requests from node A, all answered
+  task automatic completer_burst(int unsigned count, longint unsigned offset, string what);
+    acg_tb_txn txns[$];
+    int unsigned answered;
+    for (int unsigned i = 0; i < count; i++) begin
+      acg_tb_txn txn;
+      longint unsigned addr;
+      addr = REMOTE_BASE[1] + offset + 64'h100 * i;
+      if (i % 2 == 0) txn = g_node[0].u_mgr.make_write(i % 8, addr, 1, 7, BURST_INCR, 0);
+      else txn = g_node[0].u_mgr.make_read(i % 8, addr, 1, 7, BURST_INCR);
+      txns.push_back(txn);
+      issue(0, txn);
+    end
+    wait_idle(0, 40000);
+    answered = 0;
+    foreach (txns[i]) if (txns[i].t_done != NEVER) answered++;
+    tb_check(answered == count, $sformatf("%s: %0d of %0d requests answered", what, answered,
+                                          count));
+  endtask
+
+  // both nodes idle, then node B is reset and must bring the link up again
+  task automatic completer_idle_reset();
+    bit reached;
+    set_pm(pm_ctrl(1, 1, 0, WIDTH_IDLE), pm_ctrl(1, 1, 0, WIDTH_IDLE));
+    set_both(REG_PM_WINDOW, plusarg_int("pm_window", 256));
+    completer_burst(16, 64'h5000, "before idle");
+    wait_both_idle(200000, reached);
+    tb_check(reached, $sformatf("both sides not idle (lanes %b %b)", lanes_of(0), lanes_of(1)));
+    if (!reached) return;
+    $display("[%0d] both sides idle, node B is reset", cycle);
+    hold_reset(0, 1, 16);
+    program_node(1);
+    fork
+      wait_link_up(0, 40000);
+      wait_link_up(1, 40000);
+    join
+    $display("[%0d] link up again at lanes %b %b", cycle, lanes_of(0), lanes_of(1));
+    expect_irq(0, 32'd1 << IRQ_PEER_RESET, "idle_reset");
+    completer_burst(16, 64'h6000, "after the reset");
+    g_node[0].u_mgr.random_traffic(plusarg_int("traffic", 100));
+  endtask
+
+  // node B starts x4 to x1, node A requests 0001, and node B is reset
+  task automatic completer_width_peer_reset();
+    longint unsigned start;
+    longint unsigned took;
+    bit reached;
+    set_pm(pm_ctrl(0, 0, 0, WIDTH_X4), pm_ctrl(0, 0, 0, WIDTH_X4));
+    completer_burst(16, 64'h5000, "before the change");
+    apb_write(1, REG_PM_CTRL, pm_ctrl(0, 0, 1, WIDTH_X1));
+    start = cycle;
+    while (!(g_node[0].pcs_req && g_node[0].pcs_lane_mask == 4'b0001) && cycle - start < 20000)
+      @(posedge clk);
+    if (!g_node[0].pcs_req) begin
+      tb_error("node A never requested 0001 after node B advertised x1");
+      return;
+    end
+    tb_check(!g_node[1].pcs_req, "node B requested before it was reset");
+    $display("[%0d] node A requested 0001, node B is reset", cycle);
+    hold_reset(0, 1, 16);
+    program_node(1);
+    fork
+      wait_link_up(0, 40000);
+      wait_link_up(1, 40000);
+    join
+    wait_lanes(4'b0001, 20000, reached);
+    tb_check(reached, $sformatf("lanes %b %b after the reset, expected the pending 0001",
+                                lanes_of(0), lanes_of(1)));
+    $display("[%0d] link up again at lanes %b %b", cycle, lanes_of(0), lanes_of(1));
+    expect_irq(0, 32'd1 << IRQ_PEER_RESET, "width_peer_reset");
+    completer_burst(16, 64'h6000, "at x1 after the reset");
+    width_change(1, WIDTH_X4, pm_ctrl(0, 0, 1, WIDTH_X4), 0, 20000, took);
+    tb_check(took != NEVER, "return to x4 after the reset did not complete");
+    g_node[0].u_mgr.random_traffic(plusarg_int("traffic", 100));
+  endtask
+
   task automatic run_completer_test(string name);
     case (name)
       "smoke": completer_smoke();
@@ -699,11 +775,13 @@
       "rsp_dropped": completer_rsp_dropped();
       "memory_stall": completer_memory_stall();
       "registers": completer_registers();
+      "idle_reset_b": completer_idle_reset();
+      "width_peer_reset_b": completer_width_peer_reset();
       "malformed_b_kind", "malformed_b_header", "malformed_a_gap", "malformed_b_wready":
       completer_malformed();
       default: $fatal(1, "unknown completer test %s", name);
     endcase
-    if (name.substr(0, 4) == "width" || name == "power_idle") begin
+    if (name.substr(0, 4) == "width" || name == "power_idle" || name == "idle_reset_b") begin
       tb_check(pcs_violations() == 0, $sformatf("%0d PCS protocol violations", pcs_violations()));
       $display("FIGURE pcs_stopped_cycles node A %0d node B %0d", g_node[0].u_pcs.stopped_cycles,
                g_node[1].u_pcs.stopped_cycles);
