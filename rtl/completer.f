@@ -30,6 +30,8 @@ rtl/ibc/acg_ibc_sched.sv
 rtl/ibc/acg_ibc_wbuf.sv
 rtl/lpm/acg_lpm_predict.sv
 rtl/lpm/acg_lpm.sv
+rtl/csr/acg_csr_log.sv
+rtl/csr/acg_csr_count.sv
 rtl/csr/acg_csr.sv
 rtl/top/acg_core.sv
 rtl/top/acg_link_completer.sv

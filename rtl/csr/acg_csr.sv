@@ -5,35 +5,35 @@ module acg_csr
     localparam int unsigned APB_DATA_W = 32,
     localparam int unsigned APB_STRB_W = APB_DATA_W / 8
 ) (
-    input  logic                                       i_clk,
-    input  logic                                       i_rst_n,
-    input  logic                                       i_apb_psel,
-    input  logic                                       i_apb_penable,
-    input  logic                                       i_apb_pwrite,
-    input  logic        [ APB_ADDR_W-1:0]              i_apb_paddr,
-    input  logic        [ APB_DATA_W-1:0]              i_apb_pwdata,
-    input  logic        [ APB_STRB_W-1:0]              i_apb_pstrb,
-    input  logic        [            2:0]              i_apb_pprot,
-    output logic        [ APB_DATA_W-1:0]              o_apb_prdata,
-    output logic                                       o_apb_pready,
-    output logic                                       o_apb_pslverr,
-    output csr_cfg_t                                   o_cfg,
-    output window_t     [NUM_WINDOWS-1:0]              o_windows,
-    output logic        [NUM_SOURCES-1:0][ADMIT_W-1:0] o_admit_limit,
-    output dst_limit_t  [  NUM_NODES-1:0]              o_dst_limit,
-    output hold_limit_t [NUM_SOURCES-1:0]              o_hold_limit,
-    input  csr_event_t                                 i_events,
-    input  err_report_vec_t                            i_err,
-    input  logic        [NUM_SOURCES-1:0]              i_admit_stall,
-    input  width_e                                     i_width,
-    input  logic                                       i_link_up,
-    input  logic                                       i_lanes_up,
-    output logic                                       o_irq
+    input  logic                                           i_clk,
+    input  logic                                           i_rst_n,
+    input  logic                                           i_apb_psel,
+    input  logic                                           i_apb_penable,
+    input  logic                                           i_apb_pwrite,
+    input  logic            [ APB_ADDR_W-1:0]              i_apb_paddr,
+    input  logic            [ APB_DATA_W-1:0]              i_apb_pwdata,
+    input  logic            [ APB_STRB_W-1:0]              i_apb_pstrb,
+    input  logic            [            2:0]              i_apb_pprot,
+    output logic            [ APB_DATA_W-1:0]              o_apb_prdata,
+    output logic                                           o_apb_pready,
+    output logic                                           o_apb_pslverr,
+    output csr_cfg_t                                       o_cfg,
+    output window_t         [NUM_WINDOWS-1:0]              o_windows,
+    output logic            [NUM_SOURCES-1:0][ADMIT_W-1:0] o_admit_limit,
+    output dst_limit_t      [  NUM_NODES-1:0]              o_dst_limit,
+    output hold_limit_t     [NUM_SOURCES-1:0]              o_hold_limit,
+    input  csr_event_t                                     i_events,
+    input  err_report_vec_t                                i_err,
+    input  logic            [NUM_SOURCES-1:0]              i_admit_stall,
+    input  width_e                                         i_width,
+    input  logic                                           i_link_up,
+    input  logic                                           i_lanes_up,
+    output logic                                           o_irq
 );
 
   localparam int unsigned WIN_FIELD_W = ADDR_W - WINDOW_LSB;
   localparam int unsigned WIN_HI_W = WIN_FIELD_W - APB_DATA_W;
-  localparam int unsigned IRQ_W = 7;
+  localparam int unsigned IRQ_W = 14;
 
   // register offsets
   localparam logic [APB_ADDR_W-1:0] ADDR_ID = 12'h000;
@@ -43,11 +43,49 @@ module acg_csr
   localparam logic [APB_ADDR_W-1:0] ADDR_DST_LIMIT = 12'h200;
   localparam logic [APB_ADDR_W-1:0] ADDR_HOLD_LIMIT = 12'h300;
   localparam logic [APB_ADDR_W-1:0] ADDR_WIN = 12'h400;
-  localparam logic [APB_ADDR_W-1:0] ADDR_ERR_INFO = 12'h800;
-  localparam logic [APB_ADDR_W-1:0] ADDR_ERR_DATA = 12'h804;
-  localparam int unsigned ERR_WORDS = SLOT_W / APB_DATA_W;
-  localparam int unsigned ERR_COUNT_W = 16;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LOG = 12'h800;
+  localparam logic [APB_ADDR_W-1:0] ADDR_COUNT = 12'hA00;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STALL = 12'hB00;
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4143_0100;
+
+  // 256-byte pages
+  localparam logic [3:0] PAGE_MAIN = ADDR_ID[APB_ADDR_W-1:8];
+  localparam logic [3:0] PAGE_ADMIT = ADDR_ADMIT[APB_ADDR_W-1:8];
+  localparam logic [3:0] PAGE_DST_LIMIT = ADDR_DST_LIMIT[APB_ADDR_W-1:8];
+  localparam logic [3:0] PAGE_HOLD_LIMIT = ADDR_HOLD_LIMIT[APB_ADDR_W-1:8];
+  localparam logic [3:0] PAGE_WIN = ADDR_WIN[APB_ADDR_W-1:8];
+  localparam logic [3:0] PAGE_LOG = ADDR_LOG[APB_ADDR_W-1:8];
+  localparam logic [3:0] PAGE_COUNT = ADDR_COUNT[APB_ADDR_W-1:8];
+  localparam logic [3:0] PAGE_STALL = ADDR_STALL[APB_ADDR_W-1:8];
+
+  // error logs: 8 words per class, ERR_INFO then the data words
+  localparam int unsigned ERR_WORDS = SLOT_W / APB_DATA_W;
+  localparam int unsigned LOG_INDEX_W = 4;
+  localparam int unsigned LOG_WORD_W = 3;
+  localparam int unsigned COUNT_INDEX_W = 6;
+
+  // event counters at ADDR_COUNT, in address order
+  typedef enum int unsigned {
+    C_FLIT_TX_PAYLOAD,
+    C_FLIT_TX_CONTROL,
+    C_FLIT_TX_INIT,
+    C_FLIT_RX_PAYLOAD,
+    C_FLIT_RX_CONTROL,
+    C_FLIT_RX_INIT,
+    C_REPLAYS,
+    C_NAKS_SENT,
+    C_NAKS_RECEIVED,
+    C_CRC_ERRORS,
+    C_TIMEOUTS,
+    C_LATE_RESPONSES,
+    C_WIDTH_CHANGES,
+    C_CYCLES_X4,
+    C_CYCLES_X2,
+    C_CYCLES_X1,
+    C_CYCLES_IDLE,
+    C_RSP_DROPPED,
+    NUM_COUNTERS
+  } counter_e;
 
   // plain read-write registers
   typedef enum int unsigned {
@@ -93,7 +131,7 @@ module acg_csr
       R_CTRL_INTERVAL: return '{12'h030, 32'd64, 32'h0000_00FF};
       R_RSP_GRANT_LIMIT: return '{12'h034, 32'd8, 32'h0000_00FF};
       R_ATOMIC_RETRY_LIMIT: return '{12'h038, 32'd4, 32'h0000_000F};
-      R_IRQ_ENABLE: return '{12'h044, 32'd0, 32'h0000_007F};
+      R_IRQ_ENABLE: return '{12'h044, 32'd0, 32'h0000_3FFF};
       R_PM_CTRL: return '{12'h048, 32'h0000_0002, 32'h0000_0073};
       R_PM_WINDOW: return '{12'h04C, 32'd1024, 32'h0000_FFFF};
       R_PM_THRESHOLD: return '{12'h050, {16'd448, 16'd224}, 32'hFFFF_FFFF};
@@ -131,106 +169,138 @@ module acg_csr
     return {8'd0, high, 6'd0, low};
   endfunction
 
-  logic                                                           ready_r;
-  logic                                                           setup;
-  logic                                                           write_access;
-  logic        [ APB_ADDR_W-1:0]                                  word_addr;
-  logic                                                           in_admit;
-  logic                                                           in_dst_limit;
-  logic                                                           in_hold_limit;
-  logic                                                           in_window;
-  logic        [   WINDOW_W-1:0]                                  window_index;
-  win_reg_e                                                       window_reg;
-  logic        [     NODE_W-1:0]                                  admit_index;
-  logic        [ APB_DATA_W-1:0]                                  read_word;
-  logic                                                           read_hit;
-  logic        [ APB_DATA_W-1:0]                                  prdata_r;
-  logic                                                           pslverr_r;
+  logic                                                               ready_r;
+  logic                                                               setup;
+  logic                                                               write_access;
+  logic        [     APB_ADDR_W-1:0]                                  word_addr;
+  logic        [                3:0]                                  page;
+  logic                                                               in_admit;
+  logic                                                               in_dst_limit;
+  logic                                                               in_hold_limit;
+  logic                                                               in_window;
+  logic                                                               in_log;
+  logic                                                               in_count;
+  logic                                                               in_stall;
+  logic        [       WINDOW_W-1:0]                                  window_index;
+  win_reg_e                                                           window_reg;
+  logic        [         NODE_W-1:0]                                  admit_index;
+  logic        [    LOG_INDEX_W-1:0]                                  log_index;
+  logic        [     LOG_WORD_W-1:0]                                  log_word;
+  logic        [  COUNT_INDEX_W-1:0]                                  count_index;
+  logic        [     APB_DATA_W-1:0]                                  read_word;
+  logic                                                               read_hit;
+  logic        [     APB_DATA_W-1:0]                                  prdata_r;
+  logic                                                               pslverr_r;
 
-  logic        [     NUM_RW-1:0][ APB_DATA_W-1:0]                 rw_r;
-  logic        [     NUM_RW-1:0]                                  rw_write;
-  logic        [      IRQ_W-1:0]                                  irq_status_r;
-  logic        [      IRQ_W-1:0]                                  irq_status_nxt;
-  logic        [      IRQ_W-1:0]                                  irq_set;
-  logic        [      IRQ_W-1:0]                                  irq_clear;
-  logic        [NUM_SOURCES-1:0][    ADMIT_W-1:0]                 admit_r;
-  err_cause_e                                                     err_cause_r;
-  logic        [FLIT_SLOT_W-1:0]                                  err_slot_r;
-  logic        [ERR_COUNT_W-1:0]                                  err_count_r;
-  logic        [  ERR_WORDS-1:0][ APB_DATA_W-1:0]                 err_data_r;
-  logic                                                           err_clear;
-  logic                                                           in_err_data;
-  err_report_t                                                    malformed_report;
-  dst_limit_t  [  NUM_NODES-1:0]                                  dst_limit_r;
-  hold_limit_t [NUM_SOURCES-1:0]                                  hold_limit_r;
+  logic        [         NUM_RW-1:0][ APB_DATA_W-1:0]                 rw_r;
+  logic        [         NUM_RW-1:0]                                  rw_write;
+  logic        [          IRQ_W-1:0]                                  irq_status_r;
+  logic        [          IRQ_W-1:0]                                  irq_status_nxt;
+  logic        [          IRQ_W-1:0]                                  irq_set;
+  logic        [          IRQ_W-1:0]                                  irq_clear;
+  logic        [    NUM_SOURCES-1:0][    ADMIT_W-1:0]                 admit_r;
+  dst_limit_t  [      NUM_NODES-1:0]                                  dst_limit_r;
+  hold_limit_t [    NUM_SOURCES-1:0]                                  hold_limit_r;
 
-  logic        [NUM_WINDOWS-1:0][WIN_FIELD_W-1:0]                 win_base_r;
-  logic        [NUM_WINDOWS-1:0][WIN_FIELD_W-1:0]                 win_mask_r;
-  logic        [NUM_WINDOWS-1:0][     NODE_W-1:0]                 win_dst_r;
-  logic        [NUM_WINDOWS-1:0]                                  win_enable_r;
-  logic        [NUM_WINDOWS-1:0][            3:0][APB_DATA_W-1:0] win_words;
+  logic        [NUM_ERR_CLASSES-1:0][ APB_DATA_W-1:0]                 log_info;
+  logic        [NUM_ERR_CLASSES-1:0][  ERR_WORDS-1:0][APB_DATA_W-1:0] log_data;
+  logic        [NUM_ERR_CLASSES-1:0]                                  log_clear;
+  logic        [   NUM_COUNTERS-1:0]                                  count_increment;
+  logic                                                               count_clear;
+  logic                                                               stall_clear;
+  logic        [     APB_DATA_W-1:0]                                  count_word;
+  logic        [     APB_DATA_W-1:0]                                  stall_word;
+
+  logic        [    NUM_WINDOWS-1:0][WIN_FIELD_W-1:0]                 win_base_r;
+  logic        [    NUM_WINDOWS-1:0][WIN_FIELD_W-1:0]                 win_mask_r;
+  logic        [    NUM_WINDOWS-1:0][     NODE_W-1:0]                 win_dst_r;
+  logic        [    NUM_WINDOWS-1:0]                                  win_enable_r;
+  logic        [    NUM_WINDOWS-1:0][            3:0][APB_DATA_W-1:0] win_words;
 
   // apb phases
-  assign setup         = i_apb_psel && !i_apb_penable;
-  assign write_access  = i_apb_psel && i_apb_penable && i_apb_pwrite && ready_r;
-  assign o_apb_pready  = ready_r;
-  assign o_apb_prdata  = prdata_r;
+  assign setup = i_apb_psel && !i_apb_penable;
+  assign write_access = i_apb_psel && i_apb_penable && i_apb_pwrite && ready_r;
+  assign o_apb_pready = ready_r;
+  assign o_apb_prdata = prdata_r;
   assign o_apb_pslverr = pslverr_r;
 
-  // address decode
-  assign word_addr     = {i_apb_paddr[APB_ADDR_W-1:2], 2'b00};
-  assign in_admit      = (word_addr[APB_ADDR_W-1:8] == ADDR_ADMIT[APB_ADDR_W-1:8]);
-  assign in_window     = (word_addr[APB_ADDR_W-1:10] == ADDR_WIN[APB_ADDR_W-1:10]);
-  assign in_dst_limit  = (word_addr[APB_ADDR_W-1:8] == ADDR_DST_LIMIT[APB_ADDR_W-1:8]);
-  assign in_hold_limit = (word_addr[APB_ADDR_W-1:8] == ADDR_HOLD_LIMIT[APB_ADDR_W-1:8]);
-  assign admit_index   = word_addr[2+:NODE_W];
-  assign window_index  = word_addr[4+:WINDOW_W];
-  assign window_reg    = win_reg_e'(word_addr[3:2]);
+  // address decode, by 256-byte page
+  assign word_addr = {i_apb_paddr[APB_ADDR_W-1:2], 2'b00};
+  assign page = word_addr[APB_ADDR_W-1:8];
+  assign admit_index = word_addr[2+:NODE_W];
+  assign window_index = word_addr[4+:WINDOW_W];
+  assign window_reg = win_reg_e'(word_addr[3:2]);
+  assign log_index = word_addr[5+:LOG_INDEX_W];
+  assign log_word = word_addr[2+:LOG_WORD_W];
+  assign count_index = word_addr[2+:COUNT_INDEX_W];
+  assign in_admit = (page == PAGE_ADMIT);
+  assign in_dst_limit = (page == PAGE_DST_LIMIT);
+  assign in_hold_limit = (page == PAGE_HOLD_LIMIT);
+  assign in_window = (page[3:2] == PAGE_WIN[3:2]);
+  assign in_stall = (page == PAGE_STALL);
+
+  assign in_log = (page[3:1] == PAGE_LOG[3:1]) && (log_index < LOG_INDEX_W'(NUM_ERR_CLASSES)) &&
+      (log_word <= LOG_WORD_W'(ERR_WORDS));
+  assign in_count = (page == PAGE_COUNT) && (count_index < COUNT_INDEX_W'(NUM_COUNTERS));
 
   // read mux, sampled in the setup phase
   always_comb begin
     read_word = '0;
     read_hit  = 1'b0;
-    if (in_admit) begin
-      read_word = APB_DATA_W'(admit_r[admit_index]);
-      read_hit  = 1'b1;
-    end else if (in_dst_limit) begin
-      read_word = limit_word(dst_limit_r[admit_index].req, dst_limit_r[admit_index].write);
-      read_hit  = 1'b1;
-    end else if (in_hold_limit) begin
-      read_word = limit_word(hold_limit_r[admit_index].hdr, hold_limit_r[admit_index].granule);
-      read_hit  = 1'b1;
-    end else if (in_window) begin
-      read_word = win_words[window_index][window_reg];
-      read_hit  = 1'b1;
-    end else begin
-      for (int unsigned index = 0; index < NUM_RW; index++) begin
-        if (word_addr == rw_desc(rw_reg_e'(index)).addr) begin
-          read_word = rw_r[index];
+    case (page)
+      PAGE_MAIN: begin
+        for (int unsigned index = 0; index < NUM_RW; index++) begin
+          if (word_addr == rw_desc(rw_reg_e'(index)).addr) begin
+            read_word = rw_r[index];
+            read_hit  = 1'b1;
+          end
+        end
+        if (word_addr == ADDR_ID) begin
+          read_word = ID_VALUE;
+          read_hit  = 1'b1;
+        end
+        if (word_addr == ADDR_STATUS) begin
+          read_word = APB_DATA_W'({i_lanes_up, i_width, i_link_up});
+          read_hit  = 1'b1;
+        end
+        if (word_addr == ADDR_IRQ_STATUS) begin
+          read_word = APB_DATA_W'(irq_status_r);
           read_hit  = 1'b1;
         end
       end
-      if (word_addr == ADDR_ID) begin
-        read_word = ID_VALUE;
+      PAGE_ADMIT: begin
+        read_word = APB_DATA_W'(admit_r[admit_index]);
         read_hit  = 1'b1;
       end
-      if (word_addr == ADDR_STATUS) begin
-        read_word = APB_DATA_W'({i_lanes_up, i_width, i_link_up});
+      PAGE_DST_LIMIT: begin
+        read_word = limit_word(dst_limit_r[admit_index].req, dst_limit_r[admit_index].write);
         read_hit  = 1'b1;
       end
-      if (word_addr == ADDR_IRQ_STATUS) begin
-        read_word = APB_DATA_W'(irq_status_r);
+      PAGE_HOLD_LIMIT: begin
+        read_word = limit_word(hold_limit_r[admit_index].hdr, hold_limit_r[admit_index].granule);
         read_hit  = 1'b1;
       end
-      if (word_addr == ADDR_ERR_INFO) begin
-        read_word = {err_count_r, 4'b0000, err_slot_r, 4'b0000, err_cause_r};
+      PAGE_WIN, PAGE_WIN + 4'd1, PAGE_WIN + 4'd2, PAGE_WIN + 4'd3: begin
+        read_word = win_words[window_index][window_reg];
         read_hit  = 1'b1;
       end
-      if (in_err_data) begin
-        read_word = err_data_r[$clog2(ERR_WORDS)'((word_addr-ADDR_ERR_DATA)>>2)];
+      PAGE_LOG, PAGE_LOG + 4'd1: begin
+        if (in_log) begin
+          read_word = (log_word == '0) ? log_info[log_index] :
+              log_data[log_index][$clog2(ERR_WORDS)'(log_word-1'b1)];
+          read_hit = 1'b1;
+        end
+      end
+      PAGE_COUNT: begin
+        read_word = count_word;
+        read_hit  = in_count;
+      end
+      PAGE_STALL: begin
+        read_word = stall_word;
         read_hit  = 1'b1;
       end
-    end
+      default: ;
+    endcase
   end
 
   always_ff @(posedge i_clk) begin
@@ -244,7 +314,8 @@ module acg_csr
   end
 
   always_ff @(posedge i_clk) begin
-    if (setup && !i_apb_pwrite) prdata_r <= read_word;
+    if (!i_rst_n) prdata_r <= '0;
+    else if (setup && !i_apb_pwrite) prdata_r <= read_word;
   end
 
   // read-write registers
@@ -264,6 +335,13 @@ module acg_csr
 
   // interrupt status, write one to clear
   assign irq_set = {
+    i_events.rsp_dropped,
+    i_events.axi_protocol,
+    i_events.credit_overflow,
+    i_events.slverr_tx,
+    i_events.decerr_tx,
+    i_events.replay_limit,
+    i_events.nak_tx,
     i_events.hold_excess,
     i_events.malformed,
     i_events.late_response,
@@ -286,33 +364,70 @@ module acg_csr
 
   assign o_irq = |(irq_status_r & rw_r[R_IRQ_ENABLE][IRQ_W-1:0]);
 
-  // First-error log, emptied by any write to ERR_INFO. A report in the cycle of that write
-  // starts the new log.
-  assign malformed_report = i_err[ERR_MALFORMED];
-  assign in_err_data = (word_addr >= ADDR_ERR_DATA) &&
-      (word_addr < ADDR_ERR_DATA + APB_ADDR_W'(4 * ERR_WORDS));
-  assign err_clear = write_access && (word_addr == ADDR_ERR_INFO);
+  // error logs, each emptied by any write to its ERR_INFO
+  for (genvar class_index = 0; class_index < NUM_ERR_CLASSES; class_index++) begin : g_log
+    assign log_clear[class_index] = write_access && in_log &&
+        (log_index == LOG_INDEX_W'(class_index)) && (log_word == '0);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      err_cause_r <= CAUSE_NONE;
-      err_slot_r  <= '0;
-      err_count_r <= '0;
-      err_data_r  <= '0;
-    end else begin
-      if (malformed_report.valid && (err_clear || (err_cause_r == CAUSE_NONE))) begin
-        err_cause_r <= err_cause_e'(malformed_report.cause);
-        err_slot_r  <= malformed_report.slot;
-        err_data_r  <= malformed_report.data;
-      end else if (err_clear) begin
-        err_cause_r <= CAUSE_NONE;
-        err_slot_r  <= '0;
-        err_data_r  <= '0;
-      end
-      if (err_clear) err_count_r <= ERR_COUNT_W'(malformed_report.valid);
-      else if (malformed_report.valid && (err_count_r != '1)) err_count_r <= err_count_r + 1'b1;
-    end
+    acg_csr_log u_log (
+        .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_report(i_err[class_index]),
+        .i_clear (log_clear[class_index]),
+        .o_info  (log_info[class_index]),
+        .o_data  (log_data[class_index])
+    );
   end
+
+  // event counters
+  assign count_clear                        = write_access && in_count;
+  assign stall_clear                        = write_access && in_stall;
+
+  assign count_increment[C_FLIT_TX_PAYLOAD] = i_events.flit_tx_payload;
+  assign count_increment[C_FLIT_TX_CONTROL] = i_events.flit_tx_control;
+  assign count_increment[C_FLIT_TX_INIT]    = i_events.flit_tx_init;
+  assign count_increment[C_FLIT_RX_PAYLOAD] = i_events.flit_rx_payload;
+  assign count_increment[C_FLIT_RX_CONTROL] = i_events.flit_rx_control;
+  assign count_increment[C_FLIT_RX_INIT]    = i_events.flit_rx_init;
+  assign count_increment[C_REPLAYS]         = i_events.replay;
+  assign count_increment[C_NAKS_SENT]       = i_events.nak_tx;
+  assign count_increment[C_NAKS_RECEIVED]   = i_events.nak_rx;
+  assign count_increment[C_CRC_ERRORS]      = i_events.crc_error;
+  assign count_increment[C_TIMEOUTS]        = i_events.tag_timeout;
+  assign count_increment[C_LATE_RESPONSES]  = i_events.late_response;
+  assign count_increment[C_WIDTH_CHANGES]   = i_events.width_change;
+  assign count_increment[C_CYCLES_X4]       = i_link_up && (i_width == WIDTH_X4);
+  assign count_increment[C_CYCLES_X2]       = i_link_up && (i_width == WIDTH_X2);
+  assign count_increment[C_CYCLES_X1]       = i_link_up && (i_width == WIDTH_X1);
+  assign count_increment[C_CYCLES_IDLE]     = i_link_up && (i_width == WIDTH_IDLE);
+  assign count_increment[C_RSP_DROPPED]     = i_events.rsp_dropped;
+
+  acg_csr_count #(
+      .COUNT  (NUM_COUNTERS),
+      .INDEX_W(COUNT_INDEX_W)
+  ) u_count (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_increment  (count_increment),
+      .i_clear      (count_clear),
+      .i_clear_index(count_index),
+      .i_read_index (count_index),
+      .o_read_word  (count_word)
+  );
+
+  // admission stall cycles per source
+  acg_csr_count #(
+      .COUNT  (NUM_SOURCES),
+      .INDEX_W(COUNT_INDEX_W)
+  ) u_stall (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_increment  (i_admit_stall),
+      .i_clear      (stall_clear),
+      .i_clear_index(count_index),
+      .i_read_index (count_index),
+      .o_read_word  (stall_word)
+  );
 
   // admission limits
   for (genvar source = 0; source < NUM_SOURCES; source++) begin : g_admit
@@ -455,30 +570,9 @@ module acg_csr
     o_cfg.pm.idle_windows    = rw_r[R_PM_IDLE][7:0];
   end
 
-  // PPROT is not checked, and the counter events are taken by the counters only
+  // PPROT is not checked
   logic unused;
-  assign unused = ^{
-    i_apb_pprot,
-    i_events.flit_tx_payload,
-    i_events.flit_tx_control,
-    i_events.flit_tx_init,
-    i_events.flit_rx_payload,
-    i_events.flit_rx_control,
-    i_events.flit_rx_init,
-    i_events.nak_tx,
-    i_events.replay,
-    i_events.decerr_tx,
-    i_events.slverr_tx,
-    i_events.nak_rx,
-    i_events.replay_limit,
-    i_events.width_change,
-    i_events.rsp_dropped,
-    i_events.credit_overflow,
-    i_events.axi_protocol,
-    i_err,
-    i_admit_stall,
-    i_apb_paddr[1:0]
-  };
+  assign unused = ^{i_apb_pprot, i_apb_paddr[1:0]};
 
 `ifndef SYNTHESIS
   logic [APB_ADDR_W+APB_DATA_W+APB_STRB_W:0] request;
