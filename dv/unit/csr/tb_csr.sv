@@ -1,20 +1,30 @@
 module tb_csr;
   import acg_pkg::*;
 
-  localparam int unsigned WATCHDOG_CYCLES = 200_000;
+  localparam int unsigned WATCHDOG_CYCLES = 1_000_000;
   localparam int unsigned ADDR_SPACE = 4096;
+  localparam int unsigned STATUS_ADDR = 'h008;
   localparam int unsigned IRQ_STATUS_ADDR = 'h040;
   localparam int unsigned IRQ_ENABLE_ADDR = 'h044;
-  localparam int unsigned STATUS_ADDR = 'h008;
-  localparam int unsigned ERR_INFO_ADDR = 'h800;
-  localparam int unsigned ERR_DATA_ADDR = 'h804;
+  localparam int unsigned LOG_BASE = 'h800;
+  localparam int unsigned LOG_STRIDE = 'h20;
+  localparam int unsigned COUNTER_BASE = 'hA00;
+  localparam int unsigned STALL_BASE = 'hB00;
+  localparam int unsigned CLASSES = 11;
+  localparam int unsigned COUNTERS = 18;
+  localparam int unsigned SOURCES = 64;
+  localparam int unsigned IRQ_BITS = 14;
+  localparam logic [31:0] IRQ_ALL = 32'h3FFF;
 
   typedef enum {
     KIND_CONST,
     KIND_STATUS,
     KIND_RW,
     KIND_W1C,
-    KIND_LOG
+    KIND_LOG_INFO,
+    KIND_LOG_DATA,
+    KIND_COUNTER,
+    KIND_STALL
   } reg_kind_e;
 
   typedef struct {
@@ -22,7 +32,31 @@ module tb_csr;
     reg_kind_e   kind;
     logic [31:0] reset;
     logic [31:0] writable;
+    int unsigned index;
+    int unsigned word;
   } reg_desc_t;
+
+  // counters in address order, as the register map lists them
+  typedef enum int unsigned {
+    CNT_FLIT_TX_PAYLOAD,
+    CNT_FLIT_TX_CONTROL,
+    CNT_FLIT_TX_INIT,
+    CNT_FLIT_RX_PAYLOAD,
+    CNT_FLIT_RX_CONTROL,
+    CNT_FLIT_RX_INIT,
+    CNT_REPLAYS,
+    CNT_NAKS_SENT,
+    CNT_NAKS_RECEIVED,
+    CNT_CRC_ERRORS,
+    CNT_TIMEOUTS,
+    CNT_LATE_RESPONSES,
+    CNT_WIDTH_CHANGES,
+    CNT_CYCLES_X4,
+    CNT_CYCLES_X2,
+    CNT_CYCLES_X1,
+    CNT_CYCLES_IDLE,
+    CNT_RSP_DROPPED
+  } counter_e;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -42,13 +76,8 @@ module tb_csr;
   dst_limit_t [NUM_NODES-1:0] dst_limit;
   hold_limit_t [NUM_SOURCES-1:0] hold_limit;
   csr_event_t events = '0;
-  err_report_t error_in = '0;
-  err_report_vec_t err_in;
-
-  always_comb begin
-    err_in = '0;
-    err_in[ERR_MALFORMED] = error_in;
-  end
+  err_report_vec_t err_in = '0;
+  logic [NUM_SOURCES-1:0] admit_stall = '0;
   width_e width = WIDTH_IDLE;
   logic link_up = 1'b0;
   logic lanes_up = 1'b0;
@@ -56,15 +85,16 @@ module tb_csr;
 
   reg_desc_t regs[int unsigned];
   logic [31:0] expected[int unsigned];
-  localparam int unsigned IRQ_BITS = 7;
-  localparam logic [31:0] IRQ_ALL = 32'h7F;
 
+  // model state
   logic [IRQ_BITS-1:0] model_irq;
-  logic [3:0] log_cause;
-  logic [3:0] log_slot;
-  logic [15:0] log_count;
-  logic [127:0] log_data;
-  logic [31:0] log_at_setup[int unsigned];
+  logic [3:0] log_cause[CLASSES];
+  logic [3:0] log_slot[CLASSES];
+  logic [15:0] log_count[CLASSES];
+  logic [127:0] log_data[CLASSES];
+  logic [31:0] model_count[COUNTERS];
+  logic [31:0] model_stall[SOURCES];
+
   int unsigned cycle = 0;
   int unsigned errors = 0;
   int unsigned checks = 0;
@@ -94,14 +124,13 @@ module tb_csr;
       .o_hold_limit (hold_limit),
       .i_events     (events),
       .i_err        (err_in),
-      .i_admit_stall('0),
+      .i_admit_stall(admit_stall),
       .i_width      (width),
       .i_link_up    (link_up),
       .i_lanes_up   (lanes_up),
       .o_irq        (irq)
   );
 
-  // watchdog
   // no transfer is accepted once reset has been seen at an edge
   logic rst_seen = 1'b0;
   always @(posedge clk) begin
@@ -109,6 +138,7 @@ module tb_csr;
     rst_seen <= !rst_n && cycle > 0;
   end
 
+  // watchdog
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: test %s did not finish", test_name);
@@ -116,14 +146,27 @@ module tb_csr;
 
   // register table
   function automatic void add_reg(int unsigned addr, string name, reg_kind_e kind,
-                                  logic [31:0] reset, logic [31:0] writable);
-    regs[addr] = '{name: name, kind: kind, reset: reset, writable: writable};
+                                  logic [31:0] reset, logic [31:0] writable,
+                                  int unsigned index = 0, int unsigned word = 0);
+    regs[addr] = '{
+        name: name,
+        kind: kind,
+        reset: reset,
+        writable: writable,
+        index: index,
+        word: word
+    };
+  endfunction
+
+  function automatic string counter_name(int unsigned index);
+    counter_e counter = counter_e'(index);
+    return counter.name();
   endfunction
 
   function automatic void build_table();
     add_reg('h000, "ID", KIND_CONST, 32'h4143_0100, 32'h0);
     add_reg('h004, "CTRL", KIND_RW, 32'h0, 32'h0000_3F01);
-    add_reg('h008, "STATUS", KIND_STATUS, 32'h0, 32'h0);
+    add_reg(STATUS_ADDR, "STATUS", KIND_STATUS, 32'h0, 32'h0);
     add_reg('h010, "GRANT_REQ_HDR", KIND_RW, 32'd512, 32'h0000_0FFF);
     add_reg('h014, "GRANT_REQ_DATA", KIND_RW, 32'd128, 32'h0000_0FFF);
     add_reg('h018, "GRANT_RSP_HDR", KIND_RW, 32'd512, 32'h0000_0FFF);
@@ -137,10 +180,6 @@ module tb_csr;
     add_reg('h038, "ATOMIC_RETRY_LIMIT", KIND_RW, 32'd4, 32'h0000_000F);
     add_reg(IRQ_STATUS_ADDR, "IRQ_STATUS", KIND_W1C, 32'd0, IRQ_ALL);
     add_reg(IRQ_ENABLE_ADDR, "IRQ_ENABLE", KIND_RW, 32'd0, IRQ_ALL);
-    add_reg(ERR_INFO_ADDR, "ERR_INFO", KIND_LOG, 32'd0, 32'h0);
-    for (int unsigned w = 0; w < 4; w++) begin
-      add_reg(ERR_DATA_ADDR + 4 * w, $sformatf("ERR_DATA[%0d]", w), KIND_LOG, 32'd0, 32'h0);
-    end
     add_reg('h048, "PM_CTRL", KIND_RW, 32'h2, 32'h0000_0073);
     add_reg('h04C, "PM_WINDOW", KIND_RW, 32'd1024, 32'h0000_FFFF);
     add_reg('h050, "PM_THRESHOLD", KIND_RW, 32'h01C0_00E0, 32'hFFFF_FFFF);
@@ -160,6 +199,23 @@ module tb_csr;
       add_reg('h408 + 16 * i, $sformatf("WIN_MASK_LO[%0d]", i), KIND_RW, 32'h0, 32'hFFFF_FFFF);
       add_reg('h40C + 16 * i, $sformatf("WIN_MASK_HI[%0d]", i), KIND_RW, 32'h0, 32'h0000_000F);
     end
+    for (int unsigned c = 0; c < CLASSES; c++) begin
+      add_reg(log_addr(c, 0), $sformatf("ERR_INFO[%0d]", c), KIND_LOG_INFO, 32'h0, 32'h0, c);
+      for (int unsigned w = 0; w < 4; w++) begin
+        add_reg(log_addr(c, w + 1), $sformatf("ERR_DATA%0d[%0d]", w, c), KIND_LOG_DATA, 32'h0,
+                32'h0, c, w);
+      end
+    end
+    for (int unsigned k = 0; k < COUNTERS; k++) begin
+      add_reg(COUNTER_BASE + 4 * k, counter_name(k), KIND_COUNTER, 32'h0, 32'h0, k);
+    end
+    for (int unsigned s = 0; s < SOURCES; s++) begin
+      add_reg(STALL_BASE + 4 * s, $sformatf("ADMIT_STALL[%0d]", s), KIND_STALL, 32'h0, 32'h0, s);
+    end
+  endfunction
+
+  function automatic int unsigned log_addr(int unsigned class_index, int unsigned word);
+    return LOG_BASE + LOG_STRIDE * class_index + 4 * word;
   endfunction
 
   function automatic void reset_model();
@@ -181,58 +237,135 @@ module tb_csr;
     $error("%s: %s", test_name, message);
   endtask
 
-  // interrupt status model, updated from the bus and the event pulses
-  logic irq_clear_now;
-  assign irq_clear_now = psel && penable && pwrite && pready && rst_n &&
-      (paddr == 12'(IRQ_STATUS_ADDR));
+  // interrupt bit of each event, as the register map gives them
+  function automatic logic [IRQ_BITS-1:0] irq_events(csr_event_t pulse);
+    return {
+      pulse.rsp_dropped,
+      pulse.axi_protocol,
+      pulse.credit_overflow,
+      pulse.slverr_tx,
+      pulse.decerr_tx,
+      pulse.replay_limit,
+      pulse.nak_tx,
+      pulse.hold_excess,
+      pulse.malformed,
+      pulse.late_response,
+      pulse.tag_timeout,
+      pulse.peer_reset,
+      pulse.link_down,
+      pulse.crc_error
+    };
+  endfunction
 
+  // what each counter counts in one cycle
+  function automatic logic counter_event(int unsigned index);
+    case (counter_e'(index))
+      CNT_FLIT_TX_PAYLOAD: return events.flit_tx_payload;
+      CNT_FLIT_TX_CONTROL: return events.flit_tx_control;
+      CNT_FLIT_TX_INIT: return events.flit_tx_init;
+      CNT_FLIT_RX_PAYLOAD: return events.flit_rx_payload;
+      CNT_FLIT_RX_CONTROL: return events.flit_rx_control;
+      CNT_FLIT_RX_INIT: return events.flit_rx_init;
+      CNT_REPLAYS: return events.replay;
+      CNT_NAKS_SENT: return events.nak_tx;
+      CNT_NAKS_RECEIVED: return events.nak_rx;
+      CNT_CRC_ERRORS: return events.crc_error;
+      CNT_TIMEOUTS: return events.tag_timeout;
+      CNT_LATE_RESPONSES: return events.late_response;
+      CNT_WIDTH_CHANGES: return events.width_change;
+      CNT_CYCLES_X4: return link_up && width == WIDTH_X4;
+      CNT_CYCLES_X2: return link_up && width == WIDTH_X2;
+      CNT_CYCLES_X1: return link_up && width == WIDTH_X1;
+      CNT_CYCLES_IDLE: return link_up && width == WIDTH_IDLE;
+      default: return events.rsp_dropped;
+    endcase
+  endfunction
+
+  // the model follows the bus and the inputs at each rising edge
   always @(posedge clk) begin
+    bit write_now;
+    int unsigned word;
+    reg_kind_e kind;
+    int unsigned index;
+    write_now = psel && penable && pwrite && pready && rst_n;
+    word      = int'(paddr) & ~3;
+    kind      = KIND_CONST;
+    index     = 0;
+    if (write_now && regs.exists(word)) begin
+      kind  = regs[word].kind;
+      index = regs[word].index;
+    end
     if (!rst_n) begin
       model_irq <= '0;
-    end else begin
-      model_irq <= (model_irq & ~(irq_clear_now ?
-          pwdata[IRQ_BITS-1:0] & byte_mask(pstrb) [IRQ_BITS-1:0] : '0)) |
-          {events.hold_excess, events.malformed, events.late_response, events.tag_timeout, events.peer_reset,
-           events.link_down, events.crc_error};
-    end
-  end
-
-  // first-error log model: a write to ERR_INFO clears it, and a report in that cycle is kept
-  logic log_clear_now;
-  assign log_clear_now = psel && penable && pwrite && pready && rst_n &&
-      ((paddr & ~12'h3) == 12'(ERR_INFO_ADDR));
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      log_cause <= '0;
-      log_slot  <= '0;
-      log_count <= '0;
-      log_data  <= '0;
-    end else begin
-      if (error_in.valid && (log_clear_now || log_cause == 4'd0)) begin
-        log_cause <= error_in.cause;
-        log_slot  <= error_in.slot;
-        log_data  <= error_in.data;
-      end else if (log_clear_now) begin
-        log_cause <= '0;
-        log_slot  <= '0;
-        log_data  <= '0;
+      for (int unsigned c = 0; c < CLASSES; c++) begin
+        log_cause[c] <= '0;
+        log_slot[c]  <= '0;
+        log_count[c] <= '0;
+        log_data[c]  <= '0;
       end
-      if (log_clear_now) log_count <= 16'(error_in.valid);
-      else if (error_in.valid && log_count != 16'hFFFF) log_count <= log_count + 1'b1;
+      for (int unsigned k = 0; k < COUNTERS; k++) model_count[k] <= '0;
+      for (int unsigned s = 0; s < SOURCES; s++) model_stall[s] <= '0;
+    end else begin
+      // an event in the cycle of its clear stays set
+      model_irq <= (model_irq & ~((write_now && kind == KIND_W1C) ?
+          IRQ_BITS'(pwdata & byte_mask(pstrb)) : '0)) | irq_events(events);
+
+      // a log is empty while its count is zero; a report in the cycle of a clear starts it again
+      for (int unsigned c = 0; c < CLASSES; c++) begin
+        bit clear;
+        bit empty;
+        clear = write_now && kind == KIND_LOG_INFO && index == c;
+        empty = log_count[c] == 16'd0;
+        if (err_in[c].valid && (empty || clear)) begin
+          log_cause[c] <= err_in[c].cause;
+          log_slot[c]  <= err_in[c].slot;
+          log_data[c]  <= err_in[c].data;
+        end else if (clear) begin
+          log_cause[c] <= '0;
+          log_slot[c]  <= '0;
+          log_data[c]  <= '0;
+        end
+        if (clear) log_count[c] <= 16'(err_in[c].valid);
+        else if (err_in[c].valid && log_count[c] != 16'hFFFF) log_count[c] <= log_count[c] + 1'b1;
+      end
+
+      // a write clears one counter, and an event in that cycle counts in the new run
+      for (int unsigned k = 0; k < COUNTERS; k++) begin
+        if (write_now && kind == KIND_COUNTER && index == k) begin
+          model_count[k] <= 32'(counter_event(k));
+        end else begin
+          model_count[k] <= model_count[k] + 32'(counter_event(k));
+        end
+      end
+      for (int unsigned s = 0; s < SOURCES; s++) begin
+        if (write_now && kind == KIND_STALL && index == s) model_stall[s] <= 32'(admit_stall[s]);
+        else model_stall[s] <= model_stall[s] + 32'(admit_stall[s]);
+      end
     end
   end
 
-  function automatic logic [31:0] log_word(int unsigned addr);
-    if (addr == ERR_INFO_ADDR) return {log_count, 4'h0, log_slot, 4'h0, log_cause};
-    return log_data[32*((addr-ERR_DATA_ADDR)/4)+:32];
+  // model value of a register now, which is what a setup phase now reads
+  function automatic logic [31:0] model_word(int unsigned addr);
+    reg_desc_t desc = regs[addr];
+    case (desc.kind)
+      KIND_STATUS: return status_word();
+      KIND_W1C: return 32'(model_irq);
+      KIND_LOG_INFO: begin
+        return {log_count[desc.index], 4'h0, log_slot[desc.index], 4'h0, log_cause[desc.index]};
+      end
+      KIND_LOG_DATA: return log_data[desc.index][32*desc.word+:32];
+      KIND_COUNTER: return model_count[desc.index];
+      KIND_STALL: return model_stall[desc.index];
+      default: return expected[addr];
+    endcase
   endfunction
 
   // apb manager, driven and sampled on the falling edge
   task automatic apb_transfer(input logic write, input logic [11:0] addr, input logic [31:0] data,
                               input logic [3:0] strobe, output logic [31:0] rdata,
-                              output logic error, output logic [IRQ_BITS-1:0] irq_at_setup);
+                              output logic error, output logic [31:0] at_setup);
     int unsigned waits = 0;
+    int unsigned word = int'(addr) & ~3;
     transfer_aborted = 1'b0;
     psel             = 1'b1;
     penable          = 1'b0;
@@ -241,11 +374,7 @@ module tb_csr;
     pwdata           = data;
     pstrb            = write ? strobe : 4'h0;
     pprot            = 3'($urandom);
-    irq_at_setup     = model_irq;
-    log_at_setup[ERR_INFO_ADDR] = log_word(ERR_INFO_ADDR);
-    for (int unsigned w = 0; w < 4; w++) begin
-      log_at_setup[ERR_DATA_ADDR+4*w] = log_word(ERR_DATA_ADDR + 4 * w);
-    end
+    at_setup         = regs.exists(word) ? model_word(word) : 32'h0;
     @(negedge clk);
     penable = 1'b1;
     while (!pready && rst_n) begin
@@ -274,9 +403,9 @@ module tb_csr;
   task automatic do_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strobe = 4'hF);
     logic [31:0] rdata;
     logic error;
-    logic [IRQ_BITS-1:0] irq_snapshot;
+    logic [31:0] at_setup;
     int unsigned word = int'(addr) & ~3;
-    apb_transfer(1'b1, addr, data, strobe, rdata, error, irq_snapshot);
+    apb_transfer(1'b1, addr, data, strobe, rdata, error, at_setup);
     if (transfer_aborted) return;
     checks++;
     if (!regs.exists(word)) begin
@@ -292,10 +421,9 @@ module tb_csr;
 
   task automatic do_read(logic [11:0] addr, output logic [31:0] rdata);
     logic error;
-    logic [IRQ_BITS-1:0] irq_snapshot;
     logic [31:0] want;
     int unsigned word = int'(addr) & ~3;
-    apb_transfer(1'b0, addr, 32'h0, 4'h0, rdata, error, irq_snapshot);
+    apb_transfer(1'b0, addr, 32'h0, 4'h0, rdata, error, want);
     if (transfer_aborted) return;
     checks++;
     if (!regs.exists(word)) begin
@@ -304,12 +432,6 @@ module tb_csr;
       return;
     end
     if (error) fail($sformatf("read of %s answered PSLVERR", regs[word].name));
-    case (regs[word].kind)
-      KIND_STATUS: want = status_word();
-      KIND_W1C: want = 32'(irq_snapshot);
-      KIND_LOG: want = log_at_setup[word];
-      default: want = expected[word];
-    endcase
     if (rdata !== want) begin
       fail($sformatf("%s read 0x%08x, expected 0x%08x", regs[word].name, rdata, want));
     end
@@ -375,12 +497,21 @@ module tb_csr;
     check_outputs();
   endtask
 
+  task automatic check_kind(reg_kind_e kind);
+    foreach (regs[addr]) if (regs[addr].kind == kind) check_read(12'(addr));
+  endtask
+
+  task automatic quiet_inputs();
+    events      = '0;
+    err_in      = '0;
+    admit_stall = '0;
+  endtask
+
   task automatic apply_reset(int unsigned cycles);
     rst_n   = 1'b0;
     psel    = 1'b0;
     penable = 1'b0;
-    events  = '0;
-    error_in = '0;
+    quiet_inputs();
     repeat (cycles) @(negedge clk);
     reset_model();
     rst_n = 1'b1;
@@ -392,6 +523,7 @@ module tb_csr;
     events = '0;
   endtask
 
+  // one event per interrupt bit
   function automatic csr_event_t event_bit(int unsigned index);
     csr_event_t pulse = '0;
     case (index)
@@ -401,7 +533,14 @@ module tb_csr;
       3: pulse.tag_timeout = 1'b1;
       4: pulse.late_response = 1'b1;
       5: pulse.malformed = 1'b1;
-      default: pulse.hold_excess = 1'b1;
+      6: pulse.hold_excess = 1'b1;
+      7: pulse.nak_tx = 1'b1;
+      8: pulse.replay_limit = 1'b1;
+      9: pulse.decerr_tx = 1'b1;
+      10: pulse.slverr_tx = 1'b1;
+      11: pulse.credit_overflow = 1'b1;
+      12: pulse.axi_protocol = 1'b1;
+      default: pulse.rsp_dropped = 1'b1;
     endcase
     return pulse;
   endfunction
@@ -409,64 +548,24 @@ module tb_csr;
   function automatic err_report_t random_report();
     err_report_t report;
     report.valid = 1'b1;
-    report.cause = err_cause_e'($urandom_range(7, 1));
+    report.cause = 4'($urandom);
     report.slot  = 4'($urandom);
     report.data  = {$urandom, $urandom, $urandom, $urandom};
     return report;
   endfunction
 
-  task automatic pulse_error(err_report_t report);
-    error_in = report;
-    events.malformed = 1'b1;
+  task automatic pulse_error(int unsigned class_index, err_report_t report);
+    err_in[class_index] = report;
     @(negedge clk);
-    error_in = '0;
-    events.malformed = 1'b0;
+    err_in[class_index] = '0;
   endtask
 
-  task automatic check_log();
-    check_read(12'(ERR_INFO_ADDR));
-    for (int unsigned w = 0; w < 4; w++) check_read(12'(ERR_DATA_ADDR + 4 * w));
+  task automatic check_log(int unsigned class_index);
+    for (int unsigned w = 0; w < 5; w++) check_read(12'(log_addr(class_index, w)));
   endtask
 
-  // first report kept, later ones counted, cleared by a write, a report racing the clear kept
-  task automatic test_err_log();
-    err_report_t first;
-    err_report_t racing;
-    check_log();
-    first = random_report();
-    pulse_error(first);
-    if (log_cause !== first.cause || log_data !== first.data) fail("model missed the report");
-    check_log();
-    repeat (5) pulse_error(random_report());
-    check_log();
-    if (log_count !== 16'd6) fail("model count");
-    // data words are read-only
-    do_write(12'(ERR_DATA_ADDR), 32'hFFFF_FFFF);
-    do_write(12'(ERR_DATA_ADDR + 12), 32'h1234_5678);
-    check_log();
-    do_write(12'(ERR_INFO_ADDR), 32'h0);
-    check_log();
-    if (log_cause !== 4'd0 || log_count !== 16'd0) fail("model did not clear");
-    pulse_error(random_report());
-    racing = random_report();
-    fork
-      do_write(12'(ERR_INFO_ADDR), 32'hFFFF_FFFF, 4'h1);
-      begin
-        @(negedge clk);
-        pulse_error(racing);
-      end
-    join
-    if (log_cause !== racing.cause || log_count !== 16'd1) fail("model lost the racing report");
-    check_log();
-    // the count saturates
-    error_in = random_report();
-    repeat (70000) @(negedge clk);
-    error_in = '0;
-    check_log();
-    if (log_count !== 16'hFFFF) fail("model count did not saturate");
-    check_all_registers();
-    apply_reset(2);
-    check_log();
+  task automatic check_logs();
+    for (int unsigned c = 0; c < CLASSES; c++) check_log(c);
   endtask
 
   // tests
@@ -488,7 +587,7 @@ module tb_csr;
     end
     // read-only registers ignore writes
     do_write(12'h000, 32'hDEAD_BEEF);
-    do_write(12'h008, 32'hFFFF_FFFF);
+    do_write(12'(STATUS_ADDR), 32'hFFFF_FFFF);
     check_all_registers();
   endtask
 
@@ -499,6 +598,9 @@ module tb_csr;
       do_write(12'(addr), $urandom, 4'hF);
       do_read(12'(addr), rdata);
     end
+    // unused byte offsets within a mapped word select that word
+    do_read(12'h005, rdata);
+    do_read(12'hA07, rdata);
     check_all_registers();
   endtask
 
@@ -515,6 +617,7 @@ module tb_csr;
 
   task automatic test_irq();
     logic [31:0] rdata;
+    csr_event_t counting;
     // status sets without an enable, and the line stays low
     for (int unsigned bit_index = 0; bit_index < IRQ_BITS; bit_index++) begin
       pulse_event(event_bit(bit_index));
@@ -522,18 +625,19 @@ module tb_csr;
       if (model_irq != IRQ_BITS'((1 << (bit_index + 1)) - 1)) fail("event did not set its bit");
       if (irq !== 1'b0) fail("irq raised while disabled");
     end
-    // counter events leave the status alone
+    // events that only count leave the status alone
     do_write(12'(IRQ_STATUS_ADDR), IRQ_ALL);
-    begin
-      csr_event_t counting = '0;
-      counting.flit_tx_payload = 1'b1;
-      counting.flit_rx_init    = 1'b1;
-      counting.nak_tx          = 1'b1;
-      counting.replay          = 1'b1;
-      counting.decerr_tx       = 1'b1;
-      counting.slverr_tx       = 1'b1;
-      pulse_event(counting);
-    end
+    counting                 = '0;
+    counting.flit_tx_payload = 1'b1;
+    counting.flit_tx_control = 1'b1;
+    counting.flit_tx_init    = 1'b1;
+    counting.flit_rx_payload = 1'b1;
+    counting.flit_rx_control = 1'b1;
+    counting.flit_rx_init    = 1'b1;
+    counting.replay          = 1'b1;
+    counting.nak_rx          = 1'b1;
+    counting.width_change    = 1'b1;
+    pulse_event(counting);
     do_read(12'(IRQ_STATUS_ADDR), rdata);
     if (rdata !== 32'h0) fail("counter events set interrupt status");
     // enable one bit at a time
@@ -549,30 +653,34 @@ module tb_csr;
       // writing zero clears nothing, a one clears its bit only
       do_write(12'(IRQ_STATUS_ADDR), 32'h0);
       if (irq !== 1'b1) fail("write of zero cleared the status");
-      do_write(12'(IRQ_STATUS_ADDR), 32'(1 << bit_index), 4'h1);
+      do_write(12'(IRQ_STATUS_ADDR), 32'(1 << bit_index), 4'(1 << (bit_index / 8)));
       @(negedge clk);
       if (irq !== 1'b0) fail($sformatf("irq stuck after clearing bit %0d", bit_index));
       check_read(12'(IRQ_STATUS_ADDR));
-      do_write(12'(IRQ_STATUS_ADDR), IRQ_ALL, 4'h2);
+      // a one in a byte whose strobe is low clears nothing
+      do_write(12'(IRQ_STATUS_ADDR), IRQ_ALL, (bit_index < 8) ? 4'h2 : 4'h1);
       check_read(12'(IRQ_STATUS_ADDR));
       do_write(12'(IRQ_STATUS_ADDR), IRQ_ALL);
       check_read(12'(IRQ_STATUS_ADDR));
     end
     // an event in the cycle of its clear survives
     do_write(12'(IRQ_ENABLE_ADDR), IRQ_ALL);
-    pulse_event(event_bit(2));
-    fork
+    for (int unsigned bit_index = 0; bit_index < IRQ_BITS; bit_index++) begin
+      pulse_event(event_bit(bit_index));
+      fork
+        do_write(12'(IRQ_STATUS_ADDR), IRQ_ALL);
+        begin
+          @(negedge clk);
+          pulse_event(event_bit(bit_index));
+        end
+      join
+      @(negedge clk);
+      if (model_irq !== IRQ_BITS'(1 << bit_index)) fail("model lost the racing event");
+      check_read(12'(IRQ_STATUS_ADDR));
+      if (irq !== 1'b1) fail($sformatf("event %0d racing its clear was lost", bit_index));
+      check_outputs();
       do_write(12'(IRQ_STATUS_ADDR), IRQ_ALL);
-      begin
-        @(negedge clk);
-        pulse_event(event_bit(2));
-      end
-    join
-    @(negedge clk);
-    if (model_irq !== IRQ_BITS'(4)) fail("model lost the racing event");
-    check_read(12'(IRQ_STATUS_ADDR));
-    if (irq !== 1'b1) fail("event racing its clear was lost");
-    check_outputs();
+    end
   endtask
 
   task automatic test_status();
@@ -584,18 +692,234 @@ module tb_csr;
     end
   endtask
 
+  // an access in the first cycle after reset, to each kind of register
   task automatic test_first_access();
-    for (int unsigned round = 0; round < 4; round++) begin
+    for (int unsigned round = 0; round < 8; round++) begin
       do_write(12'h004, 32'h0000_2A01);
       do_write(12'h400, 32'h1234_5678);
       do_write(12'(IRQ_ENABLE_ADDR), IRQ_ALL);
       pulse_event(event_bit(round));
-      apply_reset(1 + round);
+      pulse_error(round, random_report());
+      link_up = 1'b1;
+      width   = WIDTH_X4;
+      idle(3);
+      apply_reset(1 + round % 4);
       // setup phase in the first cycle after reset
-      if (round[0]) check_read(12'h004);
-      else do_write(12'h024, 32'h0000_0ABC);
+      case (round)
+        0: check_read(12'h004);
+        1: do_write(12'h024, 32'h0000_0ABC);
+        2: check_read(12'(log_addr(2, 0)));
+        3: do_write(12'(log_addr(3, 0)), 32'h0);
+        4: check_read(12'(COUNTER_BASE + 4 * CNT_CYCLES_X4));
+        5: do_write(12'(COUNTER_BASE + 4 * CNT_CYCLES_X4), 32'h0);
+        6: check_read(12'(IRQ_STATUS_ADDR));
+        default: check_read(12'h7F0);
+      endcase
+      link_up = 1'b0;
       check_all_registers();
     end
+  endtask
+
+  // first report kept, later ones counted, cleared by a write, a report racing the clear kept
+  task automatic test_err_log();
+    err_report_t first;
+    err_report_t racing;
+    err_report_t report;
+    check_logs();
+    for (int unsigned c = 0; c < CLASSES; c++) begin
+      // a cause of zero is a report like any other
+      first       = random_report();
+      first.cause = (c % 2 == 0) ? 4'd0 : first.cause;
+      pulse_error(c, first);
+      if (log_count[c] !== 16'd1 || log_data[c] !== first.data) fail("model missed the report");
+      check_logs();
+      repeat (5) pulse_error(c, random_report());
+      check_log(c);
+      if (log_count[c] !== 16'd6 || log_cause[c] !== first.cause) fail("model count");
+      // data words are read-only
+      for (int unsigned w = 1; w < 5; w++) do_write(12'(log_addr(c, w)), $urandom);
+      check_logs();
+      // any write empties the log, whatever its data and strobes
+      do_write(12'(log_addr(c, 0)), $urandom, 4'($urandom));
+      check_logs();
+      if (log_count[c] !== 16'd0) fail("model did not clear");
+      pulse_error(c, random_report());
+      racing = random_report();
+      fork
+        do_write(12'(log_addr(c, 0)), 32'hFFFF_FFFF, 4'h1);
+        begin
+          @(negedge clk);
+          pulse_error(c, racing);
+        end
+      join
+      if (log_data[c] !== racing.data || log_count[c] !== 16'd1) begin
+        fail("model lost the racing report");
+      end
+      check_logs();
+      // a report in the cycle after the clear is the first one
+      pulse_error(c, random_report());
+      fork
+        do_write(12'(log_addr(c, 0)), 32'h0);
+        begin
+          idle(2);
+          pulse_error(c, random_report());
+        end
+      join
+      check_log(c);
+      if (log_count[c] !== 16'd1) fail("model count after clear");
+    end
+    // every class at once
+    repeat (200) begin
+      for (int unsigned c = 0; c < CLASSES; c++) begin
+        err_in[c] = ($urandom_range(2) == 0) ? random_report() : '0;
+      end
+      @(negedge clk);
+    end
+    err_in = '0;
+    check_logs();
+    // the counts saturate
+    for (int unsigned c = 0; c < CLASSES; c++) err_in[c] = random_report();
+    repeat (70000) @(negedge clk);
+    err_in = '0;
+    check_logs();
+    for (int unsigned c = 0; c < CLASSES; c++) begin
+      if (log_count[c] !== 16'hFFFF) fail("model count did not saturate");
+    end
+    pulse_error(4, random_report());
+    check_log(4);
+    do_write(12'(log_addr(4, 0)), 32'h0);
+    check_logs();
+    check_all_registers();
+    apply_reset(2);
+    check_logs();
+  endtask
+
+  // each event counts in its own counter and in no other
+  task automatic test_counters();
+    csr_event_t pulse;
+    for (int unsigned field = 0; field < $bits(csr_event_t); field++) begin
+      pulse = csr_event_t'(1 << field);
+      repeat (field % 3 + 1) pulse_event(pulse);
+      check_kind(KIND_COUNTER);
+      check_read(12'(IRQ_STATUS_ADDR));
+    end
+    // every event in every cycle
+    events = '1;
+    idle(37);
+    events = '0;
+    check_kind(KIND_COUNTER);
+    // a write clears its own counter only, whatever its data and strobes
+    for (int unsigned k = 0; k < COUNTERS; k++) begin
+      do_write(12'(COUNTER_BASE + 4 * k), $urandom, 4'(k));
+      check_kind(KIND_COUNTER);
+    end
+    // an event in the cycle of the clear is counted in the new run
+    events = '1;
+    idle(5);
+    events = '0;
+    for (int unsigned k = 0; k < COUNTERS; k++) begin
+      fork
+        do_write(12'(COUNTER_BASE + 4 * k), 32'h0);
+        begin
+          @(negedge clk);
+          events = '1;
+          @(negedge clk);
+          events = '0;
+        end
+      join
+      if (k != CNT_CYCLES_X2 && k != CNT_CYCLES_X1 && k != CNT_CYCLES_IDLE &&
+          k != CNT_CYCLES_X4 && model_count[k] !== 32'd1) begin
+        fail($sformatf("model count of %s after a racing clear", counter_name(k)));
+      end
+      check_kind(KIND_COUNTER);
+    end
+    // random events while counters are read and cleared
+    fork
+      repeat (1500) begin
+        int unsigned k = $urandom_range(COUNTERS - 1);
+        if ($urandom_range(3) == 0) do_write(12'(COUNTER_BASE + 4 * k), $urandom);
+        else check_read(12'(COUNTER_BASE + 4 * k));
+      end
+      repeat (4000) begin
+        events = ($urandom_range(1) == 0) ? csr_event_t'($urandom) : '0;
+        @(negedge clk);
+      end
+    join
+    events = '0;
+    check_all_registers();
+  endtask
+
+  // The counters are preset through the hierarchy, because 2^32 events do not fit a simulation.
+  task automatic test_counter_wrap();
+    logic [COUNTERS-1:0][31:0] count_preset;
+    logic [SOURCES-1:0][31:0] stall_preset;
+    for (int unsigned k = 0; k < COUNTERS; k++) count_preset[k] = 32'hFFFF_FFF0 + 32'(k % 8);
+    for (int unsigned s = 0; s < SOURCES; s++) stall_preset[s] = 32'hFFFF_FFF8 - 32'(s % 16);
+    force u_dut.u_count.count_r = count_preset;
+    force u_dut.u_stall.count_r = stall_preset;
+    @(negedge clk);
+    release u_dut.u_count.count_r;
+    release u_dut.u_stall.count_r;
+    for (int unsigned k = 0; k < COUNTERS; k++) model_count[k] = count_preset[k];
+    for (int unsigned s = 0; s < SOURCES; s++) model_stall[s] = stall_preset[s];
+    check_kind(KIND_COUNTER);
+    check_kind(KIND_STALL);
+    link_up     = 1'b1;
+    width       = WIDTH_X2;
+    events      = '1;
+    admit_stall = '1;
+    idle(20);
+    events      = '0;
+    admit_stall = '0;
+    link_up     = 1'b0;
+    check_kind(KIND_COUNTER);
+    check_kind(KIND_STALL);
+    for (int unsigned k = 0; k < COUNTERS; k++) begin
+      if (k != CNT_CYCLES_X4 && k != CNT_CYCLES_X1 && k != CNT_CYCLES_IDLE &&
+          model_count[k] >= 32'h8000_0000) begin
+        fail($sformatf("model count of %s did not wrap", counter_name(k)));
+      end
+    end
+    check_all_registers();
+  endtask
+
+  // width cycle counters follow STATUS.WIDTH while the link is up
+  task automatic test_width_cycles();
+    repeat (400) begin
+      link_up  = ($urandom_range(4) != 0);
+      width    = width_e'($urandom);
+      lanes_up = 1'($urandom);
+      if ($urandom_range(3) == 0) check_read(12'(COUNTER_BASE + 4 * $urandom_range(13, 16)));
+      else idle($urandom_range(20, 1));
+      if ($urandom_range(20) == 0) do_write(12'(COUNTER_BASE + 4 * $urandom_range(13, 16)), 32'h0);
+    end
+    link_up = 1'b0;
+    check_kind(KIND_COUNTER);
+    check_read(12'(STATUS_ADDR));
+  endtask
+
+  // admission stall cycles per source
+  task automatic test_admit_stall();
+    for (int unsigned s = 0; s < SOURCES; s++) begin
+      admit_stall[s] = 1'b1;
+      idle(s % 5 + 1);
+      admit_stall[s] = 1'b0;
+    end
+    check_kind(KIND_STALL);
+    fork
+      repeat (1200) begin
+        int unsigned s = $urandom_range(SOURCES - 1);
+        if ($urandom_range(4) == 0) do_write(12'(STALL_BASE + 4 * s), $urandom, 4'($urandom));
+        else check_read(12'(STALL_BASE + 4 * s));
+      end
+      repeat (3000) begin
+        admit_stall = {$urandom, $urandom} & {$urandom, $urandom};
+        @(negedge clk);
+      end
+    join
+    admit_stall = '0;
+    check_kind(KIND_STALL);
+    check_all_registers();
   endtask
 
   task automatic random_traffic(int unsigned transfers);
@@ -618,19 +942,25 @@ module tb_csr;
     end
   endtask
 
+  task automatic random_inputs(int unsigned cycles);
+    repeat (cycles) begin
+      if (stop_traffic) break;
+      events = ($urandom_range(15) == 0) ? csr_event_t'($urandom) : '0;
+      for (int unsigned c = 0; c < CLASSES; c++) begin
+        err_in[c] = ($urandom_range(63) == 0) ? random_report() : '0;
+      end
+      admit_stall = ($urandom_range(7) == 0) ? {$urandom, $urandom} : '0;
+      @(negedge clk);
+    end
+    quiet_inputs();
+  endtask
+
   task automatic test_random();
     fork
-      random_traffic(6000);
-      repeat (3000) begin
-        @(negedge clk);
-        if ($urandom_range(15) == 0) events = csr_event_t'($urandom);
-        else events = '0;
-        if ($urandom_range(63) == 0) error_in = random_report();
-        else error_in = '0;
-      end
+      random_traffic(8000);
+      random_inputs(6000);
     join
-    events = '0;
-    error_in = '0;
+    quiet_inputs();
     @(negedge clk);
     check_all_registers();
   endtask
@@ -641,6 +971,7 @@ module tb_csr;
       stop_traffic = 1'b0;
       fork
         random_traffic(100_000);
+        random_inputs(100_000);
         begin
           idle($urandom_range(400, 20));
           rst_n        = 1'b0;
@@ -649,6 +980,7 @@ module tb_csr;
       join
       psel    = 1'b0;
       penable = 1'b0;
+      quiet_inputs();
       repeat ($urandom_range(3, 1)) @(negedge clk);
       reset_model();
       rst_n = 1'b1;
@@ -673,6 +1005,10 @@ module tb_csr;
       "random": test_random();
       "reset_traffic": test_reset_traffic();
       "err_log": test_err_log();
+      "counters": test_counters();
+      "counter_wrap": test_counter_wrap();
+      "width_cycles": test_width_cycles();
+      "admit_stall": test_admit_stall();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     idle(4);
