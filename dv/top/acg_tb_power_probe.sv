@@ -181,18 +181,10 @@ bind acg_dll acg_tb_power_probe_site #(
     .i_enable((((malformed))) != 0)
 );
 
-bind acg_csr acg_tb_power_probe_site #(
-    .LABEL("err_data_r"),
-    .BITS ($bits(err_data_r) == 128 ? 128 : 0)
-) u_power_probe_17 (
-    .i_clk(i_clk),
-    .i_enable((((i_rst_n) && ((((malformed_report >> 32'h88) & {1{1'b1}}) & (err_clear | (4'h0 == err_cause_r))))) || ((i_rst_n) && (!((((malformed_report >> 32'h88) & {1{1'b1}}) & (err_clear | (4'h0 == err_cause_r))))) && (err_clear))) != 0)
-);
-
 bind acg_ore_wbuf acg_tb_power_probe_site #(
     .LABEL("strb_r[127:0]"),
     .BITS ($bits(strb_r) == 512 ? 128 : 0)
-) u_power_probe_18 (
+) u_power_probe_17 (
     .i_clk(i_clk),
     .i_enable(((((load & (tail_r == ((32'sd0 >> 32'h0) & {1{1'b1}}))))) || (((!((load & (tail_r == ((32'sd0 >> 32'h0) & {1{1'b1}}))))) && ((write_en & (fill_buf_r == ((32'sd0 >> 32'h0) & {1{1'b1}}))))) && ((((((32'sd0 << 32'h8) >> 32'h0) & {9{1'b1}}) + (((word << 32'h7) >> 32'h0) & {8{1'b1}}))) == 0)) || (((!((load & (tail_r == ((32'sd1 >> 32'h0) & {1{1'b1}}))))) && ((write_en & (fill_buf_r == ((32'sd1 >> 32'h0) & {1{1'b1}}))))) && ((((((32'sd1 << 32'h8) >> 32'h0) & {9{1'b1}}) + (((word << 32'h7) >> 32'h0) & {8{1'b1}}))) == 0))) != 0)
 );
@@ -200,7 +192,7 @@ bind acg_ore_wbuf acg_tb_power_probe_site #(
 bind acg_ore_wbuf acg_tb_power_probe_site #(
     .LABEL("strb_r[255:128]"),
     .BITS ($bits(strb_r) == 512 ? 128 : 0)
-) u_power_probe_19 (
+) u_power_probe_18 (
     .i_clk(i_clk),
     .i_enable(((((load & (tail_r == ((32'sd0 >> 32'h0) & {1{1'b1}}))))) || (((!((load & (tail_r == ((32'sd0 >> 32'h0) & {1{1'b1}}))))) && ((write_en & (fill_buf_r == ((32'sd0 >> 32'h0) & {1{1'b1}}))))) && ((((((32'sd0 << 32'h8) >> 32'h0) & {9{1'b1}}) + (((word << 32'h7) >> 32'h0) & {8{1'b1}}))) == 128)) || (((!((load & (tail_r == ((32'sd1 >> 32'h0) & {1{1'b1}}))))) && ((write_en & (fill_buf_r == ((32'sd1 >> 32'h0) & {1{1'b1}}))))) && ((((((32'sd1 << 32'h8) >> 32'h0) & {9{1'b1}}) + (((word << 32'h7) >> 32'h0) & {8{1'b1}}))) == 128))) != 0)
 );
@@ -208,7 +200,7 @@ bind acg_ore_wbuf acg_tb_power_probe_site #(
 bind acg_ore_wbuf acg_tb_power_probe_site #(
     .LABEL("strb_r[383:256]"),
     .BITS ($bits(strb_r) == 512 ? 128 : 0)
-) u_power_probe_20 (
+) u_power_probe_19 (
     .i_clk(i_clk),
     .i_enable(((((!((load & (tail_r == ((32'sd0 >> 32'h0) & {1{1'b1}}))))) && ((write_en & (fill_buf_r == ((32'sd0 >> 32'h0) & {1{1'b1}}))))) && ((((((32'sd0 << 32'h8) >> 32'h0) & {9{1'b1}}) + (((word << 32'h7) >> 32'h0) & {8{1'b1}}))) == 256)) || (((load & (tail_r == ((32'sd1 >> 32'h0) & {1{1'b1}}))))) || (((!((load & (tail_r == ((32'sd1 >> 32'h0) & {1{1'b1}}))))) && ((write_en & (fill_buf_r == ((32'sd1 >> 32'h0) & {1{1'b1}}))))) && ((((((32'sd1 << 32'h8) >> 32'h0) & {9{1'b1}}) + (((word << 32'h7) >> 32'h0) & {8{1'b1}}))) == 256))) != 0)
 );
@@ -216,7 +208,7 @@ bind acg_ore_wbuf acg_tb_power_probe_site #(
 bind acg_ore_wbuf acg_tb_power_probe_site #(
     .LABEL("strb_r[511:384]"),
     .BITS ($bits(strb_r) == 512 ? 128 : 0)
-) u_power_probe_21 (
+) u_power_probe_20 (
     .i_clk(i_clk),
     .i_enable(((((!((load & (tail_r == ((32'sd0 >> 32'h0) & {1{1'b1}}))))) && ((write_en & (fill_buf_r == ((32'sd0 >> 32'h0) & {1{1'b1}}))))) && ((((((32'sd0 << 32'h8) >> 32'h0) & {9{1'b1}}) + (((word << 32'h7) >> 32'h0) & {8{1'b1}}))) == 384)) || (((load & (tail_r == ((32'sd1 >> 32'h0) & {1{1'b1}}))))) || (((!((load & (tail_r == ((32'sd1 >> 32'h0) & {1{1'b1}}))))) && ((write_en & (fill_buf_r == ((32'sd1 >> 32'h0) & {1{1'b1}}))))) && ((((((32'sd1 << 32'h8) >> 32'h0) & {9{1'b1}}) + (((word << 32'h7) >> 32'h0) & {8{1'b1}}))) == 384))) != 0)
 );
@@ -224,7 +216,7 @@ bind acg_ore_wbuf acg_tb_power_probe_site #(
 bind acg_ore_limit acg_tb_power_probe_site #(
     .LABEL("inflight_r"),
     .BITS ($bits(inflight_r) == 512 ? 512 : 0)
-) u_power_probe_22 (
+) u_power_probe_21 (
     .i_clk   (i_clk),
     .i_enable((((((~i_rst_n) | i_link_reset)))) != 0)
 );
@@ -232,7 +224,7 @@ bind acg_ore_limit acg_tb_power_probe_site #(
 bind acg_ore_limit acg_tb_power_probe_site #(
     .LABEL("limit_prev_r"),
     .BITS ($bits(limit_prev_r) == 1152 ? 1152 : 0)
-) u_power_probe_23 (
+) u_power_probe_22 (
     .i_clk   (i_clk),
     .i_enable(((1'b1)) != 0)
 );
@@ -240,7 +232,7 @@ bind acg_ore_limit acg_tb_power_probe_site #(
 bind acg_ore_limit acg_tb_power_probe_site #(
     .LABEL("req_count_r"),
     .BITS ($bits(req_count_r) == 640 ? 640 : 0)
-) u_power_probe_24 (
+) u_power_probe_23 (
     .i_clk   (i_clk),
     .i_enable((((((~i_rst_n) | i_link_reset))) || ((!(((~i_rst_n) | i_link_reset))))) != 0)
 );
@@ -248,7 +240,7 @@ bind acg_ore_limit acg_tb_power_probe_site #(
 bind acg_ore_limit acg_tb_power_probe_site #(
     .LABEL("write_count_r"),
     .BITS ($bits(write_count_r) == 512 ? 512 : 0)
-) u_power_probe_25 (
+) u_power_probe_24 (
     .i_clk   (i_clk),
     .i_enable((((((~i_rst_n) | i_link_reset))) || ((!(((~i_rst_n) | i_link_reset))))) != 0)
 );
@@ -256,7 +248,7 @@ bind acg_ore_limit acg_tb_power_probe_site #(
 bind acg_rob_bank acg_tb_power_probe_site #(
     .LABEL("stage_r[1039:0]"),
     .BITS ($bits(stage_r) == 3120 ? 1040 : 0)
-) u_power_probe_26 (
+) u_power_probe_25 (
     .i_clk(i_clk),
     .i_enable(((((((push >> ((32'sd0 >> 32'h0) & {1{1'b1}})) & {1{1'b1}}))) && (((((push_addr >> (((32'sd0 << 32'h1) >> 32'h0) & {2{1'b1}})) & {2{1'b1}})) * 1040) == 0)) || (((((push >> ((32'sd1 >> 32'h0) & {1{1'b1}})) & {1{1'b1}}))) && (((((push_addr >> (((32'sd1 << 32'h1) >> 32'h0) & {2{1'b1}})) & {2{1'b1}})) * 1040) == 0))) != 0)
 );
@@ -264,7 +256,7 @@ bind acg_rob_bank acg_tb_power_probe_site #(
 bind acg_rob_bank acg_tb_power_probe_site #(
     .LABEL("stage_r[2079:1040]"),
     .BITS ($bits(stage_r) == 3120 ? 1040 : 0)
-) u_power_probe_27 (
+) u_power_probe_26 (
     .i_clk(i_clk),
     .i_enable(((((((push >> ((32'sd0 >> 32'h0) & {1{1'b1}})) & {1{1'b1}}))) && (((((push_addr >> (((32'sd0 << 32'h1) >> 32'h0) & {2{1'b1}})) & {2{1'b1}})) * 1040) == 1040)) || (((((push >> ((32'sd1 >> 32'h0) & {1{1'b1}})) & {1{1'b1}}))) && (((((push_addr >> (((32'sd1 << 32'h1) >> 32'h0) & {2{1'b1}})) & {2{1'b1}})) * 1040) == 1040))) != 0)
 );
@@ -272,7 +264,7 @@ bind acg_rob_bank acg_tb_power_probe_site #(
 bind acg_rob_bank acg_tb_power_probe_site #(
     .LABEL("stage_r[3119:2080]"),
     .BITS ($bits(stage_r) == 3120 ? 1040 : 0)
-) u_power_probe_28 (
+) u_power_probe_27 (
     .i_clk(i_clk),
     .i_enable(((((((push >> ((32'sd0 >> 32'h0) & {1{1'b1}})) & {1{1'b1}}))) && (((((push_addr >> (((32'sd0 << 32'h1) >> 32'h0) & {2{1'b1}})) & {2{1'b1}})) * 1040) == 2080)) || (((((push >> ((32'sd1 >> 32'h0) & {1{1'b1}})) & {1{1'b1}}))) && (((((push_addr >> (((32'sd1 << 32'h1) >> 32'h0) & {2{1'b1}})) & {2{1'b1}})) * 1040) == 2080))) != 0)
 );
@@ -280,7 +272,7 @@ bind acg_rob_bank acg_tb_power_probe_site #(
 bind acg_rob_intake acg_tb_power_probe_site #(
     .LABEL("lanes_r[1023:0]"),
     .BITS ($bits(lanes_r) == 2048 ? 1024 : 0)
-) u_power_probe_29 (
+) u_power_probe_28 (
     .i_clk   (i_clk),
     .i_enable((((((any_in >> ((32'sd0 >> 32'h0) & {1{1'b1}})) & {1{1'b1}})))) != 0)
 );
@@ -288,7 +280,7 @@ bind acg_rob_intake acg_tb_power_probe_site #(
 bind acg_rob_intake acg_tb_power_probe_site #(
     .LABEL("lanes_r[2047:1024]"),
     .BITS ($bits(lanes_r) == 2048 ? 1024 : 0)
-) u_power_probe_30 (
+) u_power_probe_29 (
     .i_clk   (i_clk),
     .i_enable((((((any_in >> ((32'sd1 >> 32'h0) & {1{1'b1}})) & {1{1'b1}})))) != 0)
 );
@@ -296,7 +288,7 @@ bind acg_rob_intake acg_tb_power_probe_site #(
 bind acg_rob_intake acg_tb_power_probe_site #(
     .LABEL("merge_data_r"),
     .BITS ($bits(merge_data_r) == 1024 ? 1024 : 0)
-) u_power_probe_31 (
+) u_power_probe_30 (
     .i_clk   (i_clk),
     .i_enable(((((merge_load & (8'h0 != merge_mask_nxt))))) != 0)
 );
@@ -304,7 +296,7 @@ bind acg_rob_intake acg_tb_power_probe_site #(
 bind acg_rob_rdrain acg_tb_power_probe_site #(
     .LABEL("out_queue_r[1034:0]"),
     .BITS ($bits(out_queue_r) == 3105 ? 1035 : 0)
-) u_power_probe_32 (
+) u_power_probe_31 (
     .i_clk   (i_clk),
     .i_enable(((((out_valid_r)) && (((out_wr_ptr_r) * 1035) == 0))) != 0)
 );
@@ -312,7 +304,7 @@ bind acg_rob_rdrain acg_tb_power_probe_site #(
 bind acg_rob_rdrain acg_tb_power_probe_site #(
     .LABEL("out_queue_r[2069:1035]"),
     .BITS ($bits(out_queue_r) == 3105 ? 1035 : 0)
-) u_power_probe_33 (
+) u_power_probe_32 (
     .i_clk   (i_clk),
     .i_enable(((((out_valid_r)) && (((out_wr_ptr_r) * 1035) == 1035))) != 0)
 );
@@ -320,7 +312,7 @@ bind acg_rob_rdrain acg_tb_power_probe_site #(
 bind acg_rob_rdrain acg_tb_power_probe_site #(
     .LABEL("out_queue_r[3104:2070]"),
     .BITS ($bits(out_queue_r) == 3105 ? 1035 : 0)
-) u_power_probe_34 (
+) u_power_probe_33 (
     .i_clk   (i_clk),
     .i_enable(((((out_valid_r)) && (((out_wr_ptr_r) * 1035) == 2070))) != 0)
 );
@@ -328,7 +320,7 @@ bind acg_rob_rdrain acg_tb_power_probe_site #(
 bind acg_rob_tags acg_tb_power_probe_site #(
     .LABEL("has_data_r"),
     .BITS ($bits(has_data_r) == 512 ? 512 : 0)
-) u_power_probe_35 (
+) u_power_probe_34 (
     .i_clk   (i_clk),
     .i_enable((((i_link_reset))) != 0)
 );
@@ -336,7 +328,7 @@ bind acg_rob_tags acg_tb_power_probe_site #(
 bind acg_txp_store acg_tb_power_probe_site #(
     .LABEL("front_r[2303:0]"),
     .BITS ($bits(front_r) == 4608 ? 2304 : 0)
-) u_power_probe_36 (
+) u_power_probe_35 (
     .i_clk(i_clk),
     .i_enable(((((((front_stays >> 1'h0) & {1{1'b1}}) & ((front_ram_r >> 1'h0) & {1{1'b1}})))) || ((!((((front_stays >> 1'h0) & {1{1'b1}}) & ((front_ram_r >> 1'h0) & {1{1'b1}})))) && (((to_front >> 1'h0) & {1{1'b1}})))) != 0)
 );
@@ -344,7 +336,7 @@ bind acg_txp_store acg_tb_power_probe_site #(
 bind acg_txp_store acg_tb_power_probe_site #(
     .LABEL("front_r[4607:2304]"),
     .BITS ($bits(front_r) == 4608 ? 2304 : 0)
-) u_power_probe_37 (
+) u_power_probe_36 (
     .i_clk(i_clk),
     .i_enable(((((((front_stays >> 1'h1) & {1{1'b1}}) & ((front_ram_r >> 1'h1) & {1{1'b1}})))) || ((!((((front_stays >> 1'h1) & {1{1'b1}}) & ((front_ram_r >> 1'h1) & {1{1'b1}})))) && (((to_front >> 1'h1) & {1{1'b1}})))) != 0)
 );
@@ -352,7 +344,7 @@ bind acg_txp_store acg_tb_power_probe_site #(
 bind acg_txp_store acg_tb_power_probe_site #(
     .LABEL("hdr_r[127:0]"),
     .BITS ($bits(hdr_r) == 1024 ? 128 : 0)
-) u_power_probe_38 (
+) u_power_probe_37 (
     .i_clk(i_clk),
     .i_enable(((((((hdr_write >> 1'h0) & {1{1'b1}}))) && (((((((hdr_tail_r >> 2'h0) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}})) == 0)) || (((((hdr_write >> 1'h1) & {1{1'b1}}))) && (((10'h200 + (((((hdr_tail_r >> 2'h2) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}}))) == 0))) != 0)
 );
@@ -360,7 +352,7 @@ bind acg_txp_store acg_tb_power_probe_site #(
 bind acg_txp_store acg_tb_power_probe_site #(
     .LABEL("hdr_r[255:128]"),
     .BITS ($bits(hdr_r) == 1024 ? 128 : 0)
-) u_power_probe_39 (
+) u_power_probe_38 (
     .i_clk(i_clk),
     .i_enable(((((((hdr_write >> 1'h0) & {1{1'b1}}))) && (((((((hdr_tail_r >> 2'h0) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}})) == 128)) || (((((hdr_write >> 1'h1) & {1{1'b1}}))) && (((10'h200 + (((((hdr_tail_r >> 2'h2) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}}))) == 128))) != 0)
 );
@@ -368,7 +360,7 @@ bind acg_txp_store acg_tb_power_probe_site #(
 bind acg_txp_store acg_tb_power_probe_site #(
     .LABEL("hdr_r[383:256]"),
     .BITS ($bits(hdr_r) == 1024 ? 128 : 0)
-) u_power_probe_40 (
+) u_power_probe_39 (
     .i_clk(i_clk),
     .i_enable(((((((hdr_write >> 1'h0) & {1{1'b1}}))) && (((((((hdr_tail_r >> 2'h0) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}})) == 256)) || (((((hdr_write >> 1'h1) & {1{1'b1}}))) && (((10'h200 + (((((hdr_tail_r >> 2'h2) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}}))) == 256))) != 0)
 );
@@ -376,7 +368,7 @@ bind acg_txp_store acg_tb_power_probe_site #(
 bind acg_txp_store acg_tb_power_probe_site #(
     .LABEL("hdr_r[511:384]"),
     .BITS ($bits(hdr_r) == 1024 ? 128 : 0)
-) u_power_probe_41 (
+) u_power_probe_40 (
     .i_clk(i_clk),
     .i_enable(((((((hdr_write >> 1'h0) & {1{1'b1}}))) && (((((((hdr_tail_r >> 2'h0) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}})) == 384)) || (((((hdr_write >> 1'h1) & {1{1'b1}}))) && (((10'h200 + (((((hdr_tail_r >> 2'h2) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}}))) == 384))) != 0)
 );
@@ -384,7 +376,7 @@ bind acg_txp_store acg_tb_power_probe_site #(
 bind acg_txp_store acg_tb_power_probe_site #(
     .LABEL("hdr_r[639:512]"),
     .BITS ($bits(hdr_r) == 1024 ? 128 : 0)
-) u_power_probe_42 (
+) u_power_probe_41 (
     .i_clk(i_clk),
     .i_enable(((((((hdr_write >> 1'h0) & {1{1'b1}}))) && (((((((hdr_tail_r >> 2'h0) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}})) == 512)) || (((((hdr_write >> 1'h1) & {1{1'b1}}))) && (((10'h200 + (((((hdr_tail_r >> 2'h2) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}}))) == 512))) != 0)
 );
@@ -392,7 +384,7 @@ bind acg_txp_store acg_tb_power_probe_site #(
 bind acg_txp_store acg_tb_power_probe_site #(
     .LABEL("hdr_r[767:640]"),
     .BITS ($bits(hdr_r) == 1024 ? 128 : 0)
-) u_power_probe_43 (
+) u_power_probe_42 (
     .i_clk(i_clk),
     .i_enable(((((((hdr_write >> 1'h0) & {1{1'b1}}))) && (((((((hdr_tail_r >> 2'h0) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}})) == 640)) || (((((hdr_write >> 1'h1) & {1{1'b1}}))) && (((10'h200 + (((((hdr_tail_r >> 2'h2) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}}))) == 640))) != 0)
 );
@@ -400,7 +392,7 @@ bind acg_txp_store acg_tb_power_probe_site #(
 bind acg_txp_store acg_tb_power_probe_site #(
     .LABEL("hdr_r[895:768]"),
     .BITS ($bits(hdr_r) == 1024 ? 128 : 0)
-) u_power_probe_44 (
+) u_power_probe_43 (
     .i_clk(i_clk),
     .i_enable(((((((hdr_write >> 1'h0) & {1{1'b1}}))) && (((((((hdr_tail_r >> 2'h0) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}})) == 768)) || (((((hdr_write >> 1'h1) & {1{1'b1}}))) && (((10'h200 + (((((hdr_tail_r >> 2'h2) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}}))) == 768))) != 0)
 );
@@ -408,7 +400,7 @@ bind acg_txp_store acg_tb_power_probe_site #(
 bind acg_txp_store acg_tb_power_probe_site #(
     .LABEL("hdr_r[1023:896]"),
     .BITS ($bits(hdr_r) == 1024 ? 128 : 0)
-) u_power_probe_45 (
+) u_power_probe_44 (
     .i_clk(i_clk),
     .i_enable(((((((hdr_write >> 1'h0) & {1{1'b1}}))) && (((((((hdr_tail_r >> 2'h0) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}})) == 896)) || (((((hdr_write >> 1'h1) & {1{1'b1}}))) && (((10'h200 + (((((hdr_tail_r >> 2'h2) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}}))) == 896))) != 0)
 );
@@ -416,7 +408,7 @@ bind acg_txp_store acg_tb_power_probe_site #(
 bind acg_dll_rx acg_tb_power_probe_site #(
     .LABEL("hdr_r"),
     .BITS ($bits(hdr_r) == 128 ? 128 : 0)
-) u_power_probe_46 (
+) u_power_probe_45 (
     .i_clk   (i_clk),
     .i_enable((((good))) != 0)
 );
@@ -424,7 +416,7 @@ bind acg_dll_rx acg_tb_power_probe_site #(
 bind acg_dll_rx acg_tb_power_probe_site #(
     .LABEL("hold0_r"),
     .BITS ($bits(hold0_r) == 1024 ? 1024 : 0)
-) u_power_probe_47 (
+) u_power_probe_46 (
     .i_clk   (i_clk),
     .i_enable(((((in_valid_r & (~in_last_r))))) != 0)
 );
@@ -432,7 +424,7 @@ bind acg_dll_rx acg_tb_power_probe_site #(
 bind acg_dll_rx acg_tb_power_probe_site #(
     .LABEL("hold1_r"),
     .BITS ($bits(hold1_r) == 1024 ? 1024 : 0)
-) u_power_probe_48 (
+) u_power_probe_47 (
     .i_clk   (i_clk),
     .i_enable(((((in_valid_r & in_last_r)))) != 0)
 );
@@ -440,7 +432,7 @@ bind acg_dll_rx acg_tb_power_probe_site #(
 bind acg_dll_rx acg_tb_power_probe_site #(
     .LABEL("in_beat_r"),
     .BITS ($bits(in_beat_r) == 1024 ? 1024 : 0)
-) u_power_probe_49 (
+) u_power_probe_48 (
     .i_clk   (i_clk),
     .i_enable((((i_rx_valid))) != 0)
 );
@@ -448,7 +440,7 @@ bind acg_dll_rx acg_tb_power_probe_site #(
 bind acg_dll_rx acg_tb_power_probe_site #(
     .LABEL("out_beat_r"),
     .BITS ($bits(out_beat_r) == 910 ? 910 : 0)
-) u_power_probe_50 (
+) u_power_probe_49 (
     .i_clk   (i_clk),
     .i_enable((((commit)) || ((!(commit)) && (second_r))) != 0)
 );
@@ -456,7 +448,7 @@ bind acg_dll_rx acg_tb_power_probe_site #(
 bind acg_dll_tx acg_tb_power_probe_site #(
     .LABEL("a_beat_r"),
     .BITS ($bits(a_beat_r) == 1024 ? 1024 : 0)
-) u_power_probe_51 (
+) u_power_probe_50 (
     .i_clk   (i_clk),
     .i_enable((((a_load))) != 0)
 );
@@ -464,7 +456,7 @@ bind acg_dll_tx acg_tb_power_probe_site #(
 bind acg_dll_tx acg_tb_power_probe_site #(
     .LABEL("b_beat_r"),
     .BITS ($bits(b_beat_r) == 1024 ? 1024 : 0)
-) u_power_probe_52 (
+) u_power_probe_51 (
     .i_clk   (i_clk),
     .i_enable((((b_load))) != 0)
 );
@@ -472,7 +464,7 @@ bind acg_dll_tx acg_tb_power_probe_site #(
 bind acg_dll_tx acg_tb_power_probe_site #(
     .LABEL("out_beat_r"),
     .BITS ($bits(out_beat_r) == 1024 ? 1024 : 0)
-) u_power_probe_53 (
+) u_power_probe_52 (
     .i_clk   (i_clk),
     .i_enable((((out_load))) != 0)
 );
@@ -480,7 +472,7 @@ bind acg_dll_tx acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("opnd_r[255:0]"),
     .BITS ($bits(opnd_r) == 2048 ? 256 : 0)
-) u_power_probe_54 (
+) u_power_probe_53 (
     .i_clk(i_clk),
     .i_enable(((((i_opnd_valid)) && (((((i_opnd_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 0))) != 0)
 );
@@ -488,7 +480,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("opnd_r[511:256]"),
     .BITS ($bits(opnd_r) == 2048 ? 256 : 0)
-) u_power_probe_55 (
+) u_power_probe_54 (
     .i_clk(i_clk),
     .i_enable(((((i_opnd_valid)) && (((((i_opnd_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 256))) != 0)
 );
@@ -496,7 +488,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("opnd_r[767:512]"),
     .BITS ($bits(opnd_r) == 2048 ? 256 : 0)
-) u_power_probe_56 (
+) u_power_probe_55 (
     .i_clk(i_clk),
     .i_enable(((((i_opnd_valid)) && (((((i_opnd_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 512))) != 0)
 );
@@ -504,7 +496,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("opnd_r[1023:768]"),
     .BITS ($bits(opnd_r) == 2048 ? 256 : 0)
-) u_power_probe_57 (
+) u_power_probe_56 (
     .i_clk(i_clk),
     .i_enable(((((i_opnd_valid)) && (((((i_opnd_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 768))) != 0)
 );
@@ -512,7 +504,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("opnd_r[1279:1024]"),
     .BITS ($bits(opnd_r) == 2048 ? 256 : 0)
-) u_power_probe_58 (
+) u_power_probe_57 (
     .i_clk(i_clk),
     .i_enable(((((i_opnd_valid)) && (((((i_opnd_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 1024))) != 0)
 );
@@ -520,7 +512,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("opnd_r[1535:1280]"),
     .BITS ($bits(opnd_r) == 2048 ? 256 : 0)
-) u_power_probe_59 (
+) u_power_probe_58 (
     .i_clk(i_clk),
     .i_enable(((((i_opnd_valid)) && (((((i_opnd_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 1280))) != 0)
 );
@@ -528,7 +520,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("opnd_r[1791:1536]"),
     .BITS ($bits(opnd_r) == 2048 ? 256 : 0)
-) u_power_probe_60 (
+) u_power_probe_59 (
     .i_clk(i_clk),
     .i_enable(((((i_opnd_valid)) && (((((i_opnd_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 1536))) != 0)
 );
@@ -536,7 +528,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("opnd_r[2047:1792]"),
     .BITS ($bits(opnd_r) == 2048 ? 256 : 0)
-) u_power_probe_61 (
+) u_power_probe_60 (
     .i_clk(i_clk),
     .i_enable(((((i_opnd_valid)) && (((((i_opnd_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 1792))) != 0)
 );
@@ -544,7 +536,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("orig_r[255:0]"),
     .BITS ($bits(orig_r) == 2048 ? 256 : 0)
-) u_power_probe_62 (
+) u_power_probe_61 (
     .i_clk   (i_clk),
     .i_enable(((((i_r_valid)) && (((((i_r_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 0))) != 0)
 );
@@ -552,7 +544,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("orig_r[511:256]"),
     .BITS ($bits(orig_r) == 2048 ? 256 : 0)
-) u_power_probe_63 (
+) u_power_probe_62 (
     .i_clk   (i_clk),
     .i_enable(((((i_r_valid)) && (((((i_r_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 256))) != 0)
 );
@@ -560,7 +552,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("orig_r[767:512]"),
     .BITS ($bits(orig_r) == 2048 ? 256 : 0)
-) u_power_probe_64 (
+) u_power_probe_63 (
     .i_clk   (i_clk),
     .i_enable(((((i_r_valid)) && (((((i_r_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 512))) != 0)
 );
@@ -568,7 +560,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("orig_r[1023:768]"),
     .BITS ($bits(orig_r) == 2048 ? 256 : 0)
-) u_power_probe_65 (
+) u_power_probe_64 (
     .i_clk   (i_clk),
     .i_enable(((((i_r_valid)) && (((((i_r_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 768))) != 0)
 );
@@ -576,7 +568,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("orig_r[1279:1024]"),
     .BITS ($bits(orig_r) == 2048 ? 256 : 0)
-) u_power_probe_66 (
+) u_power_probe_65 (
     .i_clk   (i_clk),
     .i_enable(((((i_r_valid)) && (((((i_r_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 1024))) != 0)
 );
@@ -584,7 +576,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("orig_r[1535:1280]"),
     .BITS ($bits(orig_r) == 2048 ? 256 : 0)
-) u_power_probe_67 (
+) u_power_probe_66 (
     .i_clk   (i_clk),
     .i_enable(((((i_r_valid)) && (((((i_r_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 1280))) != 0)
 );
@@ -592,7 +584,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("orig_r[1791:1536]"),
     .BITS ($bits(orig_r) == 2048 ? 256 : 0)
-) u_power_probe_68 (
+) u_power_probe_67 (
     .i_clk   (i_clk),
     .i_enable(((((i_r_valid)) && (((((i_r_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 1536))) != 0)
 );
@@ -600,7 +592,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("orig_r[2047:1792]"),
     .BITS ($bits(orig_r) == 2048 ? 256 : 0)
-) u_power_probe_69 (
+) u_power_probe_68 (
     .i_clk   (i_clk),
     .i_enable(((((i_r_valid)) && (((((i_r_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 1792))) != 0)
 );
@@ -608,7 +600,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("result_r[255:0]"),
     .BITS ($bits(result_r) == 2048 ? 256 : 0)
-) u_power_probe_70 (
+) u_power_probe_69 (
     .i_clk   (i_clk),
     .i_enable(((((alu_valid)) && (((((alu_out_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 0))) != 0)
 );
@@ -616,7 +608,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("result_r[511:256]"),
     .BITS ($bits(result_r) == 2048 ? 256 : 0)
-) u_power_probe_71 (
+) u_power_probe_70 (
     .i_clk(i_clk),
     .i_enable(((((alu_valid)) && (((((alu_out_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 256))) != 0)
 );
@@ -624,7 +616,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("result_r[767:512]"),
     .BITS ($bits(result_r) == 2048 ? 256 : 0)
-) u_power_probe_72 (
+) u_power_probe_71 (
     .i_clk(i_clk),
     .i_enable(((((alu_valid)) && (((((alu_out_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 512))) != 0)
 );
@@ -632,7 +624,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("result_r[1023:768]"),
     .BITS ($bits(result_r) == 2048 ? 256 : 0)
-) u_power_probe_73 (
+) u_power_probe_72 (
     .i_clk(i_clk),
     .i_enable(((((alu_valid)) && (((((alu_out_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 768))) != 0)
 );
@@ -640,7 +632,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("result_r[1279:1024]"),
     .BITS ($bits(result_r) == 2048 ? 256 : 0)
-) u_power_probe_74 (
+) u_power_probe_73 (
     .i_clk(i_clk),
     .i_enable(((((alu_valid)) && (((((alu_out_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 1024))) != 0)
 );
@@ -648,7 +640,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("result_r[1535:1280]"),
     .BITS ($bits(result_r) == 2048 ? 256 : 0)
-) u_power_probe_75 (
+) u_power_probe_74 (
     .i_clk(i_clk),
     .i_enable(((((alu_valid)) && (((((alu_out_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 1280))) != 0)
 );
@@ -656,7 +648,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("result_r[1791:1536]"),
     .BITS ($bits(result_r) == 2048 ? 256 : 0)
-) u_power_probe_76 (
+) u_power_probe_75 (
     .i_clk(i_clk),
     .i_enable(((((alu_valid)) && (((((alu_out_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 1536))) != 0)
 );
@@ -664,7 +656,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("result_r[2047:1792]"),
     .BITS ($bits(result_r) == 2048 ? 256 : 0)
-) u_power_probe_77 (
+) u_power_probe_76 (
     .i_clk(i_clk),
     .i_enable(((((alu_valid)) && (((((alu_out_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 1792))) != 0)
 );
@@ -672,7 +664,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[127:0]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-) u_power_probe_78 (
+) u_power_probe_77 (
     .i_clk(i_clk),
     .i_enable(((((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd0 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd0 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd0 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))) != 0)
 );
@@ -680,7 +672,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[255:128]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-) u_power_probe_79 (
+) u_power_probe_78 (
     .i_clk(i_clk),
     .i_enable(((((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd1 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd1 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd1 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))) != 0)
 );
@@ -688,7 +680,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[383:256]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-) u_power_probe_80 (
+) u_power_probe_79 (
     .i_clk(i_clk),
     .i_enable(((((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd2 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd2 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd2 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))) != 0)
 );
@@ -696,7 +688,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[511:384]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-) u_power_probe_81 (
+) u_power_probe_80 (
     .i_clk(i_clk),
     .i_enable(((((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd3 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd3 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd3 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))) != 0)
 );
@@ -704,7 +696,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[639:512]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-) u_power_probe_82 (
+) u_power_probe_81 (
     .i_clk(i_clk),
     .i_enable(((((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd4 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd4 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd4 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))) != 0)
 );
@@ -712,7 +704,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[767:640]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-) u_power_probe_83 (
+) u_power_probe_82 (
     .i_clk(i_clk),
     .i_enable(((((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd5 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd5 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd5 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))) != 0)
 );
@@ -720,7 +712,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[895:768]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-) u_power_probe_84 (
+) u_power_probe_83 (
     .i_clk(i_clk),
     .i_enable(((((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd6 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd6 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd6 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))) != 0)
 );
@@ -728,7 +720,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[1023:896]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-) u_power_probe_85 (
+) u_power_probe_84 (
     .i_clk(i_clk),
     .i_enable(((((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd7 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd7 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd7 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))) != 0)
 );
@@ -736,7 +728,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[1151:1024]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-) u_power_probe_86 (
+) u_power_probe_85 (
     .i_clk(i_clk),
     .i_enable(((((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd0 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd0 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd0 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))) != 0)
 );
@@ -744,7 +736,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[1279:1152]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-) u_power_probe_87 (
+) u_power_probe_86 (
     .i_clk(i_clk),
     .i_enable(((((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd1 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd1 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd1 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))) != 0)
 );
@@ -752,7 +744,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[1407:1280]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-) u_power_probe_88 (
+) u_power_probe_87 (
     .i_clk(i_clk),
     .i_enable(((((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd2 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd2 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd2 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))) != 0)
 );
@@ -760,7 +752,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[1535:1408]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-) u_power_probe_89 (
+) u_power_probe_88 (
     .i_clk(i_clk),
     .i_enable(((((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd3 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd3 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd3 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))) != 0)
 );
@@ -768,7 +760,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[1663:1536]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-) u_power_probe_90 (
+) u_power_probe_89 (
     .i_clk(i_clk),
     .i_enable(((((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd4 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd4 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd4 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))) != 0)
 );
@@ -776,7 +768,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[1791:1664]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-) u_power_probe_91 (
+) u_power_probe_90 (
     .i_clk(i_clk),
     .i_enable(((((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd5 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd5 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd5 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))) != 0)
 );
@@ -784,7 +776,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[1919:1792]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-) u_power_probe_92 (
+) u_power_probe_91 (
     .i_clk(i_clk),
     .i_enable(((((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd6 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd6 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd6 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))) != 0)
 );
@@ -792,7 +784,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[2047:1920]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-) u_power_probe_93 (
+) u_power_probe_92 (
     .i_clk(i_clk),
     .i_enable(((((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd7 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd7 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd7 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))) != 0)
 );
@@ -800,7 +792,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_mask_r[127:0]"),
     .BITS ($bits(asm_mask_r) == 256 ? 128 : 0)
-) u_power_probe_94 (
+) u_power_probe_93 (
     .i_clk(i_clk),
     .i_enable(((((old_continues & ((beat_mask_hit >> ((32'sd0 >> 32'h0) & {1{1'b1}})) & {1{1'b1}})))) || ((!((old_continues & ((beat_mask_hit >> ((32'sd0 >> 32'h0) & {1{1'b1}})) & {1{1'b1}})))) && ((new_opens & ((beat_mask_hit >> (2'h2 + ((32'sd0 >> 32'h0) & {1{1'b1}}))) & {1{1'b1}}))))) != 0)
 );
@@ -808,7 +800,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_mask_r[255:128]"),
     .BITS ($bits(asm_mask_r) == 256 ? 128 : 0)
-) u_power_probe_95 (
+) u_power_probe_94 (
     .i_clk(i_clk),
     .i_enable(((((old_continues & ((beat_mask_hit >> ((32'sd1 >> 32'h0) & {1{1'b1}})) & {1{1'b1}})))) || ((!((old_continues & ((beat_mask_hit >> ((32'sd1 >> 32'h0) & {1{1'b1}})) & {1{1'b1}})))) && ((new_opens & ((beat_mask_hit >> (2'h2 + ((32'sd1 >> 32'h0) & {1{1'b1}}))) & {1{1'b1}}))))) != 0)
 );
@@ -816,7 +808,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_rsp acg_tb_power_probe_site #(
     .LABEL("c1_chunk_r"),
     .BITS ($bits(c1_chunk_r) == 128 ? 128 : 0)
-) u_power_probe_96 (
+) u_power_probe_95 (
     .i_clk   (i_clk),
     .i_enable(((((c0_go & ((c0_grant >> 2'h2) & {1{1'b1}}))))) != 0)
 );
@@ -824,7 +816,7 @@ bind acg_ibc_rsp acg_tb_power_probe_site #(
 bind acg_ibc_rsp acg_tb_power_probe_site #(
     .LABEL("out_data_r"),
     .BITS ($bits(out_data_r) == 2048 ? 2048 : 0)
-) u_power_probe_97 (
+) u_power_probe_96 (
     .i_clk   (i_clk),
     .i_enable(((((out_load & ((rsp_hdr >> 32'h5d) & {1{1'b1}}))))) != 0)
 );
@@ -832,9 +824,17 @@ bind acg_ibc_rsp acg_tb_power_probe_site #(
 bind acg_ibc_rsp acg_tb_power_probe_site #(
     .LABEL("out_hdr_r"),
     .BITS ($bits(out_hdr_r) == 128 ? 128 : 0)
-) u_power_probe_98 (
+) u_power_probe_97 (
     .i_clk   (i_clk),
     .i_enable((((out_load))) != 0)
+);
+
+bind acg_csr_log acg_tb_power_probe_site #(
+    .LABEL("data_r"),
+    .BITS ($bits(data_r) == 128 ? 128 : 0)
+) u_power_probe_98 (
+    .i_clk   (i_clk),
+    .i_enable((((i_rst_n) && (capture)) || ((i_rst_n) && (!(capture)) && (i_clear))) != 0)
 );
 
 bind acg_ibc_alu acg_tb_power_probe_site #(
