@@ -5,8 +5,8 @@ The registers are reached through a 32-bit APB4 completer with a 12-bit byte add
 access completes with zero wait states, and ``o_apb_pready`` is high in every access phase
 once reset has ended. While ``i_rst_n`` is low ``o_apb_pready`` is low and no write takes
 effect. The register is selected in the setup phase and the read data is captured there, so
-a read of ``STATUS`` or ``IRQ_STATUS`` returns the value of the setup cycle. A write takes
-effect at the end of its access phase.
+a read of ``STATUS``, ``IRQ_STATUS``, an error log or a counter returns the value of the setup
+cycle. A write takes effect at the end of its access phase.
 
 Address bits 1 and 0 are ignored and ``PPROT`` is not checked. Writes honour ``PSTRB``, and
 only the bytes whose strobe is set are written. Reserved bits read as zero and ignore
@@ -18,8 +18,9 @@ Register map
 ------------
 
 Offsets are in bytes. Access types are RO (read-only), RW (read-write), W1C (a one
-written to a bit clears it, a zero leaves it unchanged) and WC (read-only, and a write of any
-value clears the register together with the rest of its log).
+written to a bit clears it, a zero leaves it unchanged) and WC (read-only, and a write clears
+the register whatever its data and ``PSTRB``). A write to ``ERR_INFO`` empties the whole log of
+its class, data words included, and touches no other log.
 
 .. list-table::
    :header-rows: 1
@@ -136,13 +137,13 @@ value clears the register together with the rest of its log).
      - retries of a failed exclusive write before SLVERR
    * - 0x040
      - ``IRQ_STATUS``
-     - 6:0
+     - 13:0
      - W1C
      - 0
      - error events, one bit each (see below)
    * - 0x044
      - ``IRQ_ENABLE``
-     - 6:0
+     - 13:0
      - RW
      - 0
      - interrupt enable, same bit layout as ``IRQ_STATUS``
@@ -274,33 +275,149 @@ value clears the register together with the rest of its log).
      - RW
      - 0
      - mask of address bits 47:44
-   * - 0x800
-     - ``ERR_INFO.CAUSE``
+   * - 0x800 + 0x20c
+     - ``ERR_INFO[c].CAUSE``
      - 3:0
      - WC
      - 0
-     - cause of the first malformed flit since the log was cleared, 0 while the log is empty
-   * - 0x800
-     - ``ERR_INFO.SLOT``
+     - cause of the first report since log c (0 to 10) was emptied, with codes of its own class
+   * - 0x800 + 0x20c
+     - ``ERR_INFO[c].SLOT``
      - 11:8
      - WC
      - 0
-     - slot of that flit, 1 to 7 in beat 0 and 8 to 14 in beat 1, or 0 for the link header
-   * - 0x800
-     - ``ERR_INFO.COUNT``
+     - slot or index of that report
+   * - 0x800 + 0x20c
+     - ``ERR_INFO[c].COUNT``
      - 31:16
      - WC
      - 0
-     - malformed flits since the log was cleared, saturating at 65,535
-   * - 0x804 + 4w
-     - ``ERR_DATA[w]``
+     - reports since the log was emptied, saturating at 65,535
+   * - 0x804 + 0x20c + 4w
+     - ``ERR_DATA0[c]`` to ``ERR_DATA3[c]``
+     - 31:0
+     - RO
+     - 0
+     - bytes 4w to 4w+3 of the first report's data (w = 0 to 3)
+   * - 0xA00
+     - ``FLIT_TX_PAYLOAD``
      - 31:0
      - WC
      - 0
-     - bytes 4w to 4w+3 of that slot (w = 0 to 3)
+     - payload flits sent, replayed flits included
+   * - 0xA04
+     - ``FLIT_TX_CONTROL``
+     - 31:0
+     - WC
+     - 0
+     - control flits sent
+   * - 0xA08
+     - ``FLIT_TX_INIT``
+     - 31:0
+     - WC
+     - 0
+     - init flits sent
+   * - 0xA0C
+     - ``FLIT_RX_PAYLOAD``
+     - 31:0
+     - WC
+     - 0
+     - payload flits received with a good CRC
+   * - 0xA10
+     - ``FLIT_RX_CONTROL``
+     - 31:0
+     - WC
+     - 0
+     - control flits received with a good CRC
+   * - 0xA14
+     - ``FLIT_RX_INIT``
+     - 31:0
+     - WC
+     - 0
+     - init flits received with a good CRC
+   * - 0xA18
+     - ``REPLAYS``
+     - 31:0
+     - WC
+     - 0
+     - replays started
+   * - 0xA1C
+     - ``NAKS_SENT``
+     - 31:0
+     - WC
+     - 0
+     - naks sent, one per increment of the nak count
+   * - 0xA20
+     - ``NAKS_RECEIVED``
+     - 31:0
+     - WC
+     - 0
+     - changes of the nak count received from the peer
+   * - 0xA24
+     - ``CRC_ERRORS``
+     - 31:0
+     - WC
+     - 0
+     - flits discarded for a bad CRC or the uncorrectable-FEC flag
+   * - 0xA28
+     - ``TIMEOUTS``
+     - 31:0
+     - WC
+     - 0
+     - tags timed out
+   * - 0xA2C
+     - ``LATE_RESPONSES``
+     - 31:0
+     - WC
+     - 0
+     - late responses dropped
+   * - 0xA30
+     - ``WIDTH_CHANGES``
+     - 31:0
+     - WC
+     - 0
+     - completed changes between x4, x2 and x1; idle entry and exit are not counted
+   * - 0xA34
+     - ``CYCLES_X4``
+     - 31:0
+     - WC
+     - 0
+     - cycles with ``STATUS.LINK_UP`` set and ``STATUS.WIDTH`` at x4
+   * - 0xA38
+     - ``CYCLES_X2``
+     - 31:0
+     - WC
+     - 0
+     - cycles with ``STATUS.LINK_UP`` set and ``STATUS.WIDTH`` at x2
+   * - 0xA3C
+     - ``CYCLES_X1``
+     - 31:0
+     - WC
+     - 0
+     - cycles with ``STATUS.LINK_UP`` set and ``STATUS.WIDTH`` at x1
+   * - 0xA40
+     - ``CYCLES_IDLE``
+     - 31:0
+     - WC
+     - 0
+     - cycles with ``STATUS.LINK_UP`` set and ``STATUS.WIDTH`` at idle
+   * - 0xA44
+     - ``RSP_DROPPED``
+     - 31:0
+     - WC
+     - 0
+     - responses received and dropped by the completer-only variant
+   * - 0xB00 + 4s
+     - ``ADMIT_STALL[s]``
+     - 31:0
+     - WC
+     - 0
+     - cycles in which source node s (0 to 63) has a request waiting in the completer and is
+       held by its admission limit
 
-Every other offset from 0x000 to 0xFFC answers ``PSLVERR``. The ranges 0x080 to 0x0FC and
-0x814 to 0xFFC are held for the counters and further error logs.
+Every other offset from 0x000 to 0xFFC answers ``PSLVERR``. The unmapped ranges are 0x00C,
+0x03C, 0x060 to 0x0FC, offsets 0x14 to 0x1C of every error log, 0x960 to 0x9FC, 0xA48 to
+0xAFC and 0xC00 to 0xFFC.
 
 Interrupts
 ----------
@@ -338,6 +455,27 @@ is also set in ``IRQ_ENABLE``. It follows a write to either register in the next
    * - 6
      - ``HOLD_EXCESS``
      - a source held more header entries or granules in the completer than its hold limit
+   * - 7
+     - ``NAK``
+     - a nak was sent
+   * - 8
+     - ``REPLAY_LIMIT``
+     - the link was taken down by the replay limit
+   * - 9
+     - ``DECERR``
+     - a DECERR response was generated, by a window miss at the subordinate or by the completer
+   * - 10
+     - ``SLVERR``
+     - an SLVERR response was generated by the completer
+   * - 11
+     - ``CREDIT_OVERFLOW``
+     - the peer sent more headers or data granules on a channel than this side granted
+   * - 12
+     - ``AXI_PROTOCOL``
+     - an AXI protocol violation was detected at the subordinate
+   * - 13
+     - ``RSP_DROPPED``
+     - the completer-only variant received a response and dropped it
 
 Power management
 ----------------
@@ -358,16 +496,89 @@ word of a window takes effect in the cycle after its write. Software should clea
 ``ENABLE`` while it rewrites a window that is in use, to avoid matches on a half-written
 window.
 
+Counters
+--------
+
+Every counter is 32 bits wide, counts up by one in each cycle in which its event pulse is
+present, and wraps from 0xFFFF_FFFF to zero. The four ``CYCLES_*`` counters count the cycles
+in which ``STATUS.LINK_UP`` is set and ``STATUS.WIDTH`` has their width, and none of them
+counts while the link is down. ``ADMIT_STALL[s]`` counts the cycles in which source node s
+has a request waiting in the completer and is held back by ``ADMIT_LIMIT[s]``.
+
+A write to a counter clears that counter only. An event in the cycle of the write is counted
+in the new run, so the counter then reads 1.
+
 First-error log
 ---------------
 
+Every error class has its own first-error log of five words at 0x800 + 0x20 times the class
+number. The first report after reset or after the log was emptied is kept in ``ERR_INFO`` and
+``ERR_DATA0`` to ``ERR_DATA3`` (byte 0 of the data in bits 7:0 of ``ERR_DATA0``). Later reports
+only increment ``ERR_INFO.COUNT``, which stops at 65,535. A log is empty while its count is
+zero, because a cause of zero is a valid code in some classes. A write of any value to
+``ERR_INFO`` empties that log. A report in the same cycle as that write becomes the first
+entry of the new log, with a count of 1. Each class takes at most one report per cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 10 62
+
+   * - Class
+     - Name
+     - Offset
+     - Reported when
+   * - 0
+     - ``MALFORMED``
+     - 0x800
+     - a good flit breaks the slot rules or carries a header that cannot be parsed (below)
+   * - 1
+     - ``CRC``
+     - 0x820
+     - the link layer discards a flit for a bad CRC or the uncorrectable-FEC flag
+   * - 2
+     - ``NAK``
+     - 0x840
+     - the link layer sends a nak
+   * - 3
+     - ``REPLAY_LIMIT``
+     - 0x860
+     - the replay limit takes the link down
+   * - 4
+     - ``LINK_DOWN``
+     - 0x880
+     - the link goes down for any reason, given as the cause
+   * - 5
+     - ``TIMEOUT``
+     - 0x8A0
+     - the reorder unit times out a tag
+   * - 6
+     - ``LATE_RSP``
+     - 0x8C0
+     - the reorder unit drops a response
+   * - 7
+     - ``DECERR``
+     - 0x8E0
+     - a DECERR response is generated, by a window miss at the subordinate or by the completer
+   * - 8
+     - ``SLVERR``
+     - 0x900
+     - the completer generates an SLVERR response
+   * - 9
+     - ``CREDIT_OVERFLOW``
+     - 0x920
+     - the peer exceeds a credit grant on a channel
+   * - 10
+     - ``AXI_PROTOCOL``
+     - 0x940
+     - the subordinate detects an AXI protocol violation
+
+The cause codes, slot and data of classes 1 to 10 are given in *Error log contents*.
+
 A flit that passes its CRC but breaks the slot rules of the interface specification, or
-carries a header that cannot be parsed, is a link protocol error. The first one is kept in
-``ERR_INFO`` and ``ERR_DATA``, later ones only increment ``ERR_INFO.COUNT``, and every one
-sets ``IRQ_STATUS.MALFORMED``. A write of any value to ``ERR_INFO`` empties the log. A report
-in the same cycle as that write becomes the first entry of the new log. Within one flit the
-slots are checked in order, and the first slot that breaks a rule is reported with the first
-cause below that applies to it.
+carries a header that cannot be parsed, is a link protocol error. Every one sets
+``IRQ_STATUS.MALFORMED`` and is reported in class 0. Within one flit the slots are checked in
+order, and the first slot that breaks a rule is reported with the first cause below that
+applies to it.
 
 .. list-table::
    :header-rows: 1

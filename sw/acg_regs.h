@@ -33,9 +33,32 @@
 #define ACG_WIN_MASK_HI(i)          (0x40Cu + 16u * (i))
 #define ACG_ERR_INFO                0x800u
 #define ACG_ERR_DATA(w)             (0x804u + 4u * (w))
+#define ACG_ERR_LOG(c)              (0x800u + 0x20u * (c))
+#define ACG_ERR_LOG_INFO(c)         (ACG_ERR_LOG(c) + 0x00u)
+#define ACG_ERR_LOG_DATA(c, w)      (ACG_ERR_LOG(c) + 0x04u + 4u * (w))
+#define ACG_CNT_FLIT_TX_PAYLOAD     0xA00u
+#define ACG_CNT_FLIT_TX_CONTROL     0xA04u
+#define ACG_CNT_FLIT_TX_INIT        0xA08u
+#define ACG_CNT_FLIT_RX_PAYLOAD     0xA0Cu
+#define ACG_CNT_FLIT_RX_CONTROL     0xA10u
+#define ACG_CNT_FLIT_RX_INIT        0xA14u
+#define ACG_CNT_REPLAYS             0xA18u
+#define ACG_CNT_NAKS_SENT           0xA1Cu
+#define ACG_CNT_NAKS_RECEIVED       0xA20u
+#define ACG_CNT_CRC_ERRORS          0xA24u
+#define ACG_CNT_TIMEOUTS            0xA28u
+#define ACG_CNT_LATE_RESPONSES      0xA2Cu
+#define ACG_CNT_WIDTH_CHANGES       0xA30u
+#define ACG_CNT_CYCLES_X4           0xA34u
+#define ACG_CNT_CYCLES_X2           0xA38u
+#define ACG_CNT_CYCLES_X1           0xA3Cu
+#define ACG_CNT_CYCLES_IDLE         0xA40u
+#define ACG_CNT_RSP_DROPPED         0xA44u
+#define ACG_ADMIT_STALL(s)          (0xB00u + 4u * (s))
 
 #define ACG_NUM_SOURCES             64u
 #define ACG_NUM_WINDOWS             64u
+#define ACG_NUM_COUNTERS            18u
 
 /* reset values */
 #define ACG_ID_VALUE                0x41430100u
@@ -64,6 +87,8 @@
 #define ACG_HOLD_LIMIT_RESET        0x00800200u
 #define ACG_ADMIT_LIMIT_RESET       128u
 #define ACG_WIN_RESET               0u
+#define ACG_ERR_LOG_RESET           0u
+#define ACG_COUNTER_RESET           0u
 
 /* CTRL */
 #define ACG_CTRL_LINK_EN_SHIFT      0u
@@ -126,9 +151,42 @@
 #define ACG_IRQ_LATE_RESPONSE       (1u << 4)
 #define ACG_IRQ_MALFORMED           (1u << 5)
 #define ACG_IRQ_HOLD_EXCESS         (1u << 6)
-#define ACG_IRQ_ALL                 0x0000007Fu
+#define ACG_IRQ_NAK                 (1u << 7)
+#define ACG_IRQ_REPLAY_LIMIT        (1u << 8)
+#define ACG_IRQ_DECERR              (1u << 9)
+#define ACG_IRQ_SLVERR              (1u << 10)
+#define ACG_IRQ_CREDIT_OVERFLOW     (1u << 11)
+#define ACG_IRQ_AXI_PROTOCOL        (1u << 12)
+#define ACG_IRQ_RSP_DROPPED         (1u << 13)
+#define ACG_IRQ_ALL                 0x00003FFFu
 
-/* ERR_INFO, first-error log; a write of any value to ERR_INFO clears the log */
+/* error log classes; log c is at ACG_ERR_LOG(c) */
+#define ACG_ERR_CLASS_MALFORMED       0u
+#define ACG_ERR_CLASS_CRC             1u
+#define ACG_ERR_CLASS_NAK             2u
+#define ACG_ERR_CLASS_REPLAY_LIMIT    3u
+#define ACG_ERR_CLASS_LINK_DOWN       4u
+#define ACG_ERR_CLASS_TIMEOUT         5u
+#define ACG_ERR_CLASS_LATE_RSP        6u
+#define ACG_ERR_CLASS_DECERR          7u
+#define ACG_ERR_CLASS_SLVERR          8u
+#define ACG_ERR_CLASS_CREDIT_OVERFLOW 9u
+#define ACG_ERR_CLASS_AXI_PROTOCOL    10u
+#define ACG_ERR_NUM_CLASSES           11u
+
+#define ACG_ERR_LOG_MALFORMED       0x800u
+#define ACG_ERR_LOG_CRC             0x820u
+#define ACG_ERR_LOG_NAK             0x840u
+#define ACG_ERR_LOG_REPLAY_LIMIT    0x860u
+#define ACG_ERR_LOG_LINK_DOWN       0x880u
+#define ACG_ERR_LOG_TIMEOUT         0x8A0u
+#define ACG_ERR_LOG_LATE_RSP        0x8C0u
+#define ACG_ERR_LOG_DECERR          0x8E0u
+#define ACG_ERR_LOG_SLVERR          0x900u
+#define ACG_ERR_LOG_CREDIT_OVERFLOW 0x920u
+#define ACG_ERR_LOG_AXI_PROTOCOL    0x940u
+
+/* ERR_INFO of every log; a write of any value to ERR_INFO empties that log */
 #define ACG_ERR_INFO_CAUSE_SHIFT    0u
 #define ACG_ERR_INFO_CAUSE_MASK     0x0000000Fu
 #define ACG_ERR_INFO_SLOT_SHIFT     8u
@@ -137,7 +195,7 @@
 #define ACG_ERR_INFO_COUNT_MASK     0xFFFF0000u
 #define ACG_ERR_DATA_WORDS          4u
 
-/* ERR_INFO.CAUSE codes */
+/* ERR_INFO.CAUSE codes of the malformed-flit log */
 #define ACG_ERR_NONE                0u
 #define ACG_ERR_SLOT_KIND           1u
 #define ACG_ERR_ORPHAN_DATA         2u
@@ -146,6 +204,8 @@
 #define ACG_ERR_SECOND_HEADER       5u
 #define ACG_ERR_BAD_HEADER          6u
 #define ACG_ERR_LINK_HEADER         7u
+
+/* counters: 32 bits, wrap at 2^32; a write of any value clears the counter written */
 
 /* window registers; base and mask cover address bits 47:12 */
 #define ACG_WIN_ADDR_SHIFT          12u
