@@ -43,13 +43,25 @@ module acg_dll
     input  logic                      i_store_busy,
     // unpacker
     input  err_report_t               i_rx_error,
+    input  logic                      i_credit_overflow,
     output err_report_t               o_error,
+    // error logs
+    output err_report_t               o_err_crc,
+    output err_report_t               o_err_nak,
+    output err_report_t               o_err_replay_limit,
+    output err_report_t               o_err_link_down,
     // registers, some fields of which belong to other units
     // verilator lint_off UNUSEDSIGNAL
     input  csr_cfg_t                  i_cfg,
     // verilator lint_on UNUSEDSIGNAL
     output csr_event_t                o_events
 );
+
+  // causes of a link down
+  localparam logic [ERR_CAUSE_W-1:0] DOWN_CAUSE_REPLAY = 4'd1;
+  localparam logic [ERR_CAUSE_W-1:0] DOWN_CAUSE_MALFORMED = 4'd2;
+  localparam logic [ERR_CAUSE_W-1:0] DOWN_CAUSE_CREDIT = 4'd3;
+  localparam logic [ERR_CAUSE_W-1:0] DOWN_CAUSE_PEER_RESET = 4'd4;
 
   // link state
   logic                      link_up;
@@ -60,6 +72,7 @@ module acg_dll
   logic                      init_sent;
   logic                      answer;
   logic                      peer_reset;
+  logic                      leaving;
   logic                      link_down;
   logic                      replay_down;
   logic                      protocol_down;
@@ -103,6 +116,14 @@ module acg_dll
   logic        [  SEQ_W-1:0] replay_seq;
   logic                      replay_pop;
   logic                      replay_event;
+
+  // link state record of the down reports
+  logic        [  SEQ_W-1:0] peer_ack_r;
+  logic        [  NAK_W-1:0] peer_nak_r;
+  logic                      nak_rx_r;
+  logic        [ SLOT_W-1:0] link_record;
+  err_report_t               replay_report_r;
+  err_report_t               down_report_r;
 
   logic                      ev_payload;
   logic                      ev_control;
@@ -148,6 +169,7 @@ module acg_dll
       .o_link_up      (link_up),
       .o_link_reset   (o_link_reset),
       .o_peer_reset   (peer_reset),
+      .o_leaving      (leaving),
       .o_epoch        (epoch),
       .o_rec_epoch    (rec_epoch),
       .o_credit_init  (o_credit_init),
@@ -178,7 +200,9 @@ module acg_dll
       .o_nak_wait      (nak_wait),
       .o_ack_force     (ack_force),
       .o_crc_error     (crc_error),
-      .o_nak_event     (nak_event)
+      .o_nak_event     (nak_event),
+      .o_crc_report    (o_err_crc),
+      .o_nak_report    (o_err_nak)
   );
 
   acg_dll_replay u_replay (
@@ -212,7 +236,7 @@ module acg_dll
   );
 
   // a malformed transaction stream takes the link down, like a run of failed replays
-  assign protocol_down = i_rx_error.valid && link_up;
+  assign protocol_down = (i_rx_error.valid || i_credit_overflow) && link_up;
   assign link_down     = replay_down || protocol_down;
 
   acg_dll_tx u_tx (
@@ -291,6 +315,68 @@ module acg_dll
 
   assign o_error = i_rx_error.valid ? i_rx_error : header_error_r;
 
+  // peer ack and nak count as last received on the link
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush) begin
+      peer_ack_r <= '0;
+      peer_nak_r <= '0;
+      nak_rx_r   <= 1'b0;
+    end else begin
+      nak_rx_r <= hdr_valid && hdr_accept && (hdr.nak != peer_nak_r);
+      if (hdr_valid && hdr_accept) begin
+        peer_ack_r <= hdr.ack;
+        peer_nak_r <= hdr.nak;
+      end
+    end
+  end
+
+  assign link_record = SLOT_W'({
+    rec_epoch,
+    epoch,
+    4'd0,
+    i_pm_tx.mask,
+    2'd0,
+    peer_nak_r,
+    2'd0,
+    nak_count,
+    4'd0,
+    ack,
+    4'd0,
+    peer_ack_r,
+    4'd0,
+    next_seq
+  });
+
+  // replay limit and link down reports
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      replay_report_r.valid <= 1'b0;
+      down_report_r.valid   <= 1'b0;
+    end else begin
+      replay_report_r.valid <= replay_down && link_up;
+      down_report_r.valid   <= leaving;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (replay_down && link_up) begin
+      replay_report_r.cause <= DOWN_CAUSE_REPLAY;
+      replay_report_r.slot  <= '0;
+      replay_report_r.data  <= link_record;
+    end
+    if (leaving) begin
+      if (replay_down) down_report_r.cause <= DOWN_CAUSE_REPLAY;
+      else if (i_rx_error.valid) down_report_r.cause <= DOWN_CAUSE_MALFORMED;
+      else if (i_credit_overflow) down_report_r.cause <= DOWN_CAUSE_CREDIT;
+      else down_report_r.cause <= DOWN_CAUSE_PEER_RESET;
+      down_report_r.slot <= '0;
+      down_report_r.data <= link_record;
+    end
+  end
+
+  assign o_err_replay_limit = replay_report_r;
+  assign o_err_link_down    = down_report_r;
+
   // counter pulses
   always_comb begin
     o_events                 = '0;
@@ -306,9 +392,13 @@ module acg_dll
     o_events.link_down       = link_down;
     o_events.peer_reset      = peer_reset;
     o_events.malformed       = o_error.valid;
+    o_events.nak_rx          = nak_rx_r;
+    o_events.replay_limit    = replay_down && link_up;
   end
 
 `ifndef SYNTHESIS
+  a_replay_down_leaves :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) replay_down && link_up |-> leaving);
   a_quiet_not_up :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) quiet_r |-> !link_up && !flit_valid);
 `endif

@@ -23,6 +23,7 @@ module acg_dll_init
     output logic                      o_link_up,
     output logic                      o_link_reset,
     output logic                      o_peer_reset,
+    output logic                      o_leaving,
     output logic        [EPOCH_W-1:0] o_epoch,
     output logic        [EPOCH_W-1:0] o_rec_epoch,
     output logic                      o_credit_init,
@@ -150,6 +151,7 @@ module acg_dll_init
   assign o_link_up      = (state_r == LINK_UP);
   assign o_link_reset   = link_reset_r;
   assign o_peer_reset   = peer_reset_r;
+  assign o_leaving      = leaving;
   assign o_epoch        = epoch_r;
   assign o_rec_epoch    = rec_r;
   assign o_credit_init  = credit_init_r;

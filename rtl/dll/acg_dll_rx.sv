@@ -1,89 +1,101 @@
 module acg_dll_rx
   import acg_pkg::*;
 (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    input  logic      [      15:0] i_replay_timeout,
-    input  logic      [ LANES-1:0] i_lane_mask,
-    input  logic                   i_lanes_up,
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic        [      15:0] i_replay_timeout,
+    input  logic        [ LANES-1:0] i_lane_mask,
+    input  logic                     i_lanes_up,
     // pcs
-    input  logic                   i_rx_valid,
-    input  logic      [BEAT_W-1:0] i_rx_data,
-    input  logic                   i_rx_last,
-    input  logic                   i_rx_fec_err,
+    input  logic                     i_rx_valid,
+    input  logic        [BEAT_W-1:0] i_rx_data,
+    input  logic                     i_rx_last,
+    input  logic                     i_rx_fec_err,
     // committed beats
-    output logic                   o_rx_valid,
-    output pay_beat_t              o_rx,
+    output logic                     o_rx_valid,
+    output pay_beat_t                o_rx,
     // link state
-    input  logic                   i_link_up,
-    output logic                   o_flit_valid,
-    output link_hdr_t              o_flit_hdr,
-    input  logic                   i_accept,
+    input  logic                     i_link_up,
+    output logic                     o_flit_valid,
+    output link_hdr_t                o_flit_hdr,
+    input  logic                     i_accept,
     // header fields of good flits
-    output logic                   o_hdr_valid,
-    output logic                   o_hdr_accept,
-    output link_hdr_t              o_hdr,
+    output logic                     o_hdr_valid,
+    output logic                     o_hdr_accept,
+    output link_hdr_t                o_hdr,
     // ack and nak levels for the transmitter
-    output logic      [ SEQ_W-1:0] o_ack,
-    output logic      [ NAK_W-1:0] o_nak_count,
-    output logic                   o_nak_wait,
-    output logic                   o_ack_force,
+    output logic        [ SEQ_W-1:0] o_ack,
+    output logic        [ NAK_W-1:0] o_nak_count,
+    output logic                     o_nak_wait,
+    output logic                     o_ack_force,
     // events
-    output logic                   o_crc_error,
-    output logic                   o_nak_event
+    output logic                     o_crc_error,
+    output logic                     o_nak_event,
+    // error logs
+    output err_report_t              o_crc_report,
+    output err_report_t              o_nak_report
 );
 
   localparam int unsigned HALF_SEQ = 1 << (SEQ_W - 1);
 
+  // error log causes
+  localparam logic [ERR_CAUSE_W-1:0] CRC_CAUSE_CRC = 4'd1;
+  localparam logic [ERR_CAUSE_W-1:0] CRC_CAUSE_FEC = 4'd2;
+  localparam logic [ERR_CAUSE_W-1:0] CRC_CAUSE_LONE = 4'd3;
+  localparam logic [ERR_CAUSE_W-1:0] NAK_CAUSE_GAP = 4'd1;
+  localparam logic [ERR_CAUSE_W-1:0] NAK_CAUSE_TIMER = 4'd2;
+
   // port stage
-  logic                   in_valid_r;
-  logic                   in_last_r;
-  logic                   in_fec_r;
-  logic      [BEAT_W-1:0] in_beat_r;
-  logic      [ CRC_W-1:0] in_rem;
+  logic                     in_valid_r;
+  logic                     in_last_r;
+  logic                     in_fec_r;
+  logic        [BEAT_W-1:0] in_beat_r;
+  logic        [ CRC_W-1:0] in_rem;
 
   // flit hold
-  logic                   have0_r;
-  logic                   fec0_r;
-  logic      [BEAT_W-1:0] hold0_r;
-  logic      [ CRC_W-1:0] rem0_r;
-  logic                   check_r;
-  logic                   broken_r;
-  logic                   fec1_r;
-  logic      [BEAT_W-1:0] hold1_r;
-  logic      [ CRC_W-1:0] rem1_r;
-  logic      [ CRC_W-1:0] flit_crc;
-  link_hdr_t              header;
+  logic                     have0_r;
+  logic                     fec0_r;
+  logic        [BEAT_W-1:0] hold0_r;
+  logic        [ CRC_W-1:0] rem0_r;
+  logic                     check_r;
+  logic                     broken_r;
+  logic                     fec1_r;
+  logic        [BEAT_W-1:0] hold1_r;
+  logic        [ CRC_W-1:0] rem1_r;
+  logic        [ CRC_W-1:0] flit_crc;
+  link_hdr_t                header;
   // the reserved trailer bits are not checked
   // verilator lint_off UNUSEDSIGNAL
-  link_trl_t              trailer;
+  link_trl_t                trailer;
   // verilator lint_on UNUSEDSIGNAL
-  logic                   good;
+  logic                     good;
 
   // sequence state
-  logic      [ SEQ_W-1:0] expected_r;
-  logic      [ SEQ_W-1:0] distance;
-  logic                   is_payload;
-  logic                   commit;
-  logic                   duplicate;
-  logic                   gap;
-  logic      [ NAK_W-1:0] nak_count_r;
-  logic                   nak_wait_r;
-  logic      [      17:0] nak_timer_r;
-  logic      [      17:0] nak_limit;
-  logic                   nak_expire;
-  logic                   nak_raise;
-  logic                   ack_force_r;
-  logic                   session;
+  logic        [ SEQ_W-1:0] expected_r;
+  logic        [ SEQ_W-1:0] distance;
+  logic                     is_payload;
+  logic                     commit;
+  logic                     duplicate;
+  logic                     gap;
+  logic        [ NAK_W-1:0] nak_count_r;
+  logic                     nak_wait_r;
+  logic        [      17:0] nak_timer_r;
+  logic        [      17:0] nak_limit;
+  logic                     nak_expire;
+  logic                     nak_raise;
+  logic                     ack_force_r;
+  logic                     session;
 
-  logic                   out_valid_r;
-  logic                   second_r;
-  pay_beat_t              out_beat_r;
-  logic                   hdr_valid_r;
-  logic                   hdr_accept_r;
-  link_hdr_t              hdr_r;
-  logic                   crc_error_r;
-  logic                   nak_event_r;
+  logic                     out_valid_r;
+  logic                     second_r;
+  pay_beat_t                out_beat_r;
+  logic                     hdr_valid_r;
+  logic                     hdr_accept_r;
+  link_hdr_t                hdr_r;
+  logic                     crc_error_r;
+  logic                     nak_event_r;
+  err_report_t              crc_report_r;
+  err_report_t              nak_report_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) in_valid_r <= 1'b0;
@@ -219,6 +231,43 @@ module acg_dll_rx
   always_ff @(posedge i_clk) begin
     if (good) hdr_r <= header;
   end
+
+  // error reports, loaded only on the event
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      crc_report_r.valid <= 1'b0;
+      nak_report_r.valid <= 1'b0;
+    end else begin
+      crc_report_r.valid <= check_r && !good;
+      nak_report_r.valid <= nak_raise;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (check_r && !good) begin
+      crc_report_r.slot <= '0;
+      if (broken_r) begin
+        crc_report_r.cause <= CRC_CAUSE_LONE;
+        crc_report_r.data  <= hold1_r[SLOT_W-1:0];
+      end else begin
+        crc_report_r.cause <= (fec0_r || fec1_r) ? CRC_CAUSE_FEC : CRC_CAUSE_CRC;
+        crc_report_r.data  <= hold0_r[SLOT_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (nak_raise) begin
+      nak_report_r.cause <= gap ? NAK_CAUSE_GAP : NAK_CAUSE_TIMER;
+      nak_report_r.slot <= '0;
+      nak_report_r.data <= SLOT_W'({
+        6'd0, nak_count_r + 1'b1, 4'd0, gap ? header.seq : SEQ_W'(0), 4'd0, expected_r
+      });
+    end
+  end
+
+  assign o_crc_report = crc_report_r;
+  assign o_nak_report = nak_report_r;
 
   assign o_hdr_valid  = hdr_valid_r;
   assign o_hdr_accept = hdr_accept_r;

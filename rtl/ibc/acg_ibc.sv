@@ -57,7 +57,10 @@ module acg_ibc
     input  logic                                          i_link_reset,
     output logic                                          o_store_busy,
     output logic                                          o_decerr,
-    output logic                                          o_slverr
+    output logic                                          o_slverr,
+    output err_report_t                                   o_err_decerr,
+    output err_report_t                                   o_err_slverr,
+    output logic           [NUM_SOURCES-1:0]              o_admit_stall
 );
 
   localparam int unsigned AX_W = M_ID_W + ADDR_W + AXI_LEN_W + 1;
@@ -267,7 +270,10 @@ module acg_ibc
       .o_err_valid      (err_valid),
       .o_err_resp       (err_resp),
       .o_decerr         (o_decerr),
-      .o_slverr         (o_slverr)
+      .o_slverr         (o_slverr),
+      .o_err_decerr     (o_err_decerr),
+      .o_err_slverr     (o_err_slverr),
+      .o_admit_stall    (o_admit_stall)
   );
 
   // atomics own the address channels over new requests

@@ -172,6 +172,7 @@ module acg_ibc_intake
     new_entry.addr        = i_req_hdr.addr;
     new_entry.gen         = i_req_hdr.gen;
     new_entry.tag         = i_req_hdr.tag;
+    new_entry.dst         = i_req_hdr.dst;
     new_entry.src         = i_req_hdr.src;
     new_entry.opcode      = i_req_hdr.opcode;
   end

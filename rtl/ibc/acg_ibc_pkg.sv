@@ -40,6 +40,7 @@ package acg_ibc_pkg;
     logic [ADDR_W-1:0]        addr;
     logic [GEN_W-1:0]         gen;
     logic [TAG_W-1:0]         tag;
+    logic [NODE_W-1:0]        dst;
     logic [SRC_W-1:0]         src;
     logic [OPCODE_W-1:0]      opcode;
   } entry_t;

@@ -48,8 +48,16 @@ module acg_ibc_sched
     output logic                                           o_err_valid,
     output logic        [     AXI_RESP_W-1:0]              o_err_resp,
     output logic                                           o_decerr,
-    output logic                                           o_slverr
+    output logic                                           o_slverr,
+    output err_report_t                                    o_err_decerr,
+    output err_report_t                                    o_err_slverr,
+    output logic        [    NUM_SOURCES-1:0]              o_admit_stall
 );
+
+  // error log causes
+  localparam logic [ERR_CAUSE_W-1:0] DEC_CAUSE_NODE = 4'd2;
+  localparam logic [ERR_CAUSE_W-1:0] SLV_CAUSE_ILLEGAL = 4'd1;
+  localparam logic [ERR_CAUSE_W-1:0] SLV_CAUSE_CUT = 4'd2;
 
   localparam int unsigned COUNT_W = $clog2(IBC_HDR_ENTRIES + 1);
   localparam int unsigned INFL_W = ADMIT_W + 1;
@@ -116,10 +124,17 @@ module acg_ibc_sched
   logic d2_first_word_r;
   logic d2_last_word_r;
   parse_err_e d2_err_r;
+  logic d2_aborted_r;
+  logic [NODE_W-1:0] d2_dst_r;
+  txn_hdr_t err_hdr;
+  err_report_t decerr_report_r;
+  err_report_t slverr_report_r;
+  logic [NUM_SOURCES-1:0] admit_stall_r;
 
   kind_e d1_kind;
   parse_err_e d1_err;
   logic d1_has_data;
+  logic [NODE_W-1:0] d1_dst;
   ctx_t d1_ctx;
   job_t d1_job;
 
@@ -188,6 +203,7 @@ module acg_ibc_sched
     d1_ctx.opcode = entry.opcode;
 
     d1_has_data = entry.has_data;
+    d1_dst = entry.dst;
     d1_job.kind = (d1_kind == K_WRITE) ? JOB_WRITE : (d1_kind == K_ATOMIC) ? JOB_OPND : JOB_DROP;
     d1_job.granule = entry.granule;
     d1_job.first_word = (d1_kind == K_ATOMIC) ? entry.addr[BLOCK_OFS_W-1] :
@@ -282,6 +298,64 @@ module acg_ibc_sched
   assign o_slverr    = o_err_valid && (d2_err_r != ERR_DEC) && (d2_ctx_r.epoch == i_epoch);
 
   assign dec_wakes   = i_done_valid && (i_done_hz != HZ_NONE);
+
+  // error reports carry the request header as received
+  always_comb begin
+    err_hdr             = '0;
+    err_hdr.vc          = VC_REQ;
+    err_hdr.opcode      = d2_ctx_r.opcode;
+    err_hdr.src         = d2_ctx_r.src;
+    err_hdr.dst         = d2_dst_r;
+    err_hdr.tag         = d2_ctx_r.tag;
+    err_hdr.gen         = d2_ctx_r.gen;
+    err_hdr.addr        = d2_ctx_r.addr;
+    err_hdr.len_m1      = d2_ctx_r.len_m1;
+    err_hdr.first_chunk = d2_ctx_r.first_chunk;
+    err_hdr.last_chunk  = d2_ctx_r.last_chunk;
+    err_hdr.has_data    = d2_has_data_r;
+    err_hdr.has_mask    = d2_job_r.has_mask;
+    err_hdr.size        = d2_ctx_r.size;
+    err_hdr.atop        = d2_ctx_r.atop;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      decerr_report_r.valid <= 1'b0;
+      slverr_report_r.valid <= 1'b0;
+    end else begin
+      decerr_report_r.valid <= o_decerr;
+      slverr_report_r.valid <= o_slverr;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_decerr) begin
+      decerr_report_r.cause <= DEC_CAUSE_NODE;
+      decerr_report_r.slot  <= '0;
+      decerr_report_r.data  <= err_hdr;
+    end
+    if (o_slverr) begin
+      slverr_report_r.cause <= d2_aborted_r ? SLV_CAUSE_CUT : SLV_CAUSE_ILLEGAL;
+      slverr_report_r.slot  <= '0;
+      slverr_report_r.data  <= err_hdr;
+    end
+  end
+
+  assign o_err_decerr = decerr_report_r;
+  assign o_err_slverr = slverr_report_r;
+
+  // a source with a queued request that its admission limit holds
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      admit_stall_r <= '0;
+    end else begin
+      for (int unsigned src = 0; src < NUM_SOURCES; src++) begin
+        admit_stall_r[src] <= (count_r[src] != '0) && (infl_r[src] >= INFL_W'(i_admit_limit[src]));
+      end
+    end
+  end
+
+  assign o_admit_stall = admit_stall_r;
 
   // source state
   always_comb begin
@@ -425,6 +499,8 @@ module acg_ibc_sched
       d2_first_word_r <= 1'b0;
       d2_last_word_r  <= 1'b0;
       d2_err_r        <= ERR_NONE;
+      d2_aborted_r    <= 1'b0;
+      d2_dst_r        <= '0;
       d2_ctx_r        <= '0;
       d2_job_r        <= '0;
     end else begin
@@ -453,6 +529,8 @@ module acg_ibc_sched
           d2_first_word_r <= i_hdr_rdata.first_chunk[CHUNK_W-1];
           d2_last_word_r  <= i_hdr_rdata.last_chunk[CHUNK_W-1];
           d2_err_r        <= d1_err;
+          d2_aborted_r    <= i_aborted[d1_entry_r];
+          d2_dst_r        <= d1_dst;
           d2_ctx_r        <= d1_ctx;
           d2_job_r        <= d1_job;
         end

@@ -2,89 +2,97 @@ module acg_ore
   import acg_pkg::*;
   import acg_ore_pkg::*;
 (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
-    input  logic                           i_s_awvalid,
-    output logic                           o_s_awready,
-    input  logic       [ AXI_ID_MAX_W-1:0] i_s_awid,
-    input  logic       [       ADDR_W-1:0] i_s_awaddr,
-    input  logic       [    AXI_LEN_W-1:0] i_s_awlen,
-    input  logic       [   AXI_SIZE_W-1:0] i_s_awsize,
-    input  logic       [  AXI_BURST_W-1:0] i_s_awburst,
-    input  logic       [   AXI_ATOP_W-1:0] i_s_awatop,
-    input  logic                           i_s_wvalid,
-    output logic                           o_s_wready,
-    input  logic       [   AXI_DATA_W-1:0] i_s_wdata,
-    input  logic       [   AXI_STRB_W-1:0] i_s_wstrb,
-    input  logic                           i_s_wlast,
-    input  logic                           i_s_arvalid,
-    output logic                           o_s_arready,
-    input  logic       [ AXI_ID_MAX_W-1:0] i_s_arid,
-    input  logic       [       ADDR_W-1:0] i_s_araddr,
-    input  logic       [    AXI_LEN_W-1:0] i_s_arlen,
-    input  logic       [   AXI_SIZE_W-1:0] i_s_arsize,
-    input  logic       [  AXI_BURST_W-1:0] i_s_arburst,
-    input  logic       [       NODE_W-1:0] i_node_id,
-    input  window_t    [  NUM_WINDOWS-1:0] i_windows,
-    input  dst_limit_t [    NUM_NODES-1:0] i_dst_limit,
-    input  logic                           i_tag_valid,
-    input  logic       [        TAG_W-1:0] i_tag,
-    input  logic       [        GEN_W-1:0] i_tag_gen,
-    input  logic                           i_granule_valid,
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_s_awvalid,
+    output logic                            o_s_awready,
+    input  logic        [ AXI_ID_MAX_W-1:0] i_s_awid,
+    input  logic        [       ADDR_W-1:0] i_s_awaddr,
+    input  logic        [    AXI_LEN_W-1:0] i_s_awlen,
+    input  logic        [   AXI_SIZE_W-1:0] i_s_awsize,
+    input  logic        [  AXI_BURST_W-1:0] i_s_awburst,
+    input  logic        [   AXI_ATOP_W-1:0] i_s_awatop,
+    input  logic                            i_s_wvalid,
+    output logic                            o_s_wready,
+    input  logic        [   AXI_DATA_W-1:0] i_s_wdata,
+    input  logic        [   AXI_STRB_W-1:0] i_s_wstrb,
+    input  logic                            i_s_wlast,
+    input  logic                            i_s_arvalid,
+    output logic                            o_s_arready,
+    input  logic        [ AXI_ID_MAX_W-1:0] i_s_arid,
+    input  logic        [       ADDR_W-1:0] i_s_araddr,
+    input  logic        [    AXI_LEN_W-1:0] i_s_arlen,
+    input  logic        [   AXI_SIZE_W-1:0] i_s_arsize,
+    input  logic        [  AXI_BURST_W-1:0] i_s_arburst,
+    input  logic        [       NODE_W-1:0] i_node_id,
+    input  window_t     [  NUM_WINDOWS-1:0] i_windows,
+    input  dst_limit_t  [    NUM_NODES-1:0] i_dst_limit,
+    input  logic                            i_tag_valid,
+    input  logic        [        TAG_W-1:0] i_tag,
+    input  logic        [        GEN_W-1:0] i_tag_gen,
+    input  logic                            i_granule_valid,
     // the reorder unit takes the granule it shows, so only its valid is needed here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic       [ROB_GRANULE_W-1:0] i_granule,
+    input  logic        [ROB_GRANULE_W-1:0] i_granule,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                           o_alloc_valid,
-    output alloc_t                         o_alloc,
-    output logic                           o_req_valid,
-    input  logic                           i_req_ready,
-    output txn_t                           o_req_txn,
-    input  logic                           i_release_valid,
-    input  logic       [        TAG_W-1:0] i_release_tag,
-    input  logic       [       NODE_W-1:0] i_release_dst,
-    input  logic                           i_release_write,
+    output logic                            o_alloc_valid,
+    output alloc_t                          o_alloc,
+    output logic                            o_req_valid,
+    input  logic                            i_req_ready,
+    output txn_t                            o_req_txn,
+    input  logic                            i_release_valid,
+    input  logic        [        TAG_W-1:0] i_release_tag,
+    input  logic        [       NODE_W-1:0] i_release_dst,
+    input  logic                            i_release_write,
     // a link reset clears the counts; waiting pieces hold no tag yet and stay
-    input  logic                           i_link_reset,
-    output logic                           o_decerr
+    input  logic                            i_link_reset,
+    output logic                            o_decerr,
+    output logic                            o_axi_protocol,
+    output err_report_t                     o_err_decerr,
+    output err_report_t                     o_err_protocol
 );
 
   localparam int unsigned SIDES = 2;
   localparam int unsigned SIDE_READ = 0;
   localparam int unsigned SIDE_WRITE = 1;
 
-  areq_t                      ar_req;
-  areq_t                      aw_req;
-  logic                       rd_valid;
-  logic                       rd_ready;
-  piece_t                     rd_piece;
-  logic                       aw_piece_valid;
-  logic                       aw_piece_ready;
-  piece_t                     aw_piece;
-  logic                       wr_valid;
-  logic                       wr_pop;
-  piece_t                     wr_piece;
-  logic                       wr_has_mask;
-  logic   [BLOCK_BYTES*8-1:0] wr_data;
-  logic   [  BLOCK_BYTES-1:0] wr_strb;
+  areq_t                           ar_req;
+  areq_t                           aw_req;
+  logic                            rd_valid;
+  logic                            rd_ready;
+  piece_t                          rd_piece;
+  logic                            aw_piece_valid;
+  logic                            aw_piece_ready;
+  piece_t                          aw_piece;
+  logic                            wr_valid;
+  logic                            wr_pop;
+  piece_t                          wr_piece;
+  logic                            wr_has_mask;
+  logic        [BLOCK_BYTES*8-1:0] wr_data;
+  logic        [  BLOCK_BYTES-1:0] wr_strb;
 
-  logic   [    NUM_NODES-1:0] req_open;
-  logic   [    NUM_NODES-1:0] write_open;
-  logic   [        SIDES-1:0] resources;
-  logic   [        SIDES-1:0] under_limit;
-  logic   [        SIDES-1:0] eligible;
-  logic   [        SIDES-1:0] arb_req;
-  logic   [        SIDES-1:0] grant;
-  logic                       grant_idx;
-  logic                       grant_valid;
-  logic                       lock_r;
-  logic                       lock_write_r;
+  logic        [    NUM_NODES-1:0] req_open;
+  logic        [    NUM_NODES-1:0] write_open;
+  logic        [        SIDES-1:0] resources;
+  logic        [        SIDES-1:0] under_limit;
+  logic        [        SIDES-1:0] eligible;
+  logic        [        SIDES-1:0] arb_req;
+  logic        [        SIDES-1:0] grant;
+  logic                            grant_idx;
+  logic                            grant_valid;
+  logic                            lock_r;
+  logic                            lock_write_r;
   // the W beat count is used by the write buffer only
   /* verilator lint_off UNUSEDSIGNAL */
-  piece_t                     sel;
+  piece_t                          sel;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                       sel_write;
-  logic                       decerr_r;
+  logic                            sel_write;
+  logic                            decerr_r;
+  logic                            local_answer;
+  logic        [       SLOT_W-1:0] sel_record;
+  err_report_t                     decerr_report_r;
+  err_report_t                     proto_report_r;
+  err_report_t                     wlast_report;
 
   // read pieces
   assign ar_req = '{
@@ -150,7 +158,8 @@ module acg_ore
       .o_head_has_mask(wr_has_mask),
       .o_head_data    (wr_data),
       .o_head_strb    (wr_strb),
-      .i_head_pop     (wr_pop)
+      .i_head_pop     (wr_pop),
+      .o_wlast_report (wlast_report)
   );
 
   // tag and granule check
@@ -264,6 +273,40 @@ module acg_ore
   end
 
   assign o_decerr = decerr_r;
+
+  // error reports of local answers; a local answer is always the whole burst
+  assign local_answer = o_alloc_valid && sel.local_err;
+  assign sel_record = axi_record(
+      sel.addr, sel.id, sel.len, sel.size, sel.burst, sel_write, sel.atop, '0, 1'b0
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      decerr_report_r.valid <= 1'b0;
+      proto_report_r.valid  <= 1'b0;
+    end else begin
+      decerr_report_r.valid <= local_answer && (sel.local_resp == RESP_DECERR);
+      proto_report_r.valid  <= local_answer && (sel.proto != PROTO_NONE);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (local_answer && (sel.local_resp == RESP_DECERR)) begin
+      decerr_report_r.cause <= 4'd1;
+      decerr_report_r.slot  <= '0;
+      decerr_report_r.data  <= sel_record;
+    end
+    if (local_answer && (sel.proto != PROTO_NONE)) begin
+      proto_report_r.cause <= sel.proto;
+      proto_report_r.slot  <= '0;
+      proto_report_r.data  <= sel_record;
+    end
+  end
+
+  // the address check wins a cycle shared with a misplaced WLAST
+  assign o_err_decerr   = decerr_report_r;
+  assign o_err_protocol = proto_report_r.valid ? proto_report_r : wlast_report;
+  assign o_axi_protocol = proto_report_r.valid || wlast_report.valid;
 
 `ifndef SYNTHESIS
   // verible-verilog-format off

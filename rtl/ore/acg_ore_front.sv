@@ -25,6 +25,9 @@ module acg_ore_front
     logic [AXI_ID_MAX_W-1:0] id;
     logic [AXI_SIZE_W-1:0]   size;
     logic [AXI_ATOP_W-1:0]   atop;
+    logic [AXI_BURST_W-1:0]  burst;
+    logic [AXI_LEN_W-1:0]    len;
+    proto_cause_e            proto;
     logic                    is_fixed;
     logic                    is_wrap;
     logic                    wrap_small;
@@ -40,7 +43,6 @@ module acg_ore_front
     burst_t               burst;
     logic [ADDR_W-1:0]    addr;
     logic [AXI_LEN_W-1:0] len;
-    logic                 atomic_err;
   } decode_t;
 
   logic                      accept_r;
@@ -57,6 +59,7 @@ module acg_ore_front
   logic                      atomic_known;
   logic                      atomic_size_ok;
   logic    [NUM_WINDOWS-1:0] hit;
+  logic    [           15:0] page_end;
 
   logic                      s1_valid_r;
   logic                      s1_ready;
@@ -116,6 +119,8 @@ module acg_ore_front
     burst_info.id = skid_req.id;
     burst_info.size = skid_req.size;
     burst_info.atop = skid_req.atop;
+    burst_info.burst = skid_req.burst;
+    burst_info.len = skid_req.len;
     burst_info.is_fixed = (skid_req.burst == BURST_FIXED);
     burst_info.is_wrap = (skid_req.burst == BURST_WRAP) &&
         ((skid_req.len == 8'd1) || (skid_req.len == 8'd3) || (skid_req.len == 8'd7) ||
@@ -166,6 +171,18 @@ module acg_ore_front
         (!atomic_known || !atomic_size_ok || (skid_req.len != '0) ||
          (skid_req.burst != BURST_INCR) ||
          ((skid_req.addr[BLOCK_OFS_W-1:0] & align_mask) != '0));
+
+    // protocol checks; the window of the first beat must cover the whole burst
+    page_end = 16'({4'd0, skid_req.addr[WINDOW_LSB-1:0] | 12'(size_mask)}) +
+        16'(16'(skid_req.len) << skid_req.size);
+    if (atomic_err) burst_info.proto = PROTO_ATOMIC;
+    else if (skid_req.burst == 2'b11) burst_info.proto = PROTO_BURST;
+    else if ((skid_req.burst == BURST_WRAP) && !burst_info.is_wrap)
+      burst_info.proto = PROTO_WRAP_LEN;
+    else if ((skid_req.burst == BURST_WRAP) && ((skid_req.addr[BLOCK_OFS_W-1:0] & size_mask) != '0))
+      burst_info.proto = PROTO_WRAP_ALIGN;
+    else if ((skid_req.burst == BURST_INCR) && (page_end > 16'hFFF)) burst_info.proto = PROTO_PAGE;
+    else burst_info.proto = PROTO_NONE;
   end
 
   // window compare
@@ -187,13 +204,8 @@ module acg_ore_front
 
   always_ff @(posedge i_clk) begin
     if (skid_valid && s1_ready) begin
-      s1_decode_r <= '{
-          burst: burst_info,
-          addr: skid_req.addr,
-          len: skid_req.len,
-          atomic_err: atomic_err
-      };
-      s1_hit_r <= hit;
+      s1_decode_r <= '{burst: burst_info, addr: skid_req.addr, len: skid_req.len};
+      s1_hit_r    <= hit;
     end
   end
 
@@ -221,7 +233,7 @@ module acg_ore_front
       cur_r        <= s1_decode_r.addr;
       rem_r        <= BEATS_W'(s1_decode_r.len) + 1'b1;
       dst_r        <= s1_dst;
-      local_r      <= (s1_hit_r == '0) || s1_decode_r.atomic_err;
+      local_r      <= (s1_hit_r == '0) || (s1_decode_r.burst.proto != PROTO_NONE);
       local_resp_r <= (s1_hit_r == '0) ? RESP_DECERR : RESP_SLVERR;
     end else if (piece_load) begin
       cur_r <= cur_nxt;
@@ -254,6 +266,9 @@ module acg_ore_front
       cur_nxt = {cur_r[ADDR_W-1:BLOCK_OFS_W] + 1'b1, BLOCK_OFS_W'(0)};
     end
 
+    piece.proto      = burst_r.proto;
+    piece.len        = burst_r.len;
+    piece.burst      = burst_r.burst;
     piece.id         = burst_r.id;
     piece.opcode     = burst_r.opcode;
     piece.local_err  = local_r;

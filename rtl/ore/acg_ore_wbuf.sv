@@ -2,22 +2,23 @@ module acg_ore_wbuf
   import acg_pkg::*;
   import acg_ore_pkg::*;
 (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic                       i_piece_valid,
-    output logic                       o_piece_ready,
-    input  piece_t                     i_piece,
-    input  logic                       i_wvalid,
-    output logic                       o_wready,
-    input  logic   [   AXI_DATA_W-1:0] i_wdata,
-    input  logic   [   AXI_STRB_W-1:0] i_wstrb,
-    input  logic                       i_wlast,
-    output logic                       o_head_valid,
-    output piece_t                     o_head,
-    output logic                       o_head_has_mask,
-    output logic   [BLOCK_BYTES*8-1:0] o_head_data,
-    output logic   [  BLOCK_BYTES-1:0] o_head_strb,
-    input  logic                       i_head_pop
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_piece_valid,
+    output logic                            o_piece_ready,
+    input  piece_t                          i_piece,
+    input  logic                            i_wvalid,
+    output logic                            o_wready,
+    input  logic        [   AXI_DATA_W-1:0] i_wdata,
+    input  logic        [   AXI_STRB_W-1:0] i_wstrb,
+    input  logic                            i_wlast,
+    output logic                            o_head_valid,
+    output piece_t                          o_head,
+    output logic                            o_head_has_mask,
+    output logic        [BLOCK_BYTES*8-1:0] o_head_data,
+    output logic        [  BLOCK_BYTES-1:0] o_head_strb,
+    input  logic                            i_head_pop,
+    output err_report_t                     o_wlast_report
 );
 
   localparam int unsigned BUFFERS = 2;
@@ -25,35 +26,41 @@ module acg_ore_wbuf
   localparam int unsigned WORDS = BLOCK_BYTES / AXI_STRB_W;
   localparam int unsigned LANE_W = $clog2(AXI_STRB_W);
 
-  logic   [    BUFFERS-1:0]                            busy_r;
-  logic   [    BUFFERS-1:0]                            done_r;
-  logic   [    BUFFERS-1:0]                            hole_r;
-  piece_t [    BUFFERS-1:0]                            desc_r;
-  logic   [    BUFFERS-1:0][WORDS-1:0][AXI_DATA_W-1:0] data_r;
-  logic   [    BUFFERS-1:0][WORDS-1:0][AXI_STRB_W-1:0] strb_r;
-  logic   [      BUF_W-1:0]                            head_r;
-  logic   [      BUF_W-1:0]                            tail_r;
+  logic        [    BUFFERS-1:0]                            busy_r;
+  logic        [    BUFFERS-1:0]                            done_r;
+  logic        [    BUFFERS-1:0]                            hole_r;
+  piece_t      [    BUFFERS-1:0]                            desc_r;
+  logic        [    BUFFERS-1:0][WORDS-1:0][AXI_DATA_W-1:0] data_r;
+  logic        [    BUFFERS-1:0][WORDS-1:0][AXI_STRB_W-1:0] strb_r;
+  logic        [      BUF_W-1:0]                            head_r;
+  logic        [      BUF_W-1:0]                            tail_r;
 
-  logic                                                fill_valid_r;
-  logic   [      BUF_W-1:0]                            fill_buf_r;
-  logic   [BLOCK_OFS_W-1:0]                            fill_ofs_r;
-  logic   [    BEATS_W-1:0]                            fill_left_r;
-  logic   [ AXI_SIZE_W-1:0]                            fill_size_r;
-  logic                                                fill_local_r;
-  logic                                                fill_last_r;
+  logic                                                     fill_valid_r;
+  logic        [      BUF_W-1:0]                            fill_buf_r;
+  logic        [BLOCK_OFS_W-1:0]                            fill_ofs_r;
+  logic        [    BEATS_W-1:0]                            fill_left_r;
+  logic        [ AXI_SIZE_W-1:0]                            fill_size_r;
+  logic                                                     fill_local_r;
+  logic                                                     fill_last_r;
 
-  logic                                                w_accept;
-  logic                                                fill_end;
-  logic                                                tail_free;
-  logic                                                load;
-  logic                                                write_en;
-  logic   [BLOCK_OFS_W-1:0]                            size_mask;
-  logic   [     LANE_W-1:0]                            lane_lo;
-  logic   [     LANE_W-1:0]                            lane_hi;
-  logic   [ AXI_STRB_W-1:0]                            lanes;
-  logic                                                word;
-  logic   [BLOCK_OFS_W-1:0]                            ofs_nxt;
-  logic                                                beat_hole;
+  logic                                                     w_accept;
+  logic                                                     fill_end;
+  logic                                                     tail_free;
+  logic                                                     load;
+  logic                                                     write_en;
+  logic        [BLOCK_OFS_W-1:0]                            size_mask;
+  logic        [     LANE_W-1:0]                            lane_lo;
+  logic        [     LANE_W-1:0]                            lane_hi;
+  logic        [ AXI_STRB_W-1:0]                            lanes;
+  logic                                                     word;
+  logic        [BLOCK_OFS_W-1:0]                            ofs_nxt;
+  logic                                                     beat_hole;
+  logic                                                     wlast_bad;
+  // only the request fields of the piece are reported
+  /* verilator lint_off UNUSEDSIGNAL */
+  piece_t                                                   fill_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  err_report_t                                              wlast_report_r;
 
   // handshakes
   assign o_wready      = fill_valid_r;
@@ -149,6 +156,35 @@ module acg_ore_wbuf
     end
   end
 
+  // W beats are counted by AWLEN, so a misplaced WLAST is only reported
+  assign wlast_bad = w_accept && (i_wlast != ((fill_left_r == BEATS_W'(1)) && fill_last_r));
+  assign fill_desc = desc_r[fill_buf_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) wlast_report_r.valid <= 1'b0;
+    else wlast_report_r.valid <= wlast_bad;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (wlast_bad) begin
+      wlast_report_r.cause <= PROTO_WLAST;
+      wlast_report_r.slot <= '0;
+      wlast_report_r.data <= axi_record(
+          fill_desc.addr,
+          fill_desc.id,
+          fill_desc.len,
+          fill_desc.size,
+          fill_desc.burst,
+          1'b1,
+          fill_desc.atop,
+          fill_left_r,
+          i_wlast
+      );
+    end
+  end
+
+  assign o_wlast_report  = wlast_report_r;
+
   assign o_head_valid    = busy_r[head_r] && done_r[head_r];
   assign o_head          = desc_r[head_r];
   assign o_head_has_mask = hole_r[head_r];
@@ -156,9 +192,6 @@ module acg_ore_wbuf
   assign o_head_strb     = strb_r[head_r];
 
 `ifndef SYNTHESIS
-  a_wlast :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      w_accept |-> i_wlast == ((fill_left_r == BEATS_W'(1)) && fill_last_r));
   a_fill_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_valid_r |-> fill_left_r != '0);
   a_load_beats :

@@ -37,6 +37,8 @@ module acg_rob
     input  logic                               i_link_reset,
     output logic                               o_timeout,
     output logic                               o_late_rsp,
+    output err_report_t                        o_err_timeout,
+    output err_report_t                        o_err_late_rsp,
     output logic                               o_release_valid,
     output logic           [        TAG_W-1:0] o_release_tag,
     output logic           [       NODE_W-1:0] o_release_dst,
@@ -141,6 +143,11 @@ module acg_rob
   logic hdr_credit_r;
   logic late_r;
   logic timeout_r;
+  logic [NODE_W-1:0] fail_dst;
+  logic [GEN_W-1:0] fail_gen;
+  txn_hdr_t rsp_hdr_r;
+  err_report_t timeout_report_r;
+  err_report_t late_report_r;
   logic release_valid_r;
   logic [TAG_W-1:0] release_tag_r;
   logic [NODE_W-1:0] release_dst_r;
@@ -232,6 +239,7 @@ module acg_rob
       .i_alloc_tag      (o_tag),
       .i_alloc_gen      (o_tag_gen),
       .i_alloc_id       (i_alloc.id),
+      .i_alloc_dst      (i_alloc.dst),
       .i_alloc_on_r     (i_alloc.on_r),
       .i_alloc_on_b     (i_alloc.on_b),
       .i_alloc_done     (i_alloc.local_err),
@@ -251,6 +259,8 @@ module acg_rob
       .o_fail_valid     (fail_valid),
       .o_fail_tag       (fail_tag),
       .o_fail_id        (fail_id),
+      .o_fail_dst       (fail_dst),
+      .o_fail_gen       (fail_gen),
       .o_fail_on_r      (fail_on_r),
       .o_fail_on_b      (fail_on_b),
       .o_timeout        (timeout),
@@ -470,10 +480,43 @@ module acg_rob
     end
   end
 
-  assign o_release_valid   = release_valid_r;
-  assign o_release_tag     = release_tag_r;
-  assign o_release_dst     = release_dst_r;
-  assign o_release_write   = release_write_r;
+  assign o_release_valid = release_valid_r;
+  assign o_release_tag   = release_tag_r;
+  assign o_release_dst   = release_dst_r;
+  assign o_release_write = release_write_r;
+
+  // error reports
+  always_ff @(posedge i_clk) begin
+    if (i_rsp_hdr_valid) rsp_hdr_r <= i_rsp_hdr;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      timeout_report_r.valid <= 1'b0;
+      late_report_r.valid    <= 1'b0;
+    end else begin
+      timeout_report_r.valid <= timeout;
+      late_report_r.valid    <= late;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (timeout) begin
+      timeout_report_r.cause <= 4'd1;
+      timeout_report_r.slot <= '0;
+      timeout_report_r.data <= SLOT_W'({
+        6'd0, fail_on_b, fail_on_r, fail_id, 2'd0, fail_dst, 5'd0, fail_gen, 7'd0, fail_tag
+      });
+    end
+    if (late) begin
+      late_report_r.cause <= claim_late ? 4'd1 : 4'd2;
+      late_report_r.slot  <= '0;
+      late_report_r.data  <= rsp_hdr_r;
+    end
+  end
+
+  assign o_err_timeout     = timeout_report_r;
+  assign o_err_late_rsp    = late_report_r;
 
   assign o_credit_rsp_data = (data_credits_r != '0);
   assign o_credit_rsp_hdr  = hdr_credit_r;

@@ -14,6 +14,7 @@ module acg_rob_tags
     input  logic       [     TAG_W-1:0]            i_alloc_tag,
     input  logic       [     GEN_W-1:0]            i_alloc_gen,
     input  logic       [      ID_W-1:0]            i_alloc_id,
+    input  logic       [    NODE_W-1:0]            i_alloc_dst,
     input  logic                                   i_alloc_on_r,
     input  logic                                   i_alloc_on_b,
     input  logic                                   i_alloc_done,
@@ -33,6 +34,8 @@ module acg_rob_tags
     output logic                                   o_fail_valid,
     output logic       [     TAG_W-1:0]            o_fail_tag,
     output logic       [      ID_W-1:0]            o_fail_id,
+    output logic       [    NODE_W-1:0]            o_fail_dst,
+    output logic       [     GEN_W-1:0]            o_fail_gen,
     output logic                                   o_fail_on_r,
     output logic                                   o_fail_on_b,
     output logic                                   o_timeout,
@@ -58,6 +61,7 @@ module acg_rob_tags
 
   // the id that a failed tag reports is kept with its stamp
   typedef struct packed {
+    logic [NODE_W-1:0]  dst;
     logic [ID_W-1:0]    id;
     logic [STAMP_W-1:0] stamp;
   } scan_entry_t;
@@ -85,6 +89,7 @@ module acg_rob_tags
   logic check_valid_r;
   logic [TAG_W-1:0] check_tag_r;
   logic [ID_W-1:0] check_id_r;
+  logic [NODE_W-1:0] check_dst_r;
   logic check_over_r;
   logic check_stale_r;
   tag_state_e check_state;
@@ -140,6 +145,8 @@ module acg_rob_tags
   assign o_fail_valid = fail_valid;
   assign o_fail_tag = check_tag_r;
   assign o_fail_id = check_id_r;
+  assign o_fail_dst = check_dst_r;
+  assign o_fail_gen = gen_r[check_tag_r];
   assign o_fail_on_r = r_pending_r[check_tag_r];
   assign o_fail_on_b = b_pending_r[check_tag_r];
   assign o_timeout = fail_valid && !scan_doomed;
@@ -170,6 +177,7 @@ module acg_rob_tags
     if (scan_valid_r) begin
       check_tag_r  <= scan_tag_r;
       check_id_r   <= scan_rdata.id;
+      check_dst_r  <= scan_rdata.dst;
       check_over_r <= (i_tag_timeout != '0) && (scan_age > i_tag_timeout);
     end
   end
@@ -178,7 +186,7 @@ module acg_rob_tags
     if (scan_active) scan_tag_r <= scan_ptr_r;
   end
 
-  assign alloc_entry = '{id: i_alloc_id, stamp: now_r};
+  assign alloc_entry = '{dst: i_alloc_dst, id: i_alloc_id, stamp: now_r};
 
   // the stamp is written a cycle after allocation to keep load off the allocation bus, and a
   // read in that cycle is stale as well

@@ -18,7 +18,11 @@ module acg_rxu
     input  logic                       i_credit_rsp_data,
     output credit_vec_t                o_credit_cum,
     input  logic                       i_link_reset,
-    output err_report_t                o_error
+    input  logic                       i_link_up,
+    input  credit_vec_t                i_grant,
+    output err_report_t                o_error,
+    output logic                       o_credit_overflow,
+    output err_report_t                o_credit_report
 );
 
   localparam int unsigned NUM_VC = 2;
@@ -183,6 +187,41 @@ module acg_rxu
     end
   end
 
+  // credit check: what the peer holds of each pool must stay within this side's grant
+  credit_vec_t                    grant_r;
+  credit_vec_t                    held_r;
+  logic        [ NUM_CREDITS-1:0] taken_r;
+  logic        [ NUM_CREDITS-1:0] at_grant_r;
+  logic        [ NUM_CREDITS-1:0] near_grant_r;
+  logic        [ NUM_CREDITS-1:0] full;
+  logic        [ NUM_CREDITS-1:0] credit_take;
+  logic        [ NUM_CREDITS-1:0] credit_over;
+  logic                           over_any;
+  credit_e                        over_pool;
+  logic        [SLOT_INDEX_W-1:0] over_slot;
+  err_report_t                    credit_report_r;
+
+  assign credit_take[CR_REQ_HDR]  = hdr_any[VC_REQ];
+  assign credit_take[CR_REQ_DATA] = hdr_any[VC_REQ] && hdr_sel[VC_REQ].has_data;
+  assign credit_take[CR_RSP_HDR]  = hdr_any[VC_RSP];
+  assign credit_take[CR_RSP_DATA] = hdr_any[VC_RSP] && hdr_sel[VC_RSP].has_data;
+  assign credit_over              = credit_take & full;
+  assign over_any                 = |credit_over;
+
+  always_comb begin
+    over_pool = CR_RSP_DATA;
+    for (int pool = NUM_CREDITS - 1; pool >= 0; pool--) begin
+      if (credit_over[pool]) over_pool = credit_e'(pool);
+    end
+  end
+
+  always_comb begin
+    over_slot = '0;
+    for (int slot = PAY_SLOTS - 1; slot >= 0; slot--) begin
+      if (hdr_take[slot] && (slot_hdr[slot].vc == over_pool[1])) over_slot = SLOT_INDEX_W'(slot);
+    end
+  end
+
   // registered outputs
   logic                             beat_in;
   logic                             beat_ok;
@@ -199,7 +238,7 @@ module acg_rxu
   // A broken beat delivers nothing, and nothing more is delivered until the link layer has
   // taken the link down, because the framing of every later slot is in doubt.
   assign beat_in = i_rx_valid && !i_link_reset && !halt_r;
-  assign beat_ok = beat_in && !beat_bad;
+  assign beat_ok = beat_in && !beat_bad && !over_any;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_link_reset) begin
@@ -211,7 +250,7 @@ module acg_rxu
       error_r.valid <= 1'b0;
     end else begin
       if (beat_ok) carry_r <= carry_nxt;
-      if (beat_in && beat_bad) halt_r <= 1'b1;
+      if (beat_in && (beat_bad || over_any)) halt_r <= 1'b1;
       if (i_rx_valid) second_r <= !second_r;
       hdr_valid_r   <= beat_ok ? hdr_any : '0;
       info_r        <= beat_ok ? info_nxt : '0;
@@ -238,6 +277,52 @@ module acg_rxu
       error_r.data <= pay_slot(i_rx.slots, 32'(first_slot));
     end
   end
+
+  // an excess header is a link protocol error, so its beat delivers nothing, like a broken one
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_link_reset) credit_report_r.valid <= 1'b0;
+    else credit_report_r.valid <= beat_in && !beat_bad && over_any;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (beat_in && !beat_bad && over_any) begin
+      credit_report_r.cause <= ERR_CAUSE_W'(over_pool) + 1'b1;
+      credit_report_r.slot  <= FLIT_SLOT_W'(over_slot) + (second_r ? FLIT_SLOT_W'(PAY_SLOTS + 1) :
+          FLIT_SLOT_W'(1));
+      credit_report_r.data <= hdr_sel[over_pool[1]];
+    end
+  end
+
+  // grant of the link session, taken while the link is down
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) grant_r <= '0;
+    else if (!i_link_up) grant_r <= i_grant;
+  end
+
+  // The count of the last beat's headers joins the held count a cycle late, so both
+  // outcomes of that beat are compared in advance to keep the decode off the adder.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_link_reset) begin
+      held_r       <= '0;
+      taken_r      <= '0;
+      at_grant_r   <= '0;
+      near_grant_r <= '0;
+    end else begin
+      for (int unsigned pool = 0; pool < NUM_CREDITS; pool++) begin
+        logic [CREDIT_W-1:0] held_nxt;
+        held_nxt = held_r[pool] + CREDIT_W'(taken_r[pool]) - CREDIT_W'(credit_pulse[pool]);
+        held_r[pool]       <= held_nxt;
+        at_grant_r[pool]   <= (held_nxt >= grant_r[pool]);
+        near_grant_r[pool] <= ({1'b0, held_nxt} + 1'b1 >= {1'b0, grant_r[pool]});
+      end
+      taken_r <= beat_ok ? credit_take : '0;
+    end
+  end
+
+  assign full                      = (taken_r & near_grant_r) | (~taken_r & at_grant_r);
+
+  assign o_credit_overflow         = credit_report_r.valid;
+  assign o_credit_report           = credit_report_r;
 
   // credit returns
   assign credit_pulse[CR_REQ_HDR]  = i_credit_req_hdr;
@@ -282,6 +367,14 @@ module acg_rxu
   ) |-> info_r == '0 && hdr_valid_r == '0);
   a_error_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) error_r.valid |-> halt_r);
+  for (genvar pool = 0; pool < NUM_CREDITS; pool++) begin : g_credit
+    a_held_within_grant :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_link_up |-> held_r[pool] + CREDIT_W'(taken_r[pool]) <= grant_r[pool]);
+    a_release_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        credit_pulse[pool] && !i_link_reset |-> held_r[pool] + CREDIT_W'(taken_r[pool]) != '0);
+  end
   a_error_cause :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       error_r.valid |-> error_r.cause != CAUSE_NONE && error_r.cause != CAUSE_LINK_HEADER);

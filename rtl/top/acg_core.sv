@@ -218,6 +218,20 @@ module acg_core
   // error logs and admission stalls
   err_report_vec_t err_reports;
   logic [NUM_SOURCES-1:0] admit_stall;
+  err_report_t ore_err_decerr;
+  err_report_t ore_err_protocol;
+  logic ore_axi_protocol;
+  err_report_t rob_err_timeout;
+  err_report_t rob_err_late_rsp;
+  err_report_t ibc_err_decerr;
+  err_report_t ibc_err_slverr;
+  err_report_t dll_err_crc;
+  err_report_t dll_err_nak;
+  err_report_t dll_err_replay_limit;
+  err_report_t dll_err_link_down;
+  err_report_t credit_report;
+  logic credit_overflow;
+  width_e width_r;
 
 
   if (REQUESTER) begin : g_requester
@@ -279,7 +293,10 @@ module acg_core
         .i_release_dst  (release_dst),
         .i_release_write(release_write),
         .i_link_reset   (link_reset),
-        .o_decerr       (ore_decerr)
+        .o_decerr       (ore_decerr),
+        .o_axi_protocol (ore_axi_protocol),
+        .o_err_decerr   (ore_err_decerr),
+        .o_err_protocol (ore_err_protocol)
     );
 
     acg_rob u_rob (
@@ -312,6 +329,8 @@ module acg_core
         .i_link_reset     (link_reset),
         .o_timeout        (rob_timeout),
         .o_late_rsp       (rob_late_rsp),
+        .o_err_timeout    (rob_err_timeout),
+        .o_err_late_rsp   (rob_err_late_rsp),
         .o_release_valid  (release_valid),
         .o_release_tag    (release_tag),
         .o_release_dst    (release_dst),
@@ -322,26 +341,31 @@ module acg_core
     assign o_s_rid     = ID_W'(s_rid);
     assign o_s_bid     = ID_W'(s_bid);
   end else begin : g_no_requester
-    assign s_awready_int   = 1'b0;
-    assign s_wready_int    = 1'b0;
-    assign s_arready_int   = 1'b0;
-    assign s_rvalid_int    = 1'b0;
-    assign o_s_rdata       = '0;
-    assign o_s_rresp       = '0;
-    assign o_s_rlast       = 1'b0;
-    assign s_bvalid_int    = 1'b0;
-    assign o_s_bresp       = '0;
-    assign o_s_rid         = '0;
-    assign o_s_bid         = '0;
-    assign req_valid       = 1'b0;
-    assign req_txn         = '0;
-    assign ore_decerr      = 1'b0;
-    assign rob_timeout     = 1'b0;
-    assign rob_late_rsp    = 1'b0;
+    assign s_awready_int    = 1'b0;
+    assign s_wready_int     = 1'b0;
+    assign s_arready_int    = 1'b0;
+    assign s_rvalid_int     = 1'b0;
+    assign o_s_rdata        = '0;
+    assign o_s_rresp        = '0;
+    assign o_s_rlast        = 1'b0;
+    assign s_bvalid_int     = 1'b0;
+    assign o_s_bresp        = '0;
+    assign o_s_rid          = '0;
+    assign o_s_bid          = '0;
+    assign req_valid        = 1'b0;
+    assign req_txn          = '0;
+    assign ore_decerr       = 1'b0;
+    assign ore_axi_protocol = 1'b0;
+    assign ore_err_decerr   = '0;
+    assign ore_err_protocol = '0;
+    assign rob_timeout      = 1'b0;
+    assign rob_late_rsp     = 1'b0;
+    assign rob_err_timeout  = '0;
+    assign rob_err_late_rsp = '0;
     // a response has no tag here, so it is dropped and counted and its credits returned
-    assign rsp_dropped     = rsp_hdr_valid;
-    assign credit_rsp_hdr  = rsp_hdr_valid;
-    assign credit_rsp_data = rsp_hdr_valid && rsp_hdr.has_data;
+    assign rsp_dropped      = rsp_hdr_valid;
+    assign credit_rsp_hdr   = rsp_hdr_valid;
+    assign credit_rsp_data  = rsp_hdr_valid && rsp_hdr.has_data;
 
     // no subordinate port behind this core
     logic unused_subordinate;
@@ -430,7 +454,10 @@ module acg_core
       .i_link_reset        (link_reset),
       .o_store_busy        (ibc_store_busy),
       .o_decerr            (ibc_decerr),
-      .o_slverr            (ibc_slverr)
+      .o_slverr            (ibc_slverr),
+      .o_err_decerr        (ibc_err_decerr),
+      .o_err_slverr        (ibc_err_slverr),
+      .o_admit_stall       (admit_stall)
   );
 
   acg_txp u_txp (
@@ -473,47 +500,56 @@ module acg_core
       .i_credit_rsp_data(credit_rsp_data),
       .o_credit_cum     (own_credit_cum),
       .i_link_reset     (link_reset),
-      .o_error          (rx_error)
+      .i_link_up        (link_up),
+      .i_grant          (cfg.grant),
+      .o_error          (rx_error),
+      .o_credit_overflow(credit_overflow),
+      .o_credit_report  (credit_report)
   );
 
   acg_dll u_dll (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_pay_valid    (pay_valid),
-      .o_pay_ready    (pay_ready),
-      .i_pay          (pay),
-      .o_tx_valid     (tx_valid_int),
-      .i_tx_ready     (i_tx_ready),
-      .o_tx_data      (o_tx_data),
-      .o_tx_last      (o_tx_last),
-      .i_rx_valid     (i_rx_valid),
-      .i_rx_data      (i_rx_data),
-      .i_rx_last      (i_rx_last),
-      .i_rx_fec_err   (i_rx_fec_err),
-      .o_rx_valid     (rx_pay_valid),
-      .o_rx           (rx_pay),
-      .i_credit_cum   (own_credit_cum),
-      .o_credit_init  (peer_credit_init),
-      .o_credit_grant (peer_grant),
-      .o_credit_update(peer_credit_update),
-      .o_credit_cum   (peer_credit_cum),
-      .o_link_up      (link_up),
-      .o_link_reset   (link_reset),
-      .o_epoch        (epoch),
-      .i_lanes_up     (lanes_up),
-      .i_pay_hold     (pay_hold),
-      .o_pay_stopped  (pay_stopped),
-      .i_pm_tx        (pm_tx),
-      .o_pm_sent      (pm_sent),
-      .o_pm_rx_valid  (pm_rx_valid),
-      .o_pm_rx_init   (pm_rx_init),
-      .o_pm_rx        (pm_rx),
-      .o_tx_quiet     (tx_quiet),
-      .i_store_busy   (ibc_store_busy),
-      .i_rx_error     (rx_error),
-      .o_error        (link_error),
-      .i_cfg          (cfg),
-      .o_events       (dll_events)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_pay_valid       (pay_valid),
+      .o_pay_ready       (pay_ready),
+      .i_pay             (pay),
+      .o_tx_valid        (tx_valid_int),
+      .i_tx_ready        (i_tx_ready),
+      .o_tx_data         (o_tx_data),
+      .o_tx_last         (o_tx_last),
+      .i_rx_valid        (i_rx_valid),
+      .i_rx_data         (i_rx_data),
+      .i_rx_last         (i_rx_last),
+      .i_rx_fec_err      (i_rx_fec_err),
+      .o_rx_valid        (rx_pay_valid),
+      .o_rx              (rx_pay),
+      .i_credit_cum      (own_credit_cum),
+      .o_credit_init     (peer_credit_init),
+      .o_credit_grant    (peer_grant),
+      .o_credit_update   (peer_credit_update),
+      .o_credit_cum      (peer_credit_cum),
+      .o_link_up         (link_up),
+      .o_link_reset      (link_reset),
+      .o_epoch           (epoch),
+      .i_lanes_up        (lanes_up),
+      .i_pay_hold        (pay_hold),
+      .o_pay_stopped     (pay_stopped),
+      .i_pm_tx           (pm_tx),
+      .o_pm_sent         (pm_sent),
+      .o_pm_rx_valid     (pm_rx_valid),
+      .o_pm_rx_init      (pm_rx_init),
+      .o_pm_rx           (pm_rx),
+      .o_tx_quiet        (tx_quiet),
+      .i_store_busy      (ibc_store_busy),
+      .i_rx_error        (rx_error),
+      .i_credit_overflow (credit_overflow),
+      .o_error           (link_error),
+      .o_err_crc         (dll_err_crc),
+      .o_err_nak         (dll_err_nak),
+      .o_err_replay_limit(dll_err_replay_limit),
+      .o_err_link_down   (dll_err_link_down),
+      .i_cfg             (cfg),
+      .o_events          (dll_events)
   );
 
   acg_lpm u_lpm (
@@ -543,22 +579,40 @@ module acg_core
 
   // unit event pulses into the counters
   always_comb begin
-    events               = dll_events;
-    events.tag_timeout   = rob_timeout;
-    events.late_response = rob_late_rsp;
-    events.decerr_tx     = ibc_decerr || ore_decerr;
-    events.slverr_tx     = ibc_slverr;
-    events.malformed     = dll_events.malformed;
-    events.hold_excess   = ibc_hold_excess;
-    events.rsp_dropped   = rsp_dropped;
+    events                 = dll_events;
+    events.tag_timeout     = rob_timeout;
+    events.late_response   = rob_late_rsp;
+    events.decerr_tx       = ibc_decerr || ore_decerr;
+    events.slverr_tx       = ibc_slverr;
+    events.malformed       = dll_events.malformed;
+    events.hold_excess     = ibc_hold_excess;
+    events.rsp_dropped     = rsp_dropped;
+    events.credit_overflow = credit_overflow;
+    events.axi_protocol    = ore_axi_protocol;
+    events.width_change    = (width != width_r) && (width != WIDTH_IDLE) && (width_r != WIDTH_IDLE);
   end
 
+  // lane-count changes, idle entry and exit excluded
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) width_r <= WIDTH_IDLE;
+    else width_r <= width;
+  end
+
+  // the subordinate's window miss wins a cycle shared with the completer's decerr
   always_comb begin
-    err_reports                = '0;
-    err_reports[ERR_MALFORMED] = link_error;
+    err_reports                      = '0;
+    err_reports[ERR_MALFORMED]       = link_error;
+    err_reports[ERR_CRC]             = dll_err_crc;
+    err_reports[ERR_NAK]             = dll_err_nak;
+    err_reports[ERR_REPLAY_LIMIT]    = dll_err_replay_limit;
+    err_reports[ERR_LINK_DOWN]       = dll_err_link_down;
+    err_reports[ERR_TIMEOUT]         = rob_err_timeout;
+    err_reports[ERR_LATE_RSP]        = rob_err_late_rsp;
+    err_reports[ERR_DECERR]          = ore_err_decerr.valid ? ore_err_decerr : ibc_err_decerr;
+    err_reports[ERR_SLVERR]          = ibc_err_slverr;
+    err_reports[ERR_CREDIT_OVERFLOW] = credit_report;
+    err_reports[ERR_AXI_PROTOCOL]    = ore_err_protocol;
   end
-
-  assign admit_stall = '0;
 
   acg_csr u_csr (
       .i_clk        (i_clk),
