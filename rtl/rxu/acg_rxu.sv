@@ -205,7 +205,7 @@ module acg_rxu
   assign credit_take[CR_REQ_DATA] = hdr_any[VC_REQ] && hdr_sel[VC_REQ].has_data;
   assign credit_take[CR_RSP_HDR]  = hdr_any[VC_RSP];
   assign credit_take[CR_RSP_DATA] = hdr_any[VC_RSP] && hdr_sel[VC_RSP].has_data;
-  assign credit_over              = credit_take & full;
+  assign credit_over              = i_link_up ? (credit_take & full) : '0;
   assign over_any                 = |credit_over;
 
   always_comb begin
@@ -300,7 +300,8 @@ module acg_rxu
   end
 
   // The count of the last beat's headers joins the held count a cycle late, so both
-  // outcomes of that beat are compared in advance to keep the decode off the adder.
+  // outcomes of that beat are compared in advance to keep the decode off the adder. Nothing
+  // is held while the link is down.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_link_reset) begin
       held_r       <= '0;
@@ -311,6 +312,7 @@ module acg_rxu
       for (int unsigned pool = 0; pool < NUM_CREDITS; pool++) begin
         logic [CREDIT_W-1:0] held_nxt;
         held_nxt = held_r[pool] + CREDIT_W'(taken_r[pool]) - CREDIT_W'(credit_pulse[pool]);
+        if (!i_link_up) held_nxt = '0;
         held_r[pool]       <= held_nxt;
         at_grant_r[pool]   <= (held_nxt >= grant_r[pool]);
         near_grant_r[pool] <= ({1'b0, held_nxt} + 1'b1 >= {1'b0, grant_r[pool]});
@@ -373,7 +375,8 @@ module acg_rxu
         i_link_up |-> held_r[pool] + CREDIT_W'(taken_r[pool]) <= grant_r[pool]);
     a_release_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        credit_pulse[pool] && !i_link_reset |-> held_r[pool] + CREDIT_W'(taken_r[pool]) != '0);
+        credit_pulse[pool] && i_link_up && !i_link_reset |->
+        held_r[pool] + CREDIT_W'(taken_r[pool]) != '0);
   end
   a_error_cause :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

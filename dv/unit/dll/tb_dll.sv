@@ -123,6 +123,31 @@ module tb_dll;
   err_report_t               rx_error_in      [SIDES];
   longint                    ctrl_cycles      [SIDES]          [$];
   err_report_t               error_out        [SIDES];
+  logic                      credit_over_in   [SIDES];
+  int                        proto_credit;
+
+  // error log reports
+  typedef struct {
+    logic [ERR_CAUSE_W-1:0] cause;
+    logic [SLOT_W-1:0]      data;
+  } report_t;
+  err_report_t               err_crc          [SIDES];
+  err_report_t               err_nak          [SIDES];
+  err_report_t               err_replay       [SIDES];
+  err_report_t               err_down         [SIDES];
+  report_t                   crc_expect       [SIDES]          [$];
+  logic        [ BEAT_W-1:0] rx_beat0_seen    [SIDES];
+  logic                      rx_fec0_seen     [SIDES];
+  logic        [  NAK_W-1:0] nak_model        [SIDES];
+  logic                      down_replay_prev [SIDES];
+  logic                      down_proto_prev  [SIDES];
+  logic                      down_credit_prev [SIDES];
+  logic        [EPOCH_W-1:0] epoch_prev       [SIDES];
+  int                        crc_reports      [SIDES];
+  int                        gap_naks         [SIDES];
+  int                        timer_naks       [SIDES];
+  int                        replay_reports   [SIDES];
+  int                        down_reports     [SIDES]          [5];
 
   // per-side signals
   logic                      rst_n            [SIDES];
@@ -236,7 +261,12 @@ module tb_dll;
         .o_tx_quiet     (tx_quiet[s]),
         .i_store_busy   (store_busy[s]),
         .i_rx_error     (rx_error_in[s]),
+        .i_credit_overflow(credit_over_in[s]),
         .o_error        (error_out[s]),
+        .o_err_crc      (err_crc[s]),
+        .o_err_nak      (err_nak[s]),
+        .o_err_replay_limit(err_replay[s]),
+        .o_err_link_down(err_down[s]),
         .i_cfg          (cfg[s]),
         .o_events       (events[s])
     );
@@ -539,6 +569,7 @@ module tb_dll;
     if (!$value$plusargs("dup_payload_lag=%d", dup_payload_lag)) dup_payload_lag = 0;
     if (!$value$plusargs("check_dup_ack=%d", check_dup_ack)) check_dup_ack = 0;
     if (!$value$plusargs("crc_exact=%d", crc_exact)) crc_exact = 0;
+    if (!$value$plusargs("proto_credit=%d", proto_credit)) proto_credit = 0;
     if (!$value$plusargs("expect_wrap=%d", expect_wrap)) expect_wrap = 0;
     if (!$value$plusargs("proto_mid_flit=%d", proto_mid_flit)) proto_mid_flit = 0;
     proto_pending = 1'b0;
@@ -620,6 +651,17 @@ module tb_dll;
       proto_downs[s]            = 0;
       ack_deadline[s]           = -1;
       corrupt_seen[s]           = 0;
+      crc_reports[s]            = 0;
+      gap_naks[s]               = 0;
+      timer_naks[s]             = 0;
+      replay_reports[s]         = 0;
+      nak_model[s]              = '0;
+      down_replay_prev[s]       = 1'b0;
+      down_proto_prev[s]        = 1'b0;
+      down_credit_prev[s]       = 1'b0;
+      epoch_prev[s]             = '0;
+      credit_over_in[s]         = 1'b0;
+      foreach (down_reports[s][c]) down_reports[s][c] = 0;
       fec_beat[s]               = 0;
       wrap_replays[s]           = 0;
       replays_since[s]          = 0;
@@ -648,7 +690,10 @@ module tb_dll;
     cycle <= cycle + 1;
 
     // unpacker reports
-    for (int s = 0; s < SIDES; s++) rx_error_in[s] <= '0;
+    for (int s = 0; s < SIDES; s++) begin
+      rx_error_in[s]    <= '0;
+      credit_over_in[s] <= 1'b0;
+    end
     // With proto_mid_flit at x1 pacing, the report waits for a payload flit half framed on that
     // side, with its pipeline full and the next pcs ready two cycles after the report, so the link
     // goes down before the second beat can be framed.
@@ -665,7 +710,8 @@ module tb_dll;
       proto_report.cause = CAUSE_HEADER_IN_TXN;
       proto_report.slot  = FLIT_SLOT_W'(9);
       proto_report.data  = {$urandom, $urandom, $urandom, $urandom};
-      rx_error_in[proto_side] <= proto_report;
+      if (proto_credit != 0) credit_over_in[proto_side] <= 1'b1;
+      else rx_error_in[proto_side] <= proto_report;
     end
     if (bad_epoch_at != 0 && cycle == bad_epoch_at) bad_epoch_armed = 1'b1;
 
@@ -816,6 +862,12 @@ module tb_dll;
         if (item.last && item.bad && rst_n[p] &&
             (p == 0 ? !g_side[0].u_dll.quiet_r : !g_side[1].u_dll.quiet_r)) begin
           corrupt_seen[p]++;
+          crc_expect[p].push_back('{cause: (rx_fec0_seen[p] || item.fec) ? 4'd2 : 4'd1,
+                                    data: rx_beat0_seen[p][SLOT_W-1:0]});
+        end
+        if (!item.last) begin
+          rx_beat0_seen[p] = item.data;
+          rx_fec0_seen[p]  = item.fec;
         end
         rx_valid[p] <= 1'b1;
         rx_data[p]  <= item.data;
@@ -925,6 +977,8 @@ module tb_dll;
           cycle > proto_error_at && cycle < proto_error_at + busy_after_error) begin
         fail($sformatf("side %0d came up while old granules were held", s));
       end
+      check_reports(s);
+
       if (rst_n[s] && link_reset[s]) begin
         resets_seen[s]++;
         replays_since[s] = 0;
@@ -971,7 +1025,7 @@ module tb_dll;
         duplicates_seen[s]++;
       if (rst_n[s] && events[s].link_down) begin
         link_downs[s]++;
-        if (rx_error_in[s].valid) begin
+        if (rx_error_in[s].valid || credit_over_in[s]) begin
           proto_downs[s]++;
         end else if (replays_since[s] != cfg_limit) begin
           fail($sformatf("side %0d link down after %0d replays without progress, limit %0d", s,
@@ -1407,6 +1461,24 @@ module tb_dll;
       if (proto_mid_flit != 0 && cut_flits[proto_side] == 0) fail("no flit was cut by the link down");
       if (proto_mid_flit != 0 && crc_seen[1-proto_side] == 0) fail("the cut flit was not discarded");
     end
+    for (int s = 0; s < SIDES; s++) begin
+      $display(
+          "side %0d reports: crc %0d, nak gap %0d timer %0d, replay limit %0d, link down by replay %0d malformed %0d credit %0d peer reset %0d",
+          s, crc_reports[s], gap_naks[s], timer_naks[s], replay_reports[s], down_reports[s][1],
+          down_reports[s][2], down_reports[s][3], down_reports[s][4]);
+      if (crc_exact != 0 && crc_expect[s].size() != 0)
+        fail($sformatf("side %0d %0d damaged flits never reported", s, crc_expect[s].size()));
+      if (crc_reports[s] != crc_seen[s]) fail($sformatf("side %0d crc report count", s));
+    end
+    if (crc_exact != 0 && crc_reports[0] + crc_reports[1] == 0) fail("no crc report");
+    if (drop_ppm != 0 && gap_naks[0] + gap_naks[1] == 0) fail("no nak report for a gap");
+    if (nak_test != 0 && timer_naks[0] + timer_naks[1] == 0) fail("no nak report for the timer");
+    if (expect_down != 0 && proto_error_at == 0 && replay_reports[0] + replay_reports[1] == 0)
+      fail("no replay limit report");
+    if (proto_error_at != 0 && down_reports[proto_side][proto_credit != 0 ? 3 : 2] != 1)
+      fail("no link down report for the protocol error");
+    if (reset_at != 0 && down_reports[1-reset_side][4] == 0)
+      fail("no link down report for the peer reset");
     if (bad_epoch_at != 0 && header_reports != 1)
       fail($sformatf("%0d link header reports, expected 1", header_reports));
     if (check_dup_ack != 0) $display("duplicates acked late: %0d", late_acks);
@@ -1414,6 +1486,111 @@ module tb_dll;
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
     $display("TEST PASSED");
     $finish;
+  endtask
+
+  // error log reports against the channel model, the event pulses and the delivered beats
+  task automatic check_reports(input int s);
+    logic [ERR_CAUSE_W-1:0] cause;
+    logic [SEQ_W-1:0] expected_seq;
+    logic [SEQ_W-1:0] distance;
+    if (!rst_n[s]) begin
+      nak_model[s]        = '0;
+      down_replay_prev[s] = 1'b0;
+      down_proto_prev[s]  = 1'b0;
+      down_credit_prev[s] = 1'b0;
+      crc_expect[s].delete();
+      return;
+    end
+
+    // crc
+    if (err_crc[s].valid !== events[s].crc_error)
+      fail($sformatf("side %0d crc report %b with crc event %b", s, err_crc[s].valid,
+                     events[s].crc_error));
+    if (err_crc[s].valid) begin
+      crc_reports[s]++;
+      if (!(err_crc[s].cause inside {4'd1, 4'd2, 4'd3}) || err_crc[s].slot !== '0)
+        fail($sformatf("side %0d crc report cause %0d slot %0d", s, err_crc[s].cause,
+                       err_crc[s].slot));
+      if (crc_exact != 0) begin
+        if (crc_expect[s].size() == 0) begin
+          fail($sformatf("side %0d crc report for no damaged flit", s));
+        end else begin
+          report_t expected;
+          expected = crc_expect[s].pop_front();
+          if (err_crc[s].cause !== expected.cause || err_crc[s].data !== expected.data)
+            fail($sformatf("side %0d crc report cause %0d data %h, expected cause %0d data %h", s,
+                           err_crc[s].cause, err_crc[s].data, expected.cause, expected.data));
+        end
+      end
+    end
+
+    // nak: expected sequence is the count of flits delivered in this session
+    if (err_nak[s].valid !== events[s].nak_tx)
+      fail($sformatf("side %0d nak report %b with nak event %b", s, err_nak[s].valid,
+                     events[s].nak_tx));
+    if (err_nak[s].valid) begin
+      nak_model[s] = nak_model[s] + 1'b1;
+      expected_seq = SEQ_W'(session_flits[s]);
+      if (err_nak[s].data[15:0] !== {4'd0, expected_seq})
+        fail($sformatf("side %0d nak report expects seq %0d, %0d delivered", s,
+                       err_nak[s].data[15:0], expected_seq));
+      if (err_nak[s].data[39:32] !== {6'd0, nak_model[s]})
+        fail($sformatf("side %0d nak report count %0d, expected %0d", s, err_nak[s].data[39:32],
+                       nak_model[s]));
+      if (err_nak[s].data[SLOT_W-1:40] !== '0 || err_nak[s].slot !== '0)
+        fail($sformatf("side %0d nak report reserved bits set", s));
+      distance = err_nak[s].data[27:16] - expected_seq;
+      if (err_nak[s].cause == 4'd1) begin
+        gap_naks[s]++;
+        if (err_nak[s].data[31:28] !== '0 || distance == '0 || distance >= SEQ_W'(HALF))
+          fail($sformatf("side %0d gap nak received seq %0d, expected %0d", s,
+                         err_nak[s].data[31:16], expected_seq));
+      end else if (err_nak[s].cause == 4'd2) begin
+        timer_naks[s]++;
+        if (err_nak[s].data[31:16] !== '0)
+          fail($sformatf("side %0d timer nak with a received seq", s));
+      end else begin
+        fail($sformatf("side %0d nak report cause %0d", s, err_nak[s].cause));
+      end
+    end
+
+    // replay limit and link down, a cycle after the link left
+    if (err_replay[s].valid !== down_replay_prev[s])
+      fail($sformatf("side %0d replay limit report %b, expected %b", s, err_replay[s].valid,
+                     down_replay_prev[s]));
+    if (err_replay[s].valid) begin
+      replay_reports[s]++;
+      if (err_replay[s].cause !== 4'd1) fail($sformatf("side %0d replay limit cause", s));
+      check_link_record(s, err_replay[s].data);
+    end
+    if (err_down[s].valid !== link_reset[s])
+      fail($sformatf("side %0d link down report %b with link reset %b", s, err_down[s].valid,
+                     link_reset[s]));
+    if (err_down[s].valid) begin
+      cause = down_replay_prev[s] ? 4'd1 : down_proto_prev[s] ? 4'd2 :
+          down_credit_prev[s] ? 4'd3 : 4'd4;
+      if (err_down[s].cause !== cause)
+        fail($sformatf("side %0d link down cause %0d, expected %0d", s, err_down[s].cause, cause));
+      if (err_down[s].cause <= 4'd4) down_reports[s][err_down[s].cause]++;
+      check_link_record(s, err_down[s].data);
+    end
+    if (err_down[s].valid) nak_model[s] = '0;
+
+    down_replay_prev[s] = events[s].link_down && !rx_error_in[s].valid && !credit_over_in[s];
+    down_proto_prev[s]  = events[s].link_down && rx_error_in[s].valid;
+    down_credit_prev[s] = events[s].link_down && !rx_error_in[s].valid && credit_over_in[s];
+    epoch_prev[s]       = epoch[s];
+  endtask
+
+  // link state record: own epoch and the last flit delivered in the session
+  task automatic check_link_record(input int s, input logic [SLOT_W-1:0] data);
+    if (data[71:64] !== epoch_prev[s])
+      fail($sformatf("side %0d link record epoch %0d, expected %0d", s, data[71:64],
+                     epoch_prev[s]));
+    if (data[43:32] !== SEQ_W'(session_flits[s] - 1))
+      fail($sformatf("side %0d link record ack %0d, %0d flits delivered", s, data[43:32],
+                     session_flits[s]));
+    if (data[SLOT_W-1:80] !== '0) fail($sformatf("side %0d link record reserved bits set", s));
   endtask
 
   // every restart of the reset side picks a new epoch, and the peer saw both resets

@@ -107,6 +107,21 @@ module tb_ibc;
   logic link_reset;
   logic store_busy;
   logic decerr, slverr;
+  err_report_t err_decerr;
+  err_report_t err_slverr;
+  logic [NUM_SOURCES-1:0] admit_stall;
+
+  // error reports expected from the requests made: class 0 decerr, 1 slverr
+  typedef struct {
+    int unsigned            cls;
+    logic [ERR_CAUSE_W-1:0] cause;
+    txn_hdr_t               hdr;
+  } report_t;
+  report_t report_expect[$];
+  int unsigned report_kind;
+  int unsigned reports_seen[2];
+  longint unsigned stall_cycles[NUM_SOURCES];
+  logic [NUM_SOURCES-1:0][ADMIT_W-1:0] admit_limit_q;
 
   acg_ibc dut (
       .i_clk               (clk),
@@ -164,7 +179,10 @@ module tb_ibc;
       .i_link_reset        (link_reset),
       .o_store_busy        (store_busy),
       .o_decerr            (decerr),
-      .o_slverr            (slverr)
+      .o_slverr            (slverr),
+      .o_err_decerr        (err_decerr),
+      .o_err_slverr        (err_slverr),
+      .o_admit_stall       (admit_stall)
   );
 
   initial clk = 1'b0;
@@ -413,6 +431,7 @@ module tb_ibc;
 
     txn         = '0;
     made_broken = 0;
+    report_kind = 0;
     while (!src_ready(sources[src_turn])) src_turn = (src_turn + 1) % sources.size();
     src      = sources[src_turn];
     src_turn = (src_turn + 1) % sources.size();
@@ -509,6 +528,7 @@ module tb_ibc;
         if (made_broken) begin
           exp.hdr.resp = RESP_SLVERR;
           want_slverr++;
+          report_kind = 3;
         end
       end else begin
         exp.hdr.opcode   = OP_READ_RESP;
@@ -618,6 +638,7 @@ module tb_ibc;
       txn.hdr.size        = 3'd7;
       exp.hdr.resp        = RESP_SLVERR;
       if (bad != 0) want_slverr++;
+      report_kind = (bad == 0) ? 1 : 2;
       unique case (bad)
         0: begin
           txn.hdr.opcode   = $urandom_range(0, 1) ? OP_READ : OP_WRITE;
@@ -669,6 +690,15 @@ module tb_ibc;
     req_open[src]++;
     if (exp.wr) wr_open[src]++;
     kind_count[kind]++;
+    if (report_kind != 0) begin
+      report_t report;
+      report.cls      = (report_kind == 1) ? 0 : 1;
+      report.cause    = (report_kind == 1) ? 4'd2 : (report_kind == 2) ? 4'd1 : 4'd2;
+      report.hdr      = txn.hdr;
+      report.hdr.rsvd = '0;
+      report.hdr.resp = '0;
+      report_expect.push_back(report);
+    end
     if (trace_block != 0 && (txn.hdr.addr >> 8) == (trace_block >> 8))
       $display("[%0d] gen %s", cycle, hdr_str(txn.hdr));
     generated++;
@@ -1167,6 +1197,9 @@ module tb_ibc;
       if (decerr) decerr_pulses++;
       if (hold_excess) excess_pulses++;
       if (slverr) slverr_pulses++;
+      check_report(0, decerr, err_decerr);
+      check_report(1, slverr, err_slverr);
+      check_admit_stall();
 
       // the consumer drops whatever it takes during a link reset
       if (rsp_valid && rsp_ready && !link_reset) begin
@@ -1268,6 +1301,44 @@ module tb_ibc;
       end
     end
   end
+
+  // a completer error is reported with the request header as it was sent
+  task automatic check_report(input int unsigned cls, input logic pulse, input err_report_t report);
+    int found;
+    if (report.valid !== pulse) fail($sformatf("error report %0d valid %b with event %b", cls,
+                                                report.valid, pulse));
+    if (!report.valid) return;
+    reports_seen[cls]++;
+    found = -1;
+    foreach (report_expect[index]) begin
+      if (found < 0 && report_expect[index].cls == cls && report_expect[index].hdr === report.data)
+        found = index;
+    end
+    if (found < 0) begin
+      fail($sformatf("error report %0d of header %h matches no bad request", cls, report.data));
+    end else begin
+      if (report.cause !== report_expect[found].cause || report.slot !== '0)
+        fail($sformatf("error report %0d cause %0d, expected %0d", cls, report.cause,
+                       report_expect[found].cause));
+      report_expect.delete(found);
+    end
+  endtask
+
+  // a stalled source has a request waiting and its limit in flight, so the requests it has
+  // open reach its limit; a response may have left in the cycle the stall is registered
+  task automatic check_admit_stall();
+    if (!epoch_mode && !reset_mode) begin
+      for (int unsigned src = 0; src < NUM_SOURCES; src++) begin
+        if (admit_stall[src]) begin
+          stall_cycles[src]++;
+          if (req_open[src] < int'(admit_limit_q[src]))
+            fail($sformatf("source %0d stalled with %0d requests open and limit %0d", src,
+                           req_open[src], admit_limit_q[src]));
+        end
+      end
+    end
+    admit_limit_q = admit_limit;
+  endtask
 
   task automatic wait_idle(input int unsigned limit_cycles);
     int unsigned start;
@@ -1702,6 +1773,12 @@ module tb_ibc;
       fail("no r beats of different ids interleaved");
     $display("requests %0d responses %0d decerr %0d slverr %0d broken %0d cycles %0d", generated,
              responses, decerr_pulses, slverr_pulses, broken_sent, cycle);
+    $display("error reports: decerr %0d, slverr %0d, %0d expected never seen; stall cycles of the first source %0d",
+             reports_seen[0], reports_seen[1], report_expect.size(), stall_cycles[sources[0]]);
+    if (!epoch_mode && !reset_mode && report_expect.size() != 0)
+      fail($sformatf("%0d error reports never seen", report_expect.size()));
+    if ((admit_value != 0 || block_mode) && stall_cycles[sources[0]] == 0)
+      fail("the limited source never showed an admission stall");
     if (!epoch_mode && !reset_mode &&
         (decerr_pulses != want_decerr || slverr_pulses != want_slverr))
       fail($sformatf(

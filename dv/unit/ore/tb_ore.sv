@@ -19,7 +19,15 @@ module tb_ore;
     logic [AXI_DATA_W-1:0] data;
     logic [AXI_STRB_W-1:0] strb;
     logic                  last;
+    logic                  misplaced;
+    areq_t                 request;
   } wbeat_t;
+
+  // expected error log report
+  typedef struct {
+    logic [3:0]        cause;
+    logic [SLOT_W-1:0] data;
+  } report_t;
 
   typedef struct {
     alloc_t                 alloc;
@@ -125,6 +133,16 @@ module tb_ore;
   int                             allocs;
   int                             pushes;
   int                             local_decerr;
+  logic                           axi_protocol;
+  err_report_t                    err_decerr;
+  err_report_t                    err_protocol;
+  report_t                        exp_decerr        [2][$];
+  report_t                        exp_proto         [2][$];
+  areq_t                          exp_wlast         [$];
+  int                             wlast_pct;
+  int                             proto_pct;
+  int                             proto_reports     [7];
+  int                             decerr_reports;
   int                             decerr_pulses;
   int                             resets_done;
   longint                         first_push_cycle;
@@ -206,7 +224,10 @@ module tb_ore;
       .i_release_dst  (release_dst),
       .i_release_write(release_write),
       .i_link_reset   (link_reset),
-      .o_decerr       (decerr)
+      .o_decerr       (decerr),
+      .o_axi_protocol (axi_protocol),
+      .o_err_decerr   (err_decerr),
+      .o_err_protocol (err_protocol)
   );
 
   initial clk = 1'b0;
@@ -426,6 +447,115 @@ module tb_ore;
     else rd_exp.push_back(piece);
   endtask
 
+  // reference AXI rules for the subordinate; 0 when the request is legal
+  function automatic int protocol_cause(input bit is_write, input areq_t request);
+    longint unsigned bytes;
+    opcode_e opcode;
+    bytes = 64'd1 << request.size;
+    if (is_write && request.atop != '0) return atomic_legal(request, opcode) ? 0 : 5;
+    if (request.burst == 2'b11) return 1;
+    if (request.burst == BURST_WRAP) begin
+      if (!(request.len inside {8'd1, 8'd3, 8'd7, 8'd15})) return 2;
+      if (request.addr % bytes != 0) return 3;
+    end
+    if (request.burst == BURST_INCR &&
+        ((request.addr % 4096) & ~(bytes - 1)) + (longint'(request.len) + 1) * bytes > 4096)
+      return 4;
+    return 0;
+  endfunction
+
+  // error log record of a request, as the register map gives it
+  function automatic logic [SLOT_W-1:0] request_record(input bit is_write, input areq_t request,
+                                                         input int beats_left, input bit wlast);
+    logic [SLOT_W-1:0] record;
+    record          = '0;
+    record[47:0]    = request.addr;
+    record[55:48]   = request.id;
+    record[63:56]   = request.len;
+    record[66:64]   = request.size;
+    record[69:68]   = request.burst;
+    record[70]      = is_write;
+    record[71]      = (request.atop != '0);
+    record[77:72]   = request.atop;
+    record[88:80]   = 9'(beats_left);
+    record[96]      = wlast;
+    return record;
+  endfunction
+
+  // reports checked in order per side against the reference rules
+  task automatic check_reports();
+    report_t expected;
+    bit side;
+    if (!rst_n) return;
+    if (err_decerr.valid !== decerr) begin
+      $error("decerr report %b with o_decerr %b at cycle %0d", err_decerr.valid, decerr, cycle);
+      errors++;
+    end
+    if (axi_protocol !== err_protocol.valid) begin
+      $error("protocol event %b with report %b at cycle %0d", axi_protocol, err_protocol.valid,
+             cycle);
+      errors++;
+    end
+    if (err_decerr.valid) begin
+      decerr_reports++;
+      side = err_decerr.data[70];
+      if (exp_decerr[side].size() == 0) begin
+        if (resets_done == 0) begin
+          $error("decerr report %h without a window miss", err_decerr.data);
+          errors++;
+        end
+      end else begin
+        expected = exp_decerr[side].pop_front();
+        if (err_decerr.cause !== expected.cause || err_decerr.data !== expected.data ||
+            err_decerr.slot !== '0) begin
+          $error("decerr report cause %0d data %h, expected %h", err_decerr.cause,
+                 err_decerr.data, expected.data);
+          errors++;
+        end
+      end
+    end
+    if (err_protocol.valid) begin
+      if (err_protocol.cause inside {[4'd1 : 4'd6]}) proto_reports[err_protocol.cause]++;
+      if (err_protocol.cause == 4'd6) begin
+        areq_t request;
+        logic [SLOT_W-1:0] fields;
+        logic [SLOT_W-1:0] mask;
+        if (exp_wlast.size() == 0) begin
+          $error("wlast report %h without a misplaced WLAST", err_protocol.data);
+          errors++;
+        end else begin
+          request = exp_wlast.pop_front();
+          // address and beat count are those of the current piece
+          mask = '1;
+          mask[47:0] = '0;
+          mask[88:80] = '0;
+          fields = request_record(1'b1, request, 0, err_protocol.data[96]);
+          if ((err_protocol.data & mask) !== fields || err_protocol.data[88:80] == '0 ||
+              err_protocol.data[47:BLOCK_OFS_W] < request.addr[47:BLOCK_OFS_W]) begin
+            $error("wlast report %h, expected fields %h", err_protocol.data, fields);
+            errors++;
+          end
+        end
+      end else begin
+        side = err_protocol.data[70];
+        if (exp_proto[side].size() == 0) begin
+          if (resets_done == 0) begin
+            $error("protocol report %h without a violation", err_protocol.data);
+            errors++;
+          end
+        end else begin
+          expected = exp_proto[side].pop_front();
+          if (err_protocol.cause !== expected.cause || err_protocol.data !== expected.data ||
+              err_protocol.slot !== '0) begin
+            $error("protocol report cause %0d data %h, expected cause %0d data %h",
+                   err_protocol.cause, err_protocol.data, expected.cause, expected.data);
+            errors++;
+          end
+        end
+      end
+    end
+  endtask
+
   // reference atomic rules
   function automatic bit atomic_legal(input areq_t request, output opcode_e opcode);
     int unsigned bytes;
@@ -550,6 +680,22 @@ module tb_ore;
       if (!chance(unaligned_pct)) request.addr = request.addr & ~((64'd1 << request.size) - 1);
       request.len = clip_to_page(request);
     end
+    // protocol violations the subordinate must answer itself
+    if (chance(proto_pct)) begin
+      case (urange(0, 2))
+        0: request.burst = 2'b11;
+        1: begin
+          request.burst = BURST_INCR;
+          request.size  = 3'd7;
+          request.addr  = (request.addr & ~ADDR_W'(12'hFFF)) | ADDR_W'(12'hF00);
+          request.len   = AXI_LEN_W'(urange(2, 20));
+        end
+        default: begin
+          request.burst = BURST_WRAP;
+          request.len   = AXI_LEN_W'(urange(0, 1) != 0 ? 5 : 2);
+        end
+      endcase
+    end
     return request;
   endfunction
 
@@ -600,11 +746,20 @@ module tb_ore;
     bit hit;
     bit atomic;
     opcode_e opcode;
-    atomic = is_write && (request.atop != '0);
-    hit    = lookup(request.addr, dst);
+    int cause;
+    int misplaced;
+    atomic    = is_write && (request.atop != '0);
+    hit       = lookup(request.addr, dst);
+    cause     = protocol_cause(is_write, request);
+    misplaced = (is_write && chance(wlast_pct)) ? urange(0, int'(request.len)) : -1;
+    if (!hit) exp_decerr[is_write].push_back('{cause: 4'd1, data: request_record(is_write, request, 0, 0)});
+    if (cause != 0)
+      exp_proto[is_write].push_back('{cause: 4'(cause), data: request_record(is_write, request, 0, 0)});
     if (is_write) begin
       for (int n = 0; n <= int'(request.len); n++) begin
         wbeat_t beat;
+        beat.request   = request;
+        beat.misplaced = (n == misplaced);
         beat.data = random_beat();
         if (chance(partial_pct)) begin
           beat.strb = {$urandom, $urandom, $urandom, $urandom};
@@ -612,7 +767,7 @@ module tb_ore;
         end else begin
           beat.strb = '1;
         end
-        beat.last = (n == int'(request.len));
+        beat.last = (n == int'(request.len)) ^ beat.misplaced;
         beats.push_back(beat);
         w_q.push_back(beat);
         w_queued++;
@@ -622,7 +777,7 @@ module tb_ore;
       ar_q.push_back(request);
     end
     if (!hit) model_local(is_write, request, 1'b1, dst);
-    else if (atomic && !atomic_legal(request, opcode)) model_local(1'b1, request, 1'b0, dst);
+    else if (cause != 0) model_local(is_write, request, 1'b0, dst);
     else if (atomic) model_atomic(request, beats, dst);
     else model_burst(is_write, request, beats, dst);
     burst_count++;
@@ -828,6 +983,8 @@ module tb_ore;
         w_accepted++;
       end
       if (decerr) decerr_pulses++;
+      if (w_fire && w_cur.misplaced) exp_wlast.push_back(w_cur.request);
+      check_reports();
       if (stall_watch) begin
         if (alloc_valid || req_valid) begin
           $error("allocation or push while W is withheld at cycle %0d", cycle);
@@ -1007,6 +1164,9 @@ module tb_ore;
     w_q.delete();
     rd_exp.delete();
     wr_exp.delete();
+    foreach (exp_decerr[side]) exp_decerr[side].delete();
+    foreach (exp_proto[side]) exp_proto[side].delete();
+    exp_wlast.delete();
     fill_pools();
     w_queued   = 0;
     w_accepted = 0;
@@ -1097,6 +1257,8 @@ module tb_ore;
           item.data = random_beat();
           item.strb = '1;
           item.last = (beat == beats_per_piece - 1);
+          item.misplaced = 1'b0;
+          item.request = request;
           beats.push_back(item);
           w_q.push_back(item);
           w_queued++;
@@ -1174,6 +1336,11 @@ module tb_ore;
                    atop: '0});
     list.push_back('{id: 8'd18, addr: base | 48'h6F9, len: 8'd15, size: 3'd4,
                    burst: BURST_WRAP, atop: '0});
+    // bursts that cross a 4 KB boundary
+    list.push_back('{id: 8'd19, addr: base | 48'hF80, len: 8'd1, size: 3'd7, burst: BURST_INCR,
+                   atop: '0});
+    list.push_back('{id: 8'd20, addr: base | 48'hFFE, len: 8'd1, size: 3'd1, burst: BURST_INCR,
+                   atop: '0});
     foreach (list[entry]) begin
       queue_burst(1'b0, list[entry]);
       queue_burst(1'b1, list[entry]);
@@ -1400,6 +1567,8 @@ module tb_ore;
     if (!$value$plusargs("read_pct=%d", read_pct)) read_pct = 50;
     if (!$value$plusargs("atomic_pct=%d", atomic_pct)) atomic_pct = 10;
     if (!$value$plusargs("miss_pct=%d", miss_pct)) miss_pct = 10;
+    if (!$value$plusargs("wlast_pct=%d", wlast_pct)) wlast_pct = 0;
+    if (!$value$plusargs("proto_pct=%d", proto_pct)) proto_pct = 0;
     if (!$value$plusargs("wrap_pct=%d", wrap_pct)) wrap_pct = 20;
     if (!$value$plusargs("fixed_pct=%d", fixed_pct)) fixed_pct = 10;
     if (!$value$plusargs("narrow_pct=%d", narrow_pct)) narrow_pct = 60;
@@ -1444,6 +1613,8 @@ module tb_ore;
     local_decerr      = 0;
     decerr_pulses     = 0;
     resets_done       = 0;
+    decerr_reports    = 0;
+    foreach (proto_reports[cause]) proto_reports[cause] = 0;
     first_push_cycle  = -1;
     last_push_cycle   = -1;
     first_w_cycle     = -1;
@@ -1501,6 +1672,20 @@ module tb_ore;
       default: run_traffic(n_bursts);
     endcase
 
+    $display("reports: decerr %0d, protocol %0d burst %0d wrap length %0d wrap alignment %0d page %0d atomic %0d wlast",
+             decerr_reports, proto_reports[1], proto_reports[2], proto_reports[3],
+             proto_reports[4], proto_reports[5], proto_reports[6]);
+    if (resets_done == 0 && (exp_decerr[0].size() + exp_decerr[1].size() + exp_proto[0].size() +
+                             exp_proto[1].size() + exp_wlast.size()) != 0) begin
+      $error("error reports never seen: decerr %0d %0d, protocol %0d %0d, wlast %0d",
+             exp_decerr[0].size(), exp_decerr[1].size(), exp_proto[0].size(),
+             exp_proto[1].size(), exp_wlast.size());
+      errors++;
+    end
+    if (wlast_pct != 0 && proto_reports[6] == 0) begin
+      $error("no misplaced WLAST was reported");
+      errors++;
+    end
     if (decerr_pulses != local_decerr && resets_done == 0) begin
       $error("o_decerr pulsed %0d times for %0d window misses", decerr_pulses, local_decerr);
       errors++;

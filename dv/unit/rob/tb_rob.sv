@@ -198,6 +198,64 @@ module tb_rob;
   always #1 clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
 
+  // error log reports
+  typedef struct {
+    longint   cycle;
+    txn_hdr_t hdr;
+    bit       fabricated;
+  } sent_hdr_t;
+  err_report_t err_timeout;
+  err_report_t err_late_rsp;
+  sent_hdr_t recent_hdr[$];
+  longint timeout_reports = 0;
+  longint late_reports[3] = '{0, 0, 0};
+
+  // a timed-out tag is reported with the fields its request was allocated with
+  task automatic check_timeout_report();
+    Piece piece;
+    logic [SLOT_W-1:0] data;
+    if (err_timeout.valid !== o_timeout) fail("timeout report without the timeout pulse");
+    if (!err_timeout.valid) return;
+    timeout_reports++;
+    data  = err_timeout.data;
+    piece = tag_owner[int'(data[8:0])];
+    if (err_timeout.cause !== 4'd1 || err_timeout.slot !== '0) fail("timeout report cause");
+    if (data[SLOT_W-1:42] !== '0 || data[15:9] !== '0 || data[23:19] !== '0 || data[31:30] !== '0)
+      fail("timeout report reserved bits set");
+    if (piece == null || !piece.withheld) begin
+      fail($sformatf("timeout report for tag %0d that was not withheld", data[8:0]));
+    end else if (data[18:16] !== GEN_W'(piece.gen) || data[29:24] !== NODE_W'(piece.dst) ||
+                 data[39:32] !== ID_W'(piece.id) || data[40] !== piece.on_r ||
+                 data[41] !== piece.on_b) begin
+      fail($sformatf(
+           "timeout report %h for tag %0d, expected gen %0d dst %0d id %0d r %0b b %0b",
+           data, piece.tag, piece.gen, piece.dst, piece.id, piece.on_r, piece.on_b));
+    end
+  endtask
+
+  // a dropped response is reported with its header as driven a few cycles before
+  task automatic check_late_report();
+    bit found;
+    while (recent_hdr.size() != 0 && recent_hdr[0].cycle < cycle - 8) void'(recent_hdr.pop_front());
+    if (err_late_rsp.valid !== o_late_rsp) fail("late report without the late pulse");
+    if (!err_late_rsp.valid) return;
+    if (err_late_rsp.cause inside {4'd1, 4'd2}) late_reports[err_late_rsp.cause]++;
+    else late_reports[0]++;
+    found = 1'b0;
+    foreach (recent_hdr[index]) begin
+      if (!found && recent_hdr[index].cycle >= cycle - 4 && recent_hdr[index].hdr === err_late_rsp.data)
+      begin
+        found = 1'b1;
+        // a response of the tag's own request is dropped only after its timeout
+        if (!recent_hdr[index].fabricated && err_late_rsp.cause !== 4'd1)
+          fail($sformatf("late response of a timed-out tag reported with cause %0d",
+                         err_late_rsp.cause));
+      end
+    end
+    if (!found) fail($sformatf("late report %h matches no response just sent", err_late_rsp.data));
+    if (err_late_rsp.slot !== '0) fail("late report slot");
+  endtask
+
   acg_rob u_dut (
       .i_clk            (clk),
       .i_rst_n          (rst_n),
@@ -228,6 +286,8 @@ module tb_rob;
       .i_link_reset     (i_link_reset),
       .o_timeout        (o_timeout),
       .o_late_rsp       (o_late_rsp),
+      .o_err_timeout    (err_timeout),
+      .o_err_late_rsp   (err_late_rsp),
       .o_release_valid  (o_release_valid),
       .o_release_tag    (o_release_tag),
       .o_release_dst    (o_release_dst),
@@ -711,6 +771,7 @@ module tb_rob;
         i_slots[SLOT_W*slot+:SLOT_W] = txn.hdr;
         hdr_at.push_back(cycle);
         hdr_data_at.push_back(txn.hdr.has_data);
+        recent_hdr.push_back('{cycle: cycle, hdr: txn.hdr, fabricated: txn.late});
         if (txn.late) begin
           late_expected++;
           if (txn.hdr.gen == GEN_W'(txn.piece.gen)) txn.piece.stale_sent = 1'b1;
@@ -855,6 +916,8 @@ module tb_rob;
       end
       if (o_late_rsp) late_seen++;
       if (o_timeout) timeouts_seen++;
+      check_timeout_report();
+      check_late_report();
       if (cycle >= bw_start && cycle < bw_end) begin
         if (o_s_rvalid && i_s_rready) bw_beats++;
         bw_inflight_sum += outstanding;
@@ -1298,6 +1361,12 @@ module tb_rob;
       fail($sformatf("header credits %0d, expected %0d", hdr_credits, hdr_expected));
     if (data_credits != data_expected)
       fail($sformatf("data credits %0d, expected %0d", data_credits, data_expected));
+    $display("reports: timeouts %0d, late responses %0d of timed-out tags, %0d unmatched, %0d bad",
+             timeout_reports, late_reports[1], late_reports[2], late_reports[0]);
+    if (late_reports[0] != 0) fail("late report with an unknown cause");
+    if (timeout_reports != timeouts_seen || late_reports[1] + late_reports[2] != late_seen)
+      fail("report counts differ from the event pulses");
+    if (timeouts_seen != 0 && timeout_reports == 0) fail("no timeout report");
     if (late_seen != late_expected + race_lost)
       fail($sformatf("late responses %0d, expected %0d", late_seen, late_expected + race_lost));
     if (test_name == "bandwidth") begin

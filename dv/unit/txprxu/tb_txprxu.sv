@@ -47,6 +47,8 @@ module tb_txprxu;
   logic           [      3:0] credit_pulse;
   credit_vec_t                credit_cum_rx;
   err_report_t                rx_error;
+  logic                       credit_overflow;
+  err_report_t                credit_report;
 
   acg_txp u_txp (
       .i_clk            (clk),
@@ -88,7 +90,11 @@ module tb_txprxu;
       .i_credit_rsp_data(credit_pulse[CR_RSP_DATA]),
       .o_credit_cum     (credit_cum_rx),
       .i_link_reset     (link_reset),
-      .o_error          (rx_error)
+      .i_link_up        (link_up),
+      .i_grant          (credit_grant),
+      .o_error          (rx_error),
+      .o_credit_overflow(credit_overflow),
+      .o_credit_report  (credit_report)
   );
 
   // settings
@@ -500,6 +506,8 @@ module tb_txprxu;
       end
     end
     if (rx_error.valid && !malformed_mode) fail("malformed report on a clean stream");
+    if ((credit_overflow || credit_report.valid) && !malformed_mode)
+      fail("credit overflow on a clean stream");
   endtask
 
   // one credit return per pool and cycle, oldest due first
@@ -975,6 +983,159 @@ module tb_txprxu;
     mb_link_reset();
   endtask
 
+  // Credit overflow: a reference count of what the peer holds per pool, against the grant of
+  // the session. Returns of the cycle of a header do not count for it.
+  int cr_held[NUM_CREDITS];
+  int cr_reports;
+
+  task automatic cr_session(input int req_hdr, input int req_data, input int rsp_hdr,
+                            input int rsp_data);
+    link_up      <= 1'b0;
+    link_reset   <= 1'b1;
+    credit_grant <= {CREDIT_W'(rsp_data), CREDIT_W'(rsp_hdr), CREDIT_W'(req_data),
+                     CREDIT_W'(req_hdr)};
+    @(posedge clk);
+    link_reset <= 1'b0;
+    repeat (2) @(posedge clk);
+    link_up <= 1'b1;
+    @(posedge clk);
+    for (int pool = 0; pool < NUM_CREDITS; pool++) cr_held[pool] = 0;
+    mb_beat = 0;
+  endtask
+
+  // one beat with up to one header per channel, and returns in the same cycle
+  task automatic cr_send(input string label, input int req_kind, input int rsp_kind,
+                         input logic [3:0] returns);
+    txn_hdr_t req_h;
+    txn_hdr_t rsp_h;
+    int take[NUM_CREDITS];
+    int over;
+    int over_slot;
+    txn_hdr_t over_hdr;
+    mb_clear();
+    foreach (take[pool]) take[pool] = 0;
+    // kind 0 none, 1 without data, 2 with data
+    if (req_kind != 0) begin
+      req_h = mk_hdr(VC_REQ, req_kind == 2 ? OP_WRITE : OP_READ, req_kind == 2, 0, 0, 0);
+      mb_set(0, SLOT_HEADER, req_h);
+      if (req_kind == 2) mb_set(1, SLOT_DATA, rand_slot());
+      take[CR_REQ_HDR]  = 1;
+      take[CR_REQ_DATA] = (req_kind == 2);
+    end
+    if (rsp_kind != 0) begin
+      rsp_h = mk_hdr(VC_RSP, rsp_kind == 2 ? OP_READ_RESP : OP_WRITE_RESP, rsp_kind == 2, 0, 3,
+                     3);
+      mb_set(3, SLOT_HEADER, rsp_h);
+      if (rsp_kind == 2) mb_set(4, SLOT_DATA, rand_slot());
+      take[CR_RSP_HDR]  = 1;
+      take[CR_RSP_DATA] = (rsp_kind == 2);
+    end
+    over = -1;
+    for (int pool = NUM_CREDITS - 1; pool >= 0; pool--) begin
+      if (take[pool] != 0 && cr_held[pool] + 1 > int'(credit_grant[pool])) over = pool;
+    end
+    over_slot = (over >= 2) ? 4 : 1;
+    over_hdr  = (over >= 2) ? rsp_h : req_h;
+    direct_valid <= 1'b1;
+    direct_beat  <= mb;
+    direct_pulse <= returns;
+    @(posedge clk);
+    direct_valid <= 1'b0;
+    direct_pulse <= '0;
+    #1;
+    for (int pool = 0; pool < NUM_CREDITS; pool++) begin
+      if (over < 0) cr_held[pool] += take[pool];
+      cr_held[pool] -= int'(returns[pool]);
+    end
+    if (credit_report.valid !== (over >= 0) || credit_overflow !== (over >= 0))
+      fail($sformatf("%s: credit overflow %b, expected pool %0d", label, credit_report.valid,
+                     over));
+    if (over >= 0) begin
+      cr_reports++;
+      if (credit_report.cause !== 4'(over + 1) ||
+          int'(credit_report.slot) != over_slot + PAY_SLOTS * mb_beat ||
+          credit_report.data !== over_hdr)
+        fail($sformatf("%s: report cause %0d slot %0d, expected %0d %0d", label,
+                       credit_report.cause, credit_report.slot, over + 1,
+                       over_slot + PAY_SLOTS * mb_beat));
+      if (rx_req_hdr_valid || rx_rsp_hdr_valid || rx_req_info != '0 || rx_rsp_info != '0)
+        fail({label, ": a beat with an excess header delivered something"});
+      if (rx_error.valid) fail({label, ": credit overflow reported as malformed"});
+    end else begin
+      if (rx_req_hdr_valid !== (req_kind != 0) || rx_rsp_hdr_valid !== (rsp_kind != 0))
+        fail({label, ": header within the grant not delivered"});
+    end
+    mb_beat = 1 - mb_beat;
+  endtask
+
+  task automatic run_credit_overflow();
+    cr_reports = 0;
+
+    // request headers: two granted, back to back, then one too many
+    cr_session(2, 1, 3, 1);
+    cr_send("first request", 1, 0, 4'b0000);
+    cr_send("second request", 1, 0, 4'b0000);
+    cr_send("third request", 1, 0, 4'b0000);
+    // nothing more is delivered until the link is reset
+    cr_session(2, 1, 3, 1);
+    cr_send("request after link reset", 1, 0, 4'b0000);
+    cr_send("request at the grant", 1, 0, 4'b0000);
+    // a return in the same cycle does not make room yet
+    cr_send("request with a same-cycle return", 1, 0, 4'b0001);
+
+    // a return in an earlier cycle does
+    cr_session(2, 1, 3, 1);
+    cr_send("request one", 1, 0, 4'b0000);
+    cr_send("request two", 1, 0, 4'b0000);
+    cr_send("return", 0, 0, 4'b0001);
+    cr_send("request into the returned credit", 1, 0, 4'b0000);
+    cr_send("idle", 0, 0, 4'b0000);
+    cr_send("request past the grant after a gap", 1, 0, 4'b0000);
+
+    // request data: one granule
+    cr_session(4, 1, 3, 1);
+    cr_send("write", 2, 0, 4'b0000);
+    cr_send("read beside the held granule", 1, 0, 4'b0000);
+    cr_send("second write", 2, 0, 4'b0000);
+
+    // responses on both channels, the request channel within its grant
+    cr_session(4, 2, 2, 1);
+    cr_send("read response", 1, 2, 4'b0000);
+    cr_send("write response", 0, 1, 4'b0000);
+    cr_send("response header past the grant", 1, 1, 4'b0000);
+    cr_session(4, 2, 3, 1);
+    cr_send("read response data", 0, 2, 4'b0000);
+    cr_send("return of its data", 0, 0, 4'b1000);
+    cr_send("read response into the return", 0, 2, 4'b0000);
+    cr_send("response data past the grant", 0, 2, 4'b0000);
+
+    // both channels past their grant in one beat report the request channel
+    cr_session(1, 1, 1, 1);
+    cr_send("both channels", 1, 1, 4'b0000);
+    cr_send("both channels again", 2, 2, 4'b0000);
+
+    // a zero grant admits nothing
+    cr_session(0, 0, 0, 0);
+    cr_send("zero grant", 0, 1, 4'b0000);
+
+    // a long run at the grant with returns a cycle behind never reports
+    cr_session(6, 6, 6, 6);
+    for (int i = 0; i < 2000; i++) begin
+      logic [3:0] returns;
+      int req_kind;
+      int rsp_kind;
+      for (int pool = 0; pool < NUM_CREDITS; pool++) returns[pool] = (cr_held[pool] > 0) && ($urandom_range(1) != 0);
+      req_kind = (cr_held[CR_REQ_HDR] < 6 && cr_held[CR_REQ_DATA] < 6) ? $urandom_range(2) : 0;
+      rsp_kind = (cr_held[CR_RSP_HDR] < 6 && cr_held[CR_RSP_DATA] < 6) ? $urandom_range(2) : 0;
+      cr_send("run at the grant", req_kind, rsp_kind, returns);
+    end
+
+    $display("credit overflow reports: %0d", cr_reports);
+    if (cr_reports != 8) fail($sformatf("expected 8 credit overflow reports, counted %0d", cr_reports));
+    link_up <= 1'b0;
+    mb_link_reset();
+  endtask
+
   // credit counters of the unpacker
   task automatic run_credit_count();
     int want[NUM_CREDITS];
@@ -1065,6 +1226,7 @@ module tb_txprxu;
     if (malformed_mode) begin
       run_malformed();
       run_credit_count();
+      if ($test$plusargs("credit_overflow")) run_credit_overflow();
     end else begin
       running = 1;
       repeat ($urandom_range(5, 1)) @(posedge clk);
