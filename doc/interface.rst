@@ -222,7 +222,7 @@ received, or when the link is initialized again after a link-down or a peer rese
 is compared with its limit in ``DST_LIMIT[d]`` (see *Registers*). A piece whose destination
 has reached either limit waits before tag allocation, and the AR or AW channel that carries
 it stalls behind it. A piece on the other channel bound for another destination is not held
-up. Pieces answered locally (a window miss or an illegal atomic) are neither counted nor
+up. Pieces answered locally (a window miss or an AXI protocol violation) are neither counted nor
 held.
 
 The reset limits are 256 requests and 128 write pieces per destination. One source that reads
@@ -492,8 +492,8 @@ Errors
      - Result
    * - address hits no enabled window
      - DECERR at once, nothing sent, counted
-   * - atomic with an illegal length, size, burst or alignment
-     - SLVERR at once, nothing sent
+   * - AXI protocol violation at the subordinate
+     - see *AXI protocol violations*
    * - request addressed to another node
      - DECERR response from the completer, counted
    * - request that cannot be parsed
@@ -513,9 +513,76 @@ Errors
    * - flit contents that break the slot rules with a good CRC
      - link protocol error: the flit's payload is dropped, the error is logged and counted
        (see *First-error log*), and the link goes down and is initialized again
+   * - peer sends more headers or data granules on a channel than this side granted
+     - link protocol error, handled as a malformed flit (see *Credit overflow*)
    * - link down or peer reset
      - every outstanding request to the peer completes with SLVERR exactly once; a write or
        atomic answered this way may or may not have been executed at the peer
+
+Every case in the table is also reported to the error log of its class (see *Error log
+contents* in *Registers*), which keeps the first report and counts the rest.
+
+AXI protocol violations
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The subordinate checks every AR and AW request against the rules below. A request that breaks
+one is answered locally, exactly as a window miss is answered, but with SLVERR, and nothing
+is sent on the link. A read returns ``arlen + 1`` beats with SLVERR and zero data. A write
+still takes the ``awlen + 1`` W beats that its AWLEN gives and returns one B with SLVERR
+after the last of them. A request that also hits no window is answered with DECERR. The
+request is neither counted against its destination's limits nor given a tag, and AXI ordering
+of its ID is kept. Each violation is reported with the cause below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 60 30
+
+   * - Cause
+     - Rule broken
+     - Response
+   * - 1
+     - burst type 2'b11, which is reserved
+     - SLVERR
+   * - 2
+     - WRAP burst whose length is not 2, 4, 8 or 16 beats
+     - SLVERR
+   * - 3
+     - WRAP burst whose start address is not aligned to its size
+     - SLVERR
+   * - 4
+     - INCR burst that crosses a 4 KB boundary
+     - SLVERR
+   * - 5
+     - atomic with an unknown operation, or a size, length, burst type or alignment that the
+       operation does not allow
+     - SLVERR
+   * - 6
+     - WLAST high on a beat other than the last one that AWLEN gives, or low on that beat
+     - none, the write completes normally
+
+W beats are always counted by AWLEN. A misplaced WLAST neither ends a burst early nor extends
+it, the beats that AWLEN counts are written, and the B response is the one the write would
+have had. A FIXED burst never crosses a 4 KB boundary, so it is not checked for one.
+
+Credit overflow
+~~~~~~~~~~~~~~~
+
+The unpacker keeps, for each of the four credit pools, the count that the peer holds in the
+current link session: headers and data granules received and not yet returned. A header
+takes one header credit of its channel, and a header with ``has_data`` set also takes one
+data credit. The counts are zero while the link is down. The grant that a count is checked
+against is the value of the ``GRANT_*`` register that this side advertised in its init flits,
+taken while the link was down, so these registers should be written only while the link is
+down. A credit return counts from the cycle after it is made, because the peer cannot have
+used it earlier.
+
+A header that would take a count past its grant is a link protocol error. Its beat delivers
+nothing, no later beat is delivered, and the link is taken down and initialized again, as
+for a malformed flit, so every request outstanding to the peer completes with SLVERR exactly
+once and the excess request or response never reaches the completer or the reorder unit.
+If both channels overflow in one beat, the request channel is reported. The check cannot
+fire while the peer keeps to its credits, including the first flits after link
+initialization and after a peer reset, because both sides start the session from zero.
 
 Flit format
 -----------

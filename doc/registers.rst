@@ -400,3 +400,210 @@ outstanding to the peer completes with SLVERR exactly once. A request header wit
 outside the request set is not malformed, because it can be parsed, and the completer answers
 it with SLVERR. Cause 7 drops only that flit, which replay then recovers, and the link stays
 up.
+
+Error log contents
+------------------
+
+Each log keeps the cause, slot and 16 data bytes of its first report. Data byte 0 is bit 7
+to 0 of ``ERR_DATA0``. A field below that is narrower than its bytes is zero-extended, and
+bits not listed read as zero. The slot is zero except where a table says otherwise. A
+transaction header is the 16-byte header of the interface specification, and a link header
+is slot 0 of a flit as received.
+
+CRC (class 1) is reported by the link layer for every flit that it discards as damaged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Cause
+     - Meaning
+     - Data
+   * - 1
+     - the CRC does not match
+     - link header as received
+   * - 2
+     - a beat of the flit carried the uncorrectable-FEC flag
+     - link header as received
+   * - 3
+     - a beat 1 arrived without a beat 0
+     - first 16 bytes of that beat
+
+NAK (class 2) is reported by the link layer for every increment of the nak count that it
+sends.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Cause
+     - Meaning
+     - Data
+   * - 1
+     - a payload flit arrived with a sequence number ahead of the expected one
+     - bytes 1:0 expected sequence number, bytes 3:2 received sequence number, byte 4 nak
+       count after the increment
+   * - 2
+     - the nak repeat timer expired before the replay arrived
+     - as cause 1, with bytes 3:2 zero
+
+REPLAY_LIMIT (class 3) and LINK_DOWN (class 4) are reported by the link layer. A link taken
+down by the replay limit is reported in both. The data of both is a record of the link state
+in the cycle the link left the up state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Bytes
+     - Field
+   * - 1:0
+     - next sequence number to be sent
+   * - 3:2
+     - last ack received from the peer in this session
+   * - 5:4
+     - own ack, the last sequence number committed
+   * - 6
+     - bits 1:0 nak count sent, bits 5:4 last nak count received
+   * - 7
+     - bits 3:0 transmit lane mask
+   * - 8
+     - own link epoch
+   * - 9
+     - peer link epoch of the session
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cause
+     - Reason the link went down
+   * - 1
+     - the replay limit (``REPLAY_LIMIT`` class uses this cause only)
+   * - 2
+     - a malformed flit (see *First-error log*)
+   * - 3
+     - a credit overflow (class 9)
+   * - 4
+     - a peer reset, seen as an init flit of a new epoch
+
+TIMEOUT (class 5) is reported by the reorder unit for every tag that times out, with cause 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Bytes
+     - Field
+   * - 1:0
+     - tag
+   * - 2
+     - generation of the timed-out request
+   * - 3
+     - destination node
+   * - 4
+     - AXI ID
+   * - 5
+     - bit 0 set for a request that returns R data, bit 1 set for one that returns B
+
+LATE_RSP (class 6) is reported by the reorder unit for every response header that it drops.
+The data is the response header as received.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Cause
+     - Meaning
+   * - 1
+     - late response of a timed-out tag, which ends the tag's quarantine
+   * - 2
+     - response that matches no outstanding request (tag not waiting, or wrong generation)
+
+DECERR (class 7) takes one report per cycle. When the subordinate and the completer report
+in the same cycle, the subordinate's report is logged and the completer's is only counted
+by the interrupt event.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 50
+
+   * - Cause
+     - Meaning
+     - Data
+   * - 1
+     - an AXI request hit no window at the subordinate
+     - AXI request record (below)
+   * - 2
+     - the completer received a request addressed to another node
+     - request header, with its reserved and response fields zero
+
+SLVERR (class 8) is reported by the completer for every SLVERR that it generates itself.
+SLVERR passed on from local memory is not reported, and neither is an atomic whose exclusive
+write failed past ``ATOMIC_RETRY_LIMIT``. The data is the request header, with its reserved
+and response fields zero. Errors of requests left from an earlier link session are neither
+reported nor answered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Cause
+     - Meaning
+   * - 1
+     - a request that parses but is not legal (opcode, atomic, range or flag error)
+   * - 2
+     - a write or atomic whose data was cut off by a link down
+
+CREDIT_OVERFLOW (class 9) is reported by the unpacker (see *Credit overflow* in the interface
+specification). The data is the excess transaction header, and the slot is its flit slot
+(1 to 7 in beat 0, 8 to 14 in beat 1).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Cause
+     - Credit pool that overflowed
+   * - 1
+     - request headers
+   * - 2
+     - request data granules
+   * - 3
+     - response headers
+   * - 4
+     - response data granules
+
+AXI_PROTOCOL (class 10) is reported by the subordinate with the causes of *AXI protocol
+violations* in the interface specification. Causes 1 to 5 are reported when the request is
+answered, cause 6 when the W beat is accepted. A cause 6 report in the same cycle as one of
+causes 1 to 5 is only counted by the interrupt event.
+
+The AXI request record of classes 7 and 10 is laid out as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Bits
+     - Field
+   * - 47:0
+     - address of the request, or of the 256-byte piece for cause 6
+   * - 55:48
+     - AXI ID
+   * - 63:56
+     - AXLEN
+   * - 66:64
+     - AXSIZE
+   * - 69:68
+     - AXBURST
+   * - 70
+     - set for a write or atomic, clear for a read
+   * - 71
+     - set for an atomic
+   * - 77:72
+     - AWATOP
+   * - 88:80
+     - cause 6 only: W beats of the piece still expected, the offending beat included
+   * - 96
+     - cause 6 only: WLAST as received
