@@ -553,7 +553,8 @@ reported nor answered.
    * - 1
      - a request that parses but is not legal (opcode, atomic, range or flag error)
    * - 2
-     - a write or atomic whose data was cut off by a link down
+     - a write or atomic whose data was cut off before its last slot, because a new header
+       arrived while its data was still open
 
 CREDIT_OVERFLOW (class 9) is reported by the unpacker (see *Credit overflow* in the interface
 specification). The data is the excess transaction header, and the slot is its flit slot
