@@ -530,7 +530,7 @@ module tb_ore;
           mask[47:0] = '0;
           mask[88:80] = '0;
           fields = request_record(1'b1, request, 0, err_protocol.data[96]);
-          if ((err_protocol.data & mask) !== fields || err_protocol.data[88:80] == '0 ||
+          if ((err_protocol.data & mask) !== (fields & mask) || err_protocol.data[88:80] == '0 ||
               err_protocol.data[47:BLOCK_OFS_W] < request.addr[47:BLOCK_OFS_W]) begin
             $error("wlast report %h, expected fields %h", err_protocol.data, fields);
             errors++;
@@ -1672,7 +1672,7 @@ module tb_ore;
       default: run_traffic(n_bursts);
     endcase
 
-    $display("reports: decerr %0d, protocol %0d burst %0d wrap length %0d wrap alignment %0d page %0d atomic %0d wlast",
+    $display("reports: decerr %0d, protocol burst %0d, wrap length %0d, wrap alignment %0d, page %0d, atomic %0d, wlast %0d",
              decerr_reports, proto_reports[1], proto_reports[2], proto_reports[3],
              proto_reports[4], proto_reports[5], proto_reports[6]);
     if (resets_done == 0 && (exp_decerr[0].size() + exp_decerr[1].size() + exp_proto[0].size() +

@@ -222,7 +222,8 @@ module tb_rob;
     if (err_timeout.cause !== 4'd1 || err_timeout.slot !== '0) fail("timeout report cause");
     if (data[SLOT_W-1:42] !== '0 || data[15:9] !== '0 || data[23:19] !== '0 || data[31:30] !== '0)
       fail("timeout report reserved bits set");
-    if (piece == null || !piece.withheld) begin
+    // only a withheld response, or one sent to race the timeout, lets a tag time out
+    if (piece == null || !(piece.withheld || piece.outcome == OUT_RACED)) begin
       fail($sformatf("timeout report for tag %0d that was not withheld", data[8:0]));
     end else if (data[18:16] !== GEN_W'(piece.gen) || data[29:24] !== NODE_W'(piece.dst) ||
                  data[39:32] !== ID_W'(piece.id) || data[40] !== piece.on_r ||
