@@ -530,8 +530,8 @@ one is answered locally, exactly as a window miss is answered, but with SLVERR, 
 is sent on the link. A read returns ``arlen + 1`` beats with SLVERR and zero data. A write
 still takes the ``awlen + 1`` W beats that its AWLEN gives and returns one B with SLVERR
 after the last of them. A request that also hits no window is answered with DECERR. The
-request is neither counted against its destination's limits nor given a tag, and AXI ordering
-of its ID is kept. Each violation is reported with the cause below.
+request is not counted against its destination's limits, and its answer keeps its place in
+the AXI order of its ID. Each violation is reported with the cause below.
 
 .. list-table::
    :header-rows: 1
