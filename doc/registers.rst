@@ -448,8 +448,9 @@ sends.
      - as cause 1, with bytes 3:2 zero
 
 REPLAY_LIMIT (class 3) and LINK_DOWN (class 4) are reported by the link layer. A link taken
-down by the replay limit is reported in both. The data of both is a record of the link state
-in the cycle the link left the up state.
+down by the replay limit is reported in both. A peer reset is logged in LINK_DOWN with cause
+4, although it sets ``IRQ_STATUS.PEER_RESET`` rather than ``LINK_DOWN``. The data of both is a
+record of the link state in the cycle the link left the up state.
 
 .. list-table::
    :header-rows: 1
