@@ -540,10 +540,10 @@ by the interrupt event.
      - request header, with its reserved and response fields zero
 
 SLVERR (class 8) is reported by the completer for every SLVERR that it generates itself.
-SLVERR passed on from local memory is not reported, and neither is an atomic whose exclusive
-write failed past ``ATOMIC_RETRY_LIMIT``. The data is the request header, with its reserved
-and response fields zero. Errors of requests left from an earlier link session are neither
-reported nor answered.
+SLVERR or DECERR passed on from local memory is not reported. The data is the request header,
+with its reserved and response fields zero. Errors of requests left from an earlier link
+session are neither reported nor answered. A cause 3 report in the same cycle as a cause 1
+or 2 report is only counted by the interrupt event.
 
 .. list-table::
    :header-rows: 1
@@ -556,6 +556,8 @@ reported nor answered.
    * - 2
      - a write or atomic whose data was cut off before its last slot, because a new header
        arrived while its data was still open
+   * - 3
+     - an atomic whose exclusive write failed more often than ``ATOMIC_RETRY_LIMIT`` allows
 
 CREDIT_OVERFLOW (class 9) is reported by the unpacker (see *Credit overflow* in the interface
 specification). The data is the excess transaction header, and the slot is its flit slot

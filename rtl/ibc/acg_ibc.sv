@@ -148,6 +148,13 @@ module acg_ibc
   logic                                          atomic_done_valid;
   logic        [          IRT_W-1:0]             atomic_done_irt;
   logic        [     AXI_RESP_W-1:0]             atomic_done_resp;
+  logic        [          IRT_W-1:0]             atomic_slot_irt_r  [ATOMIC_POOL];
+  logic        [IBC_IRT_ENTRIES-1:0]             atomic_mem_err_r;
+  logic                                          atomic_done_fail;
+  logic                                          sched_slverr;
+  err_report_t                                   sched_err_slverr;
+  logic                                          rsp_atomic_fail;
+  err_report_t                                   rsp_err_atomic;
   logic        [         SLOT_W-1:0]             atomic_done_data;
   logic                                          atomic_done_ready;
 
@@ -270,9 +277,9 @@ module acg_ibc
       .o_err_valid      (err_valid),
       .o_err_resp       (err_resp),
       .o_decerr         (o_decerr),
-      .o_slverr         (o_slverr),
+      .o_slverr         (sched_slverr),
       .o_err_decerr     (o_err_decerr),
-      .o_err_slverr     (o_err_slverr),
+      .o_err_slverr     (sched_err_slverr),
       .o_admit_stall    (o_admit_stall)
   );
 
@@ -440,6 +447,7 @@ module acg_ibc
       .i_atomic_done_valid(atomic_done_valid),
       .i_atomic_done_irt  (atomic_done_irt),
       .i_atomic_done_resp (atomic_done_resp),
+      .i_atomic_done_fail (atomic_done_fail),
       .i_atomic_done_data (atomic_done_data),
       .o_atomic_done_ready(atomic_done_ready),
       .o_done_valid       (done_valid),
@@ -450,8 +458,34 @@ module acg_ibc
       .o_rsp_valid        (o_rsp_valid),
       .i_rsp_ready        (i_rsp_ready),
       .o_rsp_txn          (o_rsp_txn),
-      .o_irt_used         (irt_used)
+      .o_irt_used         (irt_used),
+      .o_atomic_fail      (rsp_atomic_fail),
+      .o_err_atomic       (rsp_err_atomic)
   );
+
+  // An atomic answered SLVERR by local memory is not the completer's own error, so the errors
+  // of each atomic's read and write are kept by its issued-request entry.
+  always_ff @(posedge i_clk) begin
+    if (sched_atomic_valid) atomic_slot_irt_r[atomic_free_slot] <= sched_atomic_req.irt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      atomic_mem_err_r <= '0;
+    end else begin
+      if (sched_atomic_valid) atomic_mem_err_r[sched_atomic_req.irt] <= 1'b0;
+      if (atomic_r_valid && i_m_rresp[1])
+        atomic_mem_err_r[atomic_slot_irt_r[atomic_r_slot]] <= 1'b1;
+      if (atomic_b_valid && atomic_b_resp[1])
+        atomic_mem_err_r[atomic_slot_irt_r[atomic_b_slot]] <= 1'b1;
+    end
+  end
+
+  assign atomic_done_fail = (atomic_done_resp == RESP_SLVERR) && !atomic_mem_err_r[atomic_done_irt];
+
+  // the scheduler's report wins a cycle shared with an atomic past its retry limit
+  assign o_slverr = sched_slverr || rsp_atomic_fail;
+  assign o_err_slverr = sched_err_slverr.valid ? sched_err_slverr : rsp_err_atomic;
 
   // old writes still own buffer space or a local-memory transaction
   assign o_store_busy = (hdr_used != '0) || (gran_used != '0) || (irt_used != '0) || atomic_busy;

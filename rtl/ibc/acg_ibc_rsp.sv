@@ -2,51 +2,54 @@ module acg_ibc_rsp
   import acg_pkg::*;
   import acg_ibc_pkg::*;
 (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic     [     NODE_W-1:0] i_node_id,
-    input  logic     [    EPOCH_W-1:0] i_epoch,
-    input  logic                       i_link_reset,
-    output logic                       o_irt_valid,
-    output logic     [      IRT_W-1:0] o_irt_idx,
-    input  logic                       i_irt_alloc,
-    input  ctx_t                       i_irt_ctx,
-    input  logic                       i_read_issue,
-    input  logic                       i_read_len,
-    input  logic                       i_write_issue,
-    input  logic     [      SRC_W-1:0] i_write_src,
-    input  logic                       i_err_valid,
-    input  logic     [ AXI_RESP_W-1:0] i_err_resp,
-    output logic                       o_err_ready,
-    input  logic                       i_m_rvalid,
-    output logic                       o_m_rready,
-    input  logic     [     M_ID_W-1:0] i_m_rid,
-    input  logic     [ AXI_DATA_W-1:0] i_m_rdata,
-    input  logic     [ AXI_RESP_W-1:0] i_m_rresp,
-    input  logic                       i_m_rlast,
-    input  logic                       i_m_bvalid,
-    output logic                       o_m_bready,
-    input  logic     [     M_ID_W-1:0] i_m_bid,
-    input  logic     [ AXI_RESP_W-1:0] i_m_bresp,
-    output logic                       o_atomic_r_valid,
-    output logic     [ SLOT_IDX_W-1:0] o_atomic_r_slot,
-    output logic                       o_atomic_b_valid,
-    output logic     [ SLOT_IDX_W-1:0] o_atomic_b_slot,
-    output logic     [ AXI_RESP_W-1:0] o_atomic_b_resp,
-    input  logic                       i_atomic_done_valid,
-    input  logic     [      IRT_W-1:0] i_atomic_done_irt,
-    input  logic     [ AXI_RESP_W-1:0] i_atomic_done_resp,
-    input  logic     [     SLOT_W-1:0] i_atomic_done_data,
-    output logic                       o_atomic_done_ready,
-    output logic                       o_done_valid,
-    output logic     [      SRC_W-1:0] o_done_src,
-    output hz_kind_e                   o_done_hz,
-    output logic     [BLOCK_TAG_W-1:0] o_done_tag,
-    output logic     [      IRT_W-1:0] o_done_idx,
-    output logic                       o_rsp_valid,
-    input  logic                       i_rsp_ready,
-    output txn_t                       o_rsp_txn,
-    output logic     [        IRT_W:0] o_irt_used
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic        [     NODE_W-1:0] i_node_id,
+    input  logic        [    EPOCH_W-1:0] i_epoch,
+    input  logic                          i_link_reset,
+    output logic                          o_irt_valid,
+    output logic        [      IRT_W-1:0] o_irt_idx,
+    input  logic                          i_irt_alloc,
+    input  ctx_t                          i_irt_ctx,
+    input  logic                          i_read_issue,
+    input  logic                          i_read_len,
+    input  logic                          i_write_issue,
+    input  logic        [      SRC_W-1:0] i_write_src,
+    input  logic                          i_err_valid,
+    input  logic        [ AXI_RESP_W-1:0] i_err_resp,
+    output logic                          o_err_ready,
+    input  logic                          i_m_rvalid,
+    output logic                          o_m_rready,
+    input  logic        [     M_ID_W-1:0] i_m_rid,
+    input  logic        [ AXI_DATA_W-1:0] i_m_rdata,
+    input  logic        [ AXI_RESP_W-1:0] i_m_rresp,
+    input  logic                          i_m_rlast,
+    input  logic                          i_m_bvalid,
+    output logic                          o_m_bready,
+    input  logic        [     M_ID_W-1:0] i_m_bid,
+    input  logic        [ AXI_RESP_W-1:0] i_m_bresp,
+    output logic                          o_atomic_r_valid,
+    output logic        [ SLOT_IDX_W-1:0] o_atomic_r_slot,
+    output logic                          o_atomic_b_valid,
+    output logic        [ SLOT_IDX_W-1:0] o_atomic_b_slot,
+    output logic        [ AXI_RESP_W-1:0] o_atomic_b_resp,
+    input  logic                          i_atomic_done_valid,
+    input  logic        [      IRT_W-1:0] i_atomic_done_irt,
+    input  logic        [ AXI_RESP_W-1:0] i_atomic_done_resp,
+    input  logic                          i_atomic_done_fail,
+    input  logic        [     SLOT_W-1:0] i_atomic_done_data,
+    output logic                          o_atomic_done_ready,
+    output logic                          o_done_valid,
+    output logic        [      SRC_W-1:0] o_done_src,
+    output hz_kind_e                      o_done_hz,
+    output logic        [BLOCK_TAG_W-1:0] o_done_tag,
+    output logic        [      IRT_W-1:0] o_done_idx,
+    output logic                          o_rsp_valid,
+    input  logic                          i_rsp_ready,
+    output txn_t                          o_rsp_txn,
+    output logic        [        IRT_W:0] o_irt_used,
+    output logic                          o_atomic_fail,
+    output err_report_t                   o_err_atomic
 );
 
   localparam int unsigned B_DEPTH = 4;
@@ -61,24 +64,27 @@ module acg_ibc_rsp
   } done_kind_e;
 
   // completion select
-  logic       [           3:0] c0_req;
-  logic       [           3:0] c0_grant;
-  logic       [           1:0] c0_kind;
-  logic                        c0_any;
-  logic                        c1_valid_r;
-  done_kind_e                  c1_kind_r;
-  logic       [     IRT_W-1:0] c1_idx_r;
-  logic       [AXI_RESP_W-1:0] c1_resp_r;
-  logic       [    SLOT_W-1:0] c1_chunk_r;
-  logic                        c1_keep;
-  logic                        out_free;
+  logic        [           3:0] c0_req;
+  logic        [           3:0] c0_grant;
+  logic        [           1:0] c0_kind;
+  logic                         c0_any;
+  logic                         c1_valid_r;
+  done_kind_e                   c1_kind_r;
+  logic        [     IRT_W-1:0] c1_idx_r;
+  logic        [AXI_RESP_W-1:0] c1_resp_r;
+  logic        [    SLOT_W-1:0] c1_chunk_r;
+  logic                         c1_fail_r;
+  txn_hdr_t                     req_hdr;
+  err_report_t                  atomic_report_r;
+  logic                         c1_keep;
+  logic                         out_free;
 
   // issued-request table
-  logic                        c0_go;
-  logic       [     IRT_W-1:0] c0_idx;
-  ctx_t                        ctx;
-  logic                        c1_finish;
-  logic                        c1_release;
+  logic                         c0_go;
+  logic        [     IRT_W-1:0] c0_idx;
+  ctx_t                         ctx;
+  logic                         c1_finish;
+  logic                         c1_release;
 
   acg_ibc_freelist #(
       .DEPTH(IBC_IRT_ENTRIES)
@@ -308,6 +314,41 @@ module acg_ibc_rsp
 
   assign out_load = c1_finish && c1_keep;
 
+  // an atomic past its retry limit is reported with its request header
+  always_comb begin
+    req_hdr             = '0;
+    req_hdr.vc          = VC_REQ;
+    req_hdr.opcode      = ctx.opcode;
+    req_hdr.src         = ctx.src;
+    req_hdr.dst         = i_node_id;
+    req_hdr.tag         = ctx.tag;
+    req_hdr.gen         = ctx.gen;
+    req_hdr.addr        = ctx.addr;
+    req_hdr.len_m1      = ctx.len_m1;
+    req_hdr.first_chunk = ctx.first_chunk;
+    req_hdr.last_chunk  = ctx.last_chunk;
+    req_hdr.has_data    = 1'b1;
+    req_hdr.size        = ctx.size;
+    req_hdr.atop        = ctx.atop;
+  end
+
+  assign o_atomic_fail = out_load && c1_fail_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) atomic_report_r.valid <= 1'b0;
+    else atomic_report_r.valid <= o_atomic_fail;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_atomic_fail) begin
+      atomic_report_r.cause <= 4'd3;
+      atomic_report_r.slot  <= '0;
+      atomic_report_r.data  <= req_hdr;
+    end
+  end
+
+  assign o_err_atomic = atomic_report_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) out_valid_r <= 1'b0;
     else if (i_link_reset) out_valid_r <= 1'b0;
@@ -333,9 +374,11 @@ module acg_ibc_rsp
       c1_kind_r  <= C_READ;
       c1_idx_r   <= '0;
       c1_resp_r  <= '0;
+      c1_fail_r  <= 1'b0;
     end else begin
       if (c0_go) begin
         c1_valid_r <= 1'b1;
+        c1_fail_r  <= c0_grant[C_ATOMIC] && i_atomic_done_fail;
         c1_kind_r  <= done_kind_e'(c0_kind);
         c1_idx_r   <= c0_idx;
         case (done_kind_e'(c0_kind))

@@ -619,6 +619,8 @@ module tb_ibc;
           orig[8*(offset+i)+:8] = ref_byte(block + offset + i);
         end else begin
           exp.hdr.resp = RESP_SLVERR;
+          want_slverr++;
+          report_kind = 4;
         end
       end else if (!shared_mode) begin
         ref_atomic(txn.hdr.addr, txn.hdr.size, txn.hdr.atop, operand, orig);
@@ -695,7 +697,8 @@ module tb_ibc;
     if (report_kind != 0) begin
       report_t report;
       report.cls      = (report_kind == 1) ? 0 : 1;
-      report.cause    = (report_kind == 1) ? 4'd2 : (report_kind == 2) ? 4'd1 : 4'd2;
+      report.cause    = (report_kind == 1) ? 4'd2 : (report_kind == 2) ? 4'd1 :
+          (report_kind == 3) ? 4'd2 : 4'd3;
       report.hdr      = txn.hdr;
       report.hdr.rsvd = '0;
       report.hdr.resp = '0;
