@@ -934,9 +934,17 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 );
 
 bind acg_ibc_rsp acg_tb_power_probe_site #(
+    .LABEL("atomic_report_r[135:0]"),
+    .BITS ($bits(atomic_report_r) == 137 ? 136 : 0)
+) u_power_probe_111 (
+    .i_clk   (i_clk),
+    .i_enable((((o_atomic_fail))) != 0)
+);
+
+bind acg_ibc_rsp acg_tb_power_probe_site #(
     .LABEL("c1_chunk_r"),
     .BITS ($bits(c1_chunk_r) == 128 ? 128 : 0)
-) u_power_probe_111 (
+) u_power_probe_112 (
     .i_clk   (i_clk),
     .i_enable(((((c0_go & ((c0_grant >> 2'h2) & {1{1'b1}}))))) != 0)
 );
@@ -944,7 +952,7 @@ bind acg_ibc_rsp acg_tb_power_probe_site #(
 bind acg_ibc_rsp acg_tb_power_probe_site #(
     .LABEL("out_data_r"),
     .BITS ($bits(out_data_r) == 2048 ? 2048 : 0)
-) u_power_probe_112 (
+) u_power_probe_113 (
     .i_clk   (i_clk),
     .i_enable(((((out_load & ((rsp_hdr >> 32'h5d) & {1{1'b1}}))))) != 0)
 );
@@ -952,7 +960,7 @@ bind acg_ibc_rsp acg_tb_power_probe_site #(
 bind acg_ibc_rsp acg_tb_power_probe_site #(
     .LABEL("out_hdr_r"),
     .BITS ($bits(out_hdr_r) == 128 ? 128 : 0)
-) u_power_probe_113 (
+) u_power_probe_114 (
     .i_clk   (i_clk),
     .i_enable((((out_load))) != 0)
 );
@@ -960,7 +968,7 @@ bind acg_ibc_rsp acg_tb_power_probe_site #(
 bind acg_ibc_sched acg_tb_power_probe_site #(
     .LABEL("decerr_report_r[135:0]"),
     .BITS ($bits(decerr_report_r) == 137 ? 136 : 0)
-) u_power_probe_114 (
+) u_power_probe_115 (
     .i_clk   (i_clk),
     .i_enable((((o_decerr))) != 0)
 );
@@ -968,7 +976,7 @@ bind acg_ibc_sched acg_tb_power_probe_site #(
 bind acg_ibc_sched acg_tb_power_probe_site #(
     .LABEL("slverr_report_r[135:0]"),
     .BITS ($bits(slverr_report_r) == 137 ? 136 : 0)
-) u_power_probe_115 (
+) u_power_probe_116 (
     .i_clk   (i_clk),
     .i_enable((((o_slverr))) != 0)
 );
@@ -976,7 +984,7 @@ bind acg_ibc_sched acg_tb_power_probe_site #(
 bind acg_ibc_alu acg_tb_power_probe_site #(
     .LABEL("s1_opnd_r"),
     .BITS ($bits(s1_opnd_r) == 256 ? 256 : 0)
-) u_power_probe_116 (
+) u_power_probe_117 (
     .i_clk   (i_clk),
     .i_enable((((i_valid))) != 0)
 );
@@ -984,7 +992,7 @@ bind acg_ibc_alu acg_tb_power_probe_site #(
 bind acg_ibc_alu acg_tb_power_probe_site #(
     .LABEL("s1_orig_r"),
     .BITS ($bits(s1_orig_r) == 256 ? 256 : 0)
-) u_power_probe_117 (
+) u_power_probe_118 (
     .i_clk   (i_clk),
     .i_enable((((i_valid))) != 0)
 );
@@ -992,7 +1000,7 @@ bind acg_ibc_alu acg_tb_power_probe_site #(
 bind acg_ibc_alu acg_tb_power_probe_site #(
     .LABEL("s2_result_r"),
     .BITS ($bits(s2_result_r) == 256 ? 256 : 0)
-) u_power_probe_118 (
+) u_power_probe_119 (
     .i_clk   (i_clk),
     .i_enable((((s1_valid_r))) != 0)
 );
@@ -1000,7 +1008,7 @@ bind acg_ibc_alu acg_tb_power_probe_site #(
 bind acg_ibc_rbuf acg_tb_power_probe_site #(
     .LABEL("in_data_r"),
     .BITS ($bits(in_data_r) == 1024 ? 1024 : 0)
-) u_power_probe_119 (
+) u_power_probe_120 (
     .i_clk   (i_clk),
     .i_enable((((i_r_valid))) != 0)
 );
@@ -1008,7 +1016,7 @@ bind acg_ibc_rbuf acg_tb_power_probe_site #(
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .LABEL("store_r[1167:0]"),
     .BITS ($bits(store_r) == 3504 ? 1168 : 0)
-) u_power_probe_120 (
+) u_power_probe_121 (
     .i_clk(i_clk),
     .i_enable(((((i_push_first)) && (((((32'h490 * wr_ptr_r) >> 32'h0) & {12{1'b1}})) == 0)) || (((i_push_second) && (i_push_first)) && (((((32'h490 * wr_next) >> 32'h0) & {12{1'b1}})) == 0)) || (((i_push_second) && (!(i_push_first))) && (((((32'h490 * wr_ptr_r) >> 32'h0) & {12{1'b1}})) == 0))) != 0)
 );
@@ -1016,7 +1024,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .LABEL("store_r[2335:1168]"),
     .BITS ($bits(store_r) == 3504 ? 1168 : 0)
-) u_power_probe_121 (
+) u_power_probe_122 (
     .i_clk(i_clk),
     .i_enable(((((i_push_first)) && (((((32'h490 * wr_ptr_r) >> 32'h0) & {12{1'b1}})) == 1168)) || (((i_push_second) && (i_push_first)) && (((((32'h490 * wr_next) >> 32'h0) & {12{1'b1}})) == 1168)) || (((i_push_second) && (!(i_push_first))) && (((((32'h490 * wr_ptr_r) >> 32'h0) & {12{1'b1}})) == 1168))) != 0)
 );
@@ -1024,7 +1032,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .LABEL("store_r[3503:2336]"),
     .BITS ($bits(store_r) == 3504 ? 1168 : 0)
-) u_power_probe_122 (
+) u_power_probe_123 (
     .i_clk(i_clk),
     .i_enable(((((i_push_first)) && (((((32'h490 * wr_ptr_r) >> 32'h0) & {12{1'b1}})) == 2336)) || (((i_push_second) && (i_push_first)) && (((((32'h490 * wr_next) >> 32'h0) & {12{1'b1}})) == 2336)) || (((i_push_second) && (!(i_push_first))) && (((((32'h490 * wr_ptr_r) >> 32'h0) & {12{1'b1}})) == 2336))) != 0)
 );
@@ -1032,7 +1040,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .LABEL("store_r[1023:0]"),
     .BITS ($bits(store_r) == 4096 ? 1024 : 0)
-) u_power_probe_123 (
+) u_power_probe_124 (
     .i_clk(i_clk),
     .i_enable(((((i_push_first)) && (((((wr_ptr_r << 32'ha) >> 32'h0) & {12{1'b1}})) == 0)) || (((i_push_second) && (i_push_first)) && (((((wr_next << 32'ha) >> 32'h0) & {12{1'b1}})) == 0)) || (((i_push_second) && (!(i_push_first))) && (((((wr_ptr_r << 32'ha) >> 32'h0) & {12{1'b1}})) == 0))) != 0)
 );
@@ -1040,7 +1048,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .LABEL("store_r[2047:1024]"),
     .BITS ($bits(store_r) == 4096 ? 1024 : 0)
-) u_power_probe_124 (
+) u_power_probe_125 (
     .i_clk(i_clk),
     .i_enable(((((i_push_first)) && (((((wr_ptr_r << 32'ha) >> 32'h0) & {12{1'b1}})) == 1024)) || (((i_push_second) && (i_push_first)) && (((((wr_next << 32'ha) >> 32'h0) & {12{1'b1}})) == 1024)) || (((i_push_second) && (!(i_push_first))) && (((((wr_ptr_r << 32'ha) >> 32'h0) & {12{1'b1}})) == 1024))) != 0)
 );
@@ -1048,7 +1056,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .LABEL("store_r[3071:2048]"),
     .BITS ($bits(store_r) == 4096 ? 1024 : 0)
-) u_power_probe_125 (
+) u_power_probe_126 (
     .i_clk(i_clk),
     .i_enable(((((i_push_first)) && (((((wr_ptr_r << 32'ha) >> 32'h0) & {12{1'b1}})) == 2048)) || (((i_push_second) && (i_push_first)) && (((((wr_next << 32'ha) >> 32'h0) & {12{1'b1}})) == 2048)) || (((i_push_second) && (!(i_push_first))) && (((((wr_ptr_r << 32'ha) >> 32'h0) & {12{1'b1}})) == 2048))) != 0)
 );
@@ -1056,7 +1064,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .LABEL("store_r[4095:3072]"),
     .BITS ($bits(store_r) == 4096 ? 1024 : 0)
-) u_power_probe_126 (
+) u_power_probe_127 (
     .i_clk(i_clk),
     .i_enable(((((i_push_first)) && (((((wr_ptr_r << 32'ha) >> 32'h0) & {12{1'b1}})) == 3072)) || (((i_push_second) && (i_push_first)) && (((((wr_next << 32'ha) >> 32'h0) & {12{1'b1}})) == 3072)) || (((i_push_second) && (!(i_push_first))) && (((((wr_ptr_r << 32'ha) >> 32'h0) & {12{1'b1}})) == 3072))) != 0)
 );
@@ -1064,7 +1072,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .LABEL("store_r[128:0]"),
     .BITS ($bits(store_r) == 516 ? 129 : 0)
-) u_power_probe_127 (
+) u_power_probe_128 (
     .i_clk(i_clk),
     .i_enable(((((i_push_first)) && (((((32'h81 * wr_ptr_r) >> 32'h0) & {10{1'b1}})) == 0)) || (((i_push_second) && (i_push_first)) && (((((32'h81 * wr_next) >> 32'h0) & {10{1'b1}})) == 0)) || (((i_push_second) && (!(i_push_first))) && (((((32'h81 * wr_ptr_r) >> 32'h0) & {10{1'b1}})) == 0))) != 0)
 );
@@ -1072,7 +1080,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .LABEL("store_r[257:129]"),
     .BITS ($bits(store_r) == 516 ? 129 : 0)
-) u_power_probe_128 (
+) u_power_probe_129 (
     .i_clk(i_clk),
     .i_enable(((((i_push_first)) && (((((32'h81 * wr_ptr_r) >> 32'h0) & {10{1'b1}})) == 129)) || (((i_push_second) && (i_push_first)) && (((((32'h81 * wr_next) >> 32'h0) & {10{1'b1}})) == 129)) || (((i_push_second) && (!(i_push_first))) && (((((32'h81 * wr_ptr_r) >> 32'h0) & {10{1'b1}})) == 129))) != 0)
 );
@@ -1080,7 +1088,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .LABEL("store_r[386:258]"),
     .BITS ($bits(store_r) == 516 ? 129 : 0)
-) u_power_probe_129 (
+) u_power_probe_130 (
     .i_clk(i_clk),
     .i_enable(((((i_push_first)) && (((((32'h81 * wr_ptr_r) >> 32'h0) & {10{1'b1}})) == 258)) || (((i_push_second) && (i_push_first)) && (((((32'h81 * wr_next) >> 32'h0) & {10{1'b1}})) == 258)) || (((i_push_second) && (!(i_push_first))) && (((((32'h81 * wr_ptr_r) >> 32'h0) & {10{1'b1}})) == 258))) != 0)
 );
@@ -1088,7 +1096,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .LABEL("store_r[515:387]"),
     .BITS ($bits(store_r) == 516 ? 129 : 0)
-) u_power_probe_130 (
+) u_power_probe_131 (
     .i_clk(i_clk),
     .i_enable(((((i_push_first)) && (((((32'h81 * wr_ptr_r) >> 32'h0) & {10{1'b1}})) == 387)) || (((i_push_second) && (i_push_first)) && (((((32'h81 * wr_next) >> 32'h0) & {10{1'b1}})) == 387)) || (((i_push_second) && (!(i_push_first))) && (((((32'h81 * wr_ptr_r) >> 32'h0) & {10{1'b1}})) == 387))) != 0)
 );
@@ -1096,7 +1104,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
 bind acg_fifo acg_tb_power_probe_site #(
     .LABEL("store_r[909:0]"),
     .BITS ($bits(store_r) == 1820 ? 910 : 0)
-) u_power_probe_131 (
+) u_power_probe_132 (
     .i_clk   (i_clk),
     .i_enable(((((push)) && (((((32'h38e * wr_ptr_r) >> 32'h0) & {11{1'b1}})) == 0))) != 0)
 );
@@ -1104,7 +1112,7 @@ bind acg_fifo acg_tb_power_probe_site #(
 bind acg_fifo acg_tb_power_probe_site #(
     .LABEL("store_r[1819:910]"),
     .BITS ($bits(store_r) == 1820 ? 910 : 0)
-) u_power_probe_132 (
+) u_power_probe_133 (
     .i_clk   (i_clk),
     .i_enable(((((push)) && (((((32'h38e * wr_ptr_r) >> 32'h0) & {11{1'b1}})) == 910))) != 0)
 );
