@@ -147,6 +147,7 @@ module tb_dll;
   int                        gap_naks         [SIDES];
   int                        timer_naks       [SIDES];
   int                        replay_reports   [SIDES];
+  int                        nak_rx_events    [SIDES];
   int                        down_reports     [SIDES]          [5];
 
   // per-side signals
@@ -655,6 +656,7 @@ module tb_dll;
       gap_naks[s]               = 0;
       timer_naks[s]             = 0;
       replay_reports[s]         = 0;
+      nak_rx_events[s]          = 0;
       nak_model[s]              = '0;
       down_replay_prev[s]       = 1'b0;
       down_proto_prev[s]        = 1'b0;
@@ -1470,6 +1472,16 @@ module tb_dll;
         fail($sformatf("side %0d %0d damaged flits never reported", s, crc_expect[s].size()));
       if (crc_reports[s] != crc_seen[s]) fail($sformatf("side %0d crc report count", s));
     end
+    // every nak count change seen comes from at least one increment the peer reported
+    for (int s = 0; s < SIDES; s++) begin
+      $display("side %0d: %0d nak count changes received", s, nak_rx_events[s]);
+      if (nak_rx_events[s] > gap_naks[1-s] + timer_naks[1-s])
+        fail($sformatf("side %0d saw %0d nak changes for %0d naks sent", s, nak_rx_events[s],
+                       gap_naks[1-s] + timer_naks[1-s]));
+      if (expect_down == 0 && reset_at == 0 && gap_naks[1-s] + timer_naks[1-s] != 0 &&
+          nak_rx_events[s] == 0)
+        fail($sformatf("side %0d saw no nak change", s));
+    end
     if (crc_exact != 0 && crc_reports[0] + crc_reports[1] == 0) fail("no crc report");
     if (drop_ppm != 0 && gap_naks[0] + gap_naks[1] == 0) fail("no nak report for a gap");
     if (nak_test != 0 && timer_naks[0] + timer_naks[1] == 0) fail("no nak report for the timer");
@@ -1501,6 +1513,8 @@ module tb_dll;
       crc_expect[s].delete();
       return;
     end
+
+    if (events[s].nak_rx) nak_rx_events[s]++;
 
     // crc
     if (err_crc[s].valid !== events[s].crc_error)
