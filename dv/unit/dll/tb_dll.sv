@@ -89,7 +89,7 @@ module tb_dll;
   longint                    second_reset_at;
   int                        stale_resets;
   logic        [EPOCH_W-1:0] old_epochs       [    $];
-  longint                    nak_moves        [SIDES]          [$];
+  longint                    nak_moves        [SIDES] [$];
   int                        proto_error_at;
   int                        proto_side;
   int                        busy_after_error;
@@ -117,11 +117,11 @@ module tb_dll;
   logic        [EPOCH_W-1:0] last_rx_epoch    [SIDES];
   logic        [EPOCH_W-1:0] stale_epoch      [SIDES];
   int                        session_flits    [SIDES];
-  logic        [  SEQ_W-1:0] ack_hist         [SIDES]          [$];
+  logic        [  SEQ_W-1:0] ack_hist         [SIDES] [$];
   logic                      inject_beat      [SIDES];
   longint                    inject_cycle     [SIDES];
   err_report_t               rx_error_in      [SIDES];
-  longint                    ctrl_cycles      [SIDES]          [$];
+  longint                    ctrl_cycles      [SIDES] [$];
   err_report_t               error_out        [SIDES];
   logic                      credit_over_in   [SIDES];
   int                        proto_credit;
@@ -131,95 +131,95 @@ module tb_dll;
     logic [ERR_CAUSE_W-1:0] cause;
     logic [SLOT_W-1:0]      data;
   } report_t;
-  err_report_t               err_crc          [SIDES];
-  err_report_t               err_nak          [SIDES];
-  err_report_t               err_replay       [SIDES];
-  err_report_t               err_down         [SIDES];
-  report_t                   crc_expect       [SIDES]          [$];
-  logic        [ BEAT_W-1:0] rx_beat0_seen    [SIDES];
-  logic                      rx_fec0_seen     [SIDES];
-  logic        [  NAK_W-1:0] nak_model        [SIDES];
-  logic                      down_replay_prev [SIDES];
-  logic                      down_proto_prev  [SIDES];
-  logic                      down_credit_prev [SIDES];
-  logic        [EPOCH_W-1:0] epoch_prev       [SIDES];
-  int                        crc_reports      [SIDES];
-  int                        gap_naks         [SIDES];
-  int                        timer_naks       [SIDES];
-  int                        replay_reports   [SIDES];
-  int                        nak_rx_events    [SIDES];
-  int                        down_reports     [SIDES]          [5];
+  err_report_t               err_crc         [SIDES];
+  err_report_t               err_nak         [SIDES];
+  err_report_t               err_replay      [SIDES];
+  err_report_t               err_down        [SIDES];
+  report_t                   crc_expect      [SIDES]          [$];
+  logic        [ BEAT_W-1:0] rx_beat0_seen   [SIDES];
+  logic                      rx_fec0_seen    [SIDES];
+  logic        [  NAK_W-1:0] nak_model       [SIDES];
+  logic                      down_replay_prev[SIDES];
+  logic                      down_proto_prev [SIDES];
+  logic                      down_credit_prev[SIDES];
+  logic        [EPOCH_W-1:0] epoch_prev      [SIDES];
+  int                        crc_reports     [SIDES];
+  int                        gap_naks        [SIDES];
+  int                        timer_naks      [SIDES];
+  int                        replay_reports  [SIDES];
+  int                        nak_rx_events   [SIDES];
+  int                        down_reports    [SIDES]          [5];
 
   // per-side signals
-  logic                      rst_n            [SIDES];
-  logic                      pay_valid        [SIDES];
-  logic                      pay_ready        [SIDES];
-  pay_beat_t                 pay              [SIDES];
-  logic                      tx_valid         [SIDES];
-  logic                      tx_ready         [SIDES];
-  logic        [ BEAT_W-1:0] tx_data          [SIDES];
-  logic                      tx_last          [SIDES];
-  logic                      rx_valid         [SIDES];
-  logic        [ BEAT_W-1:0] rx_data          [SIDES];
-  logic                      rx_last          [SIDES];
-  logic                      rx_fec           [SIDES];
-  logic                      out_valid        [SIDES];
-  pay_beat_t                 out_beat         [SIDES];
-  credit_vec_t               credit_cum       [SIDES];
-  logic                      credit_init      [SIDES];
-  credit_vec_t               credit_grant     [SIDES];
-  logic                      credit_update    [SIDES];
-  credit_vec_t               credit_peer      [SIDES];
-  logic                      link_up          [SIDES];
-  logic                      link_reset       [SIDES];
-  logic        [EPOCH_W-1:0] epoch            [SIDES];
-  logic                      lanes_up         [SIDES];
-  logic                      pay_hold         [SIDES];
-  logic                      pay_stopped      [SIDES];
-  pm_fields_t                pm_tx            [SIDES];
-  logic                      pm_rx_valid      [SIDES];
-  pm_fields_t                pm_rx            [SIDES];
-  logic                      tx_quiet         [SIDES];
-  csr_cfg_t                  cfg              [SIDES];
-  csr_event_t                events           [SIDES];
+  logic                      rst_n           [SIDES];
+  logic                      pay_valid       [SIDES];
+  logic                      pay_ready       [SIDES];
+  pay_beat_t                 pay             [SIDES];
+  logic                      tx_valid        [SIDES];
+  logic                      tx_ready        [SIDES];
+  logic        [ BEAT_W-1:0] tx_data         [SIDES];
+  logic                      tx_last         [SIDES];
+  logic                      rx_valid        [SIDES];
+  logic        [ BEAT_W-1:0] rx_data         [SIDES];
+  logic                      rx_last         [SIDES];
+  logic                      rx_fec          [SIDES];
+  logic                      out_valid       [SIDES];
+  pay_beat_t                 out_beat        [SIDES];
+  credit_vec_t               credit_cum      [SIDES];
+  logic                      credit_init     [SIDES];
+  credit_vec_t               credit_grant    [SIDES];
+  logic                      credit_update   [SIDES];
+  credit_vec_t               credit_peer     [SIDES];
+  logic                      link_up         [SIDES];
+  logic                      link_reset      [SIDES];
+  logic        [EPOCH_W-1:0] epoch           [SIDES];
+  logic                      lanes_up        [SIDES];
+  logic                      pay_hold        [SIDES];
+  logic                      pay_stopped     [SIDES];
+  pm_fields_t                pm_tx           [SIDES];
+  logic                      pm_rx_valid     [SIDES];
+  pm_fields_t                pm_rx           [SIDES];
+  logic                      tx_quiet        [SIDES];
+  csr_cfg_t                  cfg             [SIDES];
+  csr_event_t                events          [SIDES];
 
   // models
-  sent_t                     accepted         [SIDES]          [$];
-  pay_beat_t                 tx_pending       [SIDES]          [$];
-  logic        [        7:0] tx_pending_epoch [SIDES]          [$];
-  longint                    tx_accept_cycle  [SIDES]          [$];
-  wire_t                     channel          [SIDES]          [$];
-  pay_beat_t                 history0         [logic   [20:0]];
-  pay_beat_t                 history1         [logic   [20:0]];
-  int                        fresh_next       [logic   [ 8:0]];
-  longint                    rx_flit_cycle    [SIDES]          [$];
-  logic        [ BEAT_W-1:0] tx_beat0         [SIDES];
-  logic                      tx_have0         [SIDES];
-  longint                    tx_beat0_cycle   [SIDES];
-  logic                      out_second       [SIDES];
-  logic                      drop_flit        [SIDES];
-  int                        flip_beat        [SIDES];
-  int                        flip_bit         [SIDES];
-  logic                      fec_flit         [SIDES];
-  int unsigned               serial           [SIDES];
-  credit_vec_t               last_peer        [SIDES];
-  credit_vec_t               credit_model     [SIDES];
-  credit_vec_t               credit_hist      [SIDES]          [$];
+  sent_t                     accepted        [SIDES]          [$];
+  pay_beat_t                 tx_pending      [SIDES]          [$];
+  logic        [        7:0] tx_pending_epoch[SIDES]          [$];
+  longint                    tx_accept_cycle [SIDES]          [$];
+  wire_t                     channel         [SIDES]          [$];
+  pay_beat_t                 history0        [logic   [20:0]];
+  pay_beat_t                 history1        [logic   [20:0]];
+  int                        fresh_next      [logic   [ 8:0]];
+  longint                    rx_flit_cycle   [SIDES]          [$];
+  logic        [ BEAT_W-1:0] tx_beat0        [SIDES];
+  logic                      tx_have0        [SIDES];
+  longint                    tx_beat0_cycle  [SIDES];
+  logic                      out_second      [SIDES];
+  logic                      drop_flit       [SIDES];
+  int                        flip_beat       [SIDES];
+  int                        flip_bit        [SIDES];
+  logic                      fec_flit        [SIDES];
+  int unsigned               serial          [SIDES];
+  credit_vec_t               last_peer       [SIDES];
+  credit_vec_t               credit_model    [SIDES];
+  credit_vec_t               credit_hist     [SIDES]          [$];
   logic                      sources_on;
   logic                      credits_on;
 
   // statistics
-  int                        delivered        [SIDES];
-  int                        empty_beats      [SIDES];
-  int                        fresh_flits      [SIDES];
-  int                        replay_flits     [SIDES];
-  int                        control_flits    [SIDES];
-  int                        init_flits       [SIDES];
-  int                        crc_seen         [SIDES];
-  int                        replays          [SIDES];
-  int                        resets_seen      [SIDES];
-  int                        up_count         [SIDES];
-  int                        window_accepts   [SIDES];
+  int                        delivered       [SIDES];
+  int                        empty_beats     [SIDES];
+  int                        fresh_flits     [SIDES];
+  int                        replay_flits    [SIDES];
+  int                        control_flits   [SIDES];
+  int                        init_flits      [SIDES];
+  int                        crc_seen        [SIDES];
+  int                        replays         [SIDES];
+  int                        resets_seen     [SIDES];
+  int                        up_count        [SIDES];
+  int                        window_accepts  [SIDES];
   int                        window_cycles;
   int                        max_tx_latency;
   int                        max_rx_latency;
@@ -230,46 +230,46 @@ module tb_dll;
 
   for (genvar s = 0; s < SIDES; s++) begin : g_side
     acg_dll u_dll (
-        .i_clk          (clk),
-        .i_rst_n        (rst_n[s]),
-        .i_pay_valid    (pay_valid[s]),
-        .o_pay_ready    (pay_ready[s]),
-        .i_pay          (pay[s]),
-        .o_tx_valid     (tx_valid[s]),
-        .i_tx_ready     (tx_ready[s]),
-        .o_tx_data      (tx_data[s]),
-        .o_tx_last      (tx_last[s]),
-        .i_rx_valid     (rx_valid[s]),
-        .i_rx_data      (rx_data[s]),
-        .i_rx_last      (rx_last[s]),
-        .i_rx_fec_err   (rx_fec[s]),
-        .o_rx_valid     (out_valid[s]),
-        .o_rx           (out_beat[s]),
-        .i_credit_cum   (credit_cum[s]),
-        .o_credit_init  (credit_init[s]),
-        .o_credit_grant (credit_grant[s]),
-        .o_credit_update(credit_update[s]),
-        .o_credit_cum   (credit_peer[s]),
-        .o_link_up      (link_up[s]),
-        .o_link_reset   (link_reset[s]),
-        .o_epoch        (epoch[s]),
-        .i_lanes_up     (lanes_up[s]),
-        .i_pay_hold     (pay_hold[s]),
-        .o_pay_stopped  (pay_stopped[s]),
-        .i_pm_tx        (pm_tx[s]),
-        .o_pm_rx_valid  (pm_rx_valid[s]),
-        .o_pm_rx        (pm_rx[s]),
-        .o_tx_quiet     (tx_quiet[s]),
-        .i_store_busy   (store_busy[s]),
-        .i_rx_error     (rx_error_in[s]),
-        .i_credit_overflow(credit_over_in[s]),
-        .o_error        (error_out[s]),
-        .o_err_crc      (err_crc[s]),
-        .o_err_nak      (err_nak[s]),
+        .i_clk             (clk),
+        .i_rst_n           (rst_n[s]),
+        .i_pay_valid       (pay_valid[s]),
+        .o_pay_ready       (pay_ready[s]),
+        .i_pay             (pay[s]),
+        .o_tx_valid        (tx_valid[s]),
+        .i_tx_ready        (tx_ready[s]),
+        .o_tx_data         (tx_data[s]),
+        .o_tx_last         (tx_last[s]),
+        .i_rx_valid        (rx_valid[s]),
+        .i_rx_data         (rx_data[s]),
+        .i_rx_last         (rx_last[s]),
+        .i_rx_fec_err      (rx_fec[s]),
+        .o_rx_valid        (out_valid[s]),
+        .o_rx              (out_beat[s]),
+        .i_credit_cum      (credit_cum[s]),
+        .o_credit_init     (credit_init[s]),
+        .o_credit_grant    (credit_grant[s]),
+        .o_credit_update   (credit_update[s]),
+        .o_credit_cum      (credit_peer[s]),
+        .o_link_up         (link_up[s]),
+        .o_link_reset      (link_reset[s]),
+        .o_epoch           (epoch[s]),
+        .i_lanes_up        (lanes_up[s]),
+        .i_pay_hold        (pay_hold[s]),
+        .o_pay_stopped     (pay_stopped[s]),
+        .i_pm_tx           (pm_tx[s]),
+        .o_pm_rx_valid     (pm_rx_valid[s]),
+        .o_pm_rx           (pm_rx[s]),
+        .o_tx_quiet        (tx_quiet[s]),
+        .i_store_busy      (store_busy[s]),
+        .i_rx_error        (rx_error_in[s]),
+        .i_credit_overflow (credit_over_in[s]),
+        .o_error           (error_out[s]),
+        .o_err_crc         (err_crc[s]),
+        .o_err_nak         (err_nak[s]),
         .o_err_replay_limit(err_replay[s]),
-        .o_err_link_down(err_down[s]),
-        .i_cfg          (cfg[s]),
-        .o_events       (events[s])
+        .o_err_link_down   (err_down[s]),
+        .i_cfg             (cfg[s]),
+        .o_events          (events[s])
     );
   end
 
@@ -480,7 +480,8 @@ module tb_dll;
     if (hdr.epoch != epoch[s]) return;
     hit = 0;
     foreach (ack_hist[s][i]) if (ack_hist[s][i] === hdr.ack) hit = 1;
-    if (hit == 0) fail($sformatf("side %0d ack field %0d is not a recent delivery count", s, hdr.ack));
+    if (hit == 0)
+      fail($sformatf("side %0d ack field %0d is not a recent delivery count", s, hdr.ack));
   endtask
 
   // committed beat check: in order, once, losses only across a session change
@@ -504,8 +505,11 @@ module tb_dll;
       return;
     end
     if (accepted[p][found].epoch == stale_epoch[s]) begin
-      fail($sformatf("side %0d delivered beat %0d of a session closed by its link reset", s,
-                     accepted[p][found].beat.slots[31:0]));
+      fail($sformatf(
+           "side %0d delivered beat %0d of a session closed by its link reset",
+           s,
+           accepted[p][found].beat.slots[31:0]
+           ));
     end
     last_rx_epoch[s] = accepted[p][found].epoch;
     if (accepted[p][found].cycle < deliver_floor[s]) begin
@@ -573,12 +577,12 @@ module tb_dll;
     if (!$value$plusargs("proto_credit=%d", proto_credit)) proto_credit = 0;
     if (!$value$plusargs("expect_wrap=%d", expect_wrap)) expect_wrap = 0;
     if (!$value$plusargs("proto_mid_flit=%d", proto_mid_flit)) proto_mid_flit = 0;
-    proto_pending = 1'b0;
+    proto_pending   = 1'b0;
     bad_epoch_armed = 1'b0;
     bad_epoch_flit  = 1'b0;
     header_reports  = 0;
     late_acks       = 0;
-    max_cycles = traffic_cycles + 40000;
+    max_cycles      = traffic_cycles + 40000;
     void'($urandom(seed));
   end
 
@@ -664,16 +668,16 @@ module tb_dll;
       epoch_prev[s]             = '0;
       credit_over_in[s]         = 1'b0;
       foreach (down_reports[s][c]) down_reports[s][c] = 0;
-      fec_beat[s]               = 0;
-      wrap_replays[s]           = 0;
-      replays_since[s]          = 0;
-      last_rx_epoch[s]          = '0;
-      stale_epoch[s]            = '0;
-      session_flits[s]          = 0;
-      inject_beat[s]            = 1'b0;
-      inject_cycle[s]           = -1;
+      fec_beat[s]      = 0;
+      wrap_replays[s]  = 0;
+      replays_since[s] = 0;
+      last_rx_epoch[s] = '0;
+      stale_epoch[s]   = '0;
+      session_flits[s] = 0;
+      inject_beat[s]   = 1'b0;
+      inject_cycle[s]  = -1;
       ctrl_cycles[s].delete();
-      rx_error_in[s]            = '0;
+      rx_error_in[s] = '0;
     end
     window_cycles   = 0;
     max_tx_latency  = 0;
@@ -816,14 +820,14 @@ module tb_dll;
           if (bad_epoch_flit && s == 1) begin
             if (!tx_last[s]) begin
               link_hdr_t changed;
-              changed = link_hdr_t'(item.data[SLOT_W-1:0]);
-              changed.epoch = (changed.epoch ^ 8'h5A) == '0 ? 8'h01 : changed.epoch ^ 8'h5A;
+              changed               = link_hdr_t'(item.data[SLOT_W-1:0]);
+              changed.epoch         = (changed.epoch ^ 8'h5A) == '0 ? 8'h01 : changed.epoch ^ 8'h5A;
               item.data[SLOT_W-1:0] = changed;
-              bad_beat0  = item.data;
-              bad_header = changed;
+              bad_beat0             = item.data;
+              bad_header            = changed;
             end else begin
-              item.data[BEAT_W-1-:CRC_W] = acg_zlib_crc32(
-                  {item.data[8*(FLIT_BYTES-BEAT_BYTES-4)-1:0], bad_beat0});
+              item.data[BEAT_W-1-:CRC_W] =
+                  acg_zlib_crc32({item.data[8*(FLIT_BYTES-BEAT_BYTES-4)-1:0], bad_beat0});
               bad_epoch_flit = 1'b0;
             end
           end
@@ -865,7 +869,7 @@ module tb_dll;
             (p == 0 ? !g_side[0].u_dll.quiet_r : !g_side[1].u_dll.quiet_r)) begin
           corrupt_seen[p]++;
           crc_expect[p].push_back('{cause: (rx_fec0_seen[p] || item.fec) ? 4'd2 : 4'd1,
-                                    data: rx_beat0_seen[p][SLOT_W-1:0]});
+                                  data: rx_beat0_seen[p][SLOT_W-1:0]});
         end
         if (!item.last) begin
           rx_beat0_seen[p] = item.data;
@@ -885,7 +889,7 @@ module tb_dll;
         rx_fec[p]   <= 1'bx;
       end
 
-      tx_ready[s]   <= ready_pattern(s);
+      tx_ready[s] <= ready_pattern(s);
       store_busy[s] <= ((s == 1) && (cycle < busy_until)) ||
           ((s == proto_side) && proto_error_at != 0 && cycle >= proto_error_at &&
            cycle < proto_error_at + busy_after_error);
@@ -1018,7 +1022,8 @@ module tb_dll;
               error_out[s].data !== bad_header) begin
             fail($sformatf("side %0d unexpected link header report", s));
           end
-          if (events[s].link_down) fail($sformatf("side %0d link header report took the link down", s));
+          if (events[s].link_down)
+            fail($sformatf("side %0d link header report took the link down", s));
         end
       end
       if (rst_n[s] && error_out[s].valid && !events[s].malformed)
@@ -1030,8 +1035,12 @@ module tb_dll;
         if (rx_error_in[s].valid || credit_over_in[s]) begin
           proto_downs[s]++;
         end else if (replays_since[s] != cfg_limit) begin
-          fail($sformatf("side %0d link down after %0d replays without progress, limit %0d", s,
-                         replays_since[s], cfg_limit));
+          fail($sformatf(
+               "side %0d link down after %0d replays without progress, limit %0d",
+               s,
+               replays_since[s],
+               cfg_limit
+               ));
         end
         replays_since[s] = 0;
       end
@@ -1269,7 +1278,7 @@ module tb_dll;
     load[1]    = 0;
     repeat (600) @(posedge clk);
     cut[0]          = 1'b1;
-    replays_start          = replays[0];
+    replays_start   = replays[0];
     inject_cycle[0] = -1;
     inject_beat[0]  = 1'b1;
     while (inject_cycle[0] < 0) @(posedge clk);
@@ -1301,8 +1310,8 @@ module tb_dll;
     load[1]    = 0;
     repeat (600) @(posedge clk);
     nak_moves[1].delete();
-    replays_start  = replays[0];
-    load[0] = base;
+    replays_start = replays[0];
+    load[0]       = base;
     repeat (300) @(posedge clk);
     drop_next_payload[0] = 1'b1;
     while (drop_next_payload[0]) @(posedge clk);
@@ -1311,7 +1320,8 @@ module tb_dll;
     repeat (1000) @(posedge clk);
     $display("nak changes %0d, replays %0d", nak_moves[1].size(), replays[0] - replays_start);
     if (nak_moves[1].size() != 1) fail($sformatf("%0d nak changes", nak_moves[1].size()));
-    if (replays[0] - replays_start != 1) fail($sformatf("%0d replays for one nak", replays[0] - replays_start));
+    if (replays[0] - replays_start != 1)
+      fail($sformatf("%0d replays for one nak", replays[0] - replays_start));
   endtask
 
   // Unanswered levels are repeated on control flits every CTRL_INTERVAL: an open width
@@ -1460,8 +1470,10 @@ module tb_dll;
     if (proto_error_at != 0) begin
       $display("protocol error link downs: %0d %0d", proto_downs[0], proto_downs[1]);
       if (proto_downs[proto_side] != 1) fail("protocol error did not take the link down once");
-      if (proto_mid_flit != 0 && cut_flits[proto_side] == 0) fail("no flit was cut by the link down");
-      if (proto_mid_flit != 0 && crc_seen[1-proto_side] == 0) fail("the cut flit was not discarded");
+      if (proto_mid_flit != 0 && cut_flits[proto_side] == 0)
+        fail("no flit was cut by the link down");
+      if (proto_mid_flit != 0 && crc_seen[1-proto_side] == 0)
+        fail("the cut flit was not discarded");
     end
     for (int s = 0; s < SIDES; s++) begin
       $display(
@@ -1476,8 +1488,12 @@ module tb_dll;
     for (int s = 0; s < SIDES; s++) begin
       $display("side %0d: %0d nak count changes received", s, nak_rx_events[s]);
       if (nak_rx_events[s] > gap_naks[1-s] + timer_naks[1-s])
-        fail($sformatf("side %0d saw %0d nak changes for %0d naks sent", s, nak_rx_events[s],
-                       gap_naks[1-s] + timer_naks[1-s]));
+        fail($sformatf(
+             "side %0d saw %0d nak changes for %0d naks sent",
+             s,
+             nak_rx_events[s],
+             gap_naks[1-s] + timer_naks[1-s]
+             ));
       if (expect_down == 0 && reset_at == 0 && gap_naks[1-s] + timer_naks[1-s] != 0 &&
           nak_rx_events[s] == 0)
         fail($sformatf("side %0d saw no nak change", s));
@@ -1487,7 +1503,7 @@ module tb_dll;
     if (nak_test != 0 && timer_naks[0] + timer_naks[1] == 0) fail("no nak report for the timer");
     if (expect_down != 0 && proto_error_at == 0 && replay_reports[0] + replay_reports[1] == 0)
       fail("no replay limit report");
-    if (proto_error_at != 0 && down_reports[proto_side][proto_credit != 0 ? 3 : 2] != 1)
+    if (proto_error_at != 0 && down_reports[proto_side][proto_credit!=0?3 : 2] != 1)
       fail("no link down report for the protocol error");
     if (reset_at != 0 && down_reports[1-reset_side][4] == 0)
       fail("no link down report for the peer reset");
@@ -1518,13 +1534,13 @@ module tb_dll;
 
     // crc
     if (err_crc[s].valid !== events[s].crc_error)
-      fail($sformatf("side %0d crc report %b with crc event %b", s, err_crc[s].valid,
-                     events[s].crc_error));
+      fail($sformatf(
+           "side %0d crc report %b with crc event %b", s, err_crc[s].valid, events[s].crc_error));
     if (err_crc[s].valid) begin
       crc_reports[s]++;
       if (!(err_crc[s].cause inside {4'd1, 4'd2, 4'd3}) || err_crc[s].slot !== '0)
-        fail($sformatf("side %0d crc report cause %0d slot %0d", s, err_crc[s].cause,
-                       err_crc[s].slot));
+        fail($sformatf(
+             "side %0d crc report cause %0d slot %0d", s, err_crc[s].cause, err_crc[s].slot));
       if (crc_exact != 0) begin
         if (crc_expect[s].size() == 0) begin
           fail($sformatf("side %0d crc report for no damaged flit", s));
@@ -1532,33 +1548,48 @@ module tb_dll;
           report_t expected;
           expected = crc_expect[s].pop_front();
           if (err_crc[s].cause !== expected.cause || err_crc[s].data !== expected.data)
-            fail($sformatf("side %0d crc report cause %0d data %h, expected cause %0d data %h", s,
-                           err_crc[s].cause, err_crc[s].data, expected.cause, expected.data));
+            fail($sformatf(
+                 "side %0d crc report cause %0d data %h, expected cause %0d data %h",
+                 s,
+                 err_crc[s].cause,
+                 err_crc[s].data,
+                 expected.cause,
+                 expected.data
+                 ));
         end
       end
     end
 
     // nak: expected sequence is the count of flits delivered in this session
     if (err_nak[s].valid !== events[s].nak_tx)
-      fail($sformatf("side %0d nak report %b with nak event %b", s, err_nak[s].valid,
-                     events[s].nak_tx));
+      fail($sformatf(
+           "side %0d nak report %b with nak event %b", s, err_nak[s].valid, events[s].nak_tx));
     if (err_nak[s].valid) begin
       nak_model[s] = nak_model[s] + 1'b1;
       expected_seq = SEQ_W'(session_flits[s]);
       if (err_nak[s].data[15:0] !== {4'd0, expected_seq})
-        fail($sformatf("side %0d nak report expects seq %0d, %0d delivered", s,
-                       err_nak[s].data[15:0], expected_seq));
+        fail($sformatf(
+             "side %0d nak report expects seq %0d, %0d delivered",
+             s,
+             err_nak[s].data[15:0],
+             expected_seq
+             ));
       if (err_nak[s].data[39:32] !== {6'd0, nak_model[s]})
-        fail($sformatf("side %0d nak report count %0d, expected %0d", s, err_nak[s].data[39:32],
-                       nak_model[s]));
+        fail($sformatf(
+             "side %0d nak report count %0d, expected %0d", s, err_nak[s].data[39:32], nak_model[s]
+             ));
       if (err_nak[s].data[SLOT_W-1:40] !== '0 || err_nak[s].slot !== '0)
         fail($sformatf("side %0d nak report reserved bits set", s));
       distance = err_nak[s].data[27:16] - expected_seq;
       if (err_nak[s].cause == 4'd1) begin
         gap_naks[s]++;
         if (err_nak[s].data[31:28] !== '0 || distance == '0 || distance >= SEQ_W'(HALF))
-          fail($sformatf("side %0d gap nak received seq %0d, expected %0d", s,
-                         err_nak[s].data[31:16], expected_seq));
+          fail($sformatf(
+               "side %0d gap nak received seq %0d, expected %0d",
+               s,
+               err_nak[s].data[31:16],
+               expected_seq
+               ));
       end else if (err_nak[s].cause == 4'd2) begin
         timer_naks[s]++;
         if (err_nak[s].data[31:16] !== '0)
@@ -1570,16 +1601,20 @@ module tb_dll;
 
     // replay limit and link down, a cycle after the link left
     if (err_replay[s].valid !== down_replay_prev[s])
-      fail($sformatf("side %0d replay limit report %b, expected %b", s, err_replay[s].valid,
-                     down_replay_prev[s]));
+      fail($sformatf(
+           "side %0d replay limit report %b, expected %b",
+           s,
+           err_replay[s].valid,
+           down_replay_prev[s]
+           ));
     if (err_replay[s].valid) begin
       replay_reports[s]++;
       if (err_replay[s].cause !== 4'd1) fail($sformatf("side %0d replay limit cause", s));
       check_link_record(s, err_replay[s].data);
     end
     if (err_down[s].valid !== link_reset[s])
-      fail($sformatf("side %0d link down report %b with link reset %b", s, err_down[s].valid,
-                     link_reset[s]));
+      fail($sformatf(
+           "side %0d link down report %b with link reset %b", s, err_down[s].valid, link_reset[s]));
     if (err_down[s].valid) begin
       cause = down_replay_prev[s] ? 4'd1 : down_proto_prev[s] ? 4'd2 :
           down_credit_prev[s] ? 4'd3 : 4'd4;
@@ -1599,11 +1634,11 @@ module tb_dll;
   // link state record: own epoch and the last flit delivered in the session
   task automatic check_link_record(input int s, input logic [SLOT_W-1:0] data);
     if (data[71:64] !== epoch_prev[s])
-      fail($sformatf("side %0d link record epoch %0d, expected %0d", s, data[71:64],
-                     epoch_prev[s]));
+      fail($sformatf("side %0d link record epoch %0d, expected %0d", s, data[71:64], epoch_prev[s]
+           ));
     if (data[43:32] !== SEQ_W'(session_flits[s] - 1))
-      fail($sformatf("side %0d link record ack %0d, %0d flits delivered", s, data[43:32],
-                     session_flits[s]));
+      fail($sformatf(
+           "side %0d link record ack %0d, %0d flits delivered", s, data[43:32], session_flits[s]));
     if (data[SLOT_W-1:80] !== '0) fail($sformatf("side %0d link record reserved bits set", s));
   endtask
 

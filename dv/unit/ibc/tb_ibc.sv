@@ -696,10 +696,10 @@ module tb_ibc;
     kind_count[kind]++;
     if (report_kind != 0) begin
       report_t report;
-      report.cls      = (report_kind == 1) ? 0 : 1;
+      report.cls = (report_kind == 1) ? 0 : 1;
       report.cause    = (report_kind == 1) ? 4'd2 : (report_kind == 2) ? 4'd1 :
           (report_kind == 3) ? 4'd2 : 4'd3;
-      report.hdr      = txn.hdr;
+      report.hdr = txn.hdr;
       report.hdr.rsvd = '0;
       report.hdr.resp = '0;
       report_expect.push_back(report);
@@ -1317,8 +1317,8 @@ module tb_ibc;
   // a completer error is reported with the request header as it was sent
   task automatic check_report(input int unsigned cls, input logic pulse, input err_report_t report);
     int found;
-    if (report.valid !== pulse) fail($sformatf("error report %0d valid %b with event %b", cls,
-                                                report.valid, pulse));
+    if (report.valid !== pulse)
+      fail($sformatf("error report %0d valid %b with event %b", cls, report.valid, pulse));
     if (!report.valid) return;
     reports_seen[cls]++;
     found = -1;
@@ -1330,8 +1330,12 @@ module tb_ibc;
       fail($sformatf("error report %0d of header %h matches no bad request", cls, report.data));
     end else begin
       if (report.cause !== report_expect[found].cause || report.slot !== '0)
-        fail($sformatf("error report %0d cause %0d, expected %0d", cls, report.cause,
-                       report_expect[found].cause));
+        fail($sformatf(
+             "error report %0d cause %0d, expected %0d",
+             cls,
+             report.cause,
+             report_expect[found].cause
+             ));
       report_expect.delete(found);
     end
   endtask
@@ -1344,8 +1348,12 @@ module tb_ibc;
         if (admit_stall[src]) begin
           stall_cycles[src]++;
           if (req_open[src] < int'(admit_limit_q[src]))
-            fail($sformatf("source %0d stalled with %0d requests open and limit %0d", src,
-                           req_open[src], admit_limit_q[src]));
+            fail($sformatf(
+                 "source %0d stalled with %0d requests open and limit %0d",
+                 src,
+                 req_open[src],
+                 admit_limit_q[src]
+                 ));
         end
       end
     end
@@ -1785,8 +1793,9 @@ module tb_ibc;
       fail("no r beats of different ids interleaved");
     $display("requests %0d responses %0d decerr %0d slverr %0d broken %0d cycles %0d", generated,
              responses, decerr_pulses, slverr_pulses, broken_sent, cycle);
-    $display("error reports: decerr %0d, slverr %0d, %0d expected never seen; stall cycles of the first source %0d",
-             reports_seen[0], reports_seen[1], report_expect.size(), stall_cycles[sources[0]]);
+    $display(
+        "error reports: decerr %0d, slverr %0d, %0d expected never seen; stall cycles of the first source %0d",
+        reports_seen[0], reports_seen[1], report_expect.size(), stall_cycles[sources[0]]);
     if (!epoch_mode && !reset_mode && report_expect.size() != 0)
       fail($sformatf("%0d error reports never seen", report_expect.size()));
     if ((admit_value != 0 || block_mode) && stall_cycles[sources[0]] == 0)

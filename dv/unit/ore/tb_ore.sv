@@ -52,136 +52,136 @@ module tb_ore;
     bit                write;
   } tag_entry_t;
 
-  logic                           clk;
-  logic                           rst_n;
+  logic                            clk;
+  logic                            rst_n;
 
-  logic                           s_awvalid;
-  logic                           s_awready;
-  areq_t                          aw_cur;
-  logic                           s_wvalid;
-  logic                           s_wready;
-  wbeat_t                         w_cur;
-  logic                           s_arvalid;
-  logic                           s_arready;
-  areq_t                          ar_cur;
-  logic       [       NODE_W-1:0] node_id;
-  window_t    [  NUM_WINDOWS-1:0] windows;
-  logic                           tag_valid;
-  logic       [        TAG_W-1:0] tag;
-  logic       [        GEN_W-1:0] tag_gen;
-  logic                           granule_valid;
-  logic       [ROB_GRANULE_W-1:0] granule;
-  logic                           alloc_valid;
-  alloc_t                         alloc;
-  logic                           req_valid;
-  logic                           req_ready;
-  txn_t                           req_txn;
-  logic                           link_reset;
-  logic                           decerr;
-  dst_limit_t [    NUM_NODES-1:0] dst_limit;
-  logic                           release_valid;
-  logic       [        TAG_W-1:0] release_tag;
-  logic       [       NODE_W-1:0] release_dst;
-  logic                           release_write;
+  logic                            s_awvalid;
+  logic                            s_awready;
+  areq_t                           aw_cur;
+  logic                            s_wvalid;
+  logic                            s_wready;
+  wbeat_t                          w_cur;
+  logic                            s_arvalid;
+  logic                            s_arready;
+  areq_t                           ar_cur;
+  logic        [       NODE_W-1:0] node_id;
+  window_t     [  NUM_WINDOWS-1:0] windows;
+  logic                            tag_valid;
+  logic        [        TAG_W-1:0] tag;
+  logic        [        GEN_W-1:0] tag_gen;
+  logic                            granule_valid;
+  logic        [ROB_GRANULE_W-1:0] granule;
+  logic                            alloc_valid;
+  alloc_t                          alloc;
+  logic                            req_valid;
+  logic                            req_ready;
+  txn_t                            req_txn;
+  logic                            link_reset;
+  logic                            decerr;
+  dst_limit_t  [    NUM_NODES-1:0] dst_limit;
+  logic                            release_valid;
+  logic        [        TAG_W-1:0] release_tag;
+  logic        [       NODE_W-1:0] release_dst;
+  logic                            release_write;
 
   // test knobs
-  string                          test;
-  int                             n_bursts;
-  int                             read_pct;
-  int                             atomic_pct;
-  int                             miss_pct;
-  int                             wrap_pct;
-  int                             fixed_pct;
-  int                             narrow_pct;
-  int                             unaligned_pct;
-  int                             partial_pct;
-  int                             long_pct;
-  int                             bad_atomic_pct;
-  int                             valid_pct;
-  int                             wvalid_pct;
-  int                             ready_pct;
-  int                             tag_pool;
-  int                             granule_pool;
-  int                             return_max;
-  int                             reset_every;
-  int                             link_reset_pct;
-  int                             max_cycles;
-  int                             num_dsts;
-  int                             req_limit;
-  int                             req_limit_max;
-  int                             write_limit;
-  int                             write_limit_max;
-  int                             limit_change_pct;
-  int                             dead_dst;
-  int                             release_pct;
+  string                           test;
+  int                              n_bursts;
+  int                              read_pct;
+  int                              atomic_pct;
+  int                              miss_pct;
+  int                              wrap_pct;
+  int                              fixed_pct;
+  int                              narrow_pct;
+  int                              unaligned_pct;
+  int                              partial_pct;
+  int                              long_pct;
+  int                              bad_atomic_pct;
+  int                              valid_pct;
+  int                              wvalid_pct;
+  int                              ready_pct;
+  int                              tag_pool;
+  int                              granule_pool;
+  int                              return_max;
+  int                              reset_every;
+  int                              link_reset_pct;
+  int                              max_cycles;
+  int                              num_dsts;
+  int                              req_limit;
+  int                              req_limit_max;
+  int                              write_limit;
+  int                              write_limit_max;
+  int                              limit_change_pct;
+  int                              dead_dst;
+  int                              release_pct;
 
   // scoreboard state
-  areq_t                          ar_q              [$];
-  areq_t                          aw_q              [$];
-  wbeat_t                         w_q               [$];
-  exp_t                           rd_exp            [$];
-  exp_t                           wr_exp            [$];
-  tag_entry_t                     tag_free          [$];
-  tag_entry_t                     tag_busy          [$];
-  tag_entry_t                     gran_free         [$];
-  tag_entry_t                     gran_busy         [$];
-  tag_entry_t                     release_q         [$];
-  longint                         cycle;
-  int                             errors;
-  int                             generated;
-  int                             burst_count;
-  int                             allocs;
-  int                             pushes;
-  int                             local_decerr;
-  logic                           axi_protocol;
-  err_report_t                    err_decerr;
-  err_report_t                    err_protocol;
-  report_t                        exp_decerr        [2][$];
-  report_t                        exp_proto         [2][$];
-  areq_t                          exp_wlast         [$];
-  int                             wlast_pct;
-  int                             proto_pct;
-  int                             proto_reports     [7];
-  int                             decerr_reports;
-  int                             decerr_pulses;
-  int                             resets_done;
-  longint                         first_push_cycle;
-  longint                         last_push_cycle;
-  longint                         first_w_cycle;
-  longint                         last_w_cycle;
-  int                             w_beats;
-  longint                         ar_fire_cycle;
-  longint                         ar_push_cycle;
-  bit                             in_reset_prev;
-  int                             max_beats;
-  int                             hits;
-  int                             overlap_hits;
-  int                             full_block_pieces;
-  int                             hole_pieces;
-  int                             first_cycle_fires;
-  int                             first_wait;
-  bit                             offer_after_reset;
-  longint                         w_queued;
-  longint                         w_accepted;
-  longint                         w_held;
-  longint                         write_need;
-  bit                             write_expected;
-  int                             w_budget;
-  bit                             stall_watch;
+  areq_t                           ar_q              [        $];
+  areq_t                           aw_q              [        $];
+  wbeat_t                          w_q               [        $];
+  exp_t                            rd_exp            [        $];
+  exp_t                            wr_exp            [        $];
+  tag_entry_t                      tag_free          [        $];
+  tag_entry_t                      tag_busy          [        $];
+  tag_entry_t                      gran_free         [        $];
+  tag_entry_t                      gran_busy         [        $];
+  tag_entry_t                      release_q         [        $];
+  longint                          cycle;
+  int                              errors;
+  int                              generated;
+  int                              burst_count;
+  int                              allocs;
+  int                              pushes;
+  int                              local_decerr;
+  logic                            axi_protocol;
+  err_report_t                     err_decerr;
+  err_report_t                     err_protocol;
+  report_t                         exp_decerr        [        2] [$];
+  report_t                         exp_proto         [        2] [$];
+  areq_t                           exp_wlast         [        $];
+  int                              wlast_pct;
+  int                              proto_pct;
+  int                              proto_reports     [        7];
+  int                              decerr_reports;
+  int                              decerr_pulses;
+  int                              resets_done;
+  longint                          first_push_cycle;
+  longint                          last_push_cycle;
+  longint                          first_w_cycle;
+  longint                          last_w_cycle;
+  int                              w_beats;
+  longint                          ar_fire_cycle;
+  longint                          ar_push_cycle;
+  bit                              in_reset_prev;
+  int                              max_beats;
+  int                              hits;
+  int                              overlap_hits;
+  int                              full_block_pieces;
+  int                              hole_pieces;
+  int                              first_cycle_fires;
+  int                              first_wait;
+  bit                              offer_after_reset;
+  longint                          w_queued;
+  longint                          w_accepted;
+  longint                          w_held;
+  longint                          write_need;
+  bit                              write_expected;
+  int                              w_budget;
+  bit                              stall_watch;
 
   // destination count model
-  int                             model_reqs        [NUM_NODES];
-  int                             model_writes      [NUM_NODES];
-  dst_limit_t [    NUM_NODES-1:0] limit_prev;
-  bit                             offer_held;
-  int                             limit_waits;
-  int                             limit_meets;
-  int                             limit_full_seen;
-  int                             link_resets_seen;
-  int                             releases;
-  int                             max_reqs;
-  int                             max_writes;
-  int                             reinit_resumes;
+  int                              model_reqs        [NUM_NODES];
+  int                              model_writes      [NUM_NODES];
+  dst_limit_t  [    NUM_NODES-1:0] limit_prev;
+  bit                              offer_held;
+  int                              limit_waits;
+  int                              limit_meets;
+  int                              limit_full_seen;
+  int                              link_resets_seen;
+  int                              releases;
+  int                              max_reqs;
+  int                              max_writes;
+  int                              reinit_resumes;
 
   acg_ore u_dut (
       .i_clk          (clk),
@@ -466,19 +466,19 @@ module tb_ore;
 
   // error log record of a request, as the register map gives it
   function automatic logic [SLOT_W-1:0] request_record(input bit is_write, input areq_t request,
-                                                         input int beats_left, input bit wlast);
+                                                       input int beats_left, input bit wlast);
     logic [SLOT_W-1:0] record;
-    record          = '0;
-    record[47:0]    = request.addr;
-    record[55:48]   = request.id;
-    record[63:56]   = request.len;
-    record[66:64]   = request.size;
-    record[69:68]   = request.burst;
-    record[70]      = is_write;
-    record[71]      = (request.atop != '0);
-    record[77:72]   = request.atop;
-    record[88:80]   = 9'(beats_left);
-    record[96]      = wlast;
+    record        = '0;
+    record[47:0]  = request.addr;
+    record[55:48] = request.id;
+    record[63:56] = request.len;
+    record[66:64] = request.size;
+    record[69:68] = request.burst;
+    record[70]    = is_write;
+    record[71]    = (request.atop != '0);
+    record[77:72] = request.atop;
+    record[88:80] = 9'(beats_left);
+    record[96]    = wlast;
     return record;
   endfunction
 
@@ -508,8 +508,8 @@ module tb_ore;
         expected = exp_decerr[side].pop_front();
         if (err_decerr.cause !== expected.cause || err_decerr.data !== expected.data ||
             err_decerr.slot !== '0) begin
-          $error("decerr report cause %0d data %h, expected %h", err_decerr.cause,
-                 err_decerr.data, expected.data);
+          $error("decerr report cause %0d data %h, expected %h", err_decerr.cause, err_decerr.data,
+                 expected.data);
           errors++;
         end
       end
@@ -524,12 +524,12 @@ module tb_ore;
           $error("wlast report %h without a misplaced WLAST", err_protocol.data);
           errors++;
         end else begin
-          request = exp_wlast.pop_front();
+          request     = exp_wlast.pop_front();
           // address and beat count are those of the current piece
-          mask = '1;
-          mask[47:0] = '0;
+          mask        = '1;
+          mask[47:0]  = '0;
           mask[88:80] = '0;
-          fields = request_record(1'b1, request, 0, err_protocol.data[96]);
+          fields      = request_record(1'b1, request, 0, err_protocol.data[96]);
           if ((err_protocol.data & mask) !== (fields & mask) || err_protocol.data[88:80] == '0 ||
               err_protocol.data[47:BLOCK_OFS_W] < request.addr[47:BLOCK_OFS_W]) begin
             $error("wlast report %h, expected fields %h", err_protocol.data, fields);
@@ -682,7 +682,9 @@ module tb_ore;
     end
     // protocol violations the subordinate must answer itself
     if (chance(proto_pct)) begin
-      case (urange(0, 2))
+      case (urange(
+          0, 2
+      ))
         0: request.burst = 2'b11;
         1: begin
           request.burst = BURST_INCR;
@@ -752,15 +754,18 @@ module tb_ore;
     hit       = lookup(request.addr, dst);
     cause     = protocol_cause(is_write, request);
     misplaced = (is_write && chance(wlast_pct)) ? urange(0, int'(request.len)) : -1;
-    if (!hit) exp_decerr[is_write].push_back('{cause: 4'd1, data: request_record(is_write, request, 0, 0)});
+    if (!hit)
+      exp_decerr[is_write].push_back('{cause: 4'd1, data: request_record(is_write, request, 0, 0)
+                                     });
     if (cause != 0)
-      exp_proto[is_write].push_back('{cause: 4'(cause), data: request_record(is_write, request, 0, 0)});
+      exp_proto[is_write].push_back('{cause: 4'(cause),
+                                    data: request_record(is_write, request, 0, 0)});
     if (is_write) begin
       for (int n = 0; n <= int'(request.len); n++) begin
         wbeat_t beat;
         beat.request   = request;
         beat.misplaced = (n == misplaced);
-        beat.data = random_beat();
+        beat.data      = random_beat();
         if (chance(partial_pct)) begin
           beat.strb = {$urandom, $urandom, $urandom, $urandom};
           if (chance(50)) beat.strb = beat.strb | {$urandom, $urandom, $urandom, $urandom};
@@ -1054,8 +1059,8 @@ module tb_ore;
     for (int node = 0; node < NUM_NODES; node++) begin
       if (int'(u_dut.u_limit.req_count_r[node]) != model_reqs[node] ||
           int'(u_dut.u_limit.write_count_r[node]) != model_writes[node]) begin
-        $error("node %0d counts %0d requests and %0d writes, model %0d and %0d at cycle %0d",
-               node, u_dut.u_limit.req_count_r[node], u_dut.u_limit.write_count_r[node],
+        $error("node %0d counts %0d requests and %0d writes, model %0d and %0d at cycle %0d", node,
+               u_dut.u_limit.req_count_r[node], u_dut.u_limit.write_count_r[node],
                model_reqs[node], model_writes[node], cycle);
         errors++;
       end
@@ -1097,8 +1102,8 @@ module tb_ore;
 
   task automatic change_limit();
     int node;
-    node = urange(0, num_dsts - 1);
-    dst_limit[node].req = REQ_LIMIT_W'(urange(1, req_limit_max));
+    node                  = urange(0, num_dsts - 1);
+    dst_limit[node].req   = REQ_LIMIT_W'(urange(1, req_limit_max));
     dst_limit[node].write = WR_LIMIT_W'(urange(1, write_limit_max));
   endtask
 
@@ -1254,11 +1259,11 @@ module tb_ore;
       if (is_write) begin
         for (int beat = 0; beat < beats_per_piece; beat++) begin
           wbeat_t item;
-          item.data = random_beat();
-          item.strb = '1;
-          item.last = (beat == beats_per_piece - 1);
+          item.data      = random_beat();
+          item.strb      = '1;
+          item.last      = (beat == beats_per_piece - 1);
           item.misplaced = 1'b0;
-          item.request = request;
+          item.request   = request;
           beats.push_back(item);
           w_q.push_back(item);
           w_queued++;
@@ -1552,8 +1557,8 @@ module tb_ore;
     if (dead_dst >= 0) begin
       int limit_dead;
       limit_dead = int'(dst_limit[dead_dst].req);
-      $display("%0d allocations to the unanswering node %0d, limit %0d", reinit_resumes,
-               dead_dst, limit_dead);
+      $display("%0d allocations to the unanswering node %0d, limit %0d", reinit_resumes, dead_dst,
+               limit_dead);
       if (reinit_resumes <= limit_dead || link_resets_seen == 0) begin
         $error("link resets did not release the unanswering node's count");
         errors++;
@@ -1604,16 +1609,16 @@ module tb_ore;
   end
 
   initial begin
-    cycle             = 0;
-    errors            = 0;
-    generated         = 0;
-    burst_count       = 0;
-    allocs            = 0;
-    pushes            = 0;
-    local_decerr      = 0;
-    decerr_pulses     = 0;
-    resets_done       = 0;
-    decerr_reports    = 0;
+    cycle          = 0;
+    errors         = 0;
+    generated      = 0;
+    burst_count    = 0;
+    allocs         = 0;
+    pushes         = 0;
+    local_decerr   = 0;
+    decerr_pulses  = 0;
+    resets_done    = 0;
+    decerr_reports = 0;
     foreach (proto_reports[cause]) proto_reports[cause] = 0;
     first_push_cycle  = -1;
     last_push_cycle   = -1;
@@ -1672,14 +1677,15 @@ module tb_ore;
       default: run_traffic(n_bursts);
     endcase
 
-    $display("reports: decerr %0d, protocol burst %0d, wrap length %0d, wrap alignment %0d, page %0d, atomic %0d, wlast %0d",
-             decerr_reports, proto_reports[1], proto_reports[2], proto_reports[3],
-             proto_reports[4], proto_reports[5], proto_reports[6]);
+    $display(
+        "reports: decerr %0d, protocol burst %0d, wrap length %0d, wrap alignment %0d, page %0d, atomic %0d, wlast %0d",
+        decerr_reports, proto_reports[1], proto_reports[2], proto_reports[3], proto_reports[4],
+        proto_reports[5], proto_reports[6]);
     if (resets_done == 0 && (exp_decerr[0].size() + exp_decerr[1].size() + exp_proto[0].size() +
                              exp_proto[1].size() + exp_wlast.size()) != 0) begin
       $error("error reports never seen: decerr %0d %0d, protocol %0d %0d, wlast %0d",
-             exp_decerr[0].size(), exp_decerr[1].size(), exp_proto[0].size(),
-             exp_proto[1].size(), exp_wlast.size());
+             exp_decerr[0].size(), exp_decerr[1].size(), exp_proto[0].size(), exp_proto[1].size(),
+             exp_wlast.size());
       errors++;
     end
     if (wlast_pct != 0 && proto_reports[6] == 0) begin

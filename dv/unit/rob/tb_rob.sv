@@ -230,7 +230,14 @@ module tb_rob;
                  data[41] !== piece.on_b) begin
       fail($sformatf(
            "timeout report %h for tag %0d, expected gen %0d dst %0d id %0d r %0b b %0b",
-           data, piece.tag, piece.gen, piece.dst, piece.id, piece.on_r, piece.on_b));
+           data,
+           piece.tag,
+           piece.gen,
+           piece.dst,
+           piece.id,
+           piece.on_r,
+           piece.on_b
+           ));
     end
   endtask
 
@@ -249,8 +256,8 @@ module tb_rob;
         found = 1'b1;
         // a response of the tag's own request is dropped only after its timeout
         if (!recent_hdr[index].fabricated && err_late_rsp.cause !== 4'd1)
-          fail($sformatf("late response of a timed-out tag reported with cause %0d",
-                         err_late_rsp.cause));
+          fail($sformatf(
+               "late response of a timed-out tag reported with cause %0d", err_late_rsp.cause));
       end
     end
     if (!found) fail($sformatf("late report %h matches no response just sent", err_late_rsp.data));
@@ -1168,8 +1175,8 @@ module tb_rob;
       Piece piece = held[index];
       if (!piece.timed_out) fail($sformatf("held tag %0d did not time out", piece.tag));
       if (piece.released != expect_release)
-        fail($sformatf("held tag %0d released %0d, expected %0d", piece.tag, piece.released,
-                       expect_release));
+        fail($sformatf(
+             "held tag %0d released %0d, expected %0d", piece.tag, piece.released, expect_release));
       if (tag_owner[piece.tag] == piece)
         fail($sformatf("held tag %0d was never used again", piece.tag));
     end

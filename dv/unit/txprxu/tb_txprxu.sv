@@ -833,7 +833,7 @@ module tb_txprxu;
     mb_set(0, SLOT_HEADER, mk_hdr(VC_RSP, OP_READ_RESP, 1, 0, 4, 9));
     mb_set(1, SLOT_DATA, rand_slot());
     mb.map[2*SLOT_KIND_W+:SLOT_KIND_W] = 2'd3;
-    mb.slots[2*SLOT_W+:SLOT_W] = rand_slot();
+    mb.slots[2*SLOT_W+:SLOT_W]         = rand_slot();
     mb_set(3, SLOT_DATA, rand_slot());
     mb_set(4, SLOT_DATA, rand_slot());
     mb_send("kind 3", 0, 0, 7'b0, 7'b0, CAUSE_SLOT_KIND, 10);
@@ -990,10 +990,11 @@ module tb_txprxu;
 
   task automatic cr_session(input int req_hdr, input int req_data, input int rsp_hdr,
                             input int rsp_data);
-    link_up      <= 1'b0;
-    link_reset   <= 1'b1;
-    credit_grant <= {CREDIT_W'(rsp_data), CREDIT_W'(rsp_hdr), CREDIT_W'(req_data),
-                     CREDIT_W'(req_hdr)};
+    link_up <= 1'b0;
+    link_reset <= 1'b1;
+    credit_grant <= {
+      CREDIT_W'(rsp_data), CREDIT_W'(rsp_hdr), CREDIT_W'(req_data), CREDIT_W'(req_hdr)
+    };
     @(posedge clk);
     link_reset <= 1'b0;
     repeat (2) @(posedge clk);
@@ -1023,8 +1024,7 @@ module tb_txprxu;
       take[CR_REQ_DATA] = (req_kind == 2);
     end
     if (rsp_kind != 0) begin
-      rsp_h = mk_hdr(VC_RSP, rsp_kind == 2 ? OP_READ_RESP : OP_WRITE_RESP, rsp_kind == 2, 0, 3,
-                     3);
+      rsp_h = mk_hdr(VC_RSP, rsp_kind == 2 ? OP_READ_RESP : OP_WRITE_RESP, rsp_kind == 2, 0, 3, 3);
       mb_set(3, SLOT_HEADER, rsp_h);
       if (rsp_kind == 2) mb_set(4, SLOT_DATA, rand_slot());
       take[CR_RSP_HDR]  = 1;
@@ -1048,16 +1048,21 @@ module tb_txprxu;
       cr_held[pool] -= int'(returns[pool]);
     end
     if (credit_report.valid !== (over >= 0) || credit_overflow !== (over >= 0))
-      fail($sformatf("%s: credit overflow %b, expected pool %0d", label, credit_report.valid,
-                     over));
+      fail($sformatf("%s: credit overflow %b, expected pool %0d", label, credit_report.valid, over
+           ));
     if (over >= 0) begin
       cr_reports++;
       if (credit_report.cause !== 4'(over + 1) ||
           int'(credit_report.slot) != over_slot + PAY_SLOTS * mb_beat ||
           credit_report.data !== over_hdr)
-        fail($sformatf("%s: report cause %0d slot %0d, expected %0d %0d", label,
-                       credit_report.cause, credit_report.slot, over + 1,
-                       over_slot + PAY_SLOTS * mb_beat));
+        fail($sformatf(
+             "%s: report cause %0d slot %0d, expected %0d %0d",
+             label,
+             credit_report.cause,
+             credit_report.slot,
+             over + 1,
+             over_slot + PAY_SLOTS * mb_beat
+             ));
       if (rx_req_hdr_valid || rx_rsp_hdr_valid || rx_req_info != '0 || rx_rsp_info != '0)
         fail({label, ": a beat with an excess header delivered something"});
       if (rx_error.valid) fail({label, ": credit overflow reported as malformed"});
@@ -1124,14 +1129,16 @@ module tb_txprxu;
       logic [3:0] returns;
       int req_kind;
       int rsp_kind;
-      for (int pool = 0; pool < NUM_CREDITS; pool++) returns[pool] = (cr_held[pool] > 0) && ($urandom_range(1) != 0);
+      for (int pool = 0; pool < NUM_CREDITS; pool++)
+      returns[pool] = (cr_held[pool] > 0) && ($urandom_range(1) != 0);
       req_kind = (cr_held[CR_REQ_HDR] < 6 && cr_held[CR_REQ_DATA] < 6) ? $urandom_range(2) : 0;
       rsp_kind = (cr_held[CR_RSP_HDR] < 6 && cr_held[CR_RSP_DATA] < 6) ? $urandom_range(2) : 0;
       cr_send("run at the grant", req_kind, rsp_kind, returns);
     end
 
     $display("credit overflow reports: %0d", cr_reports);
-    if (cr_reports != 8) fail($sformatf("expected 8 credit overflow reports, counted %0d", cr_reports));
+    if (cr_reports != 8)
+      fail($sformatf("expected 8 credit overflow reports, counted %0d", cr_reports));
     link_up <= 1'b0;
     mb_link_reset();
   endtask
