@@ -1,8 +1,21 @@
   localparam logic [11:0] REG_RSP_DROPPED = 12'hA44;
+  localparam int unsigned IRQ_NAK = 7;
+  localparam int unsigned IRQ_DECERR = 9;
   localparam int unsigned IRQ_RSP_DROPPED = 13;
   localparam logic [3:0] OPCODE_READ_RESP = 4'h8;
   localparam logic [3:0] OPCODE_WRITE_RESP = 4'h9;
   localparam logic [3:0] OPCODE_ATOMIC_RESP = 4'hA;
+
+  // DECERR that node A's window misses raise, required wherever node A's IRQ_STATUS is cleared
+  bit decerr_verified;
+
+  initial decerr_verified = 0;
+
+  function automatic logic [31:0] decerr_required(int node);
+    if (node != 0 || !cover_hits.exists("window_miss") || cover_hits["window_miss"] == 0) return 0;
+    decerr_verified = 1;
+    return 32'd1 << IRQ_DECERR;
+  endfunction
 
   // node B only answers, so neither node may send the other kind of transaction
   always @(posedge clk) begin
@@ -383,7 +396,7 @@
       tb_check(g_node[0].u_mgr.slverr_count > slverr_start,
                "reset_alone: no request open at node A completed with SLVERR");
     end
-    expect_irq(peer, 32'd1 << IRQ_PEER_RESET, "reset_alone");
+    expect_irq(peer, (32'd1 << IRQ_PEER_RESET) | decerr_required(peer), "reset_alone");
   endtask
 
   // responses arrive at node B, which must drop and count them and return their credits
@@ -557,8 +570,9 @@
     tb_check(link_rises[0] - rises[0] == 1 && link_rises[1] - rises[1] == 1,
              $sformatf("malformed: link came up %0d times on node A and %0d on node B",
                        link_rises[0] - rises[0], link_rises[1] - rises[1]));
-    expect_irq(into, (32'd1 << IRQ_MALFORMED) | (32'd1 << IRQ_LINK_DOWN), "malformed receiver");
-    expect_irq(sender, 32'd1 << IRQ_PEER_RESET, "malformed sender");
+    expect_irq(into, (32'd1 << IRQ_MALFORMED) | (32'd1 << IRQ_LINK_DOWN) | decerr_required(into),
+               "malformed receiver");
+    expect_irq(sender, (32'd1 << IRQ_PEER_RESET) | decerr_required(sender), "malformed sender");
   endtask
 
   // node A's requests on the link with no response yet, a lower bound of its count toward B
@@ -625,7 +639,8 @@
                        request_limit));
     tb_check(g_node[0].u_mgr.slverr_count > slverr_start,
              "memory_stall: no request timed out while node B's memory stalled");
-    expect_irq(0, (32'd1 << IRQ_TAG_TIMEOUT) | (32'd1 << IRQ_LATE_RESPONSE), "memory_stall");
+    expect_irq(0, (32'd1 << IRQ_TAG_TIMEOUT) | (32'd1 << IRQ_LATE_RESPONSE) | decerr_required(0),
+               "memory_stall");
     apb_write(0, REG_TAG_TIMEOUT, 0);
   endtask
 
@@ -722,7 +737,7 @@
       wait_link_up(1, 40000);
     join
     $display("[%0d] link up again at lanes %b %b", cycle, lanes_of(0), lanes_of(1));
-    expect_irq(0, 32'd1 << IRQ_PEER_RESET, "idle_reset");
+    expect_irq(0, (32'd1 << IRQ_PEER_RESET) | decerr_required(0), "idle_reset");
     completer_burst(16, 64'h6000, "after the reset");
     g_node[0].u_mgr.random_traffic(plusarg_int("traffic", 100));
   endtask
@@ -754,7 +769,7 @@
     tb_check(reached, $sformatf("lanes %b %b after the reset, expected the pending 0001",
                                 lanes_of(0), lanes_of(1)));
     $display("[%0d] link up again at lanes %b %b", cycle, lanes_of(0), lanes_of(1));
-    expect_irq(0, 32'd1 << IRQ_PEER_RESET, "width_peer_reset");
+    expect_irq(0, (32'd1 << IRQ_PEER_RESET) | decerr_required(0), "width_peer_reset");
     completer_burst(16, 64'h6000, "at x1 after the reset");
     width_change(1, WIDTH_X4, pm_ctrl(0, 0, 1, WIDTH_X4), 0, 20000, took);
     tb_check(took != NEVER, "return to x4 after the reset did not complete");
@@ -788,6 +803,29 @@
     end
     $display("FIGURE completer_headers node A requests %0d, node B responses %0d",
              g_node[0].u_mon_tx.headers[VC_REQ], g_node[1].u_mon_tx.headers[VC_RSP]);
+
+    // a window miss at node A raises DECERR there, and a lost or damaged flit may draw a nak
+    wait_idle(0, 60000);
+    if (cover_hits.exists("window_miss") && cover_hits["window_miss"] != 0)
+      irq_allowed[0] |= 32'd1 << IRQ_DECERR;
+    if (!decerr_verified && cover_hits.exists("window_miss") && cover_hits["window_miss"] != 0)
+    begin
+      logic [31:0] status;
+      bit error;
+      apb_access(0, 1'b0, REG_IRQ_STATUS, '0, status, error);
+      tb_check(!error && status[IRQ_DECERR],
+               $sformatf("node A IRQ_STATUS %h lacks DECERR after %0d window misses", status,
+                         cover_hits["window_miss"]));
+      apb_write(0, REG_IRQ_STATUS, 32'd1 << IRQ_DECERR);
+    end
+    if (g_node[0].u_chan.flits_dropped + g_node[0].u_chan.flits_flipped +
+        g_node[0].u_chan.flits_fec + g_node[0].u_chan.flits_truncated +
+        g_node[1].u_mon_tx.flits_cut + tap_hits[0] != 0)
+      irq_allowed[0] |= 32'd1 << IRQ_NAK;
+    if (g_node[1].u_chan.flits_dropped + g_node[1].u_chan.flits_flipped +
+        g_node[1].u_chan.flits_fec + g_node[1].u_chan.flits_truncated +
+        g_node[0].u_mon_tx.flits_cut + tap_hits[1] != 0)
+      irq_allowed[1] |= 32'd1 << IRQ_NAK;
     tb_check(g_node[0].u_mon_tx.headers[VC_REQ] != 0 && g_node[1].u_mon_tx.headers[VC_RSP] != 0,
              "no request reached node B or no response came back");
   endtask

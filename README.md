@@ -129,9 +129,6 @@ each.
   The packer's store is 8 entries deep on 128-entry register-file macros, so its area grew
   rather than shrank. The reorder unit's tag state is still in flops.
 - The completer-only variant and the counters are not built.
-- `top_completer/rsp_dropped` fails on its register checks, because `RSP_DROPPED` (0xA44) and
-  bit 13 of `IRQ_STATUS` are not yet in the register block. The completer drops the injected
-  responses and returns their credits as specified.
 - A response whose data is held up between two flits (for example during a replay) stalls the
   R channel for every ID until it completes, because R beat 0 leaves before the rest of the
   response has arrived.
