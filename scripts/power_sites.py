@@ -353,6 +353,11 @@ def analyse(m):
                 defs = [c for c in comb if c.target == rhs['name']]
                 holds = [c for c in defs if c.rhs['type'] == 'VARREF' and
                          c.rhs['name'] == name and c.whole]
+                # a next value that is only ever built entry by entry, each entry keeping its
+                # own value unless written, is a set of narrow registers
+                if all((c.written or 0) < 128 for c in defs):
+                    pieces = None
+                    break
                 if holds:
                     loads_n = [c for c in defs if c not in holds]
                     if loads_n and all((c.written or 0) < 128 for c in loads_n):
@@ -439,7 +444,8 @@ for i, (orig, label, bits, total, base, enable, unknown) in enumerate(binds):
     out.append('    .BITS($bits(%s) == %d ? %d : 0)' % (base, total, bits))
     out.append(') u_power_probe_%d (' % i)
     out.append('    .i_clk   (i_clk),')
-    out.append('    .i_enable((%s) != 0)' % enable)
+    # the reduction keeps the enable self-determined, so a 1-bit ~ is not widened
+    out.append('    .i_enable(|(%s))' % enable)
     out.append(');')
     out.append('')
 print('\n'.join(out))

@@ -413,6 +413,7 @@
     longint unsigned start;
     longint unsigned lanes_start[2][LANES+1];
     longint unsigned offered_start[2];
+    int unsigned flits_start[2][3];
     int unsigned load_permille;
     int unsigned status_checks;
     cycles = plusarg_int("power_cycles", 150000);
@@ -426,6 +427,10 @@
     set_pm(pm_ctrl(1, 1, 0, WIDTH_IDLE), pm_ctrl(1, 1, 0, WIDTH_IDLE));
     offered_start[0] = offered_bytes[0];
     offered_start[1] = offered_bytes[1];
+    flits_start[0] = '{g_node[0].u_mon_tx.flits_payload, g_node[0].u_mon_tx.flits_blank,
+                       g_node[0].u_mon_tx.flits_control};
+    flits_start[1] = '{g_node[1].u_mon_tx.flits_payload, g_node[1].u_mon_tx.flits_blank,
+                       g_node[1].u_mon_tx.flits_control};
     start = cycle;
     power_probe_start();
     traffic_stop = 0;
@@ -473,6 +478,19 @@
                node == 0 ? "A" : "B", share, counts[4], counts[2], counts[1], counts[0]);
       tb_check(share >= 80.0, $sformatf("node %0d at x1 or idle %0.1f%% of %0d cycles, target 80%%",
                                         node, share, total));
+      // flits behind the link layer's beat registers
+      $display("FIGURE power_flits node %s payload %0d blank %0d control %0d, beats in %0.1f%% of cycles",
+               node == 0 ? "A" : "B",
+               (node == 0 ? g_node[0].u_mon_tx.flits_payload : g_node[1].u_mon_tx.flits_payload) -
+               flits_start[node][0],
+               (node == 0 ? g_node[0].u_mon_tx.flits_blank : g_node[1].u_mon_tx.flits_blank) -
+               flits_start[node][1],
+               (node == 0 ? g_node[0].u_mon_tx.flits_control : g_node[1].u_mon_tx.flits_control) -
+               flits_start[node][2],
+               100.0 * real'(2 * ((node == 0 ?
+                   g_node[0].u_mon_tx.flits_payload + g_node[0].u_mon_tx.flits_control :
+                   g_node[1].u_mon_tx.flits_payload + g_node[1].u_mon_tx.flits_control) -
+                   flits_start[node][0] - flits_start[node][2])) / real'(total));
     end
     tb_check(status_checks > 0, "STATUS.WIDTH never compared");
     power_probe_report(10.0);

@@ -92,6 +92,7 @@ module acg_lpm
   logic                 dwell_done;
   logic                 idle_ready;
   logic                 waiting;
+  logic                 held;
 
   function automatic logic [LANES-1:0] mask_of(input width_e width);
     case (width)
@@ -114,6 +115,7 @@ module acg_lpm
   // Transactions that wait while payload is held for a lane change or idle are not a backlog,
   // so the run only counts with the lanes up. Counting them would undo every downshift.
   assign waiting = (i_backlog >= 8'd2) && o_lanes_up;
+  assign held    = (i_backlog != '0) && !o_lanes_up;
 
   acg_lpm_predict u_predict (
       .i_clk         (i_clk),
@@ -122,6 +124,7 @@ module acg_lpm
       .i_tx_beat     (i_tx_valid && i_tx_ready),
       .i_rx_beat     (i_rx_valid),
       .i_waiting     (waiting),
+      .i_held        (held),
       .i_restart     (take && lane_change),
       .o_wish_valid  (wish_valid),
       .o_wish        (wish),

@@ -10,6 +10,7 @@ module acg_lpm_predict
     input  logic    i_tx_beat,
     input  logic    i_rx_beat,
     input  logic    i_waiting,
+    input  logic    i_held,
     input  logic    i_restart,
     output logic    o_wish_valid,
     output width_e  o_wish,
@@ -56,6 +57,8 @@ module acg_lpm_predict
   // backlog, dwell, idle
   logic   [        7:0] backlog_run_r;
   logic                 backlog_hit_r;
+  logic   [       15:0] drain_r;
+  logic                 counting;
   logic   [       15:0] dwell_r;
   logic   [        7:0] silent_windows_r;
   logic                 force_on;
@@ -147,15 +150,25 @@ module acg_lpm_predict
     end
   end
 
+  // Transactions held back while payload waits still queue when it resumes. They are given as
+  // many cycles to drain as they were held, so that a narrower width is not undone by them.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) drain_r <= '0;
+    else if (i_held) drain_r <= (drain_r != '1) ? drain_r + 16'd1 : drain_r;
+    else if (drain_r != '0) drain_r <= drain_r - 16'd1;
+  end
+
   // backlog in cycles with a transaction waiting behind the one being packed
+  assign counting = i_waiting && (drain_r == '0);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       backlog_run_r <= '0;
       backlog_hit_r <= 1'b0;
     end else begin
-      if (!i_waiting) backlog_run_r <= '0;
+      if (!counting) backlog_run_r <= '0;
       else if (backlog_run_r != '1) backlog_run_r <= backlog_run_r + 8'd1;
-      backlog_hit_r <= i_waiting && (backlog_run_r > i_cfg.backlog);
+      backlog_hit_r <= counting && (backlog_run_r > i_cfg.backlog);
     end
   end
 

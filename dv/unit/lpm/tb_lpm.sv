@@ -220,6 +220,7 @@ module tb_lpm;
   bit ref_quiet[$];
   int unsigned ref_dwell = 0;
   int unsigned ref_run = 0;
+  int unsigned ref_drain = 0;
   bit ref_hit = 1'b0;
   int unsigned ref_silent = 0;
   bit ref_vote_valid = 1'b0;
@@ -256,6 +257,7 @@ module tb_lpm;
     bit tx_beat;
     bit rx_beat;
     bit restart;
+    bit counting;
     int unsigned last;
     tx_beat = tx_valid[0] && tx_ready[0];
     rx_beat = in_beat[0];
@@ -263,6 +265,7 @@ module tb_lpm;
     if (!rst_n[0]) begin
       ref_clear();
       ref_run   = 0;
+      ref_drain = 0;
       ref_hit   = 1'b0;
       ref_idle  = 1'b0;
       ref_known = 1'b0;
@@ -275,10 +278,14 @@ module tb_lpm;
         else restart = 1'b1;
       end
       // backlog first, it does not wait for windows
-      // transactions held back by a lane change or idle are no backlog
-      ref_hit = (backlog >= 2) && ref_lanes_n && (ref_run > cfg.backlog);
-      if (backlog >= 2 && ref_lanes_n) ref_run = (ref_run < 255) ? ref_run + 1 : 255;
+      // transactions held back by a lane change or idle are no backlog, and they get as many
+      // cycles to drain once the lanes are up
+      counting = (backlog >= 2) && ref_lanes_n && (ref_drain == 0);
+      ref_hit = counting && (ref_run > cfg.backlog);
+      if (counting) ref_run = (ref_run < 255) ? ref_run + 1 : 255;
       else ref_run = 0;
+      if (backlog != 0 && !ref_lanes_n) ref_drain = (ref_drain < 65535) ? ref_drain + 1 : 65535;
+      else if (ref_drain != 0) ref_drain--;
       if (restart) begin
         ref_clear();
       end else begin
@@ -762,6 +769,9 @@ module tb_lpm;
 
   task automatic test_predict_backlog();
     int unsigned took;
+    longint unsigned held_from;
+    longint unsigned resumed;
+    int unsigned held;
     check_predictor = 1'b1;
     cfg.window = 512;
     cfg.dwell = 60000;
@@ -785,11 +795,15 @@ module tb_lpm;
     backlog = 8'd0;
     // the forced x1, then the backlog
     if (proposals != 2) fail($sformatf("%0d proposals", proposals));
-    // transactions held back while the lanes change are no backlog
+    // transactions held back while the lanes change are no backlog, nor is their drain for
+    // as long as they were held
     set_force(WIDTH_X1);
     while (!pay_hold[0]) @(negedge clk);
     backlog = 8'd5;
+    held_from = cycle;
     settle(WIDTH_X1, 3000, took);
+    held = cycle - held_from;
+    wait_cycles(held - cfg.backlog - 20);
     backlog = 8'd0;
     set_force(WIDTH_IDLE);
     wait_cycles(3000);
@@ -797,6 +811,22 @@ module tb_lpm;
     if (width != WIDTH_X1 || proposals != 3) fail($sformatf(
         "%0d proposals, width %s after a backlog held by a lane change", proposals,
         width_name(width)));
+    // a backlog that outlasts the drain still asks for x4
+    set_force(WIDTH_X2);
+    while (!pay_hold[0]) @(negedge clk);
+    backlog = 8'd5;
+    held_from = cycle;
+    while (!lanes_up[0]) @(negedge clk);
+    held = cycle - held_from;
+    set_force(WIDTH_IDLE);
+    resumed = cycle;
+    settle(WIDTH_X4, held + 3000, took);
+    backlog = 8'd0;
+    checks++;
+    if (took < held || proposals != 5) fail($sformatf(
+        "%0d proposals, x4 %0d cycles after a hold of %0d cycles", proposals, cycle - resumed,
+        held));
+    timed("backlog change to x4 after a held drain", took, 0);
   endtask
 
   task automatic test_predict_dwell();
