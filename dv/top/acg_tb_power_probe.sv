@@ -146,7 +146,7 @@ bind acg_rxu acg_tb_power_probe_site #(
     .BITS ($bits(slots_r) == 896 ? 896 : 0)
 ) u_power_probe_12 (
     .i_clk   (i_clk),
-    .i_enable(|(((beat_ok))))
+    .i_enable(|((((beat_ok & (14'h0 != ((i_rx >> 32'h380) &{14{1'b1}})))))))
 );
 
 bind acg_dll acg_tb_power_probe_site #(
@@ -382,43 +382,43 @@ bind acg_dll_rx acg_tb_power_probe_site #(
 );
 
 bind acg_dll_rx acg_tb_power_probe_site #(
-    .LABEL("in_beat_r"),
-    .BITS ($bits(in_beat_r) == 1024 ? 1024 : 0)
+    .LABEL("in_rest_r"),
+    .BITS ($bits(in_rest_r) == 1024 ? 1024 : 0)
 ) u_power_probe_42 (
     .i_clk   (i_clk),
-    .i_enable(|(((i_rx_valid))))
+    .i_enable(|((((i_rx_valid & (1024'h0 != rx_rest))))))
 );
 
 bind acg_dll_rx acg_tb_power_probe_site #(
-    .LABEL("out_beat_r"),
-    .BITS ($bits(out_beat_r) == 910 ? 910 : 0)
+    .LABEL("out_beat_r[895:0]"),
+    .BITS ($bits(out_beat_r) == 910 ? 896 : 0)
 ) u_power_probe_43 (
     .i_clk   (i_clk),
-    .i_enable(|(((commit)) || ((!(commit)) && (second_r))))
+    .i_enable(|(((((commit | second_r) & (896'h0 != commit_slots))))))
 );
 
 bind acg_dll_tx acg_tb_power_probe_site #(
-    .LABEL("a_beat_r"),
-    .BITS ($bits(a_beat_r) == 1024 ? 1024 : 0)
+    .LABEL("a_slots_r"),
+    .BITS ($bits(a_slots_r) == 896 ? 896 : 0)
 ) u_power_probe_44 (
     .i_clk   (i_clk),
-    .i_enable(|(((a_load))))
+    .i_enable(|((((a_load & load_full)))))
 );
 
 bind acg_dll_tx acg_tb_power_probe_site #(
-    .LABEL("b_beat_r"),
-    .BITS ($bits(b_beat_r) == 1024 ? 1024 : 0)
+    .LABEL("b_slots_r"),
+    .BITS ($bits(b_slots_r) == 896 ? 896 : 0)
 ) u_power_probe_45 (
     .i_clk   (i_clk),
-    .i_enable(|(((b_load))))
+    .i_enable(|((((b_load & a_full_r)))))
 );
 
 bind acg_dll_tx acg_tb_power_probe_site #(
-    .LABEL("out_beat_r"),
-    .BITS ($bits(out_beat_r) == 1024 ? 1024 : 0)
+    .LABEL("out_slots_r"),
+    .BITS ($bits(out_slots_r) == 896 ? 896 : 0)
 ) u_power_probe_46 (
     .i_clk   (i_clk),
-    .i_enable(|(((out_load))))
+    .i_enable(|((((out_load & b_full_r)))))
 );
 
 bind acg_ibc_atomic acg_tb_power_probe_site #(
@@ -902,17 +902,17 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
 );
 
 bind acg_fifo acg_tb_power_probe_site #(
-    .LABEL("store_r[909:0]"),
-    .BITS ($bits(store_r) == 1820 ? 910 : 0)
+    .LABEL("store_r[910:0]"),
+    .BITS ($bits(store_r) == 1822 ? 911 : 0)
 ) u_power_probe_107 (
     .i_clk   (i_clk),
-    .i_enable(|((((push)) && (((((32'h38e * wr_ptr_r) >> 32'h0) &{11{1'b1}})) == 0))))
+    .i_enable(|((((push)) && (((((32'h38f * wr_ptr_r) >> 32'h0) &{11{1'b1}})) == 0))))
 );
 
 bind acg_fifo acg_tb_power_probe_site #(
-    .LABEL("store_r[1819:910]"),
-    .BITS ($bits(store_r) == 1820 ? 910 : 0)
+    .LABEL("store_r[1821:911]"),
+    .BITS ($bits(store_r) == 1822 ? 911 : 0)
 ) u_power_probe_108 (
     .i_clk   (i_clk),
-    .i_enable(|((((push)) && (((((32'h38e * wr_ptr_r) >> 32'h0) &{11{1'b1}})) == 910))))
+    .i_enable(|((((push)) && (((((32'h38f * wr_ptr_r) >> 32'h0) &{11{1'b1}})) == 911))))
 );

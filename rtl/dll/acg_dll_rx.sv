@@ -35,11 +35,18 @@ module acg_dll_rx
 
   localparam int unsigned HALF_SEQ = 1 << (SEQ_W - 1);
 
+  // live link fields of a beat: the header, or the crc and slot map of the trailer
+  typedef logic [LINK_HDR_USED-1:0] live_t;
+
   // port stage
   logic                   in_valid_r;
   logic                   in_last_r;
   logic                   in_fec_r;
-  logic      [BEAT_W-1:0] in_beat_r;
+  live_t                  in_live_r;
+  logic      [BEAT_W-1:0] in_rest_r;
+  logic                   in_rest_full_r;
+  logic      [BEAT_W-1:0] rx_rest;
+  logic      [BEAT_W-1:0] in_beat;
   logic      [ CRC_W-1:0] in_rem;
 
   // flit hold
@@ -79,6 +86,8 @@ module acg_dll_rx
   logic                   out_valid_r;
   logic                   second_r;
   pay_beat_t              out_beat_r;
+  logic                   out_full_r;
+  logic      [ PAY_W-1:0] commit_slots;
   logic                   hdr_valid_r;
   logic                   hdr_accept_r;
   link_hdr_t              hdr_r;
@@ -90,17 +99,47 @@ module acg_dll_rx
     else in_valid_r <= i_rx_valid;
   end
 
+  // The live link fields are loaded with every beat, and the other bits only when they are not
+  // all zero, so control flits and empty slots leave the wide register alone.
+  function automatic logic [BEAT_W-1:0] live_bits(input logic last);
+    logic [BEAT_W-1:0] bits;
+    bits = '0;
+    if (last) begin
+      bits[BEAT_W-1-:CRC_W]   = '1;
+      bits[PAY_W+:SLOT_MAP_W] = '1;
+    end else begin
+      bits[LINK_HDR_USED-1:0] = '1;
+    end
+    return bits;
+  endfunction
+
+  assign rx_rest = i_rx_data & ~live_bits(i_rx_last);
+
   always_ff @(posedge i_clk) begin
     if (i_rx_valid) begin
-      in_beat_r <= i_rx_data;
+      in_live_r      <= i_rx_last ? live_t'({i_rx_data[BEAT_W-1-:CRC_W],
+                                             i_rx_data[PAY_W+:SLOT_MAP_W]}) :
+          i_rx_data[LINK_HDR_USED-1:0];
+      in_rest_full_r <= (rx_rest != '0);
       in_last_r <= i_rx_last;
-      in_fec_r  <= i_rx_fec_err;
+      in_fec_r <= i_rx_fec_err;
+    end
+    if (i_rx_valid && (rx_rest != '0)) in_rest_r <= rx_rest;
+  end
+
+  always_comb begin
+    in_beat = in_rest_full_r ? in_rest_r : '0;
+    if (in_last_r) begin
+      in_beat[BEAT_W-1-:CRC_W]   = in_live_r[SLOT_MAP_W+:CRC_W];
+      in_beat[PAY_W+:SLOT_MAP_W] = in_live_r[SLOT_MAP_W-1:0];
+    end else begin
+      in_beat[LINK_HDR_USED-1:0] = in_live_r;
     end
   end
 
   // stage 1 remainder of each beat
   acg_dll_crc u_crc (
-      .i_beat(in_beat_r),
+      .i_beat(in_beat),
       .i_last(in_last_r),
       .o_rem (in_rem),
       .i_rem0(rem0_r),
@@ -120,12 +159,12 @@ module acg_dll_rx
 
   always_ff @(posedge i_clk) begin
     if (in_valid_r && !in_last_r) begin
-      hold0_r <= in_beat_r;
+      hold0_r <= in_beat;
       rem0_r  <= in_rem;
       fec0_r  <= in_fec_r;
     end
     if (in_valid_r && in_last_r) begin
-      hold1_r  <= in_beat_r;
+      hold1_r  <= in_beat;
       rem1_r   <= in_rem;
       fec1_r   <= in_fec_r;
       broken_r <= !have0_r;
@@ -188,18 +227,20 @@ module acg_dll_rx
     end
   end
 
+  // slots that are all zero are not loaded
+  assign commit_slots = commit ? hold0_r[BEAT_W-1:SLOT_W] : hold1_r[PAY_W-1:0];
+
   always_ff @(posedge i_clk) begin
-    if (commit) begin
-      out_beat_r.slots <= hold0_r[BEAT_W-1:SLOT_W];
-      out_beat_r.map   <= header.slot_map;
-    end else if (second_r) begin
-      out_beat_r.slots <= hold1_r[PAY_W-1:0];
-      out_beat_r.map   <= trailer.slot_map;
+    if (commit || second_r) begin
+      out_beat_r.map <= commit ? header.slot_map : trailer.slot_map;
+      out_full_r     <= (commit_slots != '0);
     end
+    if ((commit || second_r) && (commit_slots != '0)) out_beat_r.slots <= commit_slots;
   end
 
   assign o_rx_valid = out_valid_r;
-  assign o_rx       = out_beat_r;
+  assign o_rx.map   = out_beat_r.map;
+  assign o_rx.slots = out_full_r ? out_beat_r.slots : '0;
 
   // header fields of every good flit
   always_ff @(posedge i_clk) begin

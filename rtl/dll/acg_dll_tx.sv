@@ -55,6 +55,9 @@ module acg_dll_tx
     output logic                      o_ev_init
 );
 
+  // live bits of the link header, or the slot map of the trailer
+  typedef logic [LINK_HDR_USED-1:0] link_bits_t;
+
   typedef enum logic [1:0] {
     SRC_FRESH  = 2'd0,
     SRC_REPLAY = 2'd1,
@@ -67,6 +70,7 @@ module acg_dll_tx
   logic                     queued_valid;
   logic                     queued_pop;
   pay_beat_t                queued;
+  logic                     queued_full;
   logic        [       1:0] queued_count;
 
   // flit framing
@@ -90,31 +94,38 @@ module acg_dll_tx
   flit_kind_e               stamp_kind;
   pay_beat_t                load_word;
   link_hdr_t                header;
-  link_trl_t                trailer;
-  logic        [BEAT_W-1:0] load_beat;
+  link_bits_t               load_link;
+  logic                     load_full;
 
-  // pipeline
+  // pipeline: link fields every beat, payload slots only when the beat carries any
   logic                     a_valid_r;
   logic                     a_last_r;
   logic                     a_cut_r;
-  logic        [BEAT_W-1:0] a_beat_r;
+  logic                     a_full_r;
+  link_bits_t               a_link_r;
+  logic        [ PAY_W-1:0] a_slots_r;
+  logic        [BEAT_W-1:0] a_beat;
   logic                     b_valid_r;
   logic                     b_last_r;
   logic                     b_cut_r;
+  logic                     b_full_r;
+  link_bits_t               b_link_r;
+  logic        [ PAY_W-1:0] b_slots_r;
   logic                     payload_open_r;
   logic                     cut_r;
   logic                     cut;
-  logic        [BEAT_W-1:0] b_beat_r;
   logic        [ CRC_W-1:0] b_rem_r;
   logic        [ CRC_W-1:0] rem0_r;
   logic                     out_valid_r;
   logic                     out_last_r;
-  logic        [BEAT_W-1:0] out_beat_r;
+  logic                     out_full_r;
+  link_bits_t               out_link_r;
+  logic        [ PAY_W-1:0] out_slots_r;
+  logic        [ CRC_W-1:0] out_crc_r;
   logic                     b_load;
   logic                     out_load;
   logic        [ CRC_W-1:0] a_rem;
   logic        [ CRC_W-1:0] flit_crc;
-  logic        [BEAT_W-1:0] out_beat_nxt;
 
   // ack, credit and repeat scheduling
   logic        [ SEQ_W-1:0] ack_sent_r;
@@ -143,8 +154,9 @@ module acg_dll_tx
   // packer beats are queued so that ready does not wait on the pcs
   assign o_pay_ready = pay_room && i_link_up && !i_pay_hold;
 
+  // each queued beat carries a flag for slots that are not all zero
   acg_fifo #(
-      .WIDTH($bits(pay_beat_t)),
+      .WIDTH($bits(pay_beat_t) + 1),
       .DEPTH(2)
   ) u_pay_queue (
       .i_clk  (i_clk),
@@ -152,10 +164,10 @@ module acg_dll_tx
       .i_flush(i_flush),
       .i_valid(i_pay_valid && o_pay_ready),
       .o_ready(pay_room),
-      .i_data (i_pay),
+      .i_data ({i_pay.slots != '0, i_pay}),
       .o_valid(queued_valid),
       .i_ready(queued_pop),
-      .o_data (queued),
+      .o_data ({queued_full, queued}),
       .o_count(queued_count)
   );
 
@@ -194,11 +206,33 @@ module acg_dll_tx
 
   always_comb begin
     load_word = '0;
-    if (replay_go || (in_flit_r && (source_r == SRC_REPLAY))) load_word = i_replay_word;
-    else if (fresh_go || (in_flit_r && (source_r == SRC_FRESH) && queued_valid && !i_flush)) begin
+    load_full = 1'b0;
+    // replayed slots are always loaded, which keeps the ram read out of the enable
+    if (replay_go || (in_flit_r && (source_r == SRC_REPLAY))) begin
+      load_word = i_replay_word;
+      load_full = 1'b1;
+    end else if (fresh_go || (in_flit_r && (source_r == SRC_FRESH) && queued_valid && !i_flush)) begin
       load_word = queued;
+      load_full = queued_full;
     end
   end
+
+  // Beats travel as link fields and payload slots, and a beat without payload leaves its slot
+  // registers untouched. Empty slots are zero on the wire, which this puts back.
+  function automatic logic [BEAT_W-1:0] wire_beat(input link_bits_t link, input logic full,
+                                                  input logic [PAY_W-1:0] slots, input logic last,
+                                                  input logic [CRC_W-1:0] crc);
+    logic      [PAY_W-1:0] payload;
+    link_hdr_t             head;
+    link_trl_t             tail;
+    payload                 = full ? slots : '0;
+    head                    = '0;
+    head[LINK_HDR_USED-1:0] = link;
+    tail                    = '0;
+    tail.slot_map           = link[SLOT_MAP_W-1:0];
+    tail.crc                = crc;
+    return last ? {tail, payload} : {payload, head};
+  endfunction
 
   // header and trailer
   always_comb begin
@@ -219,11 +253,9 @@ module acg_dll_tx
       header.nak    = '0;
       header.credit = i_grant;
     end
-    trailer          = '0;
-    trailer.slot_map = load_word.map;
   end
 
-  assign load_beat = in_flit_r ? {trailer, load_word.slots} : {load_word.slots, header};
+  assign load_link = in_flit_r ? LINK_HDR_USED'(load_word.map) : header[LINK_HDR_USED-1:0];
 
   always_comb begin
     in_flit_nxt = in_flit_r;
@@ -292,20 +324,30 @@ module acg_dll_tx
   // stage a: framed beat
   always_ff @(posedge i_clk) begin
     if (a_load) begin
-      a_beat_r <= load_beat;
+      a_link_r <= load_link;
+      a_full_r <= load_full;
       a_last_r <= in_flit_r;
       a_cut_r  <= in_flit_r && cut;
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (a_load && load_full) a_slots_r <= load_word.slots;
+  end
+
   // stage b: partial remainder of each beat
   always_ff @(posedge i_clk) begin
     if (b_load) begin
-      b_beat_r <= a_beat_r;
+      b_link_r <= a_link_r;
+      b_full_r <= a_full_r;
       b_last_r <= a_last_r;
       b_cut_r  <= a_cut_r;
       b_rem_r  <= a_rem;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (b_load && a_full_r) b_slots_r <= a_slots_r;
   end
 
   // stage out: crc into the trailer of beat 1
@@ -313,20 +355,23 @@ module acg_dll_tx
     if (out_load && !b_last_r) rem0_r <= b_rem_r;
   end
 
-  always_comb begin
-    out_beat_nxt = b_beat_r;
-    if (b_last_r) out_beat_nxt[BEAT_W-1-:CRC_W] = b_cut_r ? ~flit_crc : flit_crc;
+  always_ff @(posedge i_clk) begin
+    if (out_load) begin
+      out_link_r <= b_link_r;
+      out_full_r <= b_full_r;
+      out_last_r <= b_last_r;
+    end
+    if (out_load && b_last_r) out_crc_r <= b_cut_r ? ~flit_crc : flit_crc;
   end
 
   always_ff @(posedge i_clk) begin
-    if (out_load) begin
-      out_beat_r <= out_beat_nxt;
-      out_last_r <= b_last_r;
-    end
+    if (out_load && b_full_r) out_slots_r <= b_slots_r;
   end
 
+  assign a_beat = wire_beat(a_link_r, a_full_r, a_slots_r, a_last_r, '0);
+
   acg_dll_crc u_crc (
-      .i_beat(a_beat_r),
+      .i_beat(a_beat),
       .i_last(a_last_r),
       .o_rem (a_rem),
       .i_rem0(rem0_r),
@@ -335,7 +380,7 @@ module acg_dll_tx
   );
 
   assign o_tx_valid = out_valid_r;
-  assign o_tx_data  = out_beat_r;
+  assign o_tx_data  = wire_beat(out_link_r, out_full_r, out_slots_r, out_last_r, out_crc_r);
   assign o_tx_last  = out_last_r;
 
   // a width change is open while the target differs from the lanes in use or is being trained
@@ -426,6 +471,9 @@ module acg_dll_tx
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(starts));
   a_store_not_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fresh_go || blank_go |-> !i_store_full);
+  a_unloaded_slots_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      a_load && !load_full |-> load_word.slots == '0);
   a_blank_is_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_store_write && (blank_go || (in_flit_r && (source_r == SRC_BLANK))) |-> o_store_data == '0);

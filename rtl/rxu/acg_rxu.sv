@@ -226,7 +226,7 @@ module acg_rxu
   end
 
   always_ff @(posedge i_clk) begin
-    if (beat_ok) slots_r <= i_rx.slots;
+    if (beat_ok && (i_rx.map != '0)) slots_r <= i_rx.slots;
   end
 
   // report of the first broken slot, numbered within the flit
