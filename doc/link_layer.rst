@@ -262,6 +262,12 @@ it is packing. A run longer than ``PM_BACKLOG`` cycles asks for x4 at once, with
 history and without the dwell time, because a collective must not wait for eight windows. A
 forced width does not wait for the dwell time either. ``PM_BACKLOG`` at 255 never asks.
 
+Transactions that wait while payload is held for a lane change or for idle are not a backlog.
+They are still queued when payload resumes, and at x1 they can take longer than
+``PM_BACKLOG`` cycles to drain, which would undo the downshift. A run therefore starts only
+after as many cycles with the lanes up as there were cycles in which payload was held with a
+transaction waiting. A backlog that outlasts this drain time still asks for x4.
+
 Width handshake
 ---------------
 

@@ -505,10 +505,12 @@ The power test measures the width share from the PCS lanes of each node, countin
 at mask 0001 or with the transmit half idle, and a lane-count change as the old width until its
 acknowledge. The register enables are counted by ``acg_tb_power_probe``, which binds a counter
 into the design modules for every register of 128 bits or more. Its list was taken from the
-elaborated design (Verilator's JSON output), with each register's load condition as the
+elaborated design as it is synthesized (Verilator's JSON output with ``SYNTHESIS`` defined, so
+the registers of the checkers are left out), with each register's load condition as the
 design's clocked and next-value logic writes it. A register that is loaded only in entries
-narrower than 128 bits, such as the tag and list tables, is a set of narrow registers and is
-not counted. An array of wide entries written at an index gets one counter per entry, and a
+narrower than 128 bits, such as the tag and list tables, or whose next value is only built
+entry by entry, such as the destination counters, is a set of narrow registers and is not
+counted. An array of wide entries written at an index gets one counter per entry, and a
 register loaded in parts gets one counter per part with its own condition. The RAMs behind the
 wrappers are macros and are left out. The list must be taken again when a wide register is
 added or its load condition changes. The share is counted from the start of the traffic,
@@ -557,6 +559,9 @@ Every test prints its figures as ``FIGURE`` lines and its cover points as ``COVE
      - power test, per node; target at least 80
    * - ``register_enable_pct``, ``register_enable_max_pct``
      - power test, per wide register and the largest; target at most 10
+   * - ``power_flits``
+     - power test, per node: payload flits (of them blank), control flits and the share of
+       cycles with a beat on the transmit port
    * - ``width_change_agreement_lost_cycles``, ``width_change_with_replay_cycles``,
        ``width_change_last_ack_lost_cycles``, ``idle_wake_read_cycles``
      - the directed power tests, reported without a target
@@ -627,6 +632,91 @@ blocked source past a header limit of 24 or a granule limit of 6, and the number
 ``HOLD_EXCESS`` events must equal the number of requests that the testbench's own count puts
 over the limit. ``hold_open`` sets both limits of an unblocked source to 1, and its requests
 must still complete. In every other test no ``HOLD_EXCESS`` event may occur.
+
+Power manager
+~~~~~~~~~~~~~
+
+The power manager testbench connects one ``acg_lpm`` to a behavioural peer written from the
+width handshake rules. Between them are a model of each side's link layer, which carries the
+power fields on payload, control and init flits over a 100-cycle channel and repeats
+unanswered fields, and a PCS model that trains lane-count changes jointly and answers idle and
+wake for each side alone. A reference model of the predictor in the testbench recomputes the
+windows, the history vote, the dwell time, the backlog run and the drain time after a hold.
+In the ``predict`` tests, every width that the design proposes on its own must be one that the
+reference wanted within the last eight cycles, and a width that the reference keeps wanting
+must be proposed. Every change must complete within 2,000 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Requires
+   * - ``bringup``
+     - both sides enabled together
+     - the link comes up at x4 with one lane change and stays there 3,000 cycles
+   * - ``late_peer``
+     - the peer enabled 5,000 cycles after the design, then traffic
+     - no link up before the peer, then x4 and the traffic delivered
+   * - ``peer_change``
+     - the peer starts x1, x2, x4 and x1 under traffic
+     - the design follows each change
+   * - ``force_quiet``, ``force_full``, ``force_full_early``
+     - forced x1, x4, x2, x1, x2 and x4 without traffic or with full traffic; in
+       ``force_full_early`` the peer requests its lanes before its quiesced flit has left
+     - each change completes, and payload moves in both directions
+   * - ``collision``
+     - both sides start different changes within a channel delay of each other, at five set
+       skews and in 12 random rounds
+     - the wider target is trained first
+   * - ``force_stop``
+     - as ``force_full`` with a PCS that stops a side's beats at its lane request, then two
+       changes started by the peer
+     - both sides still hear the agreement and complete
+   * - ``wake_collision``
+     - the design idle at x1, the peer advertising x2, then the design forced to x4
+     - x4 is trained first
+   * - ``lost_agree``
+     - the first two flits that carry the agreement are dropped in each direction, then one
+       advertisement
+     - each change completes after the repeat
+   * - ``predict_quiet``
+     - predictor on, light load, 256-cycle windows
+     - one proposal, to x1, and the design stays at x1
+   * - ``predict_load``
+     - predictor on at x1, the load raised, raised again and removed
+     - proposals to x2, x4 and x1
+   * - ``predict_backlog``
+     - short backlog runs, a long run, a backlog held through a lane change and its drain,
+       and a backlog that outlasts the drain
+     - short runs and the held backlog with its drain move nothing, the long run and the
+       outlasting backlog ask for x4 without the dwell time
+   * - ``predict_dwell``
+     - a dwell time of 9,000 cycles, then a forced x4
+     - the first change comes after the dwell time, and the forced one does not wait
+   * - ``idle``
+     - idle enabled at x1, then traffic of its own, a flit from the peer, and idle disabled
+     - idle is entered and kept while nothing happens, left for its own traffic and for a
+       received flit, and not entered while disabled
+   * - ``idle_both``
+     - both sides idle, one flit from the design, then the peer starts x4
+     - the design wakes without the peer, the flit arrives, and x4 is reached from idle
+   * - ``reset_change``, ``reset_change_early``
+     - ten changes, each with one side reset at one of five phases of the handshake, with the
+       early peer and seed 6 in ``reset_change_early``
+     - a reset design requests the mask of the lanes or of the peer's request, and both sides
+       settle at the target
+   * - ``reset_slow_wake``
+     - a reset at x1 with a transmit half that wakes 1,500 cycles late, then a peer reset at x4
+     - the design requests 1111 and both sides settle at x4
+   * - ``reset_random``
+     - 30 changes started by either side, each with one or two resets at random times
+     - both sides settle at a common width within 30,000 cycles
+   * - ``random``, ``random_seed2``
+     - 40 random actions (forces, peer changes, predictor and idle switches, loads and
+       backlogs) with 10% of the control and init flits dropped, then a forced x2; seed 6 and
+       the early peer in ``random_seed2``
+     - the traffic delivered and both sides at x2
 
 Planted faults
 --------------

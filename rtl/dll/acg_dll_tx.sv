@@ -93,7 +93,10 @@ module acg_dll_tx
   logic                     stamp;
   flit_kind_e               stamp_kind;
   pay_beat_t                load_word;
+  // the reserved header bits are zero on the wire and are not staged
+  // verilator lint_off UNUSEDSIGNAL
   link_hdr_t                header;
+  // verilator lint_on UNUSEDSIGNAL
   link_bits_t               load_link;
   logic                     load_full;
 

@@ -369,18 +369,6 @@ module acg_txp
   logic [NUM_VC-1:0][FILL_W-1:0] beat_headers;
   logic [ PAY_W-1:0]             held_bits;
   logic                          beat_dense;
-  logic [ PAY_W-1:0]             past_slots;
-  logic [ PAY_W-1:0]             past_held;
-  logic                          held_stable;
-
-  always_ff @(posedge i_clk) begin
-    if (o_pay_valid) begin
-      past_slots <= o_pay.slots;
-      past_held  <= held_bits;
-    end
-  end
-
-  assign held_stable = ((o_pay.slots ^ past_slots) & past_held) == '0;
 
   always_comb begin
     beat_headers = '0;
@@ -410,7 +398,12 @@ module acg_txp
       cur_valid_r |-> fill_r == FILL_W'(PAY_SLOTS));
   a_pay_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_reset)
-      o_pay_valid && !i_pay_ready |=> o_pay_valid && held_stable);
+      o_pay_valid && !i_pay_ready |=> o_pay_valid &&
+      (((o_pay.slots ^ $past(
+      o_pay.slots
+  )) & $past(
+      held_bits
+  )) == '0));
   a_start_link_up :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (pop != '0) |-> i_link_up);
   a_chunk_order_req :

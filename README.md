@@ -96,8 +96,8 @@ regenerates the register list of `dv/top/acg_tb_power_probe.sv` after a design c
 | 256-byte remote reads, 1 µs round trip, four memory channels | at least 90% of x4 payload capacity (100.8 bytes per cycle) | 105.5 bytes per cycle, 94.1% | `make test` (`top/bandwidth`) |
 | width change x4 to x1 under full traffic, 1,000-cycle PCS delay | at most 2,000 cycles | 1,242 cycles, no loss | `make test` (`top/width_change`) |
 | width change x1 to x4 under full traffic | at most 2,000 cycles | 1,267 cycles, no loss | `make test` (`top/width_change`) |
-| link at x1 or idle at 5% load, predictor on | at least 80% of the time | 17.9% (missed) | `make test` (`top/power`) |
-| largest wide-register enable share at 5% load | at most 10% of cycles | 38.1%, packer `past_slots` (missed) | `make test` (`top/power`) |
+| link at x1 or idle at 5% load, predictor on | at least 80% of the time | 96.8% | `make test` (`top/power`) |
+| largest wide-register enable share at 5% load | at most 10% of cycles | 8.7%, packer `slots_r` | `make test` (`top/power`) |
 | OpenSTA power from simulation activity | reported beside the power proxy | not run | |
 | setup slack at 450 MHz, ASAP7 slow corner, before placement | no negative slack | per unit, each its own top, on the design before this revision: acg_dll -109 ps (a replay RAM address with an unbuffered fan-out to 16 macros, from a register input); acg_ibc -286 ps (from the unpacker's slot routing input to the write-data staging and intake assembly registers, 36 to 41 levels); acg_rob +99 ps with the area-oriented mapping; acg_txp +345 ps, acg_ore +439 ps, acg_rxu +556 ps, acg_csr +1,010 ps; the revised design is not yet synthesized | `make synth-units` |
 
@@ -111,13 +111,9 @@ each.
 
 ## Known issues
 
-- The power proxy is missed in the merged design. At 5% offered load with the predictor on,
-  the link is at x1 or idle 17.9% of the time against 80%, and the packer's `past_slots`
-  register loads in 38.1% of cycles against 10%. The power manager alone reached 96.8% at x1
-  or idle, with the link layer's transmit beat registers at 17.3%, before the request-engine
-  limits and the reworked channel model were merged; the cause of the difference has not been
-  found. `top/power` is listed in `dv/known_failures.txt`. OpenSTA power from simulation
-  activity has not been run.
+- OpenSTA power from simulation activity has not been run. The power proxy at 5% load has
+  little margin: the busiest wide registers (the packer's open beat and the link layer's
+  payload slots) load in 8.7% of cycles against 10%.
 - Timing is not shown to be met. The per-unit synthesis of the design before this revision
   found -109 ps in the link layer, on a replay RAM address that fans out to 16 macros without
   buffers, and -286 ps in the completer, from the unpacker's slot routing into the
