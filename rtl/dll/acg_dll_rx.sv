@@ -87,7 +87,9 @@ module acg_dll_rx
   logic                   second_r;
   pay_beat_t              out_beat_r;
   logic                   out_full_r;
-  logic      [ PAY_W-1:0] commit_slots;
+  logic                   hold0_full;
+  logic                   hold1_full;
+  logic                   out_load;
   logic                   hdr_valid_r;
   logic                   hdr_accept_r;
   link_hdr_t              hdr_r;
@@ -227,15 +229,18 @@ module acg_dll_rx
     end
   end
 
-  // slots that are all zero are not loaded
-  assign commit_slots = commit ? hold0_r[BEAT_W-1:SLOT_W] : hold1_r[PAY_W-1:0];
+  // Slots that are all zero are not loaded. Each hold is tested on its own, so that the late
+  // commit only selects.
+  assign hold0_full = (hold0_r[BEAT_W-1:SLOT_W] != '0);
+  assign hold1_full = (hold1_r[PAY_W-1:0] != '0);
+  assign out_load   = (commit && hold0_full) || (second_r && hold1_full);
 
   always_ff @(posedge i_clk) begin
     if (commit || second_r) begin
       out_beat_r.map <= commit ? header.slot_map : trailer.slot_map;
-      out_full_r     <= (commit_slots != '0);
+      out_full_r     <= commit ? hold0_full : hold1_full;
     end
-    if ((commit || second_r) && (commit_slots != '0)) out_beat_r.slots <= commit_slots;
+    if (out_load) out_beat_r.slots <= commit ? hold0_r[BEAT_W-1:SLOT_W] : hold1_r[PAY_W-1:0];
   end
 
   assign o_rx_valid = out_valid_r;
