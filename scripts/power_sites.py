@@ -448,6 +448,7 @@ for i, (orig, label, bits, total, base, enable, unknown) in enumerate(binds):
     out.append('    .i_enable(|(%s))' % enable)
     out.append(');')
     out.append('')
+out.append('`default_nettype wire')
 print('\n'.join(out))
 if len(sys.argv) > 2 and sys.argv[2] == 'debug':
     mod, name = sys.argv[3], sys.argv[4]

@@ -41,6 +41,9 @@ module acg_tb_power_probe_site
 
 endmodule
 
+// A bind taken from an older design must not build, so no signal is declared implicitly.
+`default_nettype none
+
 // every design register of 128 bits or more that is loaded as a whole, with its load condition
 // as written in the design's clocked and next-value logic; RAM macros behind the wrappers are
 // not registers and are left out
@@ -394,7 +397,7 @@ bind acg_dll_rx acg_tb_power_probe_site #(
     .BITS ($bits(out_beat_r) == 910 ? 896 : 0)
 ) u_power_probe_43 (
     .i_clk   (i_clk),
-    .i_enable(|(((((commit | second_r) & (896'h0 != commit_slots))))))
+    .i_enable(|(((out_load))))
 );
 
 bind acg_dll_tx acg_tb_power_probe_site #(
@@ -916,3 +919,5 @@ bind acg_fifo acg_tb_power_probe_site #(
     .i_clk   (i_clk),
     .i_enable(|((((push)) && (((((32'h38f * wr_ptr_r) >> 32'h0) &{11{1'b1}})) == 911))))
 );
+
+`default_nettype wire
