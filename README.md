@@ -94,7 +94,7 @@ regenerates the register list of `dv/top/acg_tb_power_probe.sv` after a design c
 | AR accepted to first flit beat, idle x4 | at most 12 cycles | 9 cycles | `make test` (`top/latency`) |
 | response flit in to RVALID, idle x4 | at most 10 cycles | 10 cycles | `make test` (`top/latency`) |
 | 256-byte remote reads, 1 µs round trip, four memory channels | at least 90% of x4 payload capacity (100.8 bytes per cycle) | 105.5 bytes per cycle, 94.1% | `make test` (`top/bandwidth`) |
-| width change x4 to x1 under full traffic, 1,000-cycle PCS delay | at most 2,000 cycles | 1,242 cycles, no loss | `make test` (`top/width_change`) |
+| width change x4 to x1 under full traffic, 1,000-cycle PCS delay | at most 2,000 cycles | 1,244 cycles, no loss | `make test` (`top/width_change`) |
 | width change x1 to x4 under full traffic | at most 2,000 cycles | 1,267 cycles, no loss | `make test` (`top/width_change`) |
 | link at x1 or idle at 5% load, predictor on | at least 80% of the time | 96.8% | `make test` (`top/power`) |
 | largest wide-register enable share at 5% load | at most 10% of cycles | 8.7%, packer `slots_r` | `make test` (`top/power`) |
