@@ -220,8 +220,8 @@ module acg_dll_tx
     end
   end
 
-  // Beats travel as link fields and payload slots, and a beat without payload leaves its slot
-  // registers untouched. Empty slots are zero on the wire, which this puts back.
+  // Beats travel as link fields and payload slots. A beat whose slots are all zero leaves the
+  // slot registers untouched, and the zeros are put back here.
   function automatic logic [BEAT_W-1:0] wire_beat(input link_bits_t link, input logic full,
                                                   input logic [PAY_W-1:0] slots, input logic last,
                                                   input logic [CRC_W-1:0] crc);
