@@ -60,14 +60,19 @@ module acg_dll_replay
   logic                       active_r;
   logic                       start;
   logic                       trigger;
-  logic      [WORD_IDX_W-1:0] read_word_r;
-  logic      [WORD_IDX_W-1:0] read_next_r;
-  logic      [WORD_IDX_W-1:0] read_addr;
+  logic      [WORD_IDX_W-1:0] fetch_addr_r;
+  logic      [   COUNT_W-1:0] fetch_left_r;
   logic      [   COUNT_W-1:0] words_left_r;
   logic                       last_word;
   logic      [     SEQ_W-1:0] word_seq_r;
-  logic                       issue;
-  logic                       issued_r;
+  logic                       fetch;
+  logic                       fetch_r;
+  logic      [           1:0] held;
+  logic                       ram_valid_r;
+  logic                       skid_valid_r;
+  pay_beat_t                  skid_r;
+  logic                       keep_skid;
+  logic                       keep_ram;
   logic      [          17:0] timer_r;
   logic      [          17:0] timer_limit;
   logic                       timer_on;
@@ -75,8 +80,10 @@ module acg_dll_replay
   logic      [           7:0] attempts_r;
   logic                       give_up;
 
-  logic                       ram_en;
-  logic      [WORD_IDX_W-1:0] ram_addr;
+  logic                       ram_en_r;
+  logic                       ram_we_r;
+  logic      [WORD_IDX_W-1:0] ram_addr_r;
+  pay_beat_t                  ram_wdata_r;
   pay_beat_t                  ram_rdata;
 
   function automatic logic [WORD_IDX_W-1:0] word_inc(input logic [WORD_IDX_W-1:0] word);
@@ -166,12 +173,13 @@ module acg_dll_replay
     end
   end
 
-  // Replay words are read one cycle ahead of the header stage, and read again at the same
-  // address while that stage is stalled, so that no register has to hold them.
+  // The store sees only registered address, enable and data, because its 16 macros are too
+  // heavy a load for the pop and write decisions that arrive late in the cycle. Fresh writes
+  // land a cycle late. Replay reads are fetched ahead into the ram output and a one-word skid,
+  // so that a word per cycle still flows with the read two cycles behind its decision.
   assign last_word = (words_left_r == COUNT_W'(1'b1));
-  assign read_addr = i_word_pop ? read_next_r : read_word_r;
-  assign issue = active_r && !start && !i_write && (words_left_r != '0) &&
-      !(i_word_pop && last_word);
+  assign held      = 2'(ram_valid_r) + 2'(skid_valid_r) + 2'(fetch_r) - 2'(i_word_pop);
+  assign fetch     = active_r && !start && !i_write && (fetch_left_r != '0) && (held <= 2'd1);
 
   // replay end fixed at start, acks in the meantime do not shorten it
   always_ff @(posedge i_clk) begin
@@ -179,42 +187,87 @@ module acg_dll_replay
       pending_r    <= 1'b0;
       active_r     <= 1'b0;
       words_left_r <= '0;
-      issued_r     <= 1'b0;
+      fetch_left_r <= '0;
     end else begin
-      issued_r <= issue;
       if (trigger && !give_up && !o_empty) pending_r <= 1'b1;
       else if (start) pending_r <= 1'b0;
       if (start) begin
         active_r     <= !o_empty;
         words_left_r <= COUNT_W'({unacked, 1'b0});
-      end else if (i_word_pop) begin
-        words_left_r <= words_left_r - 1'b1;
-        if (last_word) active_r <= 1'b0;
+        fetch_left_r <= COUNT_W'({unacked, 1'b0});
+      end else begin
+        if (i_word_pop) begin
+          words_left_r <= words_left_r - 1'b1;
+          if (last_word) active_r <= 1'b0;
+        end
+        if (fetch) fetch_left_r <= fetch_left_r - 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (start) begin
-      read_word_r <= {tail_r, 1'b0};
-      read_next_r <= {tail_r, 1'b1};
-      word_seq_r  <= ack_seq_r;
-    end else if (i_word_pop) begin
-      read_word_r <= read_next_r;
-      read_next_r <= word_inc(read_next_r);
-      if (i_word_last) word_seq_r <= word_seq_r + 1'b1;
+      fetch_addr_r <= {tail_r, 1'b0};
+      word_seq_r   <= ack_seq_r;
+    end else begin
+      if (fetch) fetch_addr_r <= word_inc(fetch_addr_r);
+      if (i_word_pop && i_word_last) word_seq_r <= word_seq_r + 1'b1;
     end
   end
 
-  assign o_word_valid = issued_r;
-  assign o_word       = ram_rdata;
+  // read-ahead words, the skid older than the ram output
+  // a restart drops the words read ahead, and the read then in flight with them
+  assign keep_skid = skid_valid_r && !i_word_pop;
+  assign keep_ram  = ram_valid_r && !(i_word_pop && !skid_valid_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || start) begin
+      fetch_r      <= 1'b0;
+      ram_valid_r  <= 1'b0;
+      skid_valid_r <= 1'b0;
+    end else begin
+      fetch_r <= fetch;
+      if (fetch_r) begin
+        ram_valid_r  <= 1'b1;
+        skid_valid_r <= keep_skid || keep_ram;
+      end else begin
+        ram_valid_r  <= keep_ram;
+        skid_valid_r <= keep_skid;
+      end
+    end
+  end
+
+  // the skid takes the ram word whenever a read lands on it, popped or not, so that its load
+  // does not wait for the pop
+  always_ff @(posedge i_clk) begin
+    if (fetch_r && ram_valid_r) skid_r <= ram_rdata;
+  end
+
+  assign o_word_valid = ram_valid_r || skid_valid_r;
+  assign o_word       = skid_valid_r ? skid_r : ram_rdata;
   assign o_word_seq   = word_seq_r;
   assign o_replay     = start && !o_empty;
   assign o_link_down  = give_up;
 
   // payload store, fresh writes and replay reads never share a cycle
-  assign ram_en       = i_write || issue;
-  assign ram_addr     = i_write ? {head_r, i_write_last} : read_addr;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ram_en_r <= 1'b0;
+      ram_we_r <= 1'b0;
+    end else begin
+      ram_en_r <= i_write || fetch;
+      ram_we_r <= i_write;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_write) begin
+      ram_addr_r  <= {head_r, i_write_last};
+      ram_wdata_r <= i_write_data;
+    end else if (fetch) begin
+      ram_addr_r <= fetch_addr_r;
+    end
+  end
 
   acg_ram_sp #(
       .DEPTH (REPLAY_WORDS),
@@ -222,11 +275,11 @@ module acg_dll_replay
       .GROUPS(1)
   ) u_store (
       .i_clk  (i_clk),
-      .i_en   (ram_en),
-      .i_we   (i_write),
+      .i_en   (ram_en_r),
+      .i_we   (ram_we_r),
       .i_wmask(1'b1),
-      .i_addr (ram_addr),
-      .i_wdata(i_write_data),
+      .i_addr (ram_addr_r),
+      .i_wdata(ram_wdata_r),
       .o_rdata(ram_rdata)
   );
 
@@ -239,7 +292,9 @@ module acg_dll_replay
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_write && !i_write_last |-> !o_full && !o_busy);
   a_no_write_in_replay :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write |-> !active_r && !issued_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write |-> !active_r && !fetch_r);
+  a_one_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_write && fetch));
   logic [FLIT_IDX_W:0] pointer_span;
   assign pointer_span = (head_r >= tail_r) ? (FLIT_IDX_W + 1)'(head_r - tail_r) :
       (FLIT_IDX_W + 1)'(head_r) + (FLIT_IDX_W + 1)'(REPLAY_FLITS) - (FLIT_IDX_W + 1)'(tail_r);
@@ -253,12 +308,30 @@ module acg_dll_replay
   a_ack_not_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       ack_check_r |-> ack_delta_r <= unacked);
-  // the word read last cycle is the one at the head of the replay
+  // every word leaves in replay order, from the address that holds it
+  logic [WORD_IDX_W-1:0] head_addr_r;
   logic [WORD_IDX_W-1:0] read_addr_r;
-  always_ff @(posedge i_clk) if (issue) read_addr_r <= read_addr;
+  logic [WORD_IDX_W-1:0] ram_word_addr_r;
+  logic [WORD_IDX_W-1:0] skid_addr_r;
+  always_ff @(posedge i_clk) begin
+    if (start) head_addr_r <= {tail_r, 1'b0};
+    else if (i_word_pop) head_addr_r <= word_inc(head_addr_r);
+    if (fetch) read_addr_r <= fetch_addr_r;
+    if (fetch_r) ram_word_addr_r <= read_addr_r;
+    if (fetch_r && ram_valid_r) skid_addr_r <= ram_word_addr_r;
+  end
   a_word_matches_address :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      o_word_valid && active_r && !start |-> read_addr_r == read_word_r);
+      o_word_valid |-> (skid_valid_r ? skid_addr_r : ram_word_addr_r) == head_addr_r);
+  a_read_ahead_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      fetch_r && ram_valid_r && skid_valid_r |-> i_word_pop);
+  a_fetch_ahead_of_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      active_r |-> 32'(words_left_r) == 32'(fetch_left_r) + 32'(fetch_r) + 32'(ram_valid_r) +
+      32'(skid_valid_r));
+  c_replay_full_rate :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_word_pop ##1 i_word_pop ##1 i_word_pop);
   a_start_at_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> i_boundary && !i_write);
 `endif
