@@ -79,6 +79,8 @@ module acg_ibc
   logic        [        IBC_HDR_W:0]             hdr_used;
   logic        [    IBC_GRANULE_W:0]             gran_used;
   logic        [            IRT_W:0]             irt_used;
+  logic                                          enq_has_data;
+  logic                                          intake_staged;
 
   // write-data buffer
   logic        [                1:0]             push_first;
@@ -188,7 +190,9 @@ module acg_ibc
       .o_push_second     (push_second),
       .o_second          (second),
       .o_hdr_used        (hdr_used),
-      .o_gran_used       (gran_used)
+      .o_gran_used       (gran_used),
+      .o_enq_has_data    (enq_has_data),
+      .o_staged          (intake_staged)
   );
 
   // held entries per source, checked and never enforced
@@ -196,9 +200,9 @@ module acg_ibc
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_hold_limit      (i_hold_limit),
-      .i_alloc           (i_req_hdr_valid),
-      .i_alloc_src       (i_req_hdr.src),
-      .i_alloc_data      (i_req_hdr.has_data),
+      .i_alloc           (enq_valid),
+      .i_alloc_src       (enq_src),
+      .i_alloc_data      (enq_has_data),
       .i_alloc_granule   (enq_granule),
       .i_hdr_release     (hdr_release),
       .i_hdr_release_src (hdr_release_src),
@@ -448,7 +452,8 @@ module acg_ibc
   );
 
   // old writes still own buffer space or a local-memory transaction
-  assign o_store_busy = (hdr_used != '0) || (gran_used != '0) || (irt_used != '0) || atomic_busy;
+  assign o_store_busy = (hdr_used != '0) || (gran_used != '0) || (irt_used != '0) || atomic_busy ||
+      intake_staged;
 
 `ifndef SYNTHESIS
   a_ar_stable :

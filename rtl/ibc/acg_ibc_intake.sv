@@ -5,10 +5,7 @@ module acg_ibc_intake
     input  logic                                 i_clk,
     input  logic                                 i_rst_n,
     input  logic                                 i_req_hdr_valid,
-    // the reserved field and the status of a request header are not used
-    /* verilator lint_off UNUSEDSIGNAL */
     input  txn_hdr_t                             i_req_hdr,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  slot_info_vec_t                       i_req_info,
     input  logic           [          PAY_W-1:0] i_slots,
     input  logic           [         NODE_W-1:0] i_node_id,
@@ -33,8 +30,21 @@ module acg_ibc_intake
     output logic           [                1:0] o_push_second,
     output stage_t         [                1:0] o_second,
     output logic           [        IBC_HDR_W:0] o_hdr_used,
-    output logic           [    IBC_GRANULE_W:0] o_gran_used
+    output logic           [    IBC_GRANULE_W:0] o_gran_used,
+    output logic                                 o_enq_has_data,
+    output logic                                 o_staged
 );
+
+  // input stage
+  logic req_valid_r;
+  // the reserved field and the status of a request header are not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  txn_hdr_t req_hdr_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  slot_info_vec_t req_info_r;
+  logic [PAY_SLOTS-1:0][SLOT_W-1:0] slots_r;
+  logic [EPOCH_W-1:0] epoch_r;
+  logic link_reset_r;
 
   logic hdr_free_valid;
   logic [IBC_HDR_W-1:0] hdr_idx;
@@ -75,6 +85,32 @@ module acg_ibc_intake
   logic old_continues;
   logic new_opens;
 
+  // The unpacker's slot routing reaches every assembly lane and both staging banks, so it is
+  // registered here first. The epoch and link reset are delayed with it, so that a request
+  // still meets the link state that it arrived under.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_valid_r  <= 1'b0;
+      req_info_r   <= '0;
+      link_reset_r <= 1'b0;
+      epoch_r      <= '0;
+    end else begin
+      req_valid_r  <= i_req_hdr_valid;
+      req_info_r   <= i_req_info;
+      link_reset_r <= i_link_reset;
+      epoch_r      <= i_epoch;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_req_hdr_valid) req_hdr_r <= i_req_hdr;
+    for (int unsigned slot = 0; slot < PAY_SLOTS; slot++) begin
+      if (i_req_info[slot].valid) slots_r[slot] <= i_slots[slot*SLOT_W+:SLOT_W];
+    end
+  end
+
+  assign o_staged = req_valid_r;
+
   // free lists
   acg_ibc_freelist #(
       .DEPTH(IBC_HDR_ENTRIES)
@@ -83,13 +119,13 @@ module acg_ibc_intake
       .i_rst_n      (i_rst_n),
       .o_valid      (hdr_free_valid),
       .o_idx        (hdr_idx),
-      .i_alloc      (i_req_hdr_valid),
+      .i_alloc      (req_valid_r),
       .i_release    (i_hdr_release),
       .i_release_idx(i_hdr_release_idx),
       .o_used       (o_hdr_used)
   );
 
-  assign gran_alloc = i_req_hdr_valid && i_req_hdr.has_data;
+  assign gran_alloc = req_valid_r && req_hdr_r.has_data;
 
   acg_ibc_freelist #(
       .DEPTH(IBC_GRANULES)
@@ -117,63 +153,63 @@ module acg_ibc_intake
     logic atop_ok;
     logic ok;
 
-    start = i_req_hdr.addr[BLOCK_OFS_W-1:0];
-    stop = {1'b0, start} + {1'b0, i_req_hdr.len_m1};
-    is_compare = (i_req_hdr.opcode == OP_ATOMIC_COMPARE);
-    size_ok = is_compare ? (i_req_hdr.size >= 3'd1 && i_req_hdr.size <= 3'd5) :
-        (i_req_hdr.size <= 3'd3);
-    bytes = size_ok ? BLOCK_OFS_W'(1) << i_req_hdr.size : BLOCK_OFS_W'(1);
+    start = req_hdr_r.addr[BLOCK_OFS_W-1:0];
+    stop = {1'b0, start} + {1'b0, req_hdr_r.len_m1};
+    is_compare = (req_hdr_r.opcode == OP_ATOMIC_COMPARE);
+    size_ok = is_compare ? (req_hdr_r.size >= 3'd1 && req_hdr_r.size <= 3'd5) :
+        (req_hdr_r.size <= 3'd3);
+    bytes = size_ok ? BLOCK_OFS_W'(1) << req_hdr_r.size : BLOCK_OFS_W'(1);
     base = start & ~(bytes - 1'b1);
     window_last = CHUNK_W'((base + bytes - 1'b1) >> (BLOCK_OFS_W - CHUNK_W));
     align_mask = is_compare ? ((bytes >> 1) - 1'b1) : (bytes - 1'b1);
-    case (opcode_e'(i_req_hdr.opcode))
-      OP_ATOMIC_STORE: atop_ok = (atop_kind_e'(i_req_hdr.atop[5:4]) == ATOP_STORE);
-      OP_ATOMIC_LOAD: atop_ok = (atop_kind_e'(i_req_hdr.atop[5:4]) == ATOP_LOAD);
-      OP_ATOMIC_SWAP: atop_ok = (i_req_hdr.atop == ATOP_SWAP);
-      OP_ATOMIC_COMPARE: atop_ok = (i_req_hdr.atop == ATOP_COMPARE);
+    case (opcode_e'(req_hdr_r.opcode))
+      OP_ATOMIC_STORE: atop_ok = (atop_kind_e'(req_hdr_r.atop[5:4]) == ATOP_STORE);
+      OP_ATOMIC_LOAD: atop_ok = (atop_kind_e'(req_hdr_r.atop[5:4]) == ATOP_LOAD);
+      OP_ATOMIC_SWAP: atop_ok = (req_hdr_r.atop == ATOP_SWAP);
+      OP_ATOMIC_COMPARE: atop_ok = (req_hdr_r.atop == ATOP_COMPARE);
       default: atop_ok = 1'b0;
     endcase
 
-    case (opcode_e'(i_req_hdr.opcode))
+    case (opcode_e'(req_hdr_r.opcode))
       OP_READ, OP_WRITE: begin
-        ok = !stop[BLOCK_OFS_W] && (i_req_hdr.first_chunk == start[BLOCK_OFS_W-1-:CHUNK_W]) &&
-            (i_req_hdr.last_chunk == stop[BLOCK_OFS_W-1-:CHUNK_W]) &&
-            (i_req_hdr.has_data == (i_req_hdr.opcode == OP_WRITE)) &&
-            (!i_req_hdr.has_mask || i_req_hdr.opcode == OP_WRITE);
+        ok = !stop[BLOCK_OFS_W] && (req_hdr_r.first_chunk == start[BLOCK_OFS_W-1-:CHUNK_W]) &&
+            (req_hdr_r.last_chunk == stop[BLOCK_OFS_W-1-:CHUNK_W]) &&
+            (req_hdr_r.has_data == (req_hdr_r.opcode == OP_WRITE)) &&
+            (!req_hdr_r.has_mask || req_hdr_r.opcode == OP_WRITE);
       end
       OP_ATOMIC_STORE, OP_ATOMIC_LOAD, OP_ATOMIC_SWAP, OP_ATOMIC_COMPARE: begin
         ok = size_ok && atop_ok && ((start & align_mask) == '0) &&
-            (i_req_hdr.len_m1 == bytes - 1'b1) &&
-            (i_req_hdr.first_chunk == base[BLOCK_OFS_W-1-:CHUNK_W]) &&
-            (i_req_hdr.last_chunk == window_last) &&
-            i_req_hdr.has_data && !i_req_hdr.has_mask;
+            (req_hdr_r.len_m1 == bytes - 1'b1) &&
+            (req_hdr_r.first_chunk == base[BLOCK_OFS_W-1-:CHUNK_W]) &&
+            (req_hdr_r.last_chunk == window_last) &&
+            req_hdr_r.has_data && !req_hdr_r.has_mask;
       end
       default: ok = 1'b0;
     endcase
-    ok = ok && (i_req_hdr.vc == VC_REQ);
+    ok = ok && (req_hdr_r.vc == VC_REQ);
 
-    if (i_req_hdr.dst != i_node_id) parse_err = ERR_DEC;
+    if (req_hdr_r.dst != i_node_id) parse_err = ERR_DEC;
     else if (!ok) parse_err = ERR_SLV;
     else parse_err = ERR_NONE;
   end
 
   always_comb begin
     new_entry             = '0;
-    new_entry.epoch       = i_epoch;
+    new_entry.epoch       = epoch_r;
     new_entry.granule     = gran_idx;
     new_entry.err         = parse_err;
-    new_entry.atop        = i_req_hdr.atop;
-    new_entry.size        = i_req_hdr.size;
-    new_entry.has_mask    = i_req_hdr.has_mask;
-    new_entry.has_data    = i_req_hdr.has_data;
-    new_entry.last_chunk  = i_req_hdr.last_chunk;
-    new_entry.first_chunk = i_req_hdr.first_chunk;
-    new_entry.len_m1      = i_req_hdr.len_m1;
-    new_entry.addr        = i_req_hdr.addr;
-    new_entry.gen         = i_req_hdr.gen;
-    new_entry.tag         = i_req_hdr.tag;
-    new_entry.src         = i_req_hdr.src;
-    new_entry.opcode      = i_req_hdr.opcode;
+    new_entry.atop        = req_hdr_r.atop;
+    new_entry.size        = req_hdr_r.size;
+    new_entry.has_mask    = req_hdr_r.has_mask;
+    new_entry.has_data    = req_hdr_r.has_data;
+    new_entry.last_chunk  = req_hdr_r.last_chunk;
+    new_entry.first_chunk = req_hdr_r.first_chunk;
+    new_entry.len_m1      = req_hdr_r.len_m1;
+    new_entry.addr        = req_hdr_r.addr;
+    new_entry.gen         = req_hdr_r.gen;
+    new_entry.tag         = req_hdr_r.tag;
+    new_entry.src         = req_hdr_r.src;
+    new_entry.opcode      = req_hdr_r.opcode;
   end
 
   acg_ram_1r1w #(
@@ -184,15 +220,16 @@ module acg_ibc_intake
       .i_ren  (i_hdr_ren),
       .i_raddr(i_hdr_raddr),
       .o_rdata(o_hdr_rdata),
-      .i_wen  (i_req_hdr_valid),
+      .i_wen  (req_valid_r),
       .i_waddr(hdr_idx),
       .i_wdata(new_entry)
   );
 
-  assign o_enq_valid   = i_req_hdr_valid;
-  assign o_enq_src     = i_req_hdr.src;
-  assign o_enq_entry   = hdr_idx;
-  assign o_enq_granule = gran_idx;
+  assign o_enq_valid    = req_valid_r;
+  assign o_enq_src      = req_hdr_r.src;
+  assign o_enq_entry    = hdr_idx;
+  assign o_enq_granule  = gran_idx;
+  assign o_enq_has_data = req_hdr_r.has_data;
 
   // slot routing, one and-or select per lane so that no slot needs a demultiplexer
   always_comb begin
@@ -206,8 +243,8 @@ module acg_ibc_intake
         slot_info_t info;
         logic [SLOT_W-1:0] payload;
         logic mine;
-        info    = i_req_info[slot];
-        payload = i_slots[slot*SLOT_W+:SLOT_W];
+        info    = req_info_r[slot];
+        payload = slots_r[slot];
         mine    = info.valid && (info.is_new == 1'(txn));
         beat_last[txn] |= mine && info.last;
         for (int unsigned word = 0; word < 2; word++) begin
@@ -228,17 +265,17 @@ module acg_ibc_intake
   // word assembly
   // each word of a txn is written once, at its last slot. an open txn is cut off by a link reset,
   // or by a new header when the unpacker dropped its tail, and is then answered with slverr.
-  assign abort         = open_valid_r && (i_link_reset || (i_req_hdr_valid && !beat_last[0]));
+  assign abort         = open_valid_r && (link_reset_r || (req_valid_r && !beat_last[0]));
   assign old_active    = open_valid_r && !abort;
   assign old_continues = old_active && !beat_last[0];
-  assign new_opens     = i_req_hdr_valid && i_req_hdr.has_data && !beat_last[1];
+  assign new_opens     = req_valid_r && req_hdr_r.has_data && !beat_last[1];
 
   always_comb begin
     for (int unsigned word = 0; word < 2; word++) begin
       old_lanes[word]      = asm_lanes_r[word] | beat_lanes[0][word];
       old_mask_valid[word] = asm_mask_valid_r[word] || beat_mask_hit[0][word];
       old_flush[word]      = old_active && beat_last[0] && (old_lanes[word] != '0);
-      new_flush[word]      = i_req_hdr_valid && beat_last[1] && (beat_lanes[1][word] != '0);
+      new_flush[word]      = req_valid_r && beat_last[1] && (beat_lanes[1][word] != '0);
 
       if (old_continues) begin
         asm_lanes_nxt[word]      = old_lanes[word];
@@ -301,7 +338,7 @@ module acg_ibc_intake
       open_granule_r   <= open_granule_nxt;
       asm_lanes_r      <= asm_lanes_nxt;
       asm_mask_valid_r <= asm_mask_valid_nxt;
-      if (i_req_hdr_valid) aborted_r[hdr_idx] <= 1'b0;
+      if (req_valid_r) aborted_r[hdr_idx] <= 1'b0;
       if (abort) aborted_r[open_entry_r] <= 1'b1;
     end
   end
@@ -322,7 +359,7 @@ module acg_ibc_intake
 
 `ifndef SYNTHESIS
   a_hdr_space :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_hdr_valid |-> hdr_free_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_valid_r |-> hdr_free_valid);
   a_gran_space :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) gran_alloc |-> gran_free_valid);
   a_one_open :
@@ -332,7 +369,7 @@ module acg_ibc_intake
       (beat_lanes[0] != '0 || beat_mask_hit[0] != '0) |-> open_valid_r);
   a_new_slots_need_hdr :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (beat_lanes[1] != '0 || beat_mask_hit[1] != '0) |-> i_req_hdr_valid && i_req_hdr.has_data);
+      (beat_lanes[1] != '0 || beat_mask_hit[1] != '0) |-> req_valid_r && req_hdr_r.has_data);
   a_hdr_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_hdr_used <= (IBC_HDR_W + 1)'(IBC_HDR_ENTRIES));
@@ -340,9 +377,9 @@ module acg_ibc_intake
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_gran_used <= (IBC_GRANULE_W + 1)'(IBC_GRANULES));
   c_abort_by_header :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) abort && !i_link_reset);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) abort && !link_reset_r);
   c_abort_by_link_reset :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) abort && i_link_reset);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) abort && link_reset_r);
   c_two_words_one_bank :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) (o_push_first & o_push_second) != '0);
 `endif
