@@ -112,10 +112,12 @@ full replay buffer stops them too. REPLAY_LIMIT replays in a row without an ackn
 frees a flit take the link down.
 
 The replay buffer is indexed by its own read and write pointers, which wrap at 144 flits,
-and never by the sequence number. A fresh flit is written as it enters the header stage, and
-a replayed flit is read one cycle before it enters that stage. The read address is held, and
-the word read again, while the output is stalled. Payload flits, fresh or replayed, are not
-sent while the power manager holds payload.
+and never by the sequence number. Its address, enable and write data come from registers, so
+a fresh flit is written one cycle after it enters the header stage. Replay words are read
+ahead into the buffer output and a one-word skid register, two cycles before they can enter
+that stage, so a replay still sends one beat per cycle and waits without a read while the
+output is stalled. A restart drops the words read ahead. Payload flits, fresh or replayed,
+are not sent while the power manager holds payload.
 
 .. list-table::
    :header-rows: 1
