@@ -47,6 +47,17 @@ module acg_ibc_rbuf
   logic                                                      done_ready;
   logic      [$clog2(IBC_IRT_ENTRIES+1)-1:0]                 done_count;
 
+  // completion order, head registered
+  logic                                                      queue_valid;
+  logic      [                    IRT_W-1:0]                 queue_idx;
+  logic      [               AXI_RESP_W-1:0]                 queue_resp;
+  logic                                                      head_open;
+  logic                                                      head_bypass;
+  logic                                                      head_fill;
+  logic                                                      head_valid_r;
+  logic      [                    IRT_W-1:0]                 head_idx_r;
+  logic      [               AXI_RESP_W-1:0]                 head_resp_r;
+
   // rready rises in the first cycle after reset and then never falls
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) ready_r <= 1'b0;
@@ -116,24 +127,49 @@ module acg_ibc_rbuf
     end
   end
 
-  // completion order
+  // The head of the completion order is a register, because its index addresses the data
+  // banks and the issued-request table and its status feeds the response build. A completion
+  // goes straight to the head when nothing waits before it, so it is not delayed.
+  assign head_open   = !head_valid_r || i_done_pop;
+  assign head_bypass = push && !queue_valid && head_open;
+  assign head_fill   = queue_valid && head_open;
+
   acg_fifo #(
-      .WIDTH(IRT_W),
+      .WIDTH(IRT_W + AXI_RESP_W),
       .DEPTH(IBC_IRT_ENTRIES)
   ) u_done (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_flush(1'b0),
-      .i_valid(push),
+      .i_valid(push && !head_bypass),
       .o_ready(done_ready),
-      .i_data (in_idx_r),
-      .o_valid(o_done_valid),
-      .i_ready(i_done_pop),
-      .o_data (o_done_idx),
+      .i_data ({in_idx_r, in_resp_sum}),
+      .o_valid(queue_valid),
+      .i_ready(head_fill),
+      .o_data ({queue_idx, queue_resp}),
       .o_count(done_count)
   );
 
-  assign o_done_resp = resp_r[o_done_idx];
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_valid_r <= 1'b0;
+      head_idx_r   <= '0;
+      head_resp_r  <= '0;
+    end else begin
+      if (head_open) head_valid_r <= queue_valid || push;
+      if (head_fill) begin
+        head_idx_r  <= queue_idx;
+        head_resp_r <= queue_resp;
+      end else if (head_bypass) begin
+        head_idx_r  <= in_idx_r;
+        head_resp_r <= in_resp_sum;
+      end
+    end
+  end
+
+  assign o_done_valid = head_valid_r;
+  assign o_done_idx   = head_idx_r;
+  assign o_done_resp  = head_resp_r;
 
 `ifndef SYNTHESIS
   logic mid_r;
@@ -162,7 +198,12 @@ module acg_ibc_rbuf
       i_open |-> state_r[i_open_idx] == RB_FREE);
   a_queue_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      push |-> done_ready && state_r[in_idx_r] != RB_QUEUED);
+      push |-> (done_ready || head_bypass) && state_r[in_idx_r] != RB_QUEUED);
+  a_head_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_valid |-> head_valid_r);
+  a_head_status :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_valid_r |-> head_resp_r == resp_r[head_idx_r]);
   a_pop_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_done_pop |-> o_done_valid && state_r[o_done_idx] == RB_QUEUED);
