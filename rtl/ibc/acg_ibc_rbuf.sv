@@ -129,9 +129,10 @@ module acg_ibc_rbuf
 
   // The head of the completion order is a register, because its index addresses the data
   // banks and the issued-request table and its status feeds the response build. A completion
-  // goes straight to the head when nothing waits before it, so it is not delayed.
+  // goes straight to an empty head. The bypass does not wait for a pop in the same cycle,
+  // because the pop arrives late and the queue write enables would all hang on it.
   assign head_open   = !head_valid_r || i_done_pop;
-  assign head_bypass = push && !queue_valid && head_open;
+  assign head_bypass = push && !queue_valid && !head_valid_r;
   assign head_fill   = queue_valid && head_open;
 
   acg_fifo #(
@@ -156,7 +157,7 @@ module acg_ibc_rbuf
       head_idx_r   <= '0;
       head_resp_r  <= '0;
     end else begin
-      if (head_open) head_valid_r <= queue_valid || push;
+      if (head_open) head_valid_r <= queue_valid || head_bypass;
       if (head_fill) begin
         head_idx_r  <= queue_idx;
         head_resp_r <= queue_resp;
@@ -199,8 +200,8 @@ module acg_ibc_rbuf
   a_queue_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       push |-> (done_ready || head_bypass) && state_r[in_idx_r] != RB_QUEUED);
-  a_head_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_valid |-> head_valid_r);
+  a_head_fills :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_valid |=> head_valid_r);
   a_head_status :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       head_valid_r |-> head_resp_r == resp_r[head_idx_r]);
