@@ -5,8 +5,8 @@ The registers are reached through a 32-bit APB4 completer with a 12-bit byte add
 access completes with zero wait states, and ``o_apb_pready`` is high in every access phase
 once reset has ended. While ``i_rst_n`` is low ``o_apb_pready`` is low and no write takes
 effect. The register is selected in the setup phase and the read data is captured there, so
-a read of ``STATUS`` or ``IRQ_STATUS`` returns the value of the setup cycle. A write takes
-effect at the end of its access phase.
+a read of ``STATUS``, ``IRQ_STATUS``, an error log or a counter returns the value of the setup
+cycle. A write takes effect at the end of its access phase.
 
 Address bits 1 and 0 are ignored and ``PPROT`` is not checked. Writes honour ``PSTRB``, and
 only the bytes whose strobe is set are written. Reserved bits read as zero and ignore
@@ -18,8 +18,9 @@ Register map
 ------------
 
 Offsets are in bytes. Access types are RO (read-only), RW (read-write), W1C (a one
-written to a bit clears it, a zero leaves it unchanged) and WC (read-only, and a write of any
-value clears the register together with the rest of its log).
+written to a bit clears it, a zero leaves it unchanged) and WC (read-only, and a write clears
+the register whatever its data and ``PSTRB``). A write to ``ERR_INFO`` empties the whole log of
+its class, data words included, and touches no other log.
 
 .. list-table::
    :header-rows: 1
@@ -136,13 +137,13 @@ value clears the register together with the rest of its log).
      - retries of a failed exclusive write before SLVERR
    * - 0x040
      - ``IRQ_STATUS``
-     - 6:0
+     - 13:0
      - W1C
      - 0
      - error events, one bit each (see below)
    * - 0x044
      - ``IRQ_ENABLE``
-     - 6:0
+     - 13:0
      - RW
      - 0
      - interrupt enable, same bit layout as ``IRQ_STATUS``
@@ -274,33 +275,149 @@ value clears the register together with the rest of its log).
      - RW
      - 0
      - mask of address bits 47:44
-   * - 0x800
-     - ``ERR_INFO.CAUSE``
+   * - 0x800 + 0x20c
+     - ``ERR_INFO[c].CAUSE``
      - 3:0
      - WC
      - 0
-     - cause of the first malformed flit since the log was cleared, 0 while the log is empty
-   * - 0x800
-     - ``ERR_INFO.SLOT``
+     - cause of the first report since log c (0 to 10) was emptied, with codes of its own class
+   * - 0x800 + 0x20c
+     - ``ERR_INFO[c].SLOT``
      - 11:8
      - WC
      - 0
-     - slot of that flit, 1 to 7 in beat 0 and 8 to 14 in beat 1, or 0 for the link header
-   * - 0x800
-     - ``ERR_INFO.COUNT``
+     - slot or index of that report
+   * - 0x800 + 0x20c
+     - ``ERR_INFO[c].COUNT``
      - 31:16
      - WC
      - 0
-     - malformed flits since the log was cleared, saturating at 65,535
-   * - 0x804 + 4w
-     - ``ERR_DATA[w]``
+     - reports since the log was emptied, saturating at 65,535
+   * - 0x804 + 0x20c + 4w
+     - ``ERR_DATA0[c]`` to ``ERR_DATA3[c]``
+     - 31:0
+     - RO
+     - 0
+     - bytes 4w to 4w+3 of the first report's data (w = 0 to 3)
+   * - 0xA00
+     - ``FLIT_TX_PAYLOAD``
      - 31:0
      - WC
      - 0
-     - bytes 4w to 4w+3 of that slot (w = 0 to 3)
+     - payload flits sent, replayed flits included
+   * - 0xA04
+     - ``FLIT_TX_CONTROL``
+     - 31:0
+     - WC
+     - 0
+     - control flits sent
+   * - 0xA08
+     - ``FLIT_TX_INIT``
+     - 31:0
+     - WC
+     - 0
+     - init flits sent
+   * - 0xA0C
+     - ``FLIT_RX_PAYLOAD``
+     - 31:0
+     - WC
+     - 0
+     - payload flits received with a good CRC
+   * - 0xA10
+     - ``FLIT_RX_CONTROL``
+     - 31:0
+     - WC
+     - 0
+     - control flits received with a good CRC
+   * - 0xA14
+     - ``FLIT_RX_INIT``
+     - 31:0
+     - WC
+     - 0
+     - init flits received with a good CRC
+   * - 0xA18
+     - ``REPLAYS``
+     - 31:0
+     - WC
+     - 0
+     - replays started
+   * - 0xA1C
+     - ``NAKS_SENT``
+     - 31:0
+     - WC
+     - 0
+     - naks sent, one per increment of the nak count
+   * - 0xA20
+     - ``NAKS_RECEIVED``
+     - 31:0
+     - WC
+     - 0
+     - changes of the nak count received from the peer
+   * - 0xA24
+     - ``CRC_ERRORS``
+     - 31:0
+     - WC
+     - 0
+     - flits discarded for a bad CRC or the uncorrectable-FEC flag
+   * - 0xA28
+     - ``TIMEOUTS``
+     - 31:0
+     - WC
+     - 0
+     - tags timed out
+   * - 0xA2C
+     - ``LATE_RESPONSES``
+     - 31:0
+     - WC
+     - 0
+     - late responses dropped
+   * - 0xA30
+     - ``WIDTH_CHANGES``
+     - 31:0
+     - WC
+     - 0
+     - completed changes between x4, x2 and x1; idle entry and exit are not counted
+   * - 0xA34
+     - ``CYCLES_X4``
+     - 31:0
+     - WC
+     - 0
+     - cycles with ``STATUS.LINK_UP`` set and ``STATUS.WIDTH`` at x4
+   * - 0xA38
+     - ``CYCLES_X2``
+     - 31:0
+     - WC
+     - 0
+     - cycles with ``STATUS.LINK_UP`` set and ``STATUS.WIDTH`` at x2
+   * - 0xA3C
+     - ``CYCLES_X1``
+     - 31:0
+     - WC
+     - 0
+     - cycles with ``STATUS.LINK_UP`` set and ``STATUS.WIDTH`` at x1
+   * - 0xA40
+     - ``CYCLES_IDLE``
+     - 31:0
+     - WC
+     - 0
+     - cycles with ``STATUS.LINK_UP`` set and ``STATUS.WIDTH`` at idle
+   * - 0xA44
+     - ``RSP_DROPPED``
+     - 31:0
+     - WC
+     - 0
+     - responses received and dropped by the completer-only variant
+   * - 0xB00 + 4s
+     - ``ADMIT_STALL[s]``
+     - 31:0
+     - WC
+     - 0
+     - cycles in which source node s (0 to 63) has a request waiting in the completer and is
+       held by its admission limit
 
-Every other offset from 0x000 to 0xFFC answers ``PSLVERR``. The ranges 0x080 to 0x0FC and
-0x814 to 0xFFC are held for the counters and further error logs.
+Every other offset from 0x000 to 0xFFC answers ``PSLVERR``. The unmapped ranges are 0x00C,
+0x03C, 0x060 to 0x0FC, offsets 0x14 to 0x1C of every error log, 0x960 to 0x9FC, 0xA48 to
+0xAFC and 0xC00 to 0xFFC.
 
 Interrupts
 ----------
@@ -338,6 +455,27 @@ is also set in ``IRQ_ENABLE``. It follows a write to either register in the next
    * - 6
      - ``HOLD_EXCESS``
      - a source held more header entries or granules in the completer than its hold limit
+   * - 7
+     - ``NAK``
+     - a nak was sent
+   * - 8
+     - ``REPLAY_LIMIT``
+     - the link was taken down by the replay limit
+   * - 9
+     - ``DECERR``
+     - a DECERR response was generated, by a window miss at the subordinate or by the completer
+   * - 10
+     - ``SLVERR``
+     - an SLVERR response was generated by the completer
+   * - 11
+     - ``CREDIT_OVERFLOW``
+     - the peer sent more headers or data granules on a channel than this side granted
+   * - 12
+     - ``AXI_PROTOCOL``
+     - an AXI protocol violation was detected at the subordinate
+   * - 13
+     - ``RSP_DROPPED``
+     - the completer-only variant received a response and dropped it
 
 Power management
 ----------------
@@ -358,16 +496,89 @@ word of a window takes effect in the cycle after its write. Software should clea
 ``ENABLE`` while it rewrites a window that is in use, to avoid matches on a half-written
 window.
 
+Counters
+--------
+
+Every counter is 32 bits wide, counts up by one in each cycle in which its event pulse is
+present, and wraps from 0xFFFF_FFFF to zero. The four ``CYCLES_*`` counters count the cycles
+in which ``STATUS.LINK_UP`` is set and ``STATUS.WIDTH`` has their width, and none of them
+counts while the link is down. ``ADMIT_STALL[s]`` counts the cycles in which source node s
+has a request waiting in the completer and is held back by ``ADMIT_LIMIT[s]``.
+
+A write to a counter clears that counter only. An event in the cycle of the write is counted
+in the new run, so the counter then reads 1.
+
 First-error log
 ---------------
 
+Every error class has its own first-error log of five words at 0x800 + 0x20 times the class
+number. The first report after reset or after the log was emptied is kept in ``ERR_INFO`` and
+``ERR_DATA0`` to ``ERR_DATA3`` (byte 0 of the data in bits 7:0 of ``ERR_DATA0``). Later reports
+only increment ``ERR_INFO.COUNT``, which stops at 65,535. A log is empty while its count is
+zero, because a cause of zero is a valid code in some classes. A write of any value to
+``ERR_INFO`` empties that log. A report in the same cycle as that write becomes the first
+entry of the new log, with a count of 1. Each class takes at most one report per cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 10 62
+
+   * - Class
+     - Name
+     - Offset
+     - Reported when
+   * - 0
+     - ``MALFORMED``
+     - 0x800
+     - a good flit breaks the slot rules or carries a header that cannot be parsed (below)
+   * - 1
+     - ``CRC``
+     - 0x820
+     - the link layer discards a flit for a bad CRC or the uncorrectable-FEC flag
+   * - 2
+     - ``NAK``
+     - 0x840
+     - the link layer sends a nak
+   * - 3
+     - ``REPLAY_LIMIT``
+     - 0x860
+     - the replay limit takes the link down
+   * - 4
+     - ``LINK_DOWN``
+     - 0x880
+     - the link goes down for any reason, given as the cause
+   * - 5
+     - ``TIMEOUT``
+     - 0x8A0
+     - the reorder unit times out a tag
+   * - 6
+     - ``LATE_RSP``
+     - 0x8C0
+     - the reorder unit drops a response
+   * - 7
+     - ``DECERR``
+     - 0x8E0
+     - a DECERR response is generated, by a window miss at the subordinate or by the completer
+   * - 8
+     - ``SLVERR``
+     - 0x900
+     - the completer generates an SLVERR response
+   * - 9
+     - ``CREDIT_OVERFLOW``
+     - 0x920
+     - the peer exceeds a credit grant on a channel
+   * - 10
+     - ``AXI_PROTOCOL``
+     - 0x940
+     - the subordinate detects an AXI protocol violation
+
+The cause codes, slot and data of classes 1 to 10 are given in *Error log contents*.
+
 A flit that passes its CRC but breaks the slot rules of the interface specification, or
-carries a header that cannot be parsed, is a link protocol error. The first one is kept in
-``ERR_INFO`` and ``ERR_DATA``, later ones only increment ``ERR_INFO.COUNT``, and every one
-sets ``IRQ_STATUS.MALFORMED``. A write of any value to ``ERR_INFO`` empties the log. A report
-in the same cycle as that write becomes the first entry of the new log. Within one flit the
-slots are checked in order, and the first slot that breaks a rule is reported with the first
-cause below that applies to it.
+carries a header that cannot be parsed, is a link protocol error. Every one sets
+``IRQ_STATUS.MALFORMED`` and is reported in class 0. Within one flit the slots are checked in
+order, and the first slot that breaks a rule is reported with the first cause below that
+applies to it.
 
 .. list-table::
    :header-rows: 1
@@ -400,3 +611,214 @@ outstanding to the peer completes with SLVERR exactly once. A request header wit
 outside the request set is not malformed, because it can be parsed, and the completer answers
 it with SLVERR. Cause 7 drops only that flit, which replay then recovers, and the link stays
 up.
+
+Error log contents
+------------------
+
+Each log keeps the cause, slot and 16 data bytes of its first report. Data byte 0 is bit 7
+to 0 of ``ERR_DATA0``. A field below that is narrower than its bytes is zero-extended, and
+bits not listed read as zero. The slot is zero except where a table says otherwise. A
+transaction header is the 16-byte header of the interface specification, and a link header
+is slot 0 of a flit as received.
+
+CRC (class 1) is reported by the link layer for every flit that it discards as damaged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Cause
+     - Meaning
+     - Data
+   * - 1
+     - the CRC does not match
+     - link header as received
+   * - 2
+     - a beat of the flit carried the uncorrectable-FEC flag
+     - link header as received
+   * - 3
+     - a beat 1 arrived without a beat 0
+     - first 16 bytes of that beat
+
+NAK (class 2) is reported by the link layer for every increment of the nak count that it
+sends.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Cause
+     - Meaning
+     - Data
+   * - 1
+     - a payload flit arrived with a sequence number ahead of the expected one
+     - bytes 1:0 expected sequence number, bytes 3:2 received sequence number, byte 4 nak
+       count after the increment
+   * - 2
+     - the nak repeat timer expired before the replay arrived
+     - as cause 1, with bytes 3:2 zero
+
+REPLAY_LIMIT (class 3) and LINK_DOWN (class 4) are reported by the link layer. A link taken
+down by the replay limit is reported in both. A peer reset is logged in LINK_DOWN with cause
+4, although it sets ``IRQ_STATUS.PEER_RESET`` rather than ``LINK_DOWN``. The data of both is a
+record of the link state in the cycle the link left the up state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Bytes
+     - Field
+   * - 1:0
+     - next sequence number to be sent
+   * - 3:2
+     - last ack received from the peer in this session
+   * - 5:4
+     - own ack, the last sequence number committed
+   * - 6
+     - bits 1:0 nak count sent, bits 5:4 last nak count received
+   * - 7
+     - bits 3:0 transmit lane mask
+   * - 8
+     - own link epoch
+   * - 9
+     - peer link epoch of the session
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cause
+     - Reason the link went down
+   * - 1
+     - the replay limit (``REPLAY_LIMIT`` class uses this cause only)
+   * - 2
+     - a malformed flit (see *First-error log*)
+   * - 3
+     - a credit overflow (class 9)
+   * - 4
+     - a peer reset, seen as an init flit of a new epoch
+
+TIMEOUT (class 5) is reported by the reorder unit for every tag that times out, with cause 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Bytes
+     - Field
+   * - 1:0
+     - tag
+   * - 2
+     - generation of the timed-out request
+   * - 3
+     - destination node
+   * - 4
+     - AXI ID
+   * - 5
+     - bit 0 set for a request that returns R data, bit 1 set for one that returns B
+
+LATE_RSP (class 6) is reported by the reorder unit for every response header that it drops.
+The data is the response header as received.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Cause
+     - Meaning
+   * - 1
+     - late response of a timed-out tag, which ends the tag's quarantine
+   * - 2
+     - response that matches no outstanding request (tag not waiting, or wrong generation)
+
+DECERR (class 7) takes one report per cycle. When the subordinate and the completer report
+in the same cycle, the subordinate's report is logged and the completer's is only counted
+by the interrupt event.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 50
+
+   * - Cause
+     - Meaning
+     - Data
+   * - 1
+     - an AXI request hit no window at the subordinate
+     - AXI request record (below)
+   * - 2
+     - the completer received a request addressed to another node
+     - request header, with its reserved and response fields zero
+
+SLVERR (class 8) is reported by the completer for every SLVERR that it generates itself.
+SLVERR or DECERR passed on from local memory is not reported. The data is the request header,
+with its reserved and response fields zero. Errors of requests left from an earlier link
+session are neither reported nor answered. A cause 3 report in the same cycle as a cause 1
+or 2 report is only counted by the interrupt event.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Cause
+     - Meaning
+   * - 1
+     - a request that parses but is not legal (opcode, atomic, range or flag error)
+   * - 2
+     - a write or atomic whose data was cut off before its last slot, because a new header
+       arrived while its data was still open
+   * - 3
+     - an atomic whose exclusive write failed more often than ``ATOMIC_RETRY_LIMIT`` allows
+
+CREDIT_OVERFLOW (class 9) is reported by the unpacker (see *Credit overflow* in the interface
+specification). The data is the excess transaction header, and the slot is its flit slot
+(1 to 7 in beat 0, 8 to 14 in beat 1).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Cause
+     - Credit pool that overflowed
+   * - 1
+     - request headers
+   * - 2
+     - request data granules
+   * - 3
+     - response headers
+   * - 4
+     - response data granules
+
+AXI_PROTOCOL (class 10) is reported by the subordinate with the causes of *AXI protocol
+violations* in the interface specification. Causes 1 to 5 are reported when the request is
+answered, cause 6 when the W beat is accepted. A cause 6 report in the same cycle as one of
+causes 1 to 5 is only counted by the interrupt event.
+
+The AXI request record of classes 7 and 10 is laid out as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Bits
+     - Field
+   * - 47:0
+     - address of the request, or of the 256-byte piece for cause 6
+   * - 55:48
+     - AXI ID
+   * - 63:56
+     - AXLEN
+   * - 66:64
+     - AXSIZE
+   * - 69:68
+     - AXBURST
+   * - 70
+     - set for a write or atomic, clear for a read
+   * - 71
+     - set for an atomic
+   * - 77:72
+     - AWATOP
+   * - 88:80
+     - cause 6 only: W beats of the piece still expected, the offending beat included
+   * - 96
+     - cause 6 only: WLAST as received

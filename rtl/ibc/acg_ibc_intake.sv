@@ -208,6 +208,7 @@ module acg_ibc_intake
     new_entry.addr        = req_hdr_r.addr;
     new_entry.gen         = req_hdr_r.gen;
     new_entry.tag         = req_hdr_r.tag;
+    new_entry.dst         = req_hdr_r.dst;
     new_entry.src         = req_hdr_r.src;
     new_entry.opcode      = req_hdr_r.opcode;
   end

@@ -19,7 +19,15 @@ module tb_ore;
     logic [AXI_DATA_W-1:0] data;
     logic [AXI_STRB_W-1:0] strb;
     logic                  last;
+    logic                  misplaced;
+    areq_t                 request;
   } wbeat_t;
+
+  // expected error log report
+  typedef struct {
+    logic [3:0]        cause;
+    logic [SLOT_W-1:0] data;
+  } report_t;
 
   typedef struct {
     alloc_t                 alloc;
@@ -44,126 +52,136 @@ module tb_ore;
     bit                write;
   } tag_entry_t;
 
-  logic                           clk;
-  logic                           rst_n;
+  logic                            clk;
+  logic                            rst_n;
 
-  logic                           s_awvalid;
-  logic                           s_awready;
-  areq_t                          aw_cur;
-  logic                           s_wvalid;
-  logic                           s_wready;
-  wbeat_t                         w_cur;
-  logic                           s_arvalid;
-  logic                           s_arready;
-  areq_t                          ar_cur;
-  logic       [       NODE_W-1:0] node_id;
-  window_t    [  NUM_WINDOWS-1:0] windows;
-  logic                           tag_valid;
-  logic       [        TAG_W-1:0] tag;
-  logic       [        GEN_W-1:0] tag_gen;
-  logic                           granule_valid;
-  logic       [ROB_GRANULE_W-1:0] granule;
-  logic                           alloc_valid;
-  alloc_t                         alloc;
-  logic                           req_valid;
-  logic                           req_ready;
-  txn_t                           req_txn;
-  logic                           link_reset;
-  logic                           decerr;
-  dst_limit_t [    NUM_NODES-1:0] dst_limit;
-  logic                           release_valid;
-  logic       [        TAG_W-1:0] release_tag;
-  logic       [       NODE_W-1:0] release_dst;
-  logic                           release_write;
+  logic                            s_awvalid;
+  logic                            s_awready;
+  areq_t                           aw_cur;
+  logic                            s_wvalid;
+  logic                            s_wready;
+  wbeat_t                          w_cur;
+  logic                            s_arvalid;
+  logic                            s_arready;
+  areq_t                           ar_cur;
+  logic        [       NODE_W-1:0] node_id;
+  window_t     [  NUM_WINDOWS-1:0] windows;
+  logic                            tag_valid;
+  logic        [        TAG_W-1:0] tag;
+  logic        [        GEN_W-1:0] tag_gen;
+  logic                            granule_valid;
+  logic        [ROB_GRANULE_W-1:0] granule;
+  logic                            alloc_valid;
+  alloc_t                          alloc;
+  logic                            req_valid;
+  logic                            req_ready;
+  txn_t                            req_txn;
+  logic                            link_reset;
+  logic                            decerr;
+  dst_limit_t  [    NUM_NODES-1:0] dst_limit;
+  logic                            release_valid;
+  logic        [        TAG_W-1:0] release_tag;
+  logic        [       NODE_W-1:0] release_dst;
+  logic                            release_write;
 
   // test knobs
-  string                          test;
-  int                             n_bursts;
-  int                             read_pct;
-  int                             atomic_pct;
-  int                             miss_pct;
-  int                             wrap_pct;
-  int                             fixed_pct;
-  int                             narrow_pct;
-  int                             unaligned_pct;
-  int                             partial_pct;
-  int                             long_pct;
-  int                             bad_atomic_pct;
-  int                             valid_pct;
-  int                             wvalid_pct;
-  int                             ready_pct;
-  int                             tag_pool;
-  int                             granule_pool;
-  int                             return_max;
-  int                             reset_every;
-  int                             link_reset_pct;
-  int                             max_cycles;
-  int                             num_dsts;
-  int                             req_limit;
-  int                             req_limit_max;
-  int                             write_limit;
-  int                             write_limit_max;
-  int                             limit_change_pct;
-  int                             dead_dst;
-  int                             release_pct;
+  string                           test;
+  int                              n_bursts;
+  int                              read_pct;
+  int                              atomic_pct;
+  int                              miss_pct;
+  int                              wrap_pct;
+  int                              fixed_pct;
+  int                              narrow_pct;
+  int                              unaligned_pct;
+  int                              partial_pct;
+  int                              long_pct;
+  int                              bad_atomic_pct;
+  int                              valid_pct;
+  int                              wvalid_pct;
+  int                              ready_pct;
+  int                              tag_pool;
+  int                              granule_pool;
+  int                              return_max;
+  int                              reset_every;
+  int                              link_reset_pct;
+  int                              max_cycles;
+  int                              num_dsts;
+  int                              req_limit;
+  int                              req_limit_max;
+  int                              write_limit;
+  int                              write_limit_max;
+  int                              limit_change_pct;
+  int                              dead_dst;
+  int                              release_pct;
 
   // scoreboard state
-  areq_t                          ar_q              [$];
-  areq_t                          aw_q              [$];
-  wbeat_t                         w_q               [$];
-  exp_t                           rd_exp            [$];
-  exp_t                           wr_exp            [$];
-  tag_entry_t                     tag_free          [$];
-  tag_entry_t                     tag_busy          [$];
-  tag_entry_t                     gran_free         [$];
-  tag_entry_t                     gran_busy         [$];
-  tag_entry_t                     release_q         [$];
-  longint                         cycle;
-  int                             errors;
-  int                             generated;
-  int                             burst_count;
-  int                             allocs;
-  int                             pushes;
-  int                             local_decerr;
-  int                             decerr_pulses;
-  int                             resets_done;
-  longint                         first_push_cycle;
-  longint                         last_push_cycle;
-  longint                         first_w_cycle;
-  longint                         last_w_cycle;
-  int                             w_beats;
-  longint                         ar_fire_cycle;
-  longint                         ar_push_cycle;
-  bit                             in_reset_prev;
-  int                             max_beats;
-  int                             hits;
-  int                             overlap_hits;
-  int                             full_block_pieces;
-  int                             hole_pieces;
-  int                             first_cycle_fires;
-  int                             first_wait;
-  bit                             offer_after_reset;
-  longint                         w_queued;
-  longint                         w_accepted;
-  longint                         w_held;
-  longint                         write_need;
-  bit                             write_expected;
-  int                             w_budget;
-  bit                             stall_watch;
+  areq_t                           ar_q              [        $];
+  areq_t                           aw_q              [        $];
+  wbeat_t                          w_q               [        $];
+  exp_t                            rd_exp            [        $];
+  exp_t                            wr_exp            [        $];
+  tag_entry_t                      tag_free          [        $];
+  tag_entry_t                      tag_busy          [        $];
+  tag_entry_t                      gran_free         [        $];
+  tag_entry_t                      gran_busy         [        $];
+  tag_entry_t                      release_q         [        $];
+  longint                          cycle;
+  int                              errors;
+  int                              generated;
+  int                              burst_count;
+  int                              allocs;
+  int                              pushes;
+  int                              local_decerr;
+  logic                            axi_protocol;
+  err_report_t                     err_decerr;
+  err_report_t                     err_protocol;
+  report_t                         exp_decerr        [        2] [$];
+  report_t                         exp_proto         [        2] [$];
+  areq_t                           exp_wlast         [        $];
+  int                              wlast_pct;
+  int                              proto_pct;
+  int                              proto_reports     [        7];
+  int                              decerr_reports;
+  int                              decerr_pulses;
+  int                              resets_done;
+  longint                          first_push_cycle;
+  longint                          last_push_cycle;
+  longint                          first_w_cycle;
+  longint                          last_w_cycle;
+  int                              w_beats;
+  longint                          ar_fire_cycle;
+  longint                          ar_push_cycle;
+  bit                              in_reset_prev;
+  int                              max_beats;
+  int                              hits;
+  int                              overlap_hits;
+  int                              full_block_pieces;
+  int                              hole_pieces;
+  int                              first_cycle_fires;
+  int                              first_wait;
+  bit                              offer_after_reset;
+  longint                          w_queued;
+  longint                          w_accepted;
+  longint                          w_held;
+  longint                          write_need;
+  bit                              write_expected;
+  int                              w_budget;
+  bit                              stall_watch;
 
   // destination count model
-  int                             model_reqs        [NUM_NODES];
-  int                             model_writes      [NUM_NODES];
-  dst_limit_t [    NUM_NODES-1:0] limit_prev;
-  bit                             offer_held;
-  int                             limit_waits;
-  int                             limit_meets;
-  int                             limit_full_seen;
-  int                             link_resets_seen;
-  int                             releases;
-  int                             max_reqs;
-  int                             max_writes;
-  int                             reinit_resumes;
+  int                              model_reqs        [NUM_NODES];
+  int                              model_writes      [NUM_NODES];
+  dst_limit_t  [    NUM_NODES-1:0] limit_prev;
+  bit                              offer_held;
+  int                              limit_waits;
+  int                              limit_meets;
+  int                              limit_full_seen;
+  int                              link_resets_seen;
+  int                              releases;
+  int                              max_reqs;
+  int                              max_writes;
+  int                              reinit_resumes;
 
   acg_ore u_dut (
       .i_clk          (clk),
@@ -206,7 +224,10 @@ module tb_ore;
       .i_release_dst  (release_dst),
       .i_release_write(release_write),
       .i_link_reset   (link_reset),
-      .o_decerr       (decerr)
+      .o_decerr       (decerr),
+      .o_axi_protocol (axi_protocol),
+      .o_err_decerr   (err_decerr),
+      .o_err_protocol (err_protocol)
   );
 
   initial clk = 1'b0;
@@ -426,6 +447,115 @@ module tb_ore;
     else rd_exp.push_back(piece);
   endtask
 
+  // reference AXI rules for the subordinate; 0 when the request is legal
+  function automatic int protocol_cause(input bit is_write, input areq_t request);
+    longint unsigned bytes;
+    opcode_e opcode;
+    bytes = 64'd1 << request.size;
+    if (is_write && request.atop != '0) return atomic_legal(request, opcode) ? 0 : 5;
+    if (request.burst == 2'b11) return 1;
+    if (request.burst == BURST_WRAP) begin
+      if (!(request.len inside {8'd1, 8'd3, 8'd7, 8'd15})) return 2;
+      if (request.addr % bytes != 0) return 3;
+    end
+    if (request.burst == BURST_INCR &&
+        ((request.addr % 4096) & ~(bytes - 1)) + (longint'(request.len) + 1) * bytes > 4096)
+      return 4;
+    return 0;
+  endfunction
+
+  // error log record of a request, as the register map gives it
+  function automatic logic [SLOT_W-1:0] request_record(input bit is_write, input areq_t request,
+                                                       input int beats_left, input bit wlast);
+    logic [SLOT_W-1:0] record;
+    record        = '0;
+    record[47:0]  = request.addr;
+    record[55:48] = request.id;
+    record[63:56] = request.len;
+    record[66:64] = request.size;
+    record[69:68] = request.burst;
+    record[70]    = is_write;
+    record[71]    = (request.atop != '0);
+    record[77:72] = request.atop;
+    record[88:80] = 9'(beats_left);
+    record[96]    = wlast;
+    return record;
+  endfunction
+
+  // reports checked in order per side against the reference rules
+  task automatic check_reports();
+    report_t expected;
+    bit side;
+    if (!rst_n) return;
+    if (err_decerr.valid !== decerr) begin
+      $error("decerr report %b with o_decerr %b at cycle %0d", err_decerr.valid, decerr, cycle);
+      errors++;
+    end
+    if (axi_protocol !== err_protocol.valid) begin
+      $error("protocol event %b with report %b at cycle %0d", axi_protocol, err_protocol.valid,
+             cycle);
+      errors++;
+    end
+    if (err_decerr.valid) begin
+      decerr_reports++;
+      side = err_decerr.data[70];
+      if (exp_decerr[side].size() == 0) begin
+        if (resets_done == 0) begin
+          $error("decerr report %h without a window miss", err_decerr.data);
+          errors++;
+        end
+      end else begin
+        expected = exp_decerr[side].pop_front();
+        if (err_decerr.cause !== expected.cause || err_decerr.data !== expected.data ||
+            err_decerr.slot !== '0) begin
+          $error("decerr report cause %0d data %h, expected %h", err_decerr.cause, err_decerr.data,
+                 expected.data);
+          errors++;
+        end
+      end
+    end
+    if (err_protocol.valid) begin
+      if (err_protocol.cause inside {[4'd1 : 4'd6]}) proto_reports[err_protocol.cause]++;
+      if (err_protocol.cause == 4'd6) begin
+        areq_t request;
+        logic [SLOT_W-1:0] fields;
+        logic [SLOT_W-1:0] mask;
+        if (exp_wlast.size() == 0) begin
+          $error("wlast report %h without a misplaced WLAST", err_protocol.data);
+          errors++;
+        end else begin
+          request     = exp_wlast.pop_front();
+          // address and beat count are those of the current piece
+          mask        = '1;
+          mask[47:0]  = '0;
+          mask[88:80] = '0;
+          fields      = request_record(1'b1, request, 0, err_protocol.data[96]);
+          if ((err_protocol.data & mask) !== (fields & mask) || err_protocol.data[88:80] == '0 ||
+              err_protocol.data[47:BLOCK_OFS_W] < request.addr[47:BLOCK_OFS_W]) begin
+            $error("wlast report %h, expected fields %h", err_protocol.data, fields);
+            errors++;
+          end
+        end
+      end else begin
+        side = err_protocol.data[70];
+        if (exp_proto[side].size() == 0) begin
+          if (resets_done == 0) begin
+            $error("protocol report %h without a violation", err_protocol.data);
+            errors++;
+          end
+        end else begin
+          expected = exp_proto[side].pop_front();
+          if (err_protocol.cause !== expected.cause || err_protocol.data !== expected.data ||
+              err_protocol.slot !== '0) begin
+            $error("protocol report cause %0d data %h, expected cause %0d data %h",
+                   err_protocol.cause, err_protocol.data, expected.cause, expected.data);
+            errors++;
+          end
+        end
+      end
+    end
+  endtask
+
   // reference atomic rules
   function automatic bit atomic_legal(input areq_t request, output opcode_e opcode);
     int unsigned bytes;
@@ -550,6 +680,24 @@ module tb_ore;
       if (!chance(unaligned_pct)) request.addr = request.addr & ~((64'd1 << request.size) - 1);
       request.len = clip_to_page(request);
     end
+    // protocol violations the subordinate must answer itself
+    if (chance(proto_pct)) begin
+      case (urange(
+          0, 2
+      ))
+        0: request.burst = 2'b11;
+        1: begin
+          request.burst = BURST_INCR;
+          request.size  = 3'd7;
+          request.addr  = (request.addr & ~ADDR_W'(12'hFFF)) | ADDR_W'(12'hF00);
+          request.len   = AXI_LEN_W'(urange(2, 20));
+        end
+        default: begin
+          request.burst = BURST_WRAP;
+          request.len   = AXI_LEN_W'(urange(0, 1) != 0 ? 5 : 2);
+        end
+      endcase
+    end
     return request;
   endfunction
 
@@ -600,19 +748,31 @@ module tb_ore;
     bit hit;
     bit atomic;
     opcode_e opcode;
-    atomic = is_write && (request.atop != '0);
-    hit    = lookup(request.addr, dst);
+    int cause;
+    int misplaced;
+    atomic    = is_write && (request.atop != '0);
+    hit       = lookup(request.addr, dst);
+    cause     = protocol_cause(is_write, request);
+    misplaced = (is_write && chance(wlast_pct)) ? urange(0, int'(request.len)) : -1;
+    if (!hit)
+      exp_decerr[is_write].push_back('{cause: 4'd1, data: request_record(is_write, request, 0, 0)
+                                     });
+    if (cause != 0)
+      exp_proto[is_write].push_back('{cause: 4'(cause),
+                                    data: request_record(is_write, request, 0, 0)});
     if (is_write) begin
       for (int n = 0; n <= int'(request.len); n++) begin
         wbeat_t beat;
-        beat.data = random_beat();
+        beat.request   = request;
+        beat.misplaced = (n == misplaced);
+        beat.data      = random_beat();
         if (chance(partial_pct)) begin
           beat.strb = {$urandom, $urandom, $urandom, $urandom};
           if (chance(50)) beat.strb = beat.strb | {$urandom, $urandom, $urandom, $urandom};
         end else begin
           beat.strb = '1;
         end
-        beat.last = (n == int'(request.len));
+        beat.last = (n == int'(request.len)) ^ beat.misplaced;
         beats.push_back(beat);
         w_q.push_back(beat);
         w_queued++;
@@ -622,7 +782,7 @@ module tb_ore;
       ar_q.push_back(request);
     end
     if (!hit) model_local(is_write, request, 1'b1, dst);
-    else if (atomic && !atomic_legal(request, opcode)) model_local(1'b1, request, 1'b0, dst);
+    else if (cause != 0) model_local(is_write, request, 1'b0, dst);
     else if (atomic) model_atomic(request, beats, dst);
     else model_burst(is_write, request, beats, dst);
     burst_count++;
@@ -828,6 +988,8 @@ module tb_ore;
         w_accepted++;
       end
       if (decerr) decerr_pulses++;
+      if (w_fire && w_cur.misplaced) exp_wlast.push_back(w_cur.request);
+      check_reports();
       if (stall_watch) begin
         if (alloc_valid || req_valid) begin
           $error("allocation or push while W is withheld at cycle %0d", cycle);
@@ -897,8 +1059,8 @@ module tb_ore;
     for (int node = 0; node < NUM_NODES; node++) begin
       if (int'(u_dut.u_limit.req_count_r[node]) != model_reqs[node] ||
           int'(u_dut.u_limit.write_count_r[node]) != model_writes[node]) begin
-        $error("node %0d counts %0d requests and %0d writes, model %0d and %0d at cycle %0d",
-               node, u_dut.u_limit.req_count_r[node], u_dut.u_limit.write_count_r[node],
+        $error("node %0d counts %0d requests and %0d writes, model %0d and %0d at cycle %0d", node,
+               u_dut.u_limit.req_count_r[node], u_dut.u_limit.write_count_r[node],
                model_reqs[node], model_writes[node], cycle);
         errors++;
       end
@@ -940,8 +1102,8 @@ module tb_ore;
 
   task automatic change_limit();
     int node;
-    node = urange(0, num_dsts - 1);
-    dst_limit[node].req = REQ_LIMIT_W'(urange(1, req_limit_max));
+    node                  = urange(0, num_dsts - 1);
+    dst_limit[node].req   = REQ_LIMIT_W'(urange(1, req_limit_max));
     dst_limit[node].write = WR_LIMIT_W'(urange(1, write_limit_max));
   endtask
 
@@ -1007,6 +1169,9 @@ module tb_ore;
     w_q.delete();
     rd_exp.delete();
     wr_exp.delete();
+    foreach (exp_decerr[side]) exp_decerr[side].delete();
+    foreach (exp_proto[side]) exp_proto[side].delete();
+    exp_wlast.delete();
     fill_pools();
     w_queued   = 0;
     w_accepted = 0;
@@ -1094,9 +1259,11 @@ module tb_ore;
       if (is_write) begin
         for (int beat = 0; beat < beats_per_piece; beat++) begin
           wbeat_t item;
-          item.data = random_beat();
-          item.strb = '1;
-          item.last = (beat == beats_per_piece - 1);
+          item.data      = random_beat();
+          item.strb      = '1;
+          item.last      = (beat == beats_per_piece - 1);
+          item.misplaced = 1'b0;
+          item.request   = request;
           beats.push_back(item);
           w_q.push_back(item);
           w_queued++;
@@ -1174,6 +1341,11 @@ module tb_ore;
                    atop: '0});
     list.push_back('{id: 8'd18, addr: base | 48'h6F9, len: 8'd15, size: 3'd4,
                    burst: BURST_WRAP, atop: '0});
+    // bursts that cross a 4 KB boundary
+    list.push_back('{id: 8'd19, addr: base | 48'hF80, len: 8'd1, size: 3'd7, burst: BURST_INCR,
+                   atop: '0});
+    list.push_back('{id: 8'd20, addr: base | 48'hFFE, len: 8'd1, size: 3'd1, burst: BURST_INCR,
+                   atop: '0});
     foreach (list[entry]) begin
       queue_burst(1'b0, list[entry]);
       queue_burst(1'b1, list[entry]);
@@ -1385,8 +1557,8 @@ module tb_ore;
     if (dead_dst >= 0) begin
       int limit_dead;
       limit_dead = int'(dst_limit[dead_dst].req);
-      $display("%0d allocations to the unanswering node %0d, limit %0d", reinit_resumes,
-               dead_dst, limit_dead);
+      $display("%0d allocations to the unanswering node %0d, limit %0d", reinit_resumes, dead_dst,
+               limit_dead);
       if (reinit_resumes <= limit_dead || link_resets_seen == 0) begin
         $error("link resets did not release the unanswering node's count");
         errors++;
@@ -1400,6 +1572,8 @@ module tb_ore;
     if (!$value$plusargs("read_pct=%d", read_pct)) read_pct = 50;
     if (!$value$plusargs("atomic_pct=%d", atomic_pct)) atomic_pct = 10;
     if (!$value$plusargs("miss_pct=%d", miss_pct)) miss_pct = 10;
+    if (!$value$plusargs("wlast_pct=%d", wlast_pct)) wlast_pct = 0;
+    if (!$value$plusargs("proto_pct=%d", proto_pct)) proto_pct = 0;
     if (!$value$plusargs("wrap_pct=%d", wrap_pct)) wrap_pct = 20;
     if (!$value$plusargs("fixed_pct=%d", fixed_pct)) fixed_pct = 10;
     if (!$value$plusargs("narrow_pct=%d", narrow_pct)) narrow_pct = 60;
@@ -1435,15 +1609,17 @@ module tb_ore;
   end
 
   initial begin
-    cycle             = 0;
-    errors            = 0;
-    generated         = 0;
-    burst_count       = 0;
-    allocs            = 0;
-    pushes            = 0;
-    local_decerr      = 0;
-    decerr_pulses     = 0;
-    resets_done       = 0;
+    cycle          = 0;
+    errors         = 0;
+    generated      = 0;
+    burst_count    = 0;
+    allocs         = 0;
+    pushes         = 0;
+    local_decerr   = 0;
+    decerr_pulses  = 0;
+    resets_done    = 0;
+    decerr_reports = 0;
+    foreach (proto_reports[cause]) proto_reports[cause] = 0;
     first_push_cycle  = -1;
     last_push_cycle   = -1;
     first_w_cycle     = -1;
@@ -1501,6 +1677,21 @@ module tb_ore;
       default: run_traffic(n_bursts);
     endcase
 
+    $display(
+        "reports: decerr %0d, protocol burst %0d, wrap length %0d, wrap alignment %0d, page %0d, atomic %0d, wlast %0d",
+        decerr_reports, proto_reports[1], proto_reports[2], proto_reports[3], proto_reports[4],
+        proto_reports[5], proto_reports[6]);
+    if (resets_done == 0 && (exp_decerr[0].size() + exp_decerr[1].size() + exp_proto[0].size() +
+                             exp_proto[1].size() + exp_wlast.size()) != 0) begin
+      $error("error reports never seen: decerr %0d %0d, protocol %0d %0d, wlast %0d",
+             exp_decerr[0].size(), exp_decerr[1].size(), exp_proto[0].size(), exp_proto[1].size(),
+             exp_wlast.size());
+      errors++;
+    end
+    if (wlast_pct != 0 && proto_reports[6] == 0) begin
+      $error("no misplaced WLAST was reported");
+      errors++;
+    end
     if (decerr_pulses != local_decerr && resets_done == 0) begin
       $error("o_decerr pulsed %0d times for %0d window misses", decerr_pulses, local_decerr);
       errors++;
