@@ -48,6 +48,7 @@ module acg_tb_axi_mem
     int unsigned beats;
     int unsigned sent;
     logic [AXI_RESP_W-1:0] resp;
+    bit in_hold;
     beat_t data[$];
   } read_job_t;
 
@@ -90,9 +91,17 @@ module acg_tb_axi_mem
   bit hold_wready;
   longint unsigned watch_addr;
 
+  // reads and write responses of one address range wait while hold_range is set
+  bit hold_range;
+  longint unsigned hold_low;
+  longint unsigned hold_high;
+  int unsigned held_reads;
+  int unsigned held_writes;
+
   read_job_t read_jobs[ID_COUNT][$];
   longint unsigned b_jobs[ID_COUNT][$];
   logic [AXI_RESP_W-1:0] b_resps[ID_COUNT][$];
+  bit b_in_hold[ID_COUNT][$];
   write_job_t write_jobs[$];
   reservation_t reservations[ID_COUNT];
   longint unsigned last_ready[ID_COUNT];
@@ -128,6 +137,11 @@ module acg_tb_axi_mem
     race_done = 0;
     race_due = NEVER;
     hold_wready = 0;
+    hold_range = 0;
+    hold_low = NEVER;
+    hold_high = 0;
+    held_reads = 0;
+    held_writes = 0;
     if (!$value$plusargs("watch=%h", watch_addr)) watch_addr = NEVER;
     r_locked = 0;
     r_beat = 0;
@@ -214,6 +228,8 @@ module acg_tb_axi_mem
         job.resp = RESP_EXOKAY;
       end
     end
+    job.in_hold = hold_low <= i_araddr && i_araddr <= hold_high;
+    if (job.in_hold) held_reads++;
     job.ready_at = ready_time(i_arid, i_araddr);
     class_reads[channel_of(i_araddr)]++;
     class_latency[channel_of(i_araddr)] += job.ready_at - cycle;
@@ -283,6 +299,8 @@ module acg_tb_axi_mem
     end
     b_jobs[job.id].push_back(ready_time(job.id, job.addr));
     b_resps[job.id].push_back(resp);
+    b_in_hold[job.id].push_back(hold_low <= job.addr && job.addr <= hold_high);
+    if (hold_low <= job.addr && job.addr <= hold_high) held_writes++;
   endfunction
 
   function automatic int pick_ready_id(bit for_r);
@@ -291,8 +309,12 @@ module acg_tb_axi_mem
     for (int n = 0; n < ID_COUNT; n++) begin
       int unsigned id;
       id = (start + n) % ID_COUNT;
-      if (for_r && read_jobs[id].size() != 0 && read_jobs[id][0].ready_at <= cycle) return id;
-      if (!for_r && b_jobs[id].size() != 0 && b_jobs[id][0] <= cycle) return id;
+      if (for_r && read_jobs[id].size() != 0 && read_jobs[id][0].ready_at <= cycle &&
+          !(hold_range && read_jobs[id][0].in_hold))
+        return id;
+      if (!for_r && b_jobs[id].size() != 0 && b_jobs[id][0] <= cycle &&
+          !(hold_range && b_in_hold[id][0]))
+        return id;
     end
     return -1;
   endfunction
@@ -311,6 +333,7 @@ module acg_tb_axi_mem
         read_jobs[id] = {};
         b_jobs[id] = {};
         b_resps[id] = {};
+        b_in_hold[id] = {};
         reservations[id].valid = 0;
         last_ready[id] = 0;
       end
@@ -386,6 +409,7 @@ module acg_tb_axi_mem
       if (o_bvalid && i_bready) begin
         void'(b_jobs[o_bid].pop_front());
         void'(b_resps[o_bid].pop_front());
+        void'(b_in_hold[o_bid].pop_front());
       end
       if (!b_stall) begin
         int id;

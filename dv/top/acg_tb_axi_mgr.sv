@@ -79,6 +79,8 @@ module acg_tb_axi_mgr
   longint unsigned last_r_cycle;
   longint unsigned last_progress;
   int unsigned slverr_count;
+  int unsigned decerr_count;
+  int unsigned illegal_atomics;
   bit keep_done;
   bit hold;
 
@@ -107,6 +109,8 @@ module acg_tb_axi_mgr
     hold = 0;
     last_progress = 0;
     slverr_count = 0;
+    decerr_count = 0;
+    illegal_atomics = 0;
     w_beat = 0;
     foreach (id_users[i]) id_users[i] = 0;
     foreach (r_beat[i]) r_beat[i] = 0;
@@ -153,6 +157,7 @@ module acg_tb_axi_mgr
         model.accepted(txn);
         writes_open[txn.id].push_back(txn);
         if (txn.kind == TXN_ATOMIC) atomic_open[txn.id] = txn;
+        if (txn.kind == TXN_ATOMIC && !model.atomic_legal(txn)) illegal_atomics++;
         accepted_count++;
       end
       if (!aw_stall) begin
@@ -203,6 +208,9 @@ module acg_tb_axi_mgr
     slverr = txn.expects_b() && txn.bresp == RESP_SLVERR;
     foreach (txn.rresp[i]) if (txn.rresp[i] == RESP_SLVERR) slverr = 1;
     if (slverr) slverr_count++;
+    if (txn.expects_b() ? txn.bresp == RESP_DECERR : txn.rresp.size() != 0 &&
+        txn.rresp[0] == RESP_DECERR)
+      decerr_count++;
     outstanding--;
     completed_count++;
     last_progress = cycle;

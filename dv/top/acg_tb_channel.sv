@@ -44,7 +44,8 @@ module acg_tb_channel
 
   typedef enum int {
     ACT_DROP,
-    ACT_CORRUPT
+    ACT_CORRUPT,
+    ACT_FEC
   } action_e;
 
   typedef struct {
@@ -106,6 +107,11 @@ module acg_tb_channel
   logic [SLOT_W-1:0] expect_data;
   int unsigned directive_hits;
   int unsigned blackout_drops;
+
+  // link headers of the last aimed flit and of the next payload flit after it
+  logic [SLOT_W-1:0] hit_header;
+  logic [SLOT_W-1:0] after_hit_header;
+  bit after_hit_wanted;
 
   // counters of impairments
   int unsigned flits_in;
@@ -176,6 +182,9 @@ module acg_tb_channel
     malformed_cycle     = NEVER;
     directive_hits      = 0;
     blackout_drops      = 0;
+    hit_header          = '0;
+    after_hit_header    = '0;
+    after_hit_wanted    = 0;
     flits_in            = 0;
     flits_dropped       = 0;
     flits_flipped       = 0;
@@ -230,6 +239,11 @@ module acg_tb_channel
 
   function automatic void add_corrupt(logic [SEQ_W-1:0] seq, int unsigned skip, int unsigned times);
     add_directive(ACT_CORRUPT, seq, 0, skip, times);
+  endfunction
+
+  // the flit arrives intact with the uncorrectable-FEC flag on its last beat
+  function automatic void add_fec(logic [SEQ_W-1:0] seq, int unsigned skip, int unsigned times);
+    add_directive(ACT_FEC, seq, 0, skip, times);
   endfunction
 
   // hits only transmissions that the sender replays
@@ -630,6 +644,8 @@ module acg_tb_channel
 
     // aimed at one sequence number
     if (link.kind == FLIT_PAYLOAD) begin
+      bit hit;
+      hit = 0;
       foreach (directives[i]) begin
         if (directives[i].times == 0 || directives[i].seq != link.seq) continue;
         if (directives[i].replay_only && fresh) continue;
@@ -639,8 +655,17 @@ module acg_tb_channel
         end
         directives[i].times--;
         directive_hits++;
+        hit = 1;
         if (directives[i].action == ACT_DROP) drop = 1;
+        else if (directives[i].action == ACT_FEC) fec = 1;
         else corrupt = 1;
+      end
+      if (hit) begin
+        hit_header       = beat0[SLOT_W-1:0];
+        after_hit_wanted = 1;
+      end else if (after_hit_wanted) begin
+        after_hit_header = beat0[SLOT_W-1:0];
+        after_hit_wanted = 0;
       end
     end
 

@@ -181,6 +181,7 @@ package acg_tb_pkg;
     bit abandoned;
     bit may_fail;
     bit must_fail;
+    bit axi_violation;
     longint unsigned t_issue;
     longint unsigned t_accept;
     longint unsigned t_done;
@@ -404,6 +405,8 @@ package acg_tb_pkg;
       txn.dst = lookup(txn.node, txn.addr);
       if (txn.dst < 0) cover_hit("window_miss");
       if (txn.dst < 0) return;
+      // a burst that breaks the AXI rules is answered at the subordinate and never executed
+      if (txn.axi_violation) return;
       if (txn.kind == TXN_ATOMIC && !atomic_legal(txn)) return;
       if (txn.kind == TXN_WRITE) add_write(txn);
       if (txn.kind == TXN_ATOMIC) add_atomic(txn);
@@ -499,12 +502,16 @@ package acg_tb_pkg;
 
     function logic [AXI_RESP_W-1:0] expected_resp(acg_tb_txn txn);
       if (txn.dst == -1 || txn.dst == -2) return RESP_DECERR;
+      if (txn.axi_violation) return axi_violation_resp;
       if (txn.kind == TXN_ATOMIC && !atomic_legal(txn)) return RESP_SLVERR;
       if (txn.must_fail) return RESP_SLVERR;
       return RESP_OKAY;
     endfunction
 
     int unsigned fault_responses;
+
+    // response of a burst that breaks the AXI rules, from the interface specification
+    logic [AXI_RESP_W-1:0] axi_violation_resp = RESP_SLVERR;
 
     // a request cut off by a link fault or a timeout may answer SLVERR in place of OKAY
     function bit resp_ok(acg_tb_txn txn, logic [AXI_RESP_W-1:0] want,
@@ -827,6 +834,13 @@ package acg_tb_pkg;
   localparam int unsigned IRQ_TAG_TIMEOUT = 3;
   localparam int unsigned IRQ_LATE_RESPONSE = 4;
   localparam int unsigned IRQ_MALFORMED = 5;
+  localparam int unsigned IRQ_NAK = 7;
+  localparam int unsigned IRQ_REPLAY_LIMIT = 8;
+  localparam int unsigned IRQ_DECERR = 9;
+  localparam int unsigned IRQ_SLVERR = 10;
+  localparam int unsigned IRQ_CREDIT_OVERFLOW = 11;
+  localparam int unsigned IRQ_AXI_PROTOCOL = 12;
+  localparam int unsigned IRQ_RSP_DROPPED = 13;
 
   // requests accepted while a node's link is being lost may end in SLVERR
   bit fault_window[NODES];

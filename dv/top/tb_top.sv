@@ -580,6 +580,8 @@ module tb_top;
     apb_write(node, REG_CTRL, {18'd0, 6'(node_ids[node]), 7'd0, 1'b1});
   endtask
 
+  `define ACG_TB_NODE_OF(NODE, EXPR) ((NODE) == 0 ? g_node[0].EXPR : g_node[1].EXPR)
+
   // only a flit that the channel damaged or a reset cut may raise an error event
   task automatic check_irq(int node);
     logic [31:0] status;
@@ -593,6 +595,17 @@ module tb_top;
         g_node[1].u_chan.flits_fec + g_node[0].u_mon_tx.flits_cut != 0)
       allowed = 32'h1;
     allowed |= irq_allowed[node];
+    // a lost or damaged flit leads to a nak, a window miss to DECERR at the subordinate, an
+    // illegal atomic may count as an AXI protocol violation, and a completer SLVERR reaches the
+    // peer's manager unless a link fault discarded it
+    if (allowed[IRQ_CRC_ERROR] || `ACG_TB_NODE_OF(node, u_chan.flits_dropped) != 0 ||
+        tap_hits[node] != 0 || allowed[IRQ_LINK_DOWN] || allowed[IRQ_PEER_RESET])
+      allowed[IRQ_NAK] = 1'b1;
+    if (`ACG_TB_NODE_OF(node, u_mgr.decerr_count) != 0) allowed[IRQ_DECERR] = 1'b1;
+    if (`ACG_TB_NODE_OF(node, u_mgr.illegal_atomics) != 0) allowed[IRQ_AXI_PROTOCOL] = 1'b1;
+    if (`ACG_TB_NODE_OF(1 - node, u_mgr.slverr_count) != 0 || allowed[IRQ_LINK_DOWN] ||
+        allowed[IRQ_PEER_RESET] || allowed[IRQ_MALFORMED])
+      allowed[IRQ_SLVERR] = 1'b1;
     apb_access(node, 1'b0, REG_IRQ_STATUS, '0, status, error);
     tb_check((status & ~allowed) == 0 && !error,
              $sformatf("node %0d IRQ_STATUS %h at the end", node, status));
@@ -601,6 +614,8 @@ module tb_top;
     tb_check(error && status == 0, $sformatf("node %0d: unmapped read gave %h, PSLVERR %0d", node,
                                              status, error));
   endtask
+
+  `undef ACG_TB_NODE_OF
 
   task automatic wait_link_up(int node, longint unsigned limit);
     logic [31:0] status;
@@ -1041,6 +1056,7 @@ module tb_top;
   endtask
 
   `include "dv/top/acg_tb_tests_link.svh"
+  `include "dv/top/acg_tb_tests_csr.svh"
 
   // occupancy seen at the ports
   int unsigned max_requests_open[2];
@@ -1224,6 +1240,10 @@ module tb_top;
       "width_change", "power", "width_collision", "width_agree_lost", "idle_wake", "idle_race",
           "width_replay", "width_last_ack", "width_peer_reset":
       run_power_test();
+      "csr_crc_nak", "csr_counters", "csr_first_access", "csr_link_down", "csr_timeout",
+          "csr_malformed", "csr_admit_hold", "csr_decerr", "csr_slverr", "csr_axi_protocol",
+          "csr_isolation", "csr_width_errors":
+      run_csr_test(test_name);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

@@ -1,0 +1,1105 @@
+  `define ACG_TB_ON_NODE(NODE, STMT) \
+    if ((NODE) == 0) g_node[0].STMT; \
+    else g_node[1].STMT;
+  `define ACG_TB_NODE_VALUE(NODE, EXPR) ((NODE) == 0 ? g_node[0].EXPR : g_node[1].EXPR)
+
+  localparam logic [11:0] REG_REPLAY_LIMIT = 12'h028;
+  localparam logic [11:0] REG_ATOMIC_RETRY_LIMIT = 12'h038;
+  localparam logic [11:0] REG_ADMIT_LIMIT = 12'h100;
+  localparam logic [11:0] REG_ERR_LOG = 12'h800;
+  localparam logic [11:0] REG_COUNTER = 12'hA00;
+  localparam logic [11:0] REG_ADMIT_STALL = 12'hB00;
+  localparam logic [31:0] IRQ_ENABLE_MASK = 32'h3FFF;
+  localparam logic [31:0] IRQ_ENABLE_DEFAULT = 32'h3F;
+  // a link fault may also cut a flit, leave a gap and fail requests at the completer
+  localparam logic [31:0] LINK_FAULT_SIDE_EFFECTS = 32'h1 | (32'h1 << 7) | (32'h1 << 10);
+
+  // cause codes and first-report data of each log class, as the section "Error log contents"
+  // of the register chapter gives them; a cause of 16 and an empty mask are not compared
+  localparam int unsigned CAUSE_CRC_BAD = 16;
+  localparam int unsigned CAUSE_CRC_FEC = 16;
+  localparam int unsigned CAUSE_NAK_GAP = 16;
+  localparam int unsigned CAUSE_DOWN_REPLAY_LIMIT = 16;
+  localparam int unsigned CAUSE_DOWN_PROTOCOL = 16;
+  localparam int unsigned CAUSE_DOWN_PEER_RESET = 16;
+  localparam int unsigned CAUSE_DECERR_MISS = 16;
+  localparam int unsigned CAUSE_DECERR_NODE = 16;
+  localparam int unsigned CAUSE_SLVERR_RETRY = 16;
+  localparam int unsigned CAUSE_AXI_4K = 16;
+  localparam logic [SLOT_W-1:0] NAK_DATA_MASK = '0;
+  localparam logic [SLOT_W-1:0] LATE_DATA_MASK = '0;
+  localparam logic [SLOT_W-1:0] MISS_DATA_MASK = '0;
+  localparam logic [AXI_RESP_W-1:0] AXI_VIOLATION_RESP = RESP_SLVERR;
+
+  function automatic logic [SLOT_W-1:0] miss_record(acg_tb_txn txn);
+    return '0;
+  endfunction
+
+  typedef enum int {
+    CNT_FLIT_TX_PAYLOAD,
+    CNT_FLIT_TX_CONTROL,
+    CNT_FLIT_TX_INIT,
+    CNT_FLIT_RX_PAYLOAD,
+    CNT_FLIT_RX_CONTROL,
+    CNT_FLIT_RX_INIT,
+    CNT_REPLAYS,
+    CNT_NAKS_SENT,
+    CNT_NAKS_RECEIVED,
+    CNT_CRC_ERRORS,
+    CNT_TIMEOUTS,
+    CNT_LATE_RESPONSES,
+    CNT_WIDTH_CHANGES,
+    CNT_CYCLES_X4,
+    CNT_CYCLES_X2,
+    CNT_CYCLES_X1,
+    CNT_CYCLES_IDLE,
+    CNT_RSP_DROPPED,
+    CNT_COUNT
+  } counter_e;
+
+  // counters of both nodes and the testbench's own counts beside them
+  logic [31:0] counter_base[2][CNT_COUNT];
+  longint unsigned expect_base[2][CNT_COUNT];
+
+  function automatic string counter_name(int index);
+    counter_e which;
+    which = counter_e'(index);
+    return which.name();
+  endfunction
+
+  function automatic logic [31:0] irq_bit(int unsigned index);
+    return 32'd1 << index;
+  endfunction
+
+  function automatic bit irq_of(int node);
+    return `ACG_TB_NODE_VALUE(node, irq);
+  endfunction
+
+  function automatic logic [11:0] log_base(err_class_e log_class);
+    return REG_ERR_LOG + 12'(32 * int'(log_class));
+  endfunction
+
+  // what the testbench counted for each counter, from the monitors, the channels and the PCS
+  function automatic longint unsigned expected_count(int node, counter_e which);
+    int peer;
+    peer = 1 - node;
+    case (which)
+      CNT_FLIT_TX_PAYLOAD: return `ACG_TB_NODE_VALUE(node, u_mon_tx.flits_payload) +
+          `ACG_TB_NODE_VALUE(node, u_mon_tx.flits_cut);
+      CNT_FLIT_TX_CONTROL: return `ACG_TB_NODE_VALUE(node, u_mon_tx.flits_control);
+      CNT_FLIT_TX_INIT: return `ACG_TB_NODE_VALUE(node, u_mon_tx.flits_init);
+      CNT_FLIT_RX_PAYLOAD: return `ACG_TB_NODE_VALUE(node, u_mon_rx.flits_payload);
+      CNT_FLIT_RX_CONTROL: return `ACG_TB_NODE_VALUE(node, u_mon_rx.flits_control);
+      CNT_FLIT_RX_INIT: return `ACG_TB_NODE_VALUE(node, u_mon_rx.flits_init);
+      // the channel into the peer follows this node's transmit stream
+      CNT_REPLAYS: return `ACG_TB_NODE_VALUE(peer, u_chan.replay_runs);
+      CNT_NAKS_SENT: return `ACG_TB_NODE_VALUE(peer, u_chan.nak_changes);
+      CNT_NAKS_RECEIVED: return `ACG_TB_NODE_VALUE(node, u_chan.nak_changes);
+      CNT_CRC_ERRORS: return `ACG_TB_NODE_VALUE(node, u_mon_rx.crc_bad) +
+          `ACG_TB_NODE_VALUE(node, u_mon_rx.fec_flits);
+      CNT_WIDTH_CHANGES: return `ACG_TB_NODE_VALUE(node, u_pcs.changes);
+      CNT_CYCLES_X4: return `ACG_TB_NODE_VALUE(node, u_pcs.lane_cycles[4]);
+      CNT_CYCLES_X2: return `ACG_TB_NODE_VALUE(node, u_pcs.lane_cycles[2]);
+      CNT_CYCLES_X1: return `ACG_TB_NODE_VALUE(node, u_pcs.lane_cycles[1]);
+      CNT_CYCLES_IDLE: return `ACG_TB_NODE_VALUE(node, u_pcs.lane_cycles[0]);
+      default: return 0;
+    endcase
+  endfunction
+
+  task automatic counter_read(int node, counter_e which, output logic [31:0] value);
+    logic [31:0] data;
+    bit error;
+    apb_access(node, 1'b0, REG_COUNTER + 12'(4 * int'(which)), '0, data, error);
+    tb_check(!error, $sformatf("node %0d counter %s: PSLVERR", node, counter_name(which)));
+    value = data;
+  endtask
+
+  // a counter and the testbench's count read together, at a quiet point or within a tolerance
+  task automatic counters_snapshot(int node);
+    for (int k = 0; k < CNT_COUNT; k++) begin
+      expect_base[node][k] = expected_count(node, counter_e'(k));
+      counter_read(node, counter_e'(k), counter_base[node][k]);
+    end
+  endtask
+
+  task automatic counter_check(int node, counter_e which, longint unsigned expected,
+                               longint unsigned tolerance, string what);
+    logic [31:0] value;
+    logic [31:0] grown;
+    longint unsigned difference;
+    counter_read(node, which, value);
+    grown = value - counter_base[node][which];
+    difference = longint'(grown) > longint'(expected) ? grown - expected : expected - grown;
+    $display("FIGURE counter node %s %s %0d, testbench %0d", node == 0 ? "A" : "B",
+             counter_name(which), grown, expected);
+    tb_check(difference <= tolerance,
+             $sformatf("%s: node %0d counter %s grew by %0d, testbench counted %0d (tolerance %0d)",
+                       what, node, counter_name(which), grown, expected, tolerance));
+  endtask
+
+  // the counter against the growth of the testbench's own count since the snapshot
+  task automatic counter_follows(int node, counter_e which, longint unsigned tolerance,
+                                 string what);
+    counter_check(node, which, expected_count(node, which) - expect_base[node][which], tolerance,
+                  what);
+  endtask
+
+  // one interrupt source: set, o_irq only when enabled, a zero written leaves it, a one clears it
+  task automatic check_irq_source(int node, int unsigned index, string what);
+    logic [31:0] status;
+    logic [31:0] enable;
+    bit error;
+    apb_access(node, 1'b0, REG_IRQ_STATUS, '0, status, error);
+    $display("[%0d] %s: node %0d IRQ_STATUS %h", cycle, what, node, status);
+    tb_check(!error && status[index], $sformatf("%s: node %0d IRQ_STATUS %h, bit %0d not set",
+                                                what, node, status, index));
+    if (!status[index]) return;
+    apb_read(node, REG_IRQ_ENABLE, enable);
+    apb_write(node, REG_IRQ_ENABLE, 32'd0);
+    repeat (2) @(posedge clk);
+    tb_check(!irq_of(node), $sformatf("%s: node %0d o_irq high with IRQ_ENABLE zero", what, node));
+    apb_write(node, REG_IRQ_ENABLE, irq_bit(index));
+    repeat (2) @(posedge clk);
+    tb_check(irq_of(node), $sformatf("%s: node %0d o_irq low with bit %0d set and enabled", what,
+                                     node, index));
+    apb_write(node, REG_IRQ_STATUS, ~irq_bit(index));
+    apb_access(node, 1'b0, REG_IRQ_STATUS, '0, status, error);
+    tb_check(status[index], $sformatf("%s: node %0d bit %0d cleared by writing zero", what, node,
+                                      index));
+    apb_write(node, REG_IRQ_STATUS, irq_bit(index));
+    apb_access(node, 1'b0, REG_IRQ_STATUS, '0, status, error);
+    tb_check(!status[index], $sformatf("%s: node %0d bit %0d still set after writing one", what,
+                                       node, index));
+    repeat (2) @(posedge clk);
+    tb_check(!irq_of(node), $sformatf("%s: node %0d o_irq high after the clear", what, node));
+    apb_write(node, REG_IRQ_ENABLE, enable);
+  endtask
+
+  task automatic irq_must_be_clear(int node, int unsigned index, string what);
+    logic [31:0] status;
+    bit error;
+    apb_access(node, 1'b0, REG_IRQ_STATUS, '0, status, error);
+    tb_check(!status[index], $sformatf("%s: node %0d IRQ_STATUS %h, bit %0d must stay clear",
+                                       what, node, status, index));
+  endtask
+
+  task automatic read_log(int node, err_class_e log_class, output logic [31:0] info,
+                          output logic [SLOT_W-1:0] data);
+    bit error;
+    logic [31:0] value;
+    apb_access(node, 1'b0, log_base(log_class), '0, info, error);
+    tb_check(!error, $sformatf("node %0d log %s: PSLVERR", node, log_class.name()));
+    for (int word = 0; word < 4; word++) begin
+      apb_access(node, 1'b0, log_base(log_class) + 12'(4 + 4 * word), '0, value, error);
+      tb_check(!error, $sformatf("node %0d log %s data %0d: PSLVERR", node, log_class.name(),
+                                 word));
+      data[32*word+:32] = value;
+    end
+  endtask
+
+  // the first report with its count; a cause of 16 or more and a zero mask check nothing
+  task automatic check_log(int node, err_class_e log_class, int unsigned count, bit at_least,
+                           int unsigned cause, logic [SLOT_W-1:0] mask,
+                           logic [SLOT_W-1:0] data_expected, string what);
+    logic [31:0] info;
+    logic [SLOT_W-1:0] data;
+    read_log(node, log_class, info, data);
+    $display("FIGURE log node %s %s cause %0d slot %0d count %0d data %h", node == 0 ? "A" : "B",
+             log_class.name(), info[3:0], info[11:8], info[31:16], data);
+    if (at_least)
+      tb_check(info[31:16] >= count, $sformatf("%s: node %0d log %s count %0d, expected at least %0d",
+                                               what, node, log_class.name(), info[31:16], count));
+    else
+      tb_check(info[31:16] == count, $sformatf("%s: node %0d log %s count %0d, expected %0d", what,
+                                               node, log_class.name(), info[31:16], count));
+    if (cause < 16)
+      tb_check(info[3:0] == 4'(cause), $sformatf("%s: node %0d log %s cause %0d, expected %0d",
+                                                 what, node, log_class.name(), info[3:0], cause));
+    tb_check((data & mask) == (data_expected & mask),
+             $sformatf("%s: node %0d log %s data %h, expected %h under mask %h", what, node,
+                       log_class.name(), data, data_expected, mask));
+    // a write empties this log only
+    apb_write(node, log_base(log_class), 32'hFFFF_FFFF);
+    read_log(node, log_class, info, data);
+    tb_check(info == '0 && data == '0, $sformatf("%s: node %0d log %s holds %h %h after a clear",
+                                                 what, node, log_class.name(), info, data));
+  endtask
+
+  task automatic log_must_be_empty(int node, err_class_e log_class, string what);
+    logic [31:0] info;
+    logic [SLOT_W-1:0] data;
+    read_log(node, log_class, info, data);
+    tb_check(info == '0, $sformatf("%s: node %0d log %s holds %h", what, node, log_class.name(),
+                                   info));
+  endtask
+
+  // transaction header fields, as the interface specification lays them out
+  function automatic logic [SLOT_W-1:0] header_bits(logic vc, logic [OPCODE_W-1:0] opcode,
+                                                    int src, int dst, longint unsigned addr);
+    logic [SLOT_W-1:0] bits;
+    bits = '0;
+    bits[0] = vc;
+    bits[4:1] = opcode;
+    bits[10:5] = 6'(src);
+    bits[16:11] = 6'(dst);
+    bits[76:29] = 48'(addr);
+    return bits;
+  endfunction
+
+  localparam logic [SLOT_W-1:0] HEADER_ROUTE_MASK = {51'd0, 48'hFFFF_FFFF_FFFF, 12'd0, 17'h1_FFFF};
+
+  task automatic quiet(int unsigned cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic single_read(int node, int unsigned id, longint unsigned addr, bit may_fail,
+                             output acg_tb_txn txn);
+    txn = `ACG_TB_NODE_VALUE(node, u_mgr.make_read(id, addr, 1, 7, BURST_INCR));
+    txn.may_fail = may_fail;
+    issue(node, txn);
+  endtask
+
+  task automatic single_write(int node, int unsigned id, longint unsigned addr, bit may_fail,
+                              output acg_tb_txn txn);
+    txn = `ACG_TB_NODE_VALUE(node, u_mgr.make_write(id, addr, 1, 7, BURST_INCR, 0));
+    txn.may_fail = may_fail;
+    issue(node, txn);
+  endtask
+
+  task automatic wait_hits(int into, int unsigned hits, longint unsigned limit, string what);
+    longint unsigned start;
+    start = cycle;
+    while (`ACG_TB_NODE_VALUE(into, u_chan.directive_hits) < hits && cycle - start < limit)
+      @(posedge clk);
+    tb_check(`ACG_TB_NODE_VALUE(into, u_chan.directive_hits) >= hits,
+             $sformatf("%s: the aimed impairment into node %0d never met its flit", what, into));
+  endtask
+
+  // a CRC error, an FEC-flagged flit and a lost flit from node A under traffic
+  task automatic test_csr_crc_nak();
+    logic [SLOT_W-1:0] crc_header;
+    logic [SLOT_W-1:0] fec_header;
+    logic [SLOT_W-1:0] gap_header;
+    int unsigned naks_before;
+    int unsigned crc_before;
+    quiet(3000);
+    counters_snapshot(0);
+    counters_snapshot(1);
+    naks_before = g_node[0].u_chan.nak_changes;
+    crc_before = g_node[1].u_mon_rx.crc_bad + g_node[1].u_mon_rx.fec_flits;
+    traffic_stop = 0;
+    fork
+      full_traffic(0, 50);
+      begin
+        quiet(2000);
+        g_node[1].u_chan.add_corrupt(g_node[1].u_chan.seq_newest + 12'd30, 0, 1);
+        wait_hits(1, 1, 20000, "crc_nak");
+        crc_header = g_node[1].u_chan.hit_header;
+        while (g_node[1].u_chan.after_hit_wanted) @(posedge clk);
+        gap_header = g_node[1].u_chan.after_hit_header;
+        quiet(3000);
+        g_node[1].u_chan.add_fec(g_node[1].u_chan.seq_newest + 12'd30, 0, 1);
+        wait_hits(1, 2, 20000, "crc_nak");
+        fec_header = g_node[1].u_chan.hit_header;
+        quiet(3000);
+        g_node[1].u_chan.add_drop(g_node[1].u_chan.seq_newest + 12'd30, 0, 1);
+        wait_hits(1, 3, 20000, "crc_nak");
+        quiet(3000);
+        traffic_stop = 1;
+      end
+    join
+    wait_idle(0, 40000);
+    quiet(3000);
+    report_channels();
+
+    // node B discarded two flits and sent one nak for each of the three gaps
+    tb_check(g_node[1].u_mon_rx.crc_bad + g_node[1].u_mon_rx.fec_flits - crc_before == 2,
+             "crc_nak: the receive monitor did not see exactly two damaged flits");
+    check_irq_source(1, IRQ_CRC_ERROR, "crc_nak");
+    check_irq_source(1, IRQ_NAK, "crc_nak");
+    check_log(1, ERR_CRC, 2, 0, CAUSE_CRC_BAD, '1, crc_header, "crc_nak");
+    check_log(1, ERR_NAK, g_node[0].u_chan.nak_changes - naks_before, 0, CAUSE_NAK_GAP,
+              NAK_DATA_MASK, gap_header, "crc_nak");
+    tb_check(g_node[0].u_chan.nak_changes - naks_before == 3,
+             $sformatf("crc_nak: node B changed its nak count %0d times for three gaps",
+                       g_node[0].u_chan.nak_changes - naks_before));
+    counter_follows(1, CNT_CRC_ERRORS, 0, "crc_nak");
+    counter_follows(1, CNT_NAKS_SENT, 0, "crc_nak");
+    counter_follows(0, CNT_NAKS_RECEIVED, 0, "crc_nak");
+    counter_follows(0, CNT_REPLAYS, 0, "crc_nak");
+    counter_follows(1, CNT_FLIT_RX_PAYLOAD, 0, "crc_nak");
+    counter_follows(0, CNT_FLIT_TX_PAYLOAD, 0, "crc_nak");
+
+    // an FEC flag alone is a CRC-class report of its own cause
+    g_node[1].u_chan.add_fec(g_node[1].u_chan.seq_newest + 12'd1, 0, 1);
+    fork
+      for (int i = 0; i < 8; i++) begin
+        acg_tb_txn txn;
+        single_read(0, i, REMOTE_BASE[1] + 64'h100 * i, 0, txn);
+      end
+    join
+    wait_idle(0, 40000);
+    quiet(3000);
+    check_log(1, ERR_CRC, 1, 0, CAUSE_CRC_FEC, '1, g_node[1].u_chan.hit_header, "crc_nak fec");
+    log_must_be_empty(0, ERR_CRC, "crc_nak");
+    log_must_be_empty(0, ERR_NAK, "crc_nak");
+    irq_must_be_clear(0, IRQ_CRC_ERROR, "crc_nak");
+  endtask
+
+  // every flit, nak, replay and error counter against the monitors and channels at quiet points
+  task automatic test_csr_counters();
+    int unsigned tolerance;
+    link_knobs();
+    quiet(3000);
+    counters_snapshot(0);
+    counters_snapshot(1);
+    // node A's flits are damaged, dropped and duplicated, node B's only duplicated
+    g_node[1].u_chan.flip_pct = plusarg_int("flip", 2);
+    g_node[1].u_chan.drop_pct = plusarg_int("drop", 1);
+    g_node[1].u_chan.dup_pct = plusarg_int("dup", 1);
+    g_node[0].u_chan.dup_pct = plusarg_int("dup", 1);
+    traffic_both(plusarg_int("traffic", 400));
+    wait_idle(0, 60000);
+    wait_idle(1, 60000);
+    g_node[1].u_chan.flip_pct = 0;
+    g_node[1].u_chan.drop_pct = 0;
+    g_node[1].u_chan.dup_pct = 0;
+    g_node[0].u_chan.dup_pct = 0;
+    quiet(4000);
+    report_channels();
+    tb_check(g_node[1].u_chan.flits_flipped != 0 && g_node[1].u_chan.flits_dropped != 0 &&
+             g_node[1].u_chan.flits_duplicated != 0 && g_node[0].u_chan.flits_duplicated != 0,
+             "counters: an impairment never happened");
+    // the width counters run all the time, so they are compared within a few cycles
+    tolerance = plusarg_int("cycle_tolerance", 16);
+    for (int node = 0; node < 2; node++) begin
+      for (int k = 0; k < CNT_COUNT; k++) begin
+        counter_e which;
+        which = counter_e'(k);
+        if (which >= CNT_CYCLES_X4 && which <= CNT_CYCLES_IDLE)
+          counter_follows(node, which, tolerance, "counters");
+        else if (which == CNT_TIMEOUTS || which == CNT_LATE_RESPONSES || which == CNT_RSP_DROPPED)
+          counter_check(node, which, 0, 0, "counters");
+        else counter_follows(node, which, 0, "counters");
+      end
+    end
+
+    // a write clears one counter only
+    for (int node = 0; node < 2; node++) begin
+      logic [31:0] previous;
+      logic [31:0] later;
+      logic [31:0] other;
+      counter_read(node, CNT_FLIT_RX_PAYLOAD, other);
+      counter_read(node, CNT_FLIT_TX_PAYLOAD, previous);
+      apb_write(node, REG_COUNTER + 12'(4 * CNT_FLIT_TX_PAYLOAD), 32'h1234_5678);
+      counter_read(node, CNT_FLIT_TX_PAYLOAD, later);
+      tb_check(previous != 0 && later == 0,
+               $sformatf("counters: node %0d FLIT_TX_PAYLOAD %0d, then %0d after a write", node,
+                         previous, later));
+      counter_read(node, CNT_FLIT_RX_PAYLOAD, later);
+      tb_check(later == other, $sformatf("counters: node %0d FLIT_RX_PAYLOAD %0d changed to %0d by the clear of another counter",
+                                         node, other, later));
+      apb_write(node, REG_COUNTER + 12'(4 * CNT_CYCLES_X4), 32'd0);
+      counter_read(node, CNT_CYCLES_X4, later);
+      tb_check(later < tolerance, $sformatf("counters: node %0d CYCLES_X4 %0d soon after a clear",
+                                            node, later));
+    end
+    // clears and counts continue
+    counters_snapshot(0);
+    counters_snapshot(1);
+    traffic_both(40);
+    wait_idle(0, 40000);
+    wait_idle(1, 40000);
+    quiet(3000);
+    for (int node = 0; node < 2; node++) begin
+      counter_follows(node, CNT_FLIT_TX_PAYLOAD, 0, "counters after clear");
+      counter_follows(node, CNT_FLIT_RX_PAYLOAD, 0, "counters after clear");
+      counter_follows(node, CNT_CYCLES_X4, tolerance, "counters after clear");
+    end
+  endtask
+
+  // APB accesses in the first cycle after each reset, one node at a time and both together
+  task automatic first_cycle_access(int node, bit write, logic [11:0] addr, logic [31:0] wdata,
+                                    logic [31:0] expected, string what);
+    logic [31:0] value;
+    bit error;
+    pause_poll(node);
+    fork
+      hold_reset(node != 1, node != 0, 16);
+    join
+    // hold_reset returns on the releasing edge, so the setup phase is the first cycle
+    apb_access(node, write, addr, wdata, value, error);
+    if (!write)
+      tb_check(value == expected && !error,
+               $sformatf("%s: node %0d read of %h in the first cycle after reset gave %h error %0d, expected %h",
+                         what, node, addr, value, error, expected));
+    else tb_check(!error, $sformatf("%s: node %0d write of %h in the first cycle after reset: PSLVERR",
+                                    what, node, addr));
+    resume_poll(node);
+  endtask
+
+  task automatic test_csr_first_access();
+    int unsigned rises[2];
+    logic [31:0] value;
+    watch_links();
+    traffic_both(40);
+    wait_idle(0, 20000);
+    wait_idle(1, 20000);
+    quiet(2000);
+    for (int node = 0; node < 2; node++) begin
+      int peer;
+      peer = 1 - node;
+      rises[0] = link_rises[0];
+      rises[1] = link_rises[1];
+      model.clear_windows(node);
+      first_cycle_access(node, 1'b0, REG_ID, '0, ID_VALUE, "first_access");
+      first_cycle_access(node, 1'b0, REG_COUNTER + 12'(4 * CNT_FLIT_TX_PAYLOAD), '0, 32'd0,
+                         "first_access");
+      first_cycle_access(node, 1'b0, log_base(ERR_LINK_DOWN), '0, 32'd0, "first_access");
+      first_cycle_access(node, 1'b1, REG_IRQ_ENABLE, 32'hFFFF_FFFF, '0, "first_access");
+      apb_read(node, REG_IRQ_ENABLE, value);
+      tb_check(value == IRQ_ENABLE_MASK,
+               $sformatf("first_access: node %0d IRQ_ENABLE %h after a write of all ones in the first cycle",
+                         node, value));
+      program_node(node);
+      wait_relink(rises[0], rises[1], 40000, "first_access");
+      // the peer saw a new epoch, took the link down and logged why
+      check_irq_source(peer, IRQ_PEER_RESET, "first_access");
+      check_irq_source(peer, IRQ_LINK_DOWN, "first_access");
+      check_log(peer, ERR_LINK_DOWN, 1, 0, CAUSE_DOWN_PEER_RESET, '0, '0, "first_access");
+      irq_must_be_clear(node, IRQ_PEER_RESET, "first_access");
+    end
+
+    // both nodes together
+    rises[0] = link_rises[0];
+    rises[1] = link_rises[1];
+    model.clear_windows(0);
+    model.clear_windows(1);
+    pause_poll(0);
+    pause_poll(1);
+    fork
+      hold_reset(1, 1, 16);
+    join
+    fork
+      begin
+        logic [31:0] data;
+        bit error;
+        apb_access(0, 1'b0, REG_ID, '0, data, error);
+        tb_check(data == ID_VALUE && !error, "first_access: node A ID after a reset of both");
+      end
+      begin
+        logic [31:0] data;
+        bit error;
+        apb_access(1, 1'b0, log_base(ERR_CRC), '0, data, error);
+        tb_check(data == 0 && !error, "first_access: node B CRC log after a reset of both");
+      end
+    join
+    resume_poll(0);
+    resume_poll(1);
+    fork
+      program_node(0);
+      program_node(1);
+    join
+    wait_relink(rises[0], rises[1], 40000, "first_access both");
+    stop_watching();
+    traffic_both(100);
+  endtask
+
+  // node A's flits are all lost, its replays run out and it takes the link down
+  task automatic test_csr_link_down();
+    int unsigned rises[2];
+    int unsigned falls;
+    int unsigned replays_before;
+    longint unsigned start;
+    counters_snapshot(0);
+    watch_links();
+    apb_write(0, REG_REPLAY_LIMIT, plusarg_int("replay_limit", 2));
+    rises[0] = link_rises[0];
+    rises[1] = link_rises[1];
+    falls = link_falls[0];
+    replays_before = g_node[1].u_chan.replay_runs;
+    fault_begin(0);
+    fault_begin(1);
+    g_node[1].u_chan.blackout = 1;
+    for (int i = 0; i < 8; i++) begin
+      acg_tb_txn txn;
+      single_read(0, i, REMOTE_BASE[1] + 64'h100 * i, 1, txn);
+    end
+    start = cycle;
+    while (link_falls[0] == falls && cycle - start < 40000) @(posedge clk);
+    tb_check(link_falls[0] != falls, "link_down: node A never took the link down");
+    $display("[%0d] link_down: node A down after %0d cycles of lost flits", cycle, cycle - start);
+    g_node[1].u_chan.blackout = 0;
+    wait_relink(rises[0], rises[1], 40000, "link_down");
+    wait_idle(0, 40000);
+    fault_end(0);
+    fault_end(1);
+    stop_watching();
+    quiet(3000);
+    report_channels();
+    check_irq_source(0, IRQ_REPLAY_LIMIT, "link_down");
+    check_irq_source(0, IRQ_LINK_DOWN, "link_down");
+    check_irq_source(1, IRQ_LINK_DOWN, "link_down");
+    check_irq_source(1, IRQ_PEER_RESET, "link_down");
+    check_log(0, ERR_REPLAY_LIMIT, 1, 0, 16, '0, '0, "link_down");
+    check_log(0, ERR_LINK_DOWN, 1, 0, CAUSE_DOWN_REPLAY_LIMIT, '0, '0, "link_down");
+    check_log(1, ERR_LINK_DOWN, 1, 0, CAUSE_DOWN_PEER_RESET, '0, '0, "link_down");
+    tb_check(g_node[1].u_chan.replay_runs - replays_before > plusarg_int("replay_limit", 2),
+             $sformatf("link_down: node A replayed %0d times before going down",
+                       g_node[1].u_chan.replay_runs - replays_before));
+    counter_follows(0, CNT_REPLAYS, 0, "link_down");
+    irq_allowed[0] = LINK_FAULT_SIDE_EFFECTS;
+    irq_allowed[1] = LINK_FAULT_SIDE_EFFECTS;
+    traffic_both(100);
+  endtask
+
+  // responses arrive after their tags timed out, with both logs and counters
+  task automatic test_csr_timeout();
+    acg_tb_txn late[$];
+    int unsigned count;
+    int unsigned responses_before;
+    longint unsigned start;
+    logic [SLOT_W-1:0] expected;
+    count = plusarg_int("late", 8);
+    quiet(1000);
+    counters_snapshot(0);
+    apb_write(0, REG_TAG_TIMEOUT, 1);
+    g_node[1].u_mem.latency_min = 3000;
+    g_node[1].u_mem.latency_max = 3000;
+    responses_before = g_node[0].u_chan.response_headers;
+    for (int i = 0; i < int'(count); i++) begin
+      acg_tb_txn txn;
+      if (i % 2 == 0) txn = g_node[0].u_mgr.make_read(i, REMOTE_BASE[1] + 64'h8000 + 64'h100 * i,
+                                                      1, 7, BURST_INCR);
+      else txn = g_node[0].u_mgr.make_write(i, REMOTE_BASE[1] + 64'h8000 + 64'h100 * i, 1, 7,
+                                           BURST_INCR, 0);
+      txn.must_fail = 1;
+      late.push_back(txn);
+      issue(0, txn);
+      // one at a time, so the first timeout and the first late response are known
+      quiet(20);
+    end
+    wait_idle(0, 20000);
+    start = cycle;
+    while (g_node[0].u_chan.response_headers - responses_before < count && cycle - start < 20000)
+      @(posedge clk);
+    quiet(1000);
+    g_node[1].u_mem.latency_min = 10;
+    g_node[1].u_mem.latency_max = 60;
+    apb_write(0, REG_TAG_TIMEOUT, 0);
+    check_irq_source(0, IRQ_TAG_TIMEOUT, "timeout");
+    check_irq_source(0, IRQ_LATE_RESPONSE, "timeout");
+    check_log(0, ERR_TIMEOUT, count, 0, 16, '0, '0, "timeout");
+    expected = header_bits(VC_RSP, OP_READ_RESP, node_ids[1], node_ids[0], late[0].addr);
+    check_log(0, ERR_LATE_RSP, count, 0, 16, LATE_DATA_MASK, expected, "timeout");
+    counter_check(0, CNT_TIMEOUTS, count, 0, "timeout");
+    counter_check(0, CNT_LATE_RESPONSES, count, 0, "timeout");
+    log_must_be_empty(1, ERR_TIMEOUT, "timeout");
+    traffic_both(100);
+  endtask
+
+  // a flit that breaks the slot rules takes the link down, with the cause in the logs
+  task automatic test_csr_malformed();
+    int unsigned rises[2];
+    watch_links();
+    fork
+      traffic_both(plusarg_int("traffic", 300));
+      begin
+        quiet(2000);
+        fault_begin(0);
+        fault_begin(1);
+        rises[0] = link_rises[0];
+        rises[1] = link_rises[1];
+        g_node[1].u_chan.malform_after = 2;
+        g_node[1].u_chan.malform_vc = 0;
+        g_node[1].u_chan.malform_mode = 1;
+        while (g_node[1].u_chan.malformed_count == 0) @(posedge clk);
+        wait_relink(rises[0], rises[1], 40000, "malformed");
+        fault_end(0);
+        fault_end(1);
+      end
+    join
+    wait_idle(0, 60000);
+    wait_idle(1, 60000);
+    stop_watching();
+    quiet(2000);
+    check_irq_source(1, IRQ_MALFORMED, "malformed");
+    check_irq_source(1, IRQ_LINK_DOWN, "malformed");
+    check_irq_source(0, IRQ_PEER_RESET, "malformed");
+    check_log(1, ERR_MALFORMED, 1, 0, g_node[1].u_chan.expect_cause, '1,
+              g_node[1].u_chan.expect_data, "malformed");
+    check_log(1, ERR_LINK_DOWN, 1, 0, CAUSE_DOWN_PROTOCOL, '0, '0, "malformed");
+    check_irq_source(0, IRQ_LINK_DOWN, "malformed");
+    check_log(0, ERR_LINK_DOWN, 1, 0, CAUSE_DOWN_PEER_RESET, '0, '0, "malformed");
+    irq_allowed[0] = LINK_FAULT_SIDE_EFFECTS;
+    irq_allowed[1] = LINK_FAULT_SIDE_EFFECTS;
+  endtask
+
+  // node A's reads wait at node B behind an admission limit of 1 and a hold limit of 4
+  bit admit_watch;
+  longint unsigned admit_held_cycles;
+  int unsigned admit_arrived;
+  int unsigned admit_issued;
+  int unsigned admit_done;
+  int unsigned admit_seen_events;
+
+  always @(posedge clk) begin
+    if (admit_watch) begin
+      while (admit_seen_events < hdr_events.size()) begin
+        if (hdr_events[admit_seen_events].monitor == 3 &&
+            hdr_events[admit_seen_events].opcode == OP_READ)
+          admit_arrived++;
+        admit_seen_events++;
+      end
+      if (g_node[1].m_arvalid && g_node[1].m_arready) admit_issued++;
+      if (g_node[1].m_rvalid && g_node[1].m_rready && g_node[1].m_rlast) admit_done++;
+      if (admit_arrived > admit_issued && admit_issued > admit_done) admit_held_cycles++;
+    end
+  end
+
+  task automatic test_csr_admit_hold();
+    int unsigned reads;
+    int unsigned latency;
+    logic [31:0] stall;
+    logic [31:0] other;
+    longint unsigned tolerance;
+    reads = plusarg_int("reads", 32);
+    latency = plusarg_int("slow_latency", 300);
+    quiet(1000);
+    apb_write(1, REG_ADMIT_LIMIT + 12'(4 * node_ids[0]), 1);
+    apb_write(1, REG_HOLD_LIMIT + 12'(4 * node_ids[0]), {8'd0, 8'd2, 6'd0, 10'd4});
+    apb_write(1, REG_ADMIT_STALL + 12'(4 * node_ids[0]), 0);
+    apb_read(1, REG_ADMIT_STALL + 12'(4 * node_ids[0]), stall);
+    tb_check(stall == 0, $sformatf("admit_hold: ADMIT_STALL %0d with nothing waiting", stall));
+    g_node[1].u_mem.latency_min = latency;
+    g_node[1].u_mem.latency_max = latency;
+    admit_held_cycles = 0;
+    admit_arrived = 0;
+    admit_issued = 0;
+    admit_done = 0;
+    hdr_events = {};
+    admit_seen_events = 0;
+    record_headers = 1;
+    admit_watch = 1;
+    for (int i = 0; i < int'(reads); i++) begin
+      acg_tb_txn txn;
+      single_read(0, i % 16, REMOTE_BASE[1] + 64'h100 * i, 0, txn);
+    end
+    wait_idle(0, 100000);
+    quiet(200);
+    admit_watch = 0;
+    record_headers = 0;
+    apb_read(1, REG_ADMIT_STALL + 12'(4 * node_ids[0]), stall);
+    // the completer sees a request a few cycles after its flit and frees its slot a few cycles
+    // after the last R beat, so each request may shift the count by a few cycles
+    tolerance = 16 * reads;
+    $display("FIGURE admit_stall node B source %0d: counter %0d, held at the ports %0d (%0d reads, latency %0d)",
+             node_ids[0], stall, admit_held_cycles, reads, latency);
+    tb_check(admit_issued == reads && admit_done == reads,
+             $sformatf("admit_hold: %0d reads issued and %0d finished at node B's memory",
+                       admit_issued, admit_done));
+    tb_check(admit_held_cycles > longint'(reads - 1) * latency / 2,
+             "admit_hold: the admission limit did not hold the source");
+    tb_check(longint'(stall) + tolerance >= admit_held_cycles && stall <= admit_held_cycles + tolerance,
+             $sformatf("admit_hold: ADMIT_STALL %0d, held %0d cycles at the ports (tolerance %0d)",
+                       stall, admit_held_cycles, tolerance));
+    apb_read(1, REG_ADMIT_STALL + 12'(4 * node_ids[1]), other);
+    tb_check(other == 0, $sformatf("admit_hold: ADMIT_STALL of source %0d is %0d", node_ids[1],
+                                   other));
+    apb_read(1, REG_ADMIT_STALL, other);
+    tb_check(other == 0 || node_ids[0] == 0,
+             $sformatf("admit_hold: ADMIT_STALL of source 0 is %0d", other));
+    apb_read(0, REG_ADMIT_STALL + 12'(4 * node_ids[1]), other);
+    tb_check(other == 0, $sformatf("admit_hold: node A ADMIT_STALL of source %0d is %0d",
+                                   node_ids[1], other));
+    apb_write(1, REG_ADMIT_STALL + 12'(4 * node_ids[0]), 32'hFFFF_FFFF);
+    apb_read(1, REG_ADMIT_STALL + 12'(4 * node_ids[0]), stall);
+    tb_check(stall == 0, $sformatf("admit_hold: ADMIT_STALL %0d after a clear", stall));
+    check_irq_source(1, IRQ_HOLD_EXCESS, "admit_hold");
+    irq_must_be_clear(0, IRQ_HOLD_EXCESS, "admit_hold");
+    apb_write(1, REG_ADMIT_LIMIT + 12'(4 * node_ids[0]), 128);
+    apb_write(1, REG_HOLD_LIMIT + 12'(4 * node_ids[0]), {8'd0, 8'd128, 6'd0, 10'd512});
+    g_node[1].u_mem.latency_min = 10;
+    g_node[1].u_mem.latency_max = 60;
+    traffic_both(100);
+  endtask
+
+  // window misses at node A's subordinate, then requests that node B's completer must refuse
+  // because a window of node A names another node
+  localparam int OTHER_NODE = 33;
+
+  task automatic test_csr_decerr();
+    acg_tb_txn first;
+    acg_tb_txn txn;
+    longint unsigned page;
+    longint unsigned mask;
+    first = g_node[0].u_mgr.make_read(3, MISS_BASE + 64'h40, 2, 5, BURST_INCR);
+    issue(0, first);
+    wait_idle(0, 20000);
+    txn = g_node[0].u_mgr.make_write(4, MISS_BASE + 64'h2000, 1, 7, BURST_INCR, 0);
+    issue(0, txn);
+    wait_idle(0, 20000);
+    quiet(200);
+    check_irq_source(0, IRQ_DECERR, "decerr miss");
+    check_log(0, ERR_DECERR, 2, 0, CAUSE_DECERR_MISS, MISS_DATA_MASK, miss_record(first),
+              "decerr miss");
+    irq_must_be_clear(1, IRQ_DECERR, "decerr miss");
+
+    // window 1 of node A sends to node 33, which node B is not
+    page = DISABLED_BASE >> WINDOW_LSB;
+    mask = ~((REGION_BYTES >> WINDOW_LSB) - 1) & 64'hF_FFFF_FFFF;
+    g_node[0].u_mon_tx.dst_id = -1;
+    apb_write(0, REG_WINDOW + 12'h14, {1'b1, 17'd0, 6'(OTHER_NODE), 4'd0, page[35:32]});
+    model.set_window(0, 1, 1, page, mask, OTHER_NODE);
+    first = g_node[0].u_mgr.make_read(5, DISABLED_BASE + 64'h300, 1, 7, BURST_INCR);
+    issue(0, first);
+    wait_idle(0, 20000);
+    txn = g_node[0].u_mgr.make_write(6, DISABLED_BASE + 64'h500, 1, 7, BURST_INCR, 0);
+    issue(0, txn);
+    wait_idle(0, 20000);
+    quiet(500);
+    apb_write(0, REG_WINDOW + 12'h14, {18'd0, 6'(node_ids[1]), 4'd0, page[35:32]});
+    model.set_window(0, 1, 0, page, mask, node_ids[1]);
+    g_node[0].u_mon_tx.dst_id = node_ids[1];
+    tb_check(first.rresp.size() == 2 && first.rresp[0] == RESP_DECERR,
+             "decerr: the read to another node was not answered DECERR");
+    check_irq_source(1, IRQ_DECERR, "decerr node");
+    check_log(1, ERR_DECERR, 2, 0, CAUSE_DECERR_NODE, HEADER_ROUTE_MASK,
+              header_bits(VC_REQ, OP_READ, node_ids[0], OTHER_NODE, first.addr), "decerr node");
+    // passing a remote DECERR on is not generating one
+    irq_must_be_clear(0, IRQ_DECERR, "decerr node");
+    traffic_both(100);
+  endtask
+
+  // every exclusive write fails at node B, so each atomic runs out of retries
+  task automatic test_csr_slverr();
+    acg_tb_txn atomics[$];
+    int unsigned count;
+    int unsigned fails_before;
+    int unsigned limit;
+    count = plusarg_int("atomics", 3);
+    limit = plusarg_int("retry_limit", 2);
+    apb_write(1, REG_ATOMIC_RETRY_LIMIT, limit);
+    g_node[1].u_mem.exclusive_enable = 1;
+    g_node[1].u_mem.exclusive_fail_pct = 100;
+    model.retry_can_fail = 1;
+    fails_before = g_node[1].u_mem.exclusive_fails;
+    for (int i = 0; i < int'(count); i++) begin
+      acg_tb_txn txn;
+      txn = g_node[0].u_mgr.make_atomic(20 + i, REMOTE_BASE[1] + ATOMIC_OFFSET + 64'h100 * i + 8,
+                                        3, {ATOP_LOAD, 1'b0, AOP_ADD}, 128'h11, '0);
+      atomics.push_back(txn);
+      issue(0, txn);
+      wait_idle(0, 20000);
+    end
+    quiet(200);
+    g_node[1].u_mem.exclusive_fail_pct = 0;
+    foreach (atomics[i])
+      tb_check(atomics[i].got_b && atomics[i].bresp == RESP_SLVERR,
+               $sformatf("slverr: %s answered %0d, expected SLVERR after the retries",
+                         atomics[i].describe(), atomics[i].bresp));
+    $display("FIGURE slverr exclusive writes failed %0d for %0d atomics, retry limit %0d",
+             g_node[1].u_mem.exclusive_fails - fails_before, count, limit);
+    tb_check(g_node[1].u_mem.exclusive_fails - fails_before == count * (limit + 1),
+             $sformatf("slverr: %0d exclusive writes failed, expected %0d",
+                       g_node[1].u_mem.exclusive_fails - fails_before, count * (limit + 1)));
+    check_irq_source(1, IRQ_SLVERR, "slverr");
+    check_log(1, ERR_SLVERR, count, 0, CAUSE_SLVERR_RETRY, HEADER_ROUTE_MASK,
+              header_bits(VC_REQ, OP_ATOMIC_LOAD, node_ids[0], node_ids[1], atomics[0].addr),
+              "slverr");
+    irq_must_be_clear(0, IRQ_SLVERR, "slverr");
+    apb_write(1, REG_ATOMIC_RETRY_LIMIT, 4);
+    traffic_both(100);
+  endtask
+
+  // bursts that break the AXI rules, answered at node A's subordinate
+  task automatic test_csr_axi_protocol();
+    acg_tb_txn bad[$];
+    acg_tb_txn txn;
+    model.axi_violation_resp = AXI_VIOLATION_RESP;
+    // an INCR read across a 4 KB boundary
+    txn = g_node[0].u_mgr.make_read(2, REMOTE_BASE[1] + 64'hF80, 1, 7, BURST_INCR);
+    bad.push_back(txn);
+    // a write of the reserved burst type
+    txn = g_node[0].u_mgr.make_write(3, REMOTE_BASE[1] + 64'h200, 1, 7, 3, 0);
+    bad.push_back(txn);
+    // a WRAP read of three beats
+    txn = g_node[0].u_mgr.make_read(4, REMOTE_BASE[1] + 64'h400, 2, 6, BURST_WRAP);
+    bad.push_back(txn);
+    foreach (bad[i]) begin
+      bad[i].axi_violation = 1;
+      issue(0, bad[i]);
+      wait_idle(0, 20000);
+    end
+    quiet(200);
+    foreach (bad[i])
+      tb_check(bad[i].t_done != NEVER, $sformatf("axi_protocol: %s never answered",
+                                                 bad[i].describe()));
+    check_irq_source(0, IRQ_AXI_PROTOCOL, "axi_protocol");
+    check_log(0, ERR_AXI_PROTOCOL, bad.size(), 0, CAUSE_AXI_4K, '0, '0, "axi_protocol");
+    irq_must_be_clear(1, IRQ_AXI_PROTOCOL, "axi_protocol");
+    traffic_both(100);
+  endtask
+
+  // review row RV2: node B's memory holds one range for many timeout periods while node A
+  // keeps sending to it
+  bit isolation_watch;
+  int unsigned tags_in_flight;
+  int unsigned writes_in_flight;
+  int unsigned tags_in_flight_max;
+  int unsigned writes_in_flight_max;
+  int unsigned isolation_seen_events;
+  logic [OPCODE_W-1:0] tag_opcode[NUM_TAGS];
+  bit tag_open[NUM_TAGS];
+
+  always @(posedge clk) begin
+    if (isolation_watch) begin
+      while (isolation_seen_events < hdr_events.size()) begin
+        hdr_event_t seen;
+        seen = hdr_events[isolation_seen_events];
+        isolation_seen_events++;
+        // node A's requests as sent, and the responses as they reach node A
+        if (seen.monitor == 0 && seen.opcode < OP_READ_RESP) begin
+          if (tag_open[seen.tag]) tb_error($sformatf("isolation: tag %0d sent while open", seen.tag));
+          tag_open[seen.tag] = 1;
+          tag_opcode[seen.tag] = seen.opcode;
+          tags_in_flight++;
+          if (seen.opcode != OP_READ) writes_in_flight++;
+        end else if (seen.monitor == 2 && seen.opcode >= OP_READ_RESP && tag_open[seen.tag]) begin
+          tag_open[seen.tag] = 0;
+          tags_in_flight--;
+          if (tag_opcode[seen.tag] != OP_READ) writes_in_flight--;
+        end
+      end
+      if (tags_in_flight > tags_in_flight_max) tags_in_flight_max = tags_in_flight;
+      if (writes_in_flight > writes_in_flight_max) writes_in_flight_max = writes_in_flight;
+    end
+  end
+
+  task automatic test_csr_isolation();
+    int unsigned request_limit;
+    int unsigned write_limit;
+    int unsigned held;
+    int unsigned free_reads;
+    longint unsigned hold_cycles;
+    longint unsigned start;
+    int unsigned slverr_before;
+    acg_tb_txn held_txns[$];
+    logic [31:0] timeouts;
+    logic [31:0] late;
+    logic [31:0] info;
+    logic [SLOT_W-1:0] data;
+    request_limit = plusarg_int("dst_limit", 64);
+    write_limit = plusarg_int("dst_write_limit", 16);
+    held = plusarg_int("held", 200);
+    free_reads = plusarg_int("free_reads", 300);
+    hold_cycles = plusarg_int("hold_cycles", 30000);
+    quiet(1000);
+    counters_snapshot(0);
+    apb_write(0, REG_DST_LIMIT + 12'(4 * node_ids[1]),
+              {8'd0, 8'(write_limit), 6'd0, 10'(request_limit)});
+    apb_write(0, REG_TAG_TIMEOUT, plusarg_int("tag_timeout", 4));
+    apb_write(1, REG_HOLD_LIMIT + 12'(4 * node_ids[0]),
+              {8'd0, 8'(write_limit), 6'd0, 10'(request_limit)});
+    g_node[1].u_mem.hold_low = REMOTE_BASE[1] + 64'h8000;
+    g_node[1].u_mem.hold_high = REMOTE_BASE[1] + 64'h8FFF;
+    g_node[1].u_mem.hold_range = 1;
+    foreach (tag_open[t]) tag_open[t] = 0;
+    tags_in_flight = 0;
+    writes_in_flight = 0;
+    tags_in_flight_max = 0;
+    writes_in_flight_max = 0;
+    hdr_events = {};
+    isolation_seen_events = 0;
+    record_headers = 1;
+    isolation_watch = 1;
+    slverr_before = g_node[0].u_mgr.slverr_count;
+    start = cycle;
+    fork
+      for (int i = 0; i < int'(held); i++) begin
+        acg_tb_txn txn;
+        if (i % 2 == 0) single_read(0, i % 8, REMOTE_BASE[1] + 64'h8000 + 64'h100 * (i % 16), 1,
+                                    txn);
+        else single_write(0, 8 + i % 4, REMOTE_BASE[1] + 64'h8000 + 64'h100 * (i % 16), 1, txn);
+        held_txns.push_back(txn);
+      end
+      for (int i = 0; i < int'(free_reads); i++) begin
+        acg_tb_txn txn;
+        single_read(0, 12 + i % 4, REMOTE_BASE[1] + 64'h100 * (i % 64), 0, txn);
+      end
+      g_node[1].u_mgr.random_traffic(plusarg_int("traffic", 100));
+      begin
+        repeat (hold_cycles) @(posedge clk);
+        $display("[%0d] isolation: node B's memory releases the held range (%0d reads, %0d writes held)",
+                 cycle, g_node[1].u_mem.held_reads, g_node[1].u_mem.held_writes);
+        g_node[1].u_mem.hold_range = 0;
+      end
+    join
+    wait_idle(0, 100000);
+    wait_idle(1, 100000);
+    quiet(3000);
+    isolation_watch = 0;
+    record_headers = 0;
+    hdr_events = {};
+    g_node[1].u_mem.hold_low = NEVER;
+    g_node[1].u_mem.hold_high = 0;
+    report_channels();
+    $display("FIGURE isolation node A requests in flight to node B at most %0d of %0d, writes %0d of %0d",
+             tags_in_flight_max, request_limit, writes_in_flight_max, write_limit);
+    $display("FIGURE isolation requests answered SLVERR %0d, held at node B's memory: %0d reads %0d writes",
+             g_node[0].u_mgr.slverr_count - slverr_before, g_node[1].u_mem.held_reads,
+             g_node[1].u_mem.held_writes);
+    tb_check(g_node[1].u_mem.held_reads != 0 && g_node[1].u_mem.held_writes != 0,
+             "isolation: node B's memory held nothing");
+    tb_check(tags_in_flight_max <= request_limit,
+             $sformatf("isolation: %0d requests in flight to node B, limit %0d", tags_in_flight_max,
+                       request_limit));
+    tb_check(writes_in_flight_max <= write_limit,
+             $sformatf("isolation: %0d write pieces in flight to node B, limit %0d",
+                       writes_in_flight_max, write_limit));
+    tb_check(tags_in_flight_max == request_limit,
+             $sformatf("isolation: the request limit of %0d was never reached (%0d)", request_limit,
+                       tags_in_flight_max));
+    tb_check(tags_in_flight == 0, $sformatf("isolation: %0d requests never answered on the link",
+                                            tags_in_flight));
+    foreach (held_txns[i])
+      tb_check(held_txns[i].t_done != NEVER, $sformatf("isolation: %s never answered",
+                                                       held_txns[i].describe()));
+
+    // every timeout answered SLVERR once, and every late response dropped and counted
+    counter_read(0, CNT_TIMEOUTS, timeouts);
+    counter_read(0, CNT_LATE_RESPONSES, late);
+    timeouts -= counter_base[0][CNT_TIMEOUTS];
+    late -= counter_base[0][CNT_LATE_RESPONSES];
+    $display("FIGURE isolation timeouts %0d late responses %0d", timeouts, late);
+    tb_check(timeouts == g_node[0].u_mgr.slverr_count - slverr_before,
+             $sformatf("isolation: TIMEOUTS %0d, requests answered SLVERR %0d", timeouts,
+                       g_node[0].u_mgr.slverr_count - slverr_before));
+    tb_check(late == timeouts, $sformatf("isolation: LATE_RESPONSES %0d, TIMEOUTS %0d", late,
+                                         timeouts));
+    tb_check(timeouts >= request_limit,
+             $sformatf("isolation: %0d timeouts, fewer than the request limit %0d", timeouts,
+                       request_limit));
+    read_log(0, ERR_TIMEOUT, info, data);
+    tb_check(info[31:16] == (timeouts > 16'hFFFF ? 16'hFFFF : timeouts[15:0]),
+             $sformatf("isolation: timeout log count %0d, TIMEOUTS %0d", info[31:16], timeouts));
+    read_log(0, ERR_LATE_RSP, info, data);
+    tb_check(info[31:16] == (late > 16'hFFFF ? 16'hFFFF : late[15:0]),
+             $sformatf("isolation: late-response log count %0d, LATE_RESPONSES %0d", info[31:16],
+                       late));
+    // node A kept its limits, so node B saw no source past its share
+    irq_must_be_clear(1, IRQ_HOLD_EXCESS, "isolation");
+    check_irq_source(0, IRQ_TAG_TIMEOUT, "isolation");
+    check_irq_source(0, IRQ_LATE_RESPONSE, "isolation");
+    apb_write(0, log_base(ERR_TIMEOUT), 0);
+    apb_write(0, log_base(ERR_LATE_RSP), 0);
+
+    // the destination serves again at the reset limits
+    apb_write(0, REG_TAG_TIMEOUT, 0);
+    apb_write(0, REG_DST_LIMIT + 12'(4 * node_ids[1]), {8'd0, 8'd128, 6'd0, 10'd256});
+    apb_write(1, REG_HOLD_LIMIT + 12'(4 * node_ids[0]), {8'd0, 8'd128, 6'd0, 10'd512});
+    traffic_both(plusarg_int("after", 200));
+  endtask
+
+  // forced x4 to x1 and back, then the predictor, under full traffic with a damaging channel
+  task automatic test_csr_width_errors();
+    longint unsigned down;
+    longint unsigned up;
+    longint unsigned start;
+    int unsigned changes[2];
+    bit reached;
+    link_knobs();
+    quiet(2000);
+    counters_snapshot(0);
+    counters_snapshot(1);
+    changes[0] = g_node[0].u_pcs.changes;
+    changes[1] = g_node[1].u_pcs.changes;
+    for (int n = 0; n < 2; n++) begin
+      `ACG_TB_ON_NODE(n, u_chan.flip_pct = plusarg_int("flip", 1))
+      `ACG_TB_ON_NODE(n, u_chan.drop_pct = plusarg_int("drop", 1))
+      `ACG_TB_ON_NODE(n, u_chan.dup_pct = plusarg_int("dup", 1))
+    end
+    set_pm(pm_ctrl(0, 0, 0, WIDTH_X4), pm_ctrl(0, 0, 0, WIDTH_X4));
+    traffic_stop = 0;
+    fork
+      full_traffic(0, 50);
+      full_traffic(1, 50);
+      begin
+        quiet(3000);
+        width_change(0, WIDTH_X1, pm_ctrl(0, 0, 1, WIDTH_X1), 0, 3 * WIDTH_CHANGE_LIMIT, down);
+        quiet(4000);
+        tb_check(lanes_settled(4'b0001), $sformatf("width_errors: lanes %b %b while held at x1",
+                                                   lanes_of(0), lanes_of(1)));
+        width_change(0, WIDTH_X4, pm_ctrl(0, 0, 1, WIDTH_X4), 0, 3 * WIDTH_CHANGE_LIMIT, up);
+        quiet(3000);
+        // the predictor narrows a quiet link and widens it again for a backlog
+        set_pm(pm_ctrl(1, 0, 0, WIDTH_IDLE), pm_ctrl(1, 0, 0, WIDTH_IDLE));
+        traffic_stop = 1;
+      end
+    join
+    wait_lanes(4'b0001, plusarg_int("predict_limit", 60000), reached);
+    tb_check(reached, $sformatf("width_errors: the predictor did not narrow a quiet link (%b %b)",
+                                lanes_of(0), lanes_of(1)));
+    start = cycle;
+    traffic_stop = 0;
+    fork
+      full_traffic(0, 50);
+      full_traffic(1, 50);
+      begin
+        wait_lanes(4'b1111, plusarg_int("predict_limit", 60000), reached);
+        tb_check(reached, $sformatf("width_errors: the predictor did not widen for traffic (%b %b)",
+                                    lanes_of(0), lanes_of(1)));
+        $display("FIGURE width_errors predictor back at x4 %0d cycles after traffic resumed",
+                 cycle - start);
+        quiet(3000);
+        traffic_stop = 1;
+      end
+    join
+    wait_idle(0, 60000);
+    wait_idle(1, 60000);
+    for (int n = 0; n < 2; n++) begin
+      `ACG_TB_ON_NODE(n, u_chan.flip_pct = 0)
+      `ACG_TB_ON_NODE(n, u_chan.drop_pct = 0)
+      `ACG_TB_ON_NODE(n, u_chan.dup_pct = 0)
+    end
+    set_pm(pm_ctrl(0, 0, 0, WIDTH_X4), pm_ctrl(0, 0, 0, WIDTH_X4));
+    quiet(3000);
+    report_channels();
+    $display("FIGURE width_errors forced x4_to_x1 %0d x1_to_x4 %0d cycles (acknowledges)",
+             figure(down), figure(up));
+    tb_check(down != NEVER && up != NEVER, "width_errors: a forced change did not complete");
+    tb_check(g_node[1].u_chan.replay_runs != 0 && g_node[0].u_chan.replay_runs != 0,
+             "width_errors: no replay in one direction");
+    for (int n = 0; n < 2; n++) begin
+      int unsigned made;
+      made = `ACG_TB_NODE_VALUE(n, u_pcs.changes) - changes[n];
+      tb_check(made >= 4, $sformatf("width_errors: node %0d made %0d lane changes", n, made));
+      counter_follows(n, CNT_WIDTH_CHANGES, 0, "width_errors");
+      // each lane change may move the width counters by the cycles between the PCS lanes and
+      // the width the block reports
+      for (int k = CNT_CYCLES_X4; k <= CNT_CYCLES_IDLE; k++)
+        counter_follows(n, counter_e'(k), 16 + 8 * made, "width_errors");
+    end
+  endtask
+
+  task automatic run_csr_test(string name);
+    link_knobs();
+    case (name)
+      "csr_crc_nak": test_csr_crc_nak();
+      "csr_counters": test_csr_counters();
+      "csr_first_access": test_csr_first_access();
+      "csr_link_down": test_csr_link_down();
+      "csr_timeout": test_csr_timeout();
+      "csr_malformed": test_csr_malformed();
+      "csr_admit_hold": test_csr_admit_hold();
+      "csr_decerr": test_csr_decerr();
+      "csr_slverr": test_csr_slverr();
+      "csr_axi_protocol": test_csr_axi_protocol();
+      "csr_isolation": test_csr_isolation();
+      "csr_width_errors": test_csr_width_errors();
+      default: $fatal(1, "unknown register test %s", name);
+    endcase
+  endtask
+
+  `undef ACG_TB_ON_NODE
+  `undef ACG_TB_NODE_VALUE
