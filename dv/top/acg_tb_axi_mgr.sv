@@ -188,7 +188,9 @@ module acg_tb_axi_mgr
           o_wvalid <= 1'b1;
           o_wdata  <= w_queue[0].wdata[w_beat];
           o_wstrb  <= w_queue[0].wstrb[w_beat];
-          o_wlast  <= (w_beat == w_queue[0].len);
+          // a misplaced WLAST, when a test asks for one, leaves the beat count to AWLEN
+          o_wlast  <= (w_queue[0].wlast_beat >= 0) ? w_beat == w_queue[0].wlast_beat :
+              w_beat == w_queue[0].len;
         end else begin
           o_wvalid <= 1'b0;
         end

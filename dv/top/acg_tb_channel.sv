@@ -39,7 +39,8 @@ module acg_tb_channel
     MALFORM_KIND3,
     MALFORM_GAP,
     MALFORM_HEADER,
-    MALFORM_LINK_KIND
+    MALFORM_LINK_KIND,
+    MALFORM_OPCODE
   } malform_e;
 
   typedef enum int {
@@ -499,6 +500,9 @@ module acg_tb_channel
       malformed_flits.push_back(record);
       return 1;
     end
+    // a read request given an opcode outside the request set still parses, so the completer
+    // answers it with SLVERR and the flit is not malformed
+    if (malform_mode == MALFORM_OPCODE) return unknown_opcode(beat0, beat1, record);
     pending = open_slots;
     owner   = open_header;
     for (int unsigned index = 0; index < FLIT_BEATS * PAY_SLOTS; index++) begin
@@ -574,6 +578,44 @@ module acg_tb_channel
     record.bad1           = beat1;
     malformed_flits.push_back(record);
     return 1;
+  endfunction
+
+  function automatic bit unknown_opcode(inout logic [BEAT_W-1:0] beat0,
+                                        inout logic [BEAT_W-1:0] beat1,
+                                        inout malformed_flit_t record);
+    int unsigned pending;
+    pending = open_slots;
+    for (int unsigned index = 0; index < FLIT_BEATS * PAY_SLOTS; index++) begin
+      int unsigned beat_index;
+      int unsigned slot;
+      int unsigned offset;
+      txn_hdr_t header;
+      beat_index = index / PAY_SLOTS;
+      slot       = index % PAY_SLOTS;
+      if (pending != 0) begin
+        pending--;
+        continue;
+      end
+      if (slot_kind(slot_map_of(beat0, beat1, beat_index), slot) != SLOT_HEADER) continue;
+      header  = header_at(beat0, beat1, beat_index, slot);
+      pending = slots_after_header(header);
+      if (header.vc != VC_REQ || header.opcode != OP_READ) continue;
+      header.opcode         = OPCODE_W'(malform_opcode);
+      offset                = slot_offset(beat_index, slot);
+      if (beat_index == 0) beat0[offset+:SLOT_W] = header;
+      else beat1[offset+:SLOT_W] = header;
+      malformed_slot        = index;
+      malformed_owner       = header;
+      expect_cause          = 1;
+      expect_slot           = 0;
+      expect_data           = header;
+      beat1[CRC_LSB+:CRC_W] = acg_zlib_crc32({beat1[CRC_LSB-1:0], beat0});
+      record.bad0           = beat0;
+      record.bad1           = beat1;
+      malformed_flits.push_back(record);
+      return 1;
+    end
+    return 0;
   endfunction
 
   function automatic void push(beat_entry_t entry, longint unsigned arrival);

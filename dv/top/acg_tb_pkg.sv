@@ -182,6 +182,7 @@ package acg_tb_pkg;
     bit may_fail;
     bit must_fail;
     bit axi_violation;
+    int wlast_beat;
     longint unsigned t_issue;
     longint unsigned t_accept;
     longint unsigned t_done;
@@ -191,6 +192,7 @@ package acg_tb_pkg;
       t_accept = NEVER;
       t_done   = NEVER;
       dst      = -1;
+      wlast_beat = -1;
     endfunction
 
     function bit expects_r();

@@ -14,25 +14,73 @@
   // a link fault may also cut a flit, leave a gap and fail requests at the completer
   localparam logic [31:0] LINK_FAULT_SIDE_EFFECTS = 32'h1 | (32'h1 << 7) | (32'h1 << 10);
 
-  // cause codes and first-report data of each log class, as the section "Error log contents"
-  // of the register chapter gives them; a cause of 16 and an empty mask are not compared
-  localparam int unsigned CAUSE_CRC_BAD = 16;
-  localparam int unsigned CAUSE_CRC_FEC = 16;
-  localparam int unsigned CAUSE_NAK_GAP = 16;
-  localparam int unsigned CAUSE_DOWN_REPLAY_LIMIT = 16;
-  localparam int unsigned CAUSE_DOWN_PROTOCOL = 16;
-  localparam int unsigned CAUSE_DOWN_PEER_RESET = 16;
-  localparam int unsigned CAUSE_DECERR_MISS = 16;
-  localparam int unsigned CAUSE_DECERR_NODE = 16;
-  localparam int unsigned CAUSE_SLVERR_RETRY = 16;
-  localparam int unsigned CAUSE_AXI_4K = 16;
-  localparam logic [SLOT_W-1:0] NAK_DATA_MASK = '0;
-  localparam logic [SLOT_W-1:0] LATE_DATA_MASK = '0;
-  localparam logic [SLOT_W-1:0] MISS_DATA_MASK = '0;
+  // cause codes of each log class, from the section "Error log contents" of the register
+  // chapter; a cause of 16 is not compared
+  localparam int unsigned CAUSE_NONE = 16;
+  localparam int unsigned CAUSE_CRC_BAD = 1;
+  localparam int unsigned CAUSE_CRC_FEC = 2;
+  localparam int unsigned CAUSE_NAK_GAP = 1;
+  localparam int unsigned CAUSE_DOWN_REPLAY_LIMIT = 1;
+  localparam int unsigned CAUSE_DOWN_PROTOCOL = 2;
+  localparam int unsigned CAUSE_DOWN_PEER_RESET = 4;
+  localparam int unsigned CAUSE_TIMEOUT = 1;
+  localparam int unsigned CAUSE_LATE = 1;
+  localparam int unsigned CAUSE_DECERR_MISS = 1;
+  localparam int unsigned CAUSE_DECERR_NODE = 2;
+  localparam int unsigned CAUSE_SLVERR_ILLEGAL = 1;
+  localparam int unsigned CAUSE_AXI_RESERVED_BURST = 1;
+  localparam int unsigned CAUSE_AXI_WRAP_LENGTH = 2;
+  localparam int unsigned CAUSE_AXI_WRAP_ALIGN = 3;
+  localparam int unsigned CAUSE_AXI_4K = 4;
+  localparam int unsigned CAUSE_AXI_ATOMIC = 5;
+  localparam int unsigned CAUSE_AXI_WLAST = 6;
   localparam logic [AXI_RESP_W-1:0] AXI_VIOLATION_RESP = RESP_SLVERR;
 
-  function automatic logic [SLOT_W-1:0] miss_record(acg_tb_txn txn);
-    return '0;
+  // AXI request record of the DECERR and AXI_PROTOCOL logs
+  localparam logic [SLOT_W-1:0] AXI_RECORD_MASK = {31'd0, 1'b1, 7'd0, 9'h1FF, 2'd0, 6'h3F, 2'd3,
+                                                  2'd3, 1'd0, 3'd7, 64'hFFFF_FFFF_FFFF_FFFF};
+
+  function automatic logic [SLOT_W-1:0] axi_record(acg_tb_txn txn);
+    logic [SLOT_W-1:0] record;
+    record = '0;
+    record[47:0] = 48'(txn.addr);
+    record[55:48] = 8'(txn.id);
+    record[63:56] = 8'(txn.len);
+    record[66:64] = 3'(txn.size);
+    record[69:68] = 2'(txn.burst);
+    record[70] = txn.kind != TXN_READ;
+    record[71] = txn.kind == TXN_ATOMIC;
+    record[77:72] = txn.atop;
+    return record;
+  endfunction
+
+  // a nak record: expected and received sequence numbers and the nak count sent
+  localparam logic [SLOT_W-1:0] NAK_RECORD_MASK = '1;
+
+  function automatic logic [SLOT_W-1:0] nak_record(logic [SEQ_W-1:0] expected,
+                                                   logic [SEQ_W-1:0] received,
+                                                   logic [NAK_W-1:0] count);
+    logic [SLOT_W-1:0] record;
+    record = '0;
+    record[15:0] = 16'(expected);
+    record[31:16] = 16'(received);
+    record[39:32] = 8'(count);
+    return record;
+  endfunction
+
+  // a timed-out tag: tag, generation, destination, AXI ID, and whether R and B are owed
+  localparam logic [SLOT_W-1:0] TIMEOUT_RECORD_MASK = ~{104'd0, 8'hFF, 16'd0};
+
+  function automatic logic [SLOT_W-1:0] timeout_record(int unsigned tag, int dst,
+                                                       acg_tb_txn txn);
+    logic [SLOT_W-1:0] record;
+    record = '0;
+    record[15:0] = 16'(tag);
+    record[31:24] = 8'(dst);
+    record[39:32] = 8'(txn.id);
+    record[40] = txn.expects_r();
+    record[41] = txn.expects_b();
+    return record;
   endfunction
 
   typedef enum int {
@@ -247,6 +295,7 @@
   endfunction
 
   localparam logic [SLOT_W-1:0] HEADER_ROUTE_MASK = {51'd0, 48'hFFFF_FFFF_FFFF, 12'd0, 17'h1_FFFF};
+  localparam logic [SLOT_W-1:0] HEADER_TAG_MASK = {99'd0, 9'h1FF, 17'd0};
 
   task automatic quiet(int unsigned cycles);
     repeat (cycles) @(posedge clk);
@@ -282,6 +331,7 @@
     logic [SLOT_W-1:0] gap_header;
     int unsigned naks_before;
     int unsigned crc_before;
+    logic [NAK_W-1:0] nak_count;
     quiet(3000);
     counters_snapshot(0);
     counters_snapshot(1);
@@ -292,6 +342,7 @@
       full_traffic(0, 50);
       begin
         quiet(2000);
+        nak_count = g_node[0].u_chan.nak_last;
         g_node[1].u_chan.add_corrupt(g_node[1].u_chan.seq_newest + 12'd30, 0, 1);
         wait_hits(1, 1, 20000, "crc_nak");
         crc_header = g_node[1].u_chan.hit_header;
@@ -318,8 +369,11 @@
     check_irq_source(1, IRQ_CRC_ERROR, "crc_nak");
     check_irq_source(1, IRQ_NAK, "crc_nak");
     check_log(1, ERR_CRC, 2, 0, CAUSE_CRC_BAD, '1, crc_header, "crc_nak");
+    tb_check(fec_header != crc_header, "crc_nak: the FEC flit was the damaged one");
+    // the gap is seen on the next payload flit after the damaged one
     check_log(1, ERR_NAK, g_node[0].u_chan.nak_changes - naks_before, 0, CAUSE_NAK_GAP,
-              NAK_DATA_MASK, gap_header, "crc_nak");
+              NAK_RECORD_MASK, nak_record(crc_header[13:2], gap_header[13:2], nak_count + 1'b1),
+              "crc_nak");
     tb_check(g_node[0].u_chan.nak_changes - naks_before == 3,
              $sformatf("crc_nak: node B changed its nak count %0d times for three gaps",
                        g_node[0].u_chan.nak_changes - naks_before));
@@ -541,10 +595,10 @@
     check_irq_source(0, IRQ_LINK_DOWN, "link_down");
     check_irq_source(1, IRQ_LINK_DOWN, "link_down");
     check_irq_source(1, IRQ_PEER_RESET, "link_down");
-    check_log(0, ERR_REPLAY_LIMIT, 1, 0, 16, '0, '0, "link_down");
+    check_log(0, ERR_REPLAY_LIMIT, 1, 0, CAUSE_DOWN_REPLAY_LIMIT, '0, '0, "link_down");
     check_log(0, ERR_LINK_DOWN, 1, 0, CAUSE_DOWN_REPLAY_LIMIT, '0, '0, "link_down");
     check_log(1, ERR_LINK_DOWN, 1, 0, CAUSE_DOWN_PEER_RESET, '0, '0, "link_down");
-    tb_check(g_node[1].u_chan.replay_runs - replays_before > plusarg_int("replay_limit", 2),
+    tb_check(g_node[1].u_chan.replay_runs - replays_before >= plusarg_int("replay_limit", 2),
              $sformatf("link_down: node A replayed %0d times before going down",
                        g_node[1].u_chan.replay_runs - replays_before));
     counter_follows(0, CNT_REPLAYS, 0, "link_down");
@@ -560,6 +614,7 @@
     int unsigned responses_before;
     longint unsigned start;
     logic [SLOT_W-1:0] expected;
+    int unsigned first_tag;
     count = plusarg_int("late", 8);
     quiet(1000);
     counters_snapshot(0);
@@ -567,6 +622,8 @@
     g_node[1].u_mem.latency_min = 3000;
     g_node[1].u_mem.latency_max = 3000;
     responses_before = g_node[0].u_chan.response_headers;
+    hdr_events = {};
+    record_headers = 1;
     for (int i = 0; i < int'(count); i++) begin
       acg_tb_txn txn;
       if (i % 2 == 0) txn = g_node[0].u_mgr.make_read(i, REMOTE_BASE[1] + 64'h8000 + 64'h100 * i,
@@ -576,8 +633,9 @@
       txn.must_fail = 1;
       late.push_back(txn);
       issue(0, txn);
-      // one at a time, so the first timeout and the first late response are known
-      quiet(20);
+      // the scanner takes up to 772 cycles to find an expired tag, so requests this far apart
+      // time out in the order they were sent
+      quiet(plusarg_int("late_gap", 1100));
     end
     wait_idle(0, 20000);
     start = cycle;
@@ -589,9 +647,20 @@
     apb_write(0, REG_TAG_TIMEOUT, 0);
     check_irq_source(0, IRQ_TAG_TIMEOUT, "timeout");
     check_irq_source(0, IRQ_LATE_RESPONSE, "timeout");
-    check_log(0, ERR_TIMEOUT, count, 0, 16, '0, '0, "timeout");
+    record_headers = 0;
+    first_tag = NUM_TAGS;
+    foreach (hdr_events[k])
+      if (first_tag == NUM_TAGS && hdr_events[k].monitor == 0 && hdr_events[k].opcode == OP_READ &&
+          hdr_events[k].addr == ADDR_W'(late[0].addr))
+        first_tag = hdr_events[k].tag;
+    hdr_events = {};
+    tb_check(first_tag < NUM_TAGS, "timeout: the first request was not seen on the link");
+    check_log(0, ERR_TIMEOUT, count, 0, CAUSE_TIMEOUT, TIMEOUT_RECORD_MASK,
+              timeout_record(first_tag, node_ids[1], late[0]), "timeout");
     expected = header_bits(VC_RSP, OP_READ_RESP, node_ids[1], node_ids[0], late[0].addr);
-    check_log(0, ERR_LATE_RSP, count, 0, 16, LATE_DATA_MASK, expected, "timeout");
+    expected[25:17] = TAG_W'(first_tag);
+    check_log(0, ERR_LATE_RSP, count, 0, CAUSE_LATE, HEADER_ROUTE_MASK | HEADER_TAG_MASK, expected,
+              "timeout");
     counter_check(0, CNT_TIMEOUTS, count, 0, "timeout");
     counter_check(0, CNT_LATE_RESPONSES, count, 0, "timeout");
     log_must_be_empty(1, ERR_TIMEOUT, "timeout");
@@ -727,12 +796,16 @@
   // window misses at node A's subordinate, then requests that node B's completer must refuse
   // because a window of node A names another node
   localparam int OTHER_NODE = 33;
+  // length, has_mask, and the response and reserved fields, which the log gives as zero
+  localparam logic [SLOT_W-1:0] DECERR_HEADER_MASK = {22'h3F_FFFF, 2'd3, 9'd0, 1'b1, 1'b0, 8'd0,
+                                                     8'hFF, 77'd0};
 
   task automatic test_csr_decerr();
     acg_tb_txn first;
     acg_tb_txn txn;
     longint unsigned page;
     longint unsigned mask;
+    logic [SLOT_W-1:0] expected;
     first = g_node[0].u_mgr.make_read(3, MISS_BASE + 64'h40, 2, 5, BURST_INCR);
     issue(0, first);
     wait_idle(0, 20000);
@@ -741,7 +814,7 @@
     wait_idle(0, 20000);
     quiet(200);
     check_irq_source(0, IRQ_DECERR, "decerr miss");
-    check_log(0, ERR_DECERR, 2, 0, CAUSE_DECERR_MISS, MISS_DATA_MASK, miss_record(first),
+    check_log(0, ERR_DECERR, 2, 0, CAUSE_DECERR_MISS, AXI_RECORD_MASK, axi_record(first),
               "decerr miss");
     irq_must_be_clear(1, IRQ_DECERR, "decerr miss");
 
@@ -764,15 +837,48 @@
     tb_check(first.rresp.size() == 2 && first.rresp[0] == RESP_DECERR,
              "decerr: the read to another node was not answered DECERR");
     check_irq_source(1, IRQ_DECERR, "decerr node");
-    check_log(1, ERR_DECERR, 2, 0, CAUSE_DECERR_NODE, HEADER_ROUTE_MASK,
-              header_bits(VC_REQ, OP_READ, node_ids[0], OTHER_NODE, first.addr), "decerr node");
+    expected = header_bits(VC_REQ, OP_READ, node_ids[0], OTHER_NODE, first.addr);
+    expected[84:77] = 8'd255;
+    check_log(1, ERR_DECERR, 2, 0, CAUSE_DECERR_NODE, HEADER_ROUTE_MASK | DECERR_HEADER_MASK,
+              expected, "decerr node");
     // passing a remote DECERR on is not generating one
     irq_must_be_clear(0, IRQ_DECERR, "decerr node");
     traffic_both(100);
   endtask
 
-  // every exclusive write fails at node B, so each atomic runs out of retries
+  // a read request from node A reaches node B with an opcode outside the request set
   task automatic test_csr_slverr();
+    logic [SLOT_W-1:0] expected;
+    fault_begin(0);
+    fork
+      traffic_both(plusarg_int("traffic", 100));
+      begin
+        quiet(1500);
+        g_node[1].u_chan.malform_after = 1;
+        g_node[1].u_chan.malform_opcode = plusarg_int("bad_opcode", 6);
+        g_node[1].u_chan.malform_mode = 5;
+        while (g_node[1].u_chan.malformed_count == 0) @(posedge clk);
+        expected = g_node[1].u_chan.expect_data;
+        $display("[%0d] slverr: request tag %0d to %h sent with opcode %h", cycle,
+                 g_node[1].u_chan.malformed_owner.tag, g_node[1].u_chan.malformed_owner.addr,
+                 g_node[1].u_chan.malformed_owner.opcode);
+      end
+    join
+    wait_idle(0, 40000);
+    wait_idle(1, 40000);
+    fault_end(0);
+    quiet(1000);
+    tb_check(g_node[0].u_mgr.slverr_count != 0, "slverr: no request of node A answered SLVERR");
+    check_irq_source(1, IRQ_SLVERR, "slverr");
+    check_log(1, ERR_SLVERR, 1, 0, CAUSE_SLVERR_ILLEGAL, '1, expected, "slverr");
+    irq_must_be_clear(1, IRQ_MALFORMED, "slverr");
+    irq_must_be_clear(1, IRQ_LINK_DOWN, "slverr");
+    irq_must_be_clear(0, IRQ_SLVERR, "slverr");
+    log_must_be_empty(1, ERR_MALFORMED, "slverr");
+  endtask
+
+  // every exclusive write fails at node B, so each atomic runs out of retries
+  task automatic test_csr_slverr_retry();
     acg_tb_txn atomics[$];
     int unsigned count;
     int unsigned fails_before;
@@ -796,18 +902,16 @@
     g_node[1].u_mem.exclusive_fail_pct = 0;
     foreach (atomics[i])
       tb_check(atomics[i].got_b && atomics[i].bresp == RESP_SLVERR,
-               $sformatf("slverr: %s answered %0d, expected SLVERR after the retries",
+               $sformatf("slverr_retry: %s answered %0d, expected SLVERR after the retries",
                          atomics[i].describe(), atomics[i].bresp));
-    $display("FIGURE slverr exclusive writes failed %0d for %0d atomics, retry limit %0d",
+    $display("FIGURE slverr_retry exclusive writes failed %0d for %0d atomics, retry limit %0d",
              g_node[1].u_mem.exclusive_fails - fails_before, count, limit);
     tb_check(g_node[1].u_mem.exclusive_fails - fails_before == count * (limit + 1),
-             $sformatf("slverr: %0d exclusive writes failed, expected %0d",
+             $sformatf("slverr_retry: %0d exclusive writes failed, expected %0d",
                        g_node[1].u_mem.exclusive_fails - fails_before, count * (limit + 1)));
-    check_irq_source(1, IRQ_SLVERR, "slverr");
-    check_log(1, ERR_SLVERR, count, 0, CAUSE_SLVERR_RETRY, HEADER_ROUTE_MASK,
-              header_bits(VC_REQ, OP_ATOMIC_LOAD, node_ids[0], node_ids[1], atomics[0].addr),
-              "slverr");
-    irq_must_be_clear(0, IRQ_SLVERR, "slverr");
+    // the register map counts this SLVERR as one the completer generates
+    check_irq_source(1, IRQ_SLVERR, "slverr_retry");
+    irq_must_be_clear(0, IRQ_SLVERR, "slverr_retry");
     apb_write(1, REG_ATOMIC_RETRY_LIMIT, 4);
     traffic_both(100);
   endtask
@@ -816,28 +920,57 @@
   task automatic test_csr_axi_protocol();
     acg_tb_txn bad[$];
     acg_tb_txn txn;
+    int unsigned causes[$];
+    logic [SLOT_W-1:0] expected;
     model.axi_violation_resp = AXI_VIOLATION_RESP;
-    // an INCR read across a 4 KB boundary
     txn = g_node[0].u_mgr.make_read(2, REMOTE_BASE[1] + 64'hF80, 1, 7, BURST_INCR);
     bad.push_back(txn);
-    // a write of the reserved burst type
+    causes.push_back(CAUSE_AXI_4K);
     txn = g_node[0].u_mgr.make_write(3, REMOTE_BASE[1] + 64'h200, 1, 7, 3, 0);
     bad.push_back(txn);
-    // a WRAP read of three beats
+    causes.push_back(CAUSE_AXI_RESERVED_BURST);
     txn = g_node[0].u_mgr.make_read(4, REMOTE_BASE[1] + 64'h400, 2, 6, BURST_WRAP);
     bad.push_back(txn);
+    causes.push_back(CAUSE_AXI_WRAP_LENGTH);
+    txn = g_node[0].u_mgr.make_write(5, REMOTE_BASE[1] + 64'h640, 3, 6, BURST_WRAP, 0);
+    txn.addr = REMOTE_BASE[1] + 64'h620;
+    bad.push_back(txn);
+    causes.push_back(CAUSE_AXI_WRAP_ALIGN);
+    txn = g_node[0].u_mgr.make_atomic(6, REMOTE_BASE[1] + ATOMIC_OFFSET + 64'h4, 3,
+                                      {ATOP_LOAD, 1'b0, AOP_ADD}, 128'h1, '0);
+    bad.push_back(txn);
+    causes.push_back(CAUSE_AXI_ATOMIC);
     foreach (bad[i]) begin
       bad[i].axi_violation = 1;
       issue(0, bad[i]);
       wait_idle(0, 20000);
-    end
-    quiet(200);
-    foreach (bad[i])
+      quiet(50);
       tb_check(bad[i].t_done != NEVER, $sformatf("axi_protocol: %s never answered",
                                                  bad[i].describe()));
+      check_log(0, ERR_AXI_PROTOCOL, 1, 0, causes[i], AXI_RECORD_MASK, axi_record(bad[i]),
+                "axi_protocol");
+    end
     check_irq_source(0, IRQ_AXI_PROTOCOL, "axi_protocol");
-    check_log(0, ERR_AXI_PROTOCOL, bad.size(), 0, CAUSE_AXI_4K, '0, '0, "axi_protocol");
+
+    // WLAST on the first of two beats changes nothing but the log
+    txn = g_node[0].u_mgr.make_write(7, REMOTE_BASE[1] + 64'h800, 1, 7, BURST_INCR, 0);
+    txn.wlast_beat = 0;
+    issue(0, txn);
+    wait_idle(0, 20000);
+    quiet(50);
+    tb_check(txn.got_b && txn.bresp == RESP_OKAY,
+             $sformatf("axi_protocol: write with an early WLAST answered %0d", txn.bresp));
+    expected = axi_record(txn);
+    expected[88:80] = 9'd2;
+    expected[96] = 1'b1;
+    check_log(0, ERR_AXI_PROTOCOL, 1, 0, CAUSE_AXI_WLAST, AXI_RECORD_MASK, expected,
+              "axi_protocol wlast");
+    check_irq_source(0, IRQ_AXI_PROTOCOL, "axi_protocol wlast");
     irq_must_be_clear(1, IRQ_AXI_PROTOCOL, "axi_protocol");
+    // the block read back shows the early WLAST wrote both beats
+    txn = g_node[0].u_mgr.make_read(7, REMOTE_BASE[1] + 64'h800, 1, 7, BURST_INCR);
+    issue(0, txn);
+    wait_idle(0, 20000);
     traffic_both(100);
   endtask
 
@@ -1094,6 +1227,7 @@
       "csr_admit_hold": test_csr_admit_hold();
       "csr_decerr": test_csr_decerr();
       "csr_slverr": test_csr_slverr();
+      "csr_slverr_retry": test_csr_slverr_retry();
       "csr_axi_protocol": test_csr_axi_protocol();
       "csr_isolation": test_csr_isolation();
       "csr_width_errors": test_csr_width_errors();

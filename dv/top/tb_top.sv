@@ -1241,7 +1241,7 @@ module tb_top;
           "width_replay", "width_last_ack", "width_peer_reset":
       run_power_test();
       "csr_crc_nak", "csr_counters", "csr_first_access", "csr_link_down", "csr_timeout",
-          "csr_malformed", "csr_admit_hold", "csr_decerr", "csr_slverr", "csr_axi_protocol",
+          "csr_malformed", "csr_admit_hold", "csr_decerr", "csr_slverr", "csr_slverr_retry", "csr_axi_protocol",
           "csr_isolation", "csr_width_errors":
       run_csr_test(test_name);
       default: $fatal(1, "unknown test %s", test_name);
