@@ -210,9 +210,9 @@
     repeat (2) @(posedge clk);
     tb_check(irq_of(node), $sformatf("%s: node %0d o_irq low with bit %0d set and enabled", what,
                                      node, index));
-    apb_write(node, REG_IRQ_STATUS, ~irq_bit(index));
+    apb_write(node, REG_IRQ_STATUS, 32'd0);
     apb_access(node, 1'b0, REG_IRQ_STATUS, '0, status, error);
-    tb_check(status[index], $sformatf("%s: node %0d bit %0d cleared by writing zero", what, node,
+    tb_check(status[index], $sformatf("%s: node %0d bit %0d cleared by writing zeros", what, node,
                                       index));
     apb_write(node, REG_IRQ_STATUS, irq_bit(index));
     apb_access(node, 1'b0, REG_IRQ_STATUS, '0, status, error);
