@@ -853,11 +853,18 @@
     fork
       traffic_both(plusarg_int("traffic", 100));
       begin
-        quiet(1500);
+        quiet(500);
         g_node[1].u_chan.malform_after = 1;
         g_node[1].u_chan.malform_opcode = plusarg_int("bad_opcode", 6);
         g_node[1].u_chan.malform_mode = 5;
-        while (g_node[1].u_chan.malformed_count == 0) @(posedge clk);
+        // reads of node A's own until one of them has been altered
+        for (int i = 0; i < 64 && g_node[1].u_chan.malformed_count == 0; i++) begin
+          acg_tb_txn txn;
+          single_read(0, 16 + i % 8, REMOTE_BASE[1] + 64'hA000 + 64'h100 * i, 1, txn);
+          quiet(40);
+        end
+        tb_check(g_node[1].u_chan.malformed_count != 0, "slverr: no read request was altered");
+        g_node[1].u_chan.malform_mode = 0;
         expected = g_node[1].u_chan.expect_data;
         $display("[%0d] slverr: request tag %0d to %h sent with opcode %h", cycle,
                  g_node[1].u_chan.malformed_owner.tag, g_node[1].u_chan.malformed_owner.addr,
@@ -963,7 +970,8 @@
     expected = axi_record(txn);
     expected[88:80] = 9'd2;
     expected[96] = 1'b1;
-    check_log(0, ERR_AXI_PROTOCOL, 1, 0, CAUSE_AXI_WLAST, AXI_RECORD_MASK, expected,
+    // the first beat carries WLAST early and the second lacks it, so both are reported
+    check_log(0, ERR_AXI_PROTOCOL, 2, 0, CAUSE_AXI_WLAST, AXI_RECORD_MASK, expected,
               "axi_protocol wlast");
     check_irq_source(0, IRQ_AXI_PROTOCOL, "axi_protocol wlast");
     irq_must_be_clear(1, IRQ_AXI_PROTOCOL, "axi_protocol");
