@@ -408,10 +408,10 @@
     counters_snapshot(0);
     counters_snapshot(1);
     // node A's flits are damaged, dropped and duplicated, node B's only duplicated
-    g_node[1].u_chan.flip_pct = plusarg_int("flip", 2);
-    g_node[1].u_chan.drop_pct = plusarg_int("drop", 1);
-    g_node[1].u_chan.dup_pct = plusarg_int("dup", 1);
-    g_node[0].u_chan.dup_pct = plusarg_int("dup", 1);
+    g_node[1].u_chan.flip_pct = plusarg_int("into_b_flip", 2);
+    g_node[1].u_chan.drop_pct = plusarg_int("into_b_drop", 1);
+    g_node[1].u_chan.dup_pct = plusarg_int("into_b_dup", 1);
+    g_node[0].u_chan.dup_pct = plusarg_int("into_a_dup", 1);
     traffic_both(plusarg_int("traffic", 400));
     wait_idle(0, 60000);
     wait_idle(1, 60000);
