@@ -40,7 +40,8 @@ module acg_tb_channel
     MALFORM_GAP,
     MALFORM_HEADER,
     MALFORM_LINK_KIND,
-    MALFORM_OPCODE
+    MALFORM_OPCODE,
+    MALFORM_EXTRA_HEADER
   } malform_e;
 
   typedef enum int {
@@ -503,6 +504,9 @@ module acg_tb_channel
     // a read request given an opcode outside the request set still parses, so the completer
     // answers it with SLVERR and the flit is not malformed
     if (malform_mode == MALFORM_OPCODE) return unknown_opcode(beat0, beat1, record);
+    // a copy of a read request in an empty slot of beat 1 breaks no slot rule, so only the
+    // receiver's credit count can catch it
+    if (malform_mode == MALFORM_EXTRA_HEADER) return extra_header(beat0, beat1, record);
     pending = open_slots;
     owner   = open_header;
     for (int unsigned index = 0; index < FLIT_BEATS * PAY_SLOTS; index++) begin
@@ -573,6 +577,61 @@ module acg_tb_channel
     endcase
     expect_slot           = report + 1;
     expect_data           = payload_at(beat0, beat1, report);
+    beat1[CRC_LSB+:CRC_W] = acg_zlib_crc32({beat1[CRC_LSB-1:0], beat0});
+    record.bad0           = beat0;
+    record.bad1           = beat1;
+    malformed_flits.push_back(record);
+    return 1;
+  endfunction
+
+  function automatic bit extra_header(inout logic [BEAT_W-1:0] beat0,
+                                      inout logic [BEAT_W-1:0] beat1,
+                                      inout malformed_flit_t record);
+    int unsigned pending;
+    int unsigned starts;
+    int unsigned free_slot;
+    bit have_read;
+    txn_hdr_t copy;
+    pending   = open_slots;
+    have_read = 0;
+    starts    = 0;
+    free_slot = PAY_SLOTS;
+    for (int unsigned index = 0; index < FLIT_BEATS * PAY_SLOTS; index++) begin
+      int unsigned beat_index;
+      int unsigned slot;
+      logic [SLOT_KIND_W-1:0] kind;
+      beat_index = index / PAY_SLOTS;
+      slot       = index % PAY_SLOTS;
+      kind       = slot_kind(slot_map_of(beat0, beat1, beat_index), slot);
+      if (pending != 0) begin
+        pending--;
+        continue;
+      end
+      if (kind == SLOT_HEADER) begin
+        txn_hdr_t header;
+        header  = header_at(beat0, beat1, beat_index, slot);
+        pending = slots_after_header(header);
+        if (beat_index == 0 && header.vc == VC_REQ && header.opcode == OP_READ) begin
+          have_read = 1;
+          copy      = header;
+        end
+        if (beat_index == 1 && header.vc == VC_REQ) starts++;
+      end else if (kind == SLOT_EMPTY && beat_index == 1 && free_slot == PAY_SLOTS) begin
+        free_slot = slot;
+      end
+    end
+    if (!have_read || starts != 0 || free_slot == PAY_SLOTS || pending != 0) return 0;
+    // every slot after the copy is empty, as the slot rules want
+    for (int unsigned slot = free_slot + 1; slot < PAY_SLOTS; slot++)
+      if (slot_kind(slot_map_of(beat0, beat1, 1), slot) != SLOT_EMPTY) return 0;
+    copy.tag = copy.tag ^ 9'h100;
+    beat1[slot_offset(1, free_slot)+:SLOT_W]              = copy;
+    beat1[TRAILER_LSB+free_slot*SLOT_KIND_W+:SLOT_KIND_W] = SLOT_HEADER;
+    malformed_slot        = PAY_SLOTS + free_slot;
+    malformed_owner       = copy;
+    expect_cause          = 1;
+    expect_slot           = PAY_SLOTS + free_slot + 1;
+    expect_data           = copy;
     beat1[CRC_LSB+:CRC_W] = acg_zlib_crc32({beat1[CRC_LSB-1:0], beat0});
     record.bad0           = beat0;
     record.bad1           = beat1;

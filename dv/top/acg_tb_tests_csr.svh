@@ -22,7 +22,9 @@
   localparam int unsigned CAUSE_NAK_GAP = 1;
   localparam int unsigned CAUSE_DOWN_REPLAY_LIMIT = 1;
   localparam int unsigned CAUSE_DOWN_PROTOCOL = 2;
+  localparam int unsigned CAUSE_DOWN_OVERFLOW = 3;
   localparam int unsigned CAUSE_DOWN_PEER_RESET = 4;
+  localparam int unsigned CAUSE_OVERFLOW_REQ_HDR = 1;
   localparam int unsigned CAUSE_TIMEOUT = 1;
   localparam int unsigned CAUSE_LATE = 1;
   localparam int unsigned CAUSE_DECERR_MISS = 1;
@@ -982,6 +984,52 @@
     traffic_both(100);
   endtask
 
+  // node A's flit carries one request header more than node B granted
+  task automatic test_csr_credit_overflow();
+    int unsigned rises[2];
+    logic [SLOT_W-1:0] expected;
+    int unsigned slot;
+    relink_with_grants(plusarg_int("grant_headers", 1), plusarg_int("grant_granules", 2));
+    watch_links();
+    fault_begin(0);
+    fault_begin(1);
+    rises[0] = link_rises[0];
+    rises[1] = link_rises[1];
+    g_node[1].u_chan.malform_after = 0;
+    g_node[1].u_chan.malform_mode = 6;
+    for (int i = 0; i < 64 && g_node[1].u_chan.malformed_count == 0; i++) begin
+      acg_tb_txn txn;
+      single_read(0, i % 8, REMOTE_BASE[1] + 64'h100 * i, 1, txn);
+      quiet(300);
+    end
+    tb_check(g_node[1].u_chan.malformed_count != 0, "credit_overflow: no extra header was sent");
+    g_node[1].u_chan.malform_mode = 0;
+    expected = g_node[1].u_chan.expect_data;
+    slot = g_node[1].u_chan.expect_slot;
+    wait_relink(rises[0], rises[1], 40000, "credit_overflow");
+    wait_idle(0, 40000);
+    fault_end(0);
+    fault_end(1);
+    stop_watching();
+    quiet(1000);
+    check_irq_source(1, IRQ_CREDIT_OVERFLOW, "credit_overflow");
+    check_irq_source(0, IRQ_PEER_RESET, "credit_overflow");
+    begin
+      logic [31:0] info;
+      logic [SLOT_W-1:0] data;
+      read_log(1, ERR_CREDIT_OVERFLOW, info, data);
+      tb_check(info[11:8] == 4'(slot), $sformatf("credit_overflow: log slot %0d, the copy was in slot %0d",
+                                                 info[11:8], slot));
+    end
+    check_log(1, ERR_CREDIT_OVERFLOW, 1, 0, CAUSE_OVERFLOW_REQ_HDR, '1, expected,
+              "credit_overflow");
+    check_log(1, ERR_LINK_DOWN, 1, 0, CAUSE_DOWN_OVERFLOW, '0, '0, "credit_overflow");
+    irq_must_be_clear(0, IRQ_CREDIT_OVERFLOW, "credit_overflow");
+    irq_allowed[0] = LINK_FAULT_SIDE_EFFECTS | irq_bit(IRQ_LINK_DOWN);
+    irq_allowed[1] = LINK_FAULT_SIDE_EFFECTS | irq_bit(IRQ_LINK_DOWN) | irq_bit(IRQ_MALFORMED);
+    traffic_both(60);
+  endtask
+
   // review row RV2: node B's memory holds one range for many timeout periods while node A
   // keeps sending to it
   bit isolation_watch;
@@ -1238,6 +1286,7 @@
       "csr_slverr_retry": test_csr_slverr_retry();
       "csr_axi_protocol": test_csr_axi_protocol();
       "csr_isolation": test_csr_isolation();
+      "csr_credit_overflow": test_csr_credit_overflow();
       "csr_width_errors": test_csr_width_errors();
       default: $fatal(1, "unknown register test %s", name);
     endcase

@@ -1242,7 +1242,7 @@ module tb_top;
       run_power_test();
       "csr_crc_nak", "csr_counters", "csr_first_access", "csr_link_down", "csr_timeout",
           "csr_malformed", "csr_admit_hold", "csr_decerr", "csr_slverr", "csr_slverr_retry", "csr_axi_protocol",
-          "csr_isolation", "csr_width_errors":
+          "csr_isolation", "csr_width_errors", "csr_credit_overflow":
       run_csr_test(test_name);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
