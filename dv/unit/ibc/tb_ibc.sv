@@ -119,6 +119,8 @@ module tb_ibc;
   } report_t;
   report_t report_expect[$];
   int unsigned report_kind;
+  logic decerr_q = 1'b0;
+  logic slverr_q = 1'b0;
   int unsigned reports_seen[2];
   longint unsigned stall_cycles[NUM_SOURCES];
   logic [NUM_SOURCES-1:0][ADMIT_W-1:0] admit_limit_q;
@@ -617,6 +619,8 @@ module tb_ibc;
           orig[8*(offset+i)+:8] = ref_byte(block + offset + i);
         end else begin
           exp.hdr.resp = RESP_SLVERR;
+          want_slverr++;
+          report_kind = 4;
         end
       end else if (!shared_mode) begin
         ref_atomic(txn.hdr.addr, txn.hdr.size, txn.hdr.atop, operand, orig);
@@ -692,9 +696,10 @@ module tb_ibc;
     kind_count[kind]++;
     if (report_kind != 0) begin
       report_t report;
-      report.cls      = (report_kind == 1) ? 0 : 1;
-      report.cause    = (report_kind == 1) ? 4'd2 : (report_kind == 2) ? 4'd1 : 4'd2;
-      report.hdr      = txn.hdr;
+      report.cls = (report_kind == 1) ? 0 : 1;
+      report.cause    = (report_kind == 1) ? 4'd2 : (report_kind == 2) ? 4'd1 :
+          (report_kind == 3) ? 4'd2 : 4'd3;
+      report.hdr = txn.hdr;
       report.hdr.rsvd = '0;
       report.hdr.resp = '0;
       report_expect.push_back(report);
@@ -1181,6 +1186,10 @@ module tb_ibc;
   end
 
   always @(posedge clk) begin
+    if (!rst_n) begin
+      decerr_q = 1'b0;
+      slverr_q = 1'b0;
+    end
     if (rst_n) begin
       if (credit_hdr) begin
         hdr_credits++;
@@ -1197,8 +1206,11 @@ module tb_ibc;
       if (decerr) decerr_pulses++;
       if (hold_excess) excess_pulses++;
       if (slverr) slverr_pulses++;
-      check_report(0, decerr, err_decerr);
-      check_report(1, slverr, err_slverr);
+      // reports are registered a cycle after the event pulses
+      check_report(0, decerr_q, err_decerr);
+      check_report(1, slverr_q, err_slverr);
+      decerr_q = decerr;
+      slverr_q = slverr;
       check_admit_stall();
 
       // the consumer drops whatever it takes during a link reset
@@ -1305,8 +1317,8 @@ module tb_ibc;
   // a completer error is reported with the request header as it was sent
   task automatic check_report(input int unsigned cls, input logic pulse, input err_report_t report);
     int found;
-    if (report.valid !== pulse) fail($sformatf("error report %0d valid %b with event %b", cls,
-                                                report.valid, pulse));
+    if (report.valid !== pulse)
+      fail($sformatf("error report %0d valid %b with event %b", cls, report.valid, pulse));
     if (!report.valid) return;
     reports_seen[cls]++;
     found = -1;
@@ -1318,8 +1330,12 @@ module tb_ibc;
       fail($sformatf("error report %0d of header %h matches no bad request", cls, report.data));
     end else begin
       if (report.cause !== report_expect[found].cause || report.slot !== '0)
-        fail($sformatf("error report %0d cause %0d, expected %0d", cls, report.cause,
-                       report_expect[found].cause));
+        fail($sformatf(
+             "error report %0d cause %0d, expected %0d",
+             cls,
+             report.cause,
+             report_expect[found].cause
+             ));
       report_expect.delete(found);
     end
   endtask
@@ -1332,8 +1348,12 @@ module tb_ibc;
         if (admit_stall[src]) begin
           stall_cycles[src]++;
           if (req_open[src] < int'(admit_limit_q[src]))
-            fail($sformatf("source %0d stalled with %0d requests open and limit %0d", src,
-                           req_open[src], admit_limit_q[src]));
+            fail($sformatf(
+                 "source %0d stalled with %0d requests open and limit %0d",
+                 src,
+                 req_open[src],
+                 admit_limit_q[src]
+                 ));
         end
       end
     end
@@ -1773,8 +1793,9 @@ module tb_ibc;
       fail("no r beats of different ids interleaved");
     $display("requests %0d responses %0d decerr %0d slverr %0d broken %0d cycles %0d", generated,
              responses, decerr_pulses, slverr_pulses, broken_sent, cycle);
-    $display("error reports: decerr %0d, slverr %0d, %0d expected never seen; stall cycles of the first source %0d",
-             reports_seen[0], reports_seen[1], report_expect.size(), stall_cycles[sources[0]]);
+    $display(
+        "error reports: decerr %0d, slverr %0d, %0d expected never seen; stall cycles of the first source %0d",
+        reports_seen[0], reports_seen[1], report_expect.size(), stall_cycles[sources[0]]);
     if (!epoch_mode && !reset_mode && report_expect.size() != 0)
       fail($sformatf("%0d error reports never seen", report_expect.size()));
     if ((admit_value != 0 || block_mode) && stall_cycles[sources[0]] == 0)

@@ -222,14 +222,22 @@ module tb_rob;
     if (err_timeout.cause !== 4'd1 || err_timeout.slot !== '0) fail("timeout report cause");
     if (data[SLOT_W-1:42] !== '0 || data[15:9] !== '0 || data[23:19] !== '0 || data[31:30] !== '0)
       fail("timeout report reserved bits set");
-    if (piece == null || !piece.withheld) begin
+    // only a withheld response, or one sent to race the timeout, lets a tag time out
+    if (piece == null || !(piece.withheld || piece.outcome == OUT_RACED)) begin
       fail($sformatf("timeout report for tag %0d that was not withheld", data[8:0]));
     end else if (data[18:16] !== GEN_W'(piece.gen) || data[29:24] !== NODE_W'(piece.dst) ||
                  data[39:32] !== ID_W'(piece.id) || data[40] !== piece.on_r ||
                  data[41] !== piece.on_b) begin
       fail($sformatf(
            "timeout report %h for tag %0d, expected gen %0d dst %0d id %0d r %0b b %0b",
-           data, piece.tag, piece.gen, piece.dst, piece.id, piece.on_r, piece.on_b));
+           data,
+           piece.tag,
+           piece.gen,
+           piece.dst,
+           piece.id,
+           piece.on_r,
+           piece.on_b
+           ));
     end
   endtask
 
@@ -248,8 +256,8 @@ module tb_rob;
         found = 1'b1;
         // a response of the tag's own request is dropped only after its timeout
         if (!recent_hdr[index].fabricated && err_late_rsp.cause !== 4'd1)
-          fail($sformatf("late response of a timed-out tag reported with cause %0d",
-                         err_late_rsp.cause));
+          fail($sformatf(
+               "late response of a timed-out tag reported with cause %0d", err_late_rsp.cause));
       end
     end
     if (!found) fail($sformatf("late report %h matches no response just sent", err_late_rsp.data));
@@ -1167,8 +1175,8 @@ module tb_rob;
       Piece piece = held[index];
       if (!piece.timed_out) fail($sformatf("held tag %0d did not time out", piece.tag));
       if (piece.released != expect_release)
-        fail($sformatf("held tag %0d released %0d, expected %0d", piece.tag, piece.released,
-                       expect_release));
+        fail($sformatf(
+             "held tag %0d released %0d, expected %0d", piece.tag, piece.released, expect_release));
       if (tag_owner[piece.tag] == piece)
         fail($sformatf("held tag %0d was never used again", piece.tag));
     end
