@@ -237,12 +237,6 @@ bind acg_dll acg_tb_power_probe_site #(
     .i_enable((((malformed))) != 0)
 );
 
-<<<<<<< HEAD
-bind acg_ore_wbuf acg_tb_power_probe_site #(
-    .LABEL("strb_r[127:0]"),
-    .BITS ($bits(strb_r) == 512 ? 128 : 0)
-) u_power_probe_17 (
-=======
 bind acg_dll acg_tb_power_probe_site #(
     .LABEL("replay_report_r[135:0]"),
     .BITS ($bits(replay_report_r) == 137 ? 136 : 0)
@@ -251,18 +245,10 @@ bind acg_dll acg_tb_power_probe_site #(
     .i_enable(((((replay_down & link_up)))) != 0)
 );
 
-bind acg_csr acg_tb_power_probe_site #(
-    .LABEL("err_data_r"),
-    .BITS ($bits(err_data_r) == 128 ? 128 : 0)
-) u_power_probe_25 (
-    .i_clk(i_clk),
-    .i_enable((((i_rst_n) && ((((malformed_report >> 32'h88) & {1{1'b1}}) & (err_clear | (4'h0 == err_cause_r))))) || ((i_rst_n) && (!((((malformed_report >> 32'h88) & {1{1'b1}}) & (err_clear | (4'h0 == err_cause_r))))) && (err_clear))) != 0)
-);
-
 bind acg_ore_front acg_tb_power_probe_site #(
     .LABEL("piece_r"),
     .BITS ($bits(piece_r) == 137 ? 137 : 0)
-) u_power_probe_26 (
+) u_power_probe_25 (
     .i_clk   (i_clk),
     .i_enable((((piece_load))) != 0)
 );
@@ -270,7 +256,7 @@ bind acg_ore_front acg_tb_power_probe_site #(
 bind acg_ore_front acg_tb_power_probe_site #(
     .LABEL("s1_decode_r"),
     .BITS ($bits(s1_decode_r) == 131 ? 131 : 0)
-) u_power_probe_27 (
+) u_power_probe_26 (
     .i_clk   (i_clk),
     .i_enable(((((skid_valid & s1_ready)))) != 0)
 );
@@ -278,7 +264,7 @@ bind acg_ore_front acg_tb_power_probe_site #(
 bind acg_ore_wbuf acg_tb_power_probe_site #(
     .LABEL("desc_r[136:0]"),
     .BITS ($bits(desc_r) == 274 ? 137 : 0)
-) u_power_probe_28 (
+) u_power_probe_27 (
     .i_clk   (i_clk),
     .i_enable(((((load)) && (((((32'h89 * tail_r) >> 32'h0) & {9{1'b1}})) == 0))) != 0)
 );
@@ -286,7 +272,7 @@ bind acg_ore_wbuf acg_tb_power_probe_site #(
 bind acg_ore_wbuf acg_tb_power_probe_site #(
     .LABEL("desc_r[273:137]"),
     .BITS ($bits(desc_r) == 274 ? 137 : 0)
-) u_power_probe_29 (
+) u_power_probe_28 (
     .i_clk   (i_clk),
     .i_enable(((((load)) && (((((32'h89 * tail_r) >> 32'h0) & {9{1'b1}})) == 137))) != 0)
 );
@@ -294,8 +280,7 @@ bind acg_ore_wbuf acg_tb_power_probe_site #(
 bind acg_ore_wbuf acg_tb_power_probe_site #(
     .LABEL("strb_r[127:0]"),
     .BITS ($bits(strb_r) == 512 ? 128 : 0)
-) u_power_probe_30 (
->>>>>>> errlog
+) u_power_probe_29 (
     .i_clk(i_clk),
     .i_enable(((((load & (tail_r == ((32'sd0 >> 32'h0) & {1{1'b1}}))))) || (((!((load & (tail_r == ((32'sd0 >> 32'h0) & {1{1'b1}}))))) && ((write_en & (fill_buf_r == ((32'sd0 >> 32'h0) & {1{1'b1}}))))) && ((((((32'sd0 << 32'h8) >> 32'h0) & {9{1'b1}}) + (((word << 32'h7) >> 32'h0) & {8{1'b1}}))) == 0)) || (((!((load & (tail_r == ((32'sd1 >> 32'h0) & {1{1'b1}}))))) && ((write_en & (fill_buf_r == ((32'sd1 >> 32'h0) & {1{1'b1}}))))) && ((((((32'sd1 << 32'h8) >> 32'h0) & {9{1'b1}}) + (((word << 32'h7) >> 32'h0) & {8{1'b1}}))) == 0))) != 0)
 );
@@ -303,11 +288,7 @@ bind acg_ore_wbuf acg_tb_power_probe_site #(
 bind acg_ore_wbuf acg_tb_power_probe_site #(
     .LABEL("strb_r[255:128]"),
     .BITS ($bits(strb_r) == 512 ? 128 : 0)
-<<<<<<< HEAD
-) u_power_probe_18 (
-=======
-) u_power_probe_31 (
->>>>>>> errlog
+) u_power_probe_30 (
     .i_clk(i_clk),
     .i_enable(((((load & (tail_r == ((32'sd0 >> 32'h0) & {1{1'b1}}))))) || (((!((load & (tail_r == ((32'sd0 >> 32'h0) & {1{1'b1}}))))) && ((write_en & (fill_buf_r == ((32'sd0 >> 32'h0) & {1{1'b1}}))))) && ((((((32'sd0 << 32'h8) >> 32'h0) & {9{1'b1}}) + (((word << 32'h7) >> 32'h0) & {8{1'b1}}))) == 128)) || (((!((load & (tail_r == ((32'sd1 >> 32'h0) & {1{1'b1}}))))) && ((write_en & (fill_buf_r == ((32'sd1 >> 32'h0) & {1{1'b1}}))))) && ((((((32'sd1 << 32'h8) >> 32'h0) & {9{1'b1}}) + (((word << 32'h7) >> 32'h0) & {8{1'b1}}))) == 128))) != 0)
 );
@@ -315,11 +296,7 @@ bind acg_ore_wbuf acg_tb_power_probe_site #(
 bind acg_ore_wbuf acg_tb_power_probe_site #(
     .LABEL("strb_r[383:256]"),
     .BITS ($bits(strb_r) == 512 ? 128 : 0)
-<<<<<<< HEAD
-) u_power_probe_19 (
-=======
-) u_power_probe_32 (
->>>>>>> errlog
+) u_power_probe_31 (
     .i_clk(i_clk),
     .i_enable(((((!((load & (tail_r == ((32'sd0 >> 32'h0) & {1{1'b1}}))))) && ((write_en & (fill_buf_r == ((32'sd0 >> 32'h0) & {1{1'b1}}))))) && ((((((32'sd0 << 32'h8) >> 32'h0) & {9{1'b1}}) + (((word << 32'h7) >> 32'h0) & {8{1'b1}}))) == 256)) || (((load & (tail_r == ((32'sd1 >> 32'h0) & {1{1'b1}}))))) || (((!((load & (tail_r == ((32'sd1 >> 32'h0) & {1{1'b1}}))))) && ((write_en & (fill_buf_r == ((32'sd1 >> 32'h0) & {1{1'b1}}))))) && ((((((32'sd1 << 32'h8) >> 32'h0) & {9{1'b1}}) + (((word << 32'h7) >> 32'h0) & {8{1'b1}}))) == 256))) != 0)
 );
@@ -327,11 +304,7 @@ bind acg_ore_wbuf acg_tb_power_probe_site #(
 bind acg_ore_wbuf acg_tb_power_probe_site #(
     .LABEL("strb_r[511:384]"),
     .BITS ($bits(strb_r) == 512 ? 128 : 0)
-<<<<<<< HEAD
-) u_power_probe_20 (
-=======
-) u_power_probe_33 (
->>>>>>> errlog
+) u_power_probe_32 (
     .i_clk(i_clk),
     .i_enable(((((!((load & (tail_r == ((32'sd0 >> 32'h0) & {1{1'b1}}))))) && ((write_en & (fill_buf_r == ((32'sd0 >> 32'h0) & {1{1'b1}}))))) && ((((((32'sd0 << 32'h8) >> 32'h0) & {9{1'b1}}) + (((word << 32'h7) >> 32'h0) & {8{1'b1}}))) == 384)) || (((load & (tail_r == ((32'sd1 >> 32'h0) & {1{1'b1}}))))) || (((!((load & (tail_r == ((32'sd1 >> 32'h0) & {1{1'b1}}))))) && ((write_en & (fill_buf_r == ((32'sd1 >> 32'h0) & {1{1'b1}}))))) && ((((((32'sd1 << 32'h8) >> 32'h0) & {9{1'b1}}) + (((word << 32'h7) >> 32'h0) & {8{1'b1}}))) == 384))) != 0)
 );
@@ -339,7 +312,7 @@ bind acg_ore_wbuf acg_tb_power_probe_site #(
 bind acg_ore_wbuf acg_tb_power_probe_site #(
     .LABEL("wlast_report_r[127:0]"),
     .BITS ($bits(wlast_report_r) == 137 ? 128 : 0)
-) u_power_probe_34 (
+) u_power_probe_33 (
     .i_clk   (i_clk),
     .i_enable((((wlast_bad))) != 0)
 );
@@ -347,11 +320,7 @@ bind acg_ore_wbuf acg_tb_power_probe_site #(
 bind acg_ore_limit acg_tb_power_probe_site #(
     .LABEL("inflight_r"),
     .BITS ($bits(inflight_r) == 512 ? 512 : 0)
-<<<<<<< HEAD
-) u_power_probe_21 (
-=======
-) u_power_probe_35 (
->>>>>>> errlog
+) u_power_probe_34 (
     .i_clk   (i_clk),
     .i_enable((((((~i_rst_n) | i_link_reset)))) != 0)
 );
@@ -359,11 +328,7 @@ bind acg_ore_limit acg_tb_power_probe_site #(
 bind acg_ore_limit acg_tb_power_probe_site #(
     .LABEL("limit_prev_r"),
     .BITS ($bits(limit_prev_r) == 1152 ? 1152 : 0)
-<<<<<<< HEAD
-) u_power_probe_22 (
-=======
-) u_power_probe_36 (
->>>>>>> errlog
+) u_power_probe_35 (
     .i_clk   (i_clk),
     .i_enable(((1'b1)) != 0)
 );
@@ -371,11 +336,7 @@ bind acg_ore_limit acg_tb_power_probe_site #(
 bind acg_ore_limit acg_tb_power_probe_site #(
     .LABEL("req_count_r"),
     .BITS ($bits(req_count_r) == 640 ? 640 : 0)
-<<<<<<< HEAD
-) u_power_probe_23 (
-=======
-) u_power_probe_37 (
->>>>>>> errlog
+) u_power_probe_36 (
     .i_clk   (i_clk),
     .i_enable((((((~i_rst_n) | i_link_reset))) || ((!(((~i_rst_n) | i_link_reset))))) != 0)
 );
@@ -383,11 +344,7 @@ bind acg_ore_limit acg_tb_power_probe_site #(
 bind acg_ore_limit acg_tb_power_probe_site #(
     .LABEL("write_count_r"),
     .BITS ($bits(write_count_r) == 512 ? 512 : 0)
-<<<<<<< HEAD
-) u_power_probe_24 (
-=======
-) u_power_probe_38 (
->>>>>>> errlog
+) u_power_probe_37 (
     .i_clk   (i_clk),
     .i_enable((((((~i_rst_n) | i_link_reset))) || ((!(((~i_rst_n) | i_link_reset))))) != 0)
 );
@@ -395,11 +352,7 @@ bind acg_ore_limit acg_tb_power_probe_site #(
 bind acg_rob_bank acg_tb_power_probe_site #(
     .LABEL("stage_r[1039:0]"),
     .BITS ($bits(stage_r) == 3120 ? 1040 : 0)
-<<<<<<< HEAD
-) u_power_probe_25 (
-=======
-) u_power_probe_39 (
->>>>>>> errlog
+) u_power_probe_38 (
     .i_clk(i_clk),
     .i_enable(((((((push >> ((32'sd0 >> 32'h0) & {1{1'b1}})) & {1{1'b1}}))) && (((((push_addr >> (((32'sd0 << 32'h1) >> 32'h0) & {2{1'b1}})) & {2{1'b1}})) * 1040) == 0)) || (((((push >> ((32'sd1 >> 32'h0) & {1{1'b1}})) & {1{1'b1}}))) && (((((push_addr >> (((32'sd1 << 32'h1) >> 32'h0) & {2{1'b1}})) & {2{1'b1}})) * 1040) == 0))) != 0)
 );
@@ -407,11 +360,7 @@ bind acg_rob_bank acg_tb_power_probe_site #(
 bind acg_rob_bank acg_tb_power_probe_site #(
     .LABEL("stage_r[2079:1040]"),
     .BITS ($bits(stage_r) == 3120 ? 1040 : 0)
-<<<<<<< HEAD
-) u_power_probe_26 (
-=======
-) u_power_probe_40 (
->>>>>>> errlog
+) u_power_probe_39 (
     .i_clk(i_clk),
     .i_enable(((((((push >> ((32'sd0 >> 32'h0) & {1{1'b1}})) & {1{1'b1}}))) && (((((push_addr >> (((32'sd0 << 32'h1) >> 32'h0) & {2{1'b1}})) & {2{1'b1}})) * 1040) == 1040)) || (((((push >> ((32'sd1 >> 32'h0) & {1{1'b1}})) & {1{1'b1}}))) && (((((push_addr >> (((32'sd1 << 32'h1) >> 32'h0) & {2{1'b1}})) & {2{1'b1}})) * 1040) == 1040))) != 0)
 );
@@ -419,11 +368,7 @@ bind acg_rob_bank acg_tb_power_probe_site #(
 bind acg_rob_bank acg_tb_power_probe_site #(
     .LABEL("stage_r[3119:2080]"),
     .BITS ($bits(stage_r) == 3120 ? 1040 : 0)
-<<<<<<< HEAD
-) u_power_probe_27 (
-=======
-) u_power_probe_41 (
->>>>>>> errlog
+) u_power_probe_40 (
     .i_clk(i_clk),
     .i_enable(((((((push >> ((32'sd0 >> 32'h0) & {1{1'b1}})) & {1{1'b1}}))) && (((((push_addr >> (((32'sd0 << 32'h1) >> 32'h0) & {2{1'b1}})) & {2{1'b1}})) * 1040) == 2080)) || (((((push >> ((32'sd1 >> 32'h0) & {1{1'b1}})) & {1{1'b1}}))) && (((((push_addr >> (((32'sd1 << 32'h1) >> 32'h0) & {2{1'b1}})) & {2{1'b1}})) * 1040) == 2080))) != 0)
 );
@@ -431,11 +376,7 @@ bind acg_rob_bank acg_tb_power_probe_site #(
 bind acg_rob_intake acg_tb_power_probe_site #(
     .LABEL("lanes_r[1023:0]"),
     .BITS ($bits(lanes_r) == 2048 ? 1024 : 0)
-<<<<<<< HEAD
-) u_power_probe_28 (
-=======
-) u_power_probe_42 (
->>>>>>> errlog
+) u_power_probe_41 (
     .i_clk   (i_clk),
     .i_enable((((((any_in >> ((32'sd0 >> 32'h0) & {1{1'b1}})) & {1{1'b1}})))) != 0)
 );
@@ -443,11 +384,7 @@ bind acg_rob_intake acg_tb_power_probe_site #(
 bind acg_rob_intake acg_tb_power_probe_site #(
     .LABEL("lanes_r[2047:1024]"),
     .BITS ($bits(lanes_r) == 2048 ? 1024 : 0)
-<<<<<<< HEAD
-) u_power_probe_29 (
-=======
-) u_power_probe_43 (
->>>>>>> errlog
+) u_power_probe_42 (
     .i_clk   (i_clk),
     .i_enable((((((any_in >> ((32'sd1 >> 32'h0) & {1{1'b1}})) & {1{1'b1}})))) != 0)
 );
@@ -455,11 +392,7 @@ bind acg_rob_intake acg_tb_power_probe_site #(
 bind acg_rob_intake acg_tb_power_probe_site #(
     .LABEL("merge_data_r"),
     .BITS ($bits(merge_data_r) == 1024 ? 1024 : 0)
-<<<<<<< HEAD
-) u_power_probe_30 (
-=======
-) u_power_probe_44 (
->>>>>>> errlog
+) u_power_probe_43 (
     .i_clk   (i_clk),
     .i_enable(((((merge_load & (8'h0 != merge_mask_nxt))))) != 0)
 );
@@ -467,11 +400,7 @@ bind acg_rob_intake acg_tb_power_probe_site #(
 bind acg_rob_rdrain acg_tb_power_probe_site #(
     .LABEL("out_queue_r[1034:0]"),
     .BITS ($bits(out_queue_r) == 3105 ? 1035 : 0)
-<<<<<<< HEAD
-) u_power_probe_31 (
-=======
-) u_power_probe_45 (
->>>>>>> errlog
+) u_power_probe_44 (
     .i_clk   (i_clk),
     .i_enable(((((out_valid_r)) && (((out_wr_ptr_r) * 1035) == 0))) != 0)
 );
@@ -479,11 +408,7 @@ bind acg_rob_rdrain acg_tb_power_probe_site #(
 bind acg_rob_rdrain acg_tb_power_probe_site #(
     .LABEL("out_queue_r[2069:1035]"),
     .BITS ($bits(out_queue_r) == 3105 ? 1035 : 0)
-<<<<<<< HEAD
-) u_power_probe_32 (
-=======
-) u_power_probe_46 (
->>>>>>> errlog
+) u_power_probe_45 (
     .i_clk   (i_clk),
     .i_enable(((((out_valid_r)) && (((out_wr_ptr_r) * 1035) == 1035))) != 0)
 );
@@ -491,11 +416,7 @@ bind acg_rob_rdrain acg_tb_power_probe_site #(
 bind acg_rob_rdrain acg_tb_power_probe_site #(
     .LABEL("out_queue_r[3104:2070]"),
     .BITS ($bits(out_queue_r) == 3105 ? 1035 : 0)
-<<<<<<< HEAD
-) u_power_probe_33 (
-=======
-) u_power_probe_47 (
->>>>>>> errlog
+) u_power_probe_46 (
     .i_clk   (i_clk),
     .i_enable(((((out_valid_r)) && (((out_wr_ptr_r) * 1035) == 2070))) != 0)
 );
@@ -503,11 +424,7 @@ bind acg_rob_rdrain acg_tb_power_probe_site #(
 bind acg_rob_tags acg_tb_power_probe_site #(
     .LABEL("has_data_r"),
     .BITS ($bits(has_data_r) == 512 ? 512 : 0)
-<<<<<<< HEAD
-) u_power_probe_34 (
-=======
-) u_power_probe_48 (
->>>>>>> errlog
+) u_power_probe_47 (
     .i_clk   (i_clk),
     .i_enable((((i_link_reset))) != 0)
 );
@@ -515,11 +432,7 @@ bind acg_rob_tags acg_tb_power_probe_site #(
 bind acg_txp_store acg_tb_power_probe_site #(
     .LABEL("front_r[2303:0]"),
     .BITS ($bits(front_r) == 4608 ? 2304 : 0)
-<<<<<<< HEAD
-) u_power_probe_35 (
-=======
-) u_power_probe_49 (
->>>>>>> errlog
+) u_power_probe_48 (
     .i_clk(i_clk),
     .i_enable(((((((front_stays >> 1'h0) & {1{1'b1}}) & ((front_ram_r >> 1'h0) & {1{1'b1}})))) || ((!((((front_stays >> 1'h0) & {1{1'b1}}) & ((front_ram_r >> 1'h0) & {1{1'b1}})))) && (((to_front >> 1'h0) & {1{1'b1}})))) != 0)
 );
@@ -527,11 +440,7 @@ bind acg_txp_store acg_tb_power_probe_site #(
 bind acg_txp_store acg_tb_power_probe_site #(
     .LABEL("front_r[4607:2304]"),
     .BITS ($bits(front_r) == 4608 ? 2304 : 0)
-<<<<<<< HEAD
-) u_power_probe_36 (
-=======
-) u_power_probe_50 (
->>>>>>> errlog
+) u_power_probe_49 (
     .i_clk(i_clk),
     .i_enable(((((((front_stays >> 1'h1) & {1{1'b1}}) & ((front_ram_r >> 1'h1) & {1{1'b1}})))) || ((!((((front_stays >> 1'h1) & {1{1'b1}}) & ((front_ram_r >> 1'h1) & {1{1'b1}})))) && (((to_front >> 1'h1) & {1{1'b1}})))) != 0)
 );
@@ -539,11 +448,7 @@ bind acg_txp_store acg_tb_power_probe_site #(
 bind acg_txp_store acg_tb_power_probe_site #(
     .LABEL("hdr_r[127:0]"),
     .BITS ($bits(hdr_r) == 1024 ? 128 : 0)
-<<<<<<< HEAD
-) u_power_probe_37 (
-=======
-) u_power_probe_51 (
->>>>>>> errlog
+) u_power_probe_50 (
     .i_clk(i_clk),
     .i_enable(((((((hdr_write >> 1'h0) & {1{1'b1}}))) && (((((((hdr_tail_r >> 2'h0) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}})) == 0)) || (((((hdr_write >> 1'h1) & {1{1'b1}}))) && (((10'h200 + (((((hdr_tail_r >> 2'h2) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}}))) == 0))) != 0)
 );
@@ -551,11 +456,7 @@ bind acg_txp_store acg_tb_power_probe_site #(
 bind acg_txp_store acg_tb_power_probe_site #(
     .LABEL("hdr_r[255:128]"),
     .BITS ($bits(hdr_r) == 1024 ? 128 : 0)
-<<<<<<< HEAD
-) u_power_probe_38 (
-=======
-) u_power_probe_52 (
->>>>>>> errlog
+) u_power_probe_51 (
     .i_clk(i_clk),
     .i_enable(((((((hdr_write >> 1'h0) & {1{1'b1}}))) && (((((((hdr_tail_r >> 2'h0) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}})) == 128)) || (((((hdr_write >> 1'h1) & {1{1'b1}}))) && (((10'h200 + (((((hdr_tail_r >> 2'h2) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}}))) == 128))) != 0)
 );
@@ -563,11 +464,7 @@ bind acg_txp_store acg_tb_power_probe_site #(
 bind acg_txp_store acg_tb_power_probe_site #(
     .LABEL("hdr_r[383:256]"),
     .BITS ($bits(hdr_r) == 1024 ? 128 : 0)
-<<<<<<< HEAD
-) u_power_probe_39 (
-=======
-) u_power_probe_53 (
->>>>>>> errlog
+) u_power_probe_52 (
     .i_clk(i_clk),
     .i_enable(((((((hdr_write >> 1'h0) & {1{1'b1}}))) && (((((((hdr_tail_r >> 2'h0) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}})) == 256)) || (((((hdr_write >> 1'h1) & {1{1'b1}}))) && (((10'h200 + (((((hdr_tail_r >> 2'h2) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}}))) == 256))) != 0)
 );
@@ -575,11 +472,7 @@ bind acg_txp_store acg_tb_power_probe_site #(
 bind acg_txp_store acg_tb_power_probe_site #(
     .LABEL("hdr_r[511:384]"),
     .BITS ($bits(hdr_r) == 1024 ? 128 : 0)
-<<<<<<< HEAD
-) u_power_probe_40 (
-=======
-) u_power_probe_54 (
->>>>>>> errlog
+) u_power_probe_53 (
     .i_clk(i_clk),
     .i_enable(((((((hdr_write >> 1'h0) & {1{1'b1}}))) && (((((((hdr_tail_r >> 2'h0) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}})) == 384)) || (((((hdr_write >> 1'h1) & {1{1'b1}}))) && (((10'h200 + (((((hdr_tail_r >> 2'h2) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}}))) == 384))) != 0)
 );
@@ -587,11 +480,7 @@ bind acg_txp_store acg_tb_power_probe_site #(
 bind acg_txp_store acg_tb_power_probe_site #(
     .LABEL("hdr_r[639:512]"),
     .BITS ($bits(hdr_r) == 1024 ? 128 : 0)
-<<<<<<< HEAD
-) u_power_probe_41 (
-=======
-) u_power_probe_55 (
->>>>>>> errlog
+) u_power_probe_54 (
     .i_clk(i_clk),
     .i_enable(((((((hdr_write >> 1'h0) & {1{1'b1}}))) && (((((((hdr_tail_r >> 2'h0) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}})) == 512)) || (((((hdr_write >> 1'h1) & {1{1'b1}}))) && (((10'h200 + (((((hdr_tail_r >> 2'h2) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}}))) == 512))) != 0)
 );
@@ -599,11 +488,7 @@ bind acg_txp_store acg_tb_power_probe_site #(
 bind acg_txp_store acg_tb_power_probe_site #(
     .LABEL("hdr_r[767:640]"),
     .BITS ($bits(hdr_r) == 1024 ? 128 : 0)
-<<<<<<< HEAD
-) u_power_probe_42 (
-=======
-) u_power_probe_56 (
->>>>>>> errlog
+) u_power_probe_55 (
     .i_clk(i_clk),
     .i_enable(((((((hdr_write >> 1'h0) & {1{1'b1}}))) && (((((((hdr_tail_r >> 2'h0) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}})) == 640)) || (((((hdr_write >> 1'h1) & {1{1'b1}}))) && (((10'h200 + (((((hdr_tail_r >> 2'h2) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}}))) == 640))) != 0)
 );
@@ -611,11 +496,7 @@ bind acg_txp_store acg_tb_power_probe_site #(
 bind acg_txp_store acg_tb_power_probe_site #(
     .LABEL("hdr_r[895:768]"),
     .BITS ($bits(hdr_r) == 1024 ? 128 : 0)
-<<<<<<< HEAD
-) u_power_probe_43 (
-=======
-) u_power_probe_57 (
->>>>>>> errlog
+) u_power_probe_56 (
     .i_clk(i_clk),
     .i_enable(((((((hdr_write >> 1'h0) & {1{1'b1}}))) && (((((((hdr_tail_r >> 2'h0) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}})) == 768)) || (((((hdr_write >> 1'h1) & {1{1'b1}}))) && (((10'h200 + (((((hdr_tail_r >> 2'h2) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}}))) == 768))) != 0)
 );
@@ -623,11 +504,7 @@ bind acg_txp_store acg_tb_power_probe_site #(
 bind acg_txp_store acg_tb_power_probe_site #(
     .LABEL("hdr_r[1023:896]"),
     .BITS ($bits(hdr_r) == 1024 ? 128 : 0)
-<<<<<<< HEAD
-) u_power_probe_44 (
-=======
-) u_power_probe_58 (
->>>>>>> errlog
+) u_power_probe_57 (
     .i_clk(i_clk),
     .i_enable(((((((hdr_write >> 1'h0) & {1{1'b1}}))) && (((((((hdr_tail_r >> 2'h0) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}})) == 896)) || (((((hdr_write >> 1'h1) & {1{1'b1}}))) && (((10'h200 + (((((hdr_tail_r >> 2'h2) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}}))) == 896))) != 0)
 );
@@ -635,7 +512,7 @@ bind acg_txp_store acg_tb_power_probe_site #(
 bind acg_dll_rx acg_tb_power_probe_site #(
     .LABEL("crc_report_r[127:0]"),
     .BITS ($bits(crc_report_r) == 137 ? 128 : 0)
-) u_power_probe_59 (
+) u_power_probe_58 (
     .i_clk(i_clk),
     .i_enable(((((check_r & (~good))) && (broken_r)) || (((check_r & (~good))) && (!(broken_r)))) != 0)
 );
@@ -643,11 +520,7 @@ bind acg_dll_rx acg_tb_power_probe_site #(
 bind acg_dll_rx acg_tb_power_probe_site #(
     .LABEL("hdr_r"),
     .BITS ($bits(hdr_r) == 128 ? 128 : 0)
-<<<<<<< HEAD
-) u_power_probe_45 (
-=======
-) u_power_probe_60 (
->>>>>>> errlog
+) u_power_probe_59 (
     .i_clk   (i_clk),
     .i_enable((((good))) != 0)
 );
@@ -655,11 +528,7 @@ bind acg_dll_rx acg_tb_power_probe_site #(
 bind acg_dll_rx acg_tb_power_probe_site #(
     .LABEL("hold0_r"),
     .BITS ($bits(hold0_r) == 1024 ? 1024 : 0)
-<<<<<<< HEAD
-) u_power_probe_46 (
-=======
-) u_power_probe_61 (
->>>>>>> errlog
+) u_power_probe_60 (
     .i_clk   (i_clk),
     .i_enable(((((in_valid_r & (~in_last_r))))) != 0)
 );
@@ -667,11 +536,7 @@ bind acg_dll_rx acg_tb_power_probe_site #(
 bind acg_dll_rx acg_tb_power_probe_site #(
     .LABEL("hold1_r"),
     .BITS ($bits(hold1_r) == 1024 ? 1024 : 0)
-<<<<<<< HEAD
-) u_power_probe_47 (
-=======
-) u_power_probe_62 (
->>>>>>> errlog
+) u_power_probe_61 (
     .i_clk   (i_clk),
     .i_enable(((((in_valid_r & in_last_r)))) != 0)
 );
@@ -679,11 +544,7 @@ bind acg_dll_rx acg_tb_power_probe_site #(
 bind acg_dll_rx acg_tb_power_probe_site #(
     .LABEL("in_beat_r"),
     .BITS ($bits(in_beat_r) == 1024 ? 1024 : 0)
-<<<<<<< HEAD
-) u_power_probe_48 (
-=======
-) u_power_probe_63 (
->>>>>>> errlog
+) u_power_probe_62 (
     .i_clk   (i_clk),
     .i_enable((((i_rx_valid))) != 0)
 );
@@ -691,7 +552,7 @@ bind acg_dll_rx acg_tb_power_probe_site #(
 bind acg_dll_rx acg_tb_power_probe_site #(
     .LABEL("nak_report_r[127:0]"),
     .BITS ($bits(nak_report_r) == 137 ? 128 : 0)
-) u_power_probe_64 (
+) u_power_probe_63 (
     .i_clk   (i_clk),
     .i_enable((((nak_raise))) != 0)
 );
@@ -699,11 +560,7 @@ bind acg_dll_rx acg_tb_power_probe_site #(
 bind acg_dll_rx acg_tb_power_probe_site #(
     .LABEL("out_beat_r"),
     .BITS ($bits(out_beat_r) == 910 ? 910 : 0)
-<<<<<<< HEAD
-) u_power_probe_49 (
-=======
-) u_power_probe_65 (
->>>>>>> errlog
+) u_power_probe_64 (
     .i_clk   (i_clk),
     .i_enable((((commit)) || ((!(commit)) && (second_r))) != 0)
 );
@@ -711,11 +568,7 @@ bind acg_dll_rx acg_tb_power_probe_site #(
 bind acg_dll_tx acg_tb_power_probe_site #(
     .LABEL("a_beat_r"),
     .BITS ($bits(a_beat_r) == 1024 ? 1024 : 0)
-<<<<<<< HEAD
-) u_power_probe_50 (
-=======
-) u_power_probe_66 (
->>>>>>> errlog
+) u_power_probe_65 (
     .i_clk   (i_clk),
     .i_enable((((a_load))) != 0)
 );
@@ -723,11 +576,7 @@ bind acg_dll_tx acg_tb_power_probe_site #(
 bind acg_dll_tx acg_tb_power_probe_site #(
     .LABEL("b_beat_r"),
     .BITS ($bits(b_beat_r) == 1024 ? 1024 : 0)
-<<<<<<< HEAD
-) u_power_probe_51 (
-=======
-) u_power_probe_67 (
->>>>>>> errlog
+) u_power_probe_66 (
     .i_clk   (i_clk),
     .i_enable((((b_load))) != 0)
 );
@@ -735,11 +584,7 @@ bind acg_dll_tx acg_tb_power_probe_site #(
 bind acg_dll_tx acg_tb_power_probe_site #(
     .LABEL("out_beat_r"),
     .BITS ($bits(out_beat_r) == 1024 ? 1024 : 0)
-<<<<<<< HEAD
-) u_power_probe_52 (
-=======
-) u_power_probe_68 (
->>>>>>> errlog
+) u_power_probe_67 (
     .i_clk   (i_clk),
     .i_enable((((out_load))) != 0)
 );
@@ -747,11 +592,7 @@ bind acg_dll_tx acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("opnd_r[255:0]"),
     .BITS ($bits(opnd_r) == 2048 ? 256 : 0)
-<<<<<<< HEAD
-) u_power_probe_53 (
-=======
-) u_power_probe_69 (
->>>>>>> errlog
+) u_power_probe_68 (
     .i_clk(i_clk),
     .i_enable(((((i_opnd_valid)) && (((((i_opnd_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 0))) != 0)
 );
@@ -759,11 +600,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("opnd_r[511:256]"),
     .BITS ($bits(opnd_r) == 2048 ? 256 : 0)
-<<<<<<< HEAD
-) u_power_probe_54 (
-=======
-) u_power_probe_70 (
->>>>>>> errlog
+) u_power_probe_69 (
     .i_clk(i_clk),
     .i_enable(((((i_opnd_valid)) && (((((i_opnd_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 256))) != 0)
 );
@@ -771,11 +608,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("opnd_r[767:512]"),
     .BITS ($bits(opnd_r) == 2048 ? 256 : 0)
-<<<<<<< HEAD
-) u_power_probe_55 (
-=======
-) u_power_probe_71 (
->>>>>>> errlog
+) u_power_probe_70 (
     .i_clk(i_clk),
     .i_enable(((((i_opnd_valid)) && (((((i_opnd_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 512))) != 0)
 );
@@ -783,11 +616,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("opnd_r[1023:768]"),
     .BITS ($bits(opnd_r) == 2048 ? 256 : 0)
-<<<<<<< HEAD
-) u_power_probe_56 (
-=======
-) u_power_probe_72 (
->>>>>>> errlog
+) u_power_probe_71 (
     .i_clk(i_clk),
     .i_enable(((((i_opnd_valid)) && (((((i_opnd_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 768))) != 0)
 );
@@ -795,11 +624,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("opnd_r[1279:1024]"),
     .BITS ($bits(opnd_r) == 2048 ? 256 : 0)
-<<<<<<< HEAD
-) u_power_probe_57 (
-=======
-) u_power_probe_73 (
->>>>>>> errlog
+) u_power_probe_72 (
     .i_clk(i_clk),
     .i_enable(((((i_opnd_valid)) && (((((i_opnd_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 1024))) != 0)
 );
@@ -807,11 +632,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("opnd_r[1535:1280]"),
     .BITS ($bits(opnd_r) == 2048 ? 256 : 0)
-<<<<<<< HEAD
-) u_power_probe_58 (
-=======
-) u_power_probe_74 (
->>>>>>> errlog
+) u_power_probe_73 (
     .i_clk(i_clk),
     .i_enable(((((i_opnd_valid)) && (((((i_opnd_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 1280))) != 0)
 );
@@ -819,11 +640,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("opnd_r[1791:1536]"),
     .BITS ($bits(opnd_r) == 2048 ? 256 : 0)
-<<<<<<< HEAD
-) u_power_probe_59 (
-=======
-) u_power_probe_75 (
->>>>>>> errlog
+) u_power_probe_74 (
     .i_clk(i_clk),
     .i_enable(((((i_opnd_valid)) && (((((i_opnd_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 1536))) != 0)
 );
@@ -831,11 +648,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("opnd_r[2047:1792]"),
     .BITS ($bits(opnd_r) == 2048 ? 256 : 0)
-<<<<<<< HEAD
-) u_power_probe_60 (
-=======
-) u_power_probe_76 (
->>>>>>> errlog
+) u_power_probe_75 (
     .i_clk(i_clk),
     .i_enable(((((i_opnd_valid)) && (((((i_opnd_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 1792))) != 0)
 );
@@ -843,11 +656,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("orig_r[255:0]"),
     .BITS ($bits(orig_r) == 2048 ? 256 : 0)
-<<<<<<< HEAD
-) u_power_probe_61 (
-=======
-) u_power_probe_77 (
->>>>>>> errlog
+) u_power_probe_76 (
     .i_clk   (i_clk),
     .i_enable(((((i_r_valid)) && (((((i_r_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 0))) != 0)
 );
@@ -855,11 +664,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("orig_r[511:256]"),
     .BITS ($bits(orig_r) == 2048 ? 256 : 0)
-<<<<<<< HEAD
-) u_power_probe_62 (
-=======
-) u_power_probe_78 (
->>>>>>> errlog
+) u_power_probe_77 (
     .i_clk   (i_clk),
     .i_enable(((((i_r_valid)) && (((((i_r_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 256))) != 0)
 );
@@ -867,11 +672,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("orig_r[767:512]"),
     .BITS ($bits(orig_r) == 2048 ? 256 : 0)
-<<<<<<< HEAD
-) u_power_probe_63 (
-=======
-) u_power_probe_79 (
->>>>>>> errlog
+) u_power_probe_78 (
     .i_clk   (i_clk),
     .i_enable(((((i_r_valid)) && (((((i_r_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 512))) != 0)
 );
@@ -879,11 +680,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("orig_r[1023:768]"),
     .BITS ($bits(orig_r) == 2048 ? 256 : 0)
-<<<<<<< HEAD
-) u_power_probe_64 (
-=======
-) u_power_probe_80 (
->>>>>>> errlog
+) u_power_probe_79 (
     .i_clk   (i_clk),
     .i_enable(((((i_r_valid)) && (((((i_r_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 768))) != 0)
 );
@@ -891,11 +688,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("orig_r[1279:1024]"),
     .BITS ($bits(orig_r) == 2048 ? 256 : 0)
-<<<<<<< HEAD
-) u_power_probe_65 (
-=======
-) u_power_probe_81 (
->>>>>>> errlog
+) u_power_probe_80 (
     .i_clk   (i_clk),
     .i_enable(((((i_r_valid)) && (((((i_r_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 1024))) != 0)
 );
@@ -903,11 +696,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("orig_r[1535:1280]"),
     .BITS ($bits(orig_r) == 2048 ? 256 : 0)
-<<<<<<< HEAD
-) u_power_probe_66 (
-=======
-) u_power_probe_82 (
->>>>>>> errlog
+) u_power_probe_81 (
     .i_clk   (i_clk),
     .i_enable(((((i_r_valid)) && (((((i_r_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 1280))) != 0)
 );
@@ -915,11 +704,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("orig_r[1791:1536]"),
     .BITS ($bits(orig_r) == 2048 ? 256 : 0)
-<<<<<<< HEAD
-) u_power_probe_67 (
-=======
-) u_power_probe_83 (
->>>>>>> errlog
+) u_power_probe_82 (
     .i_clk   (i_clk),
     .i_enable(((((i_r_valid)) && (((((i_r_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 1536))) != 0)
 );
@@ -927,11 +712,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("orig_r[2047:1792]"),
     .BITS ($bits(orig_r) == 2048 ? 256 : 0)
-<<<<<<< HEAD
-) u_power_probe_68 (
-=======
-) u_power_probe_84 (
->>>>>>> errlog
+) u_power_probe_83 (
     .i_clk   (i_clk),
     .i_enable(((((i_r_valid)) && (((((i_r_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 1792))) != 0)
 );
@@ -939,11 +720,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("result_r[255:0]"),
     .BITS ($bits(result_r) == 2048 ? 256 : 0)
-<<<<<<< HEAD
-) u_power_probe_69 (
-=======
-) u_power_probe_85 (
->>>>>>> errlog
+) u_power_probe_84 (
     .i_clk   (i_clk),
     .i_enable(((((alu_valid)) && (((((alu_out_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 0))) != 0)
 );
@@ -951,11 +728,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("result_r[511:256]"),
     .BITS ($bits(result_r) == 2048 ? 256 : 0)
-<<<<<<< HEAD
-) u_power_probe_70 (
-=======
-) u_power_probe_86 (
->>>>>>> errlog
+) u_power_probe_85 (
     .i_clk(i_clk),
     .i_enable(((((alu_valid)) && (((((alu_out_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 256))) != 0)
 );
@@ -963,11 +736,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("result_r[767:512]"),
     .BITS ($bits(result_r) == 2048 ? 256 : 0)
-<<<<<<< HEAD
-) u_power_probe_71 (
-=======
-) u_power_probe_87 (
->>>>>>> errlog
+) u_power_probe_86 (
     .i_clk(i_clk),
     .i_enable(((((alu_valid)) && (((((alu_out_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 512))) != 0)
 );
@@ -975,11 +744,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("result_r[1023:768]"),
     .BITS ($bits(result_r) == 2048 ? 256 : 0)
-<<<<<<< HEAD
-) u_power_probe_72 (
-=======
-) u_power_probe_88 (
->>>>>>> errlog
+) u_power_probe_87 (
     .i_clk(i_clk),
     .i_enable(((((alu_valid)) && (((((alu_out_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 768))) != 0)
 );
@@ -987,11 +752,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("result_r[1279:1024]"),
     .BITS ($bits(result_r) == 2048 ? 256 : 0)
-<<<<<<< HEAD
-) u_power_probe_73 (
-=======
-) u_power_probe_89 (
->>>>>>> errlog
+) u_power_probe_88 (
     .i_clk(i_clk),
     .i_enable(((((alu_valid)) && (((((alu_out_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 1024))) != 0)
 );
@@ -999,11 +760,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("result_r[1535:1280]"),
     .BITS ($bits(result_r) == 2048 ? 256 : 0)
-<<<<<<< HEAD
-) u_power_probe_74 (
-=======
-) u_power_probe_90 (
->>>>>>> errlog
+) u_power_probe_89 (
     .i_clk(i_clk),
     .i_enable(((((alu_valid)) && (((((alu_out_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 1280))) != 0)
 );
@@ -1011,11 +768,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("result_r[1791:1536]"),
     .BITS ($bits(result_r) == 2048 ? 256 : 0)
-<<<<<<< HEAD
-) u_power_probe_75 (
-=======
-) u_power_probe_91 (
->>>>>>> errlog
+) u_power_probe_90 (
     .i_clk(i_clk),
     .i_enable(((((alu_valid)) && (((((alu_out_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 1536))) != 0)
 );
@@ -1023,11 +776,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("result_r[2047:1792]"),
     .BITS ($bits(result_r) == 2048 ? 256 : 0)
-<<<<<<< HEAD
-) u_power_probe_76 (
-=======
-) u_power_probe_92 (
->>>>>>> errlog
+) u_power_probe_91 (
     .i_clk(i_clk),
     .i_enable(((((alu_valid)) && (((((alu_out_slot << 32'h8) >> 32'h0) & {11{1'b1}})) == 1792))) != 0)
 );
@@ -1035,11 +784,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[127:0]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-<<<<<<< HEAD
-) u_power_probe_77 (
-=======
-) u_power_probe_93 (
->>>>>>> errlog
+) u_power_probe_92 (
     .i_clk(i_clk),
     .i_enable(((((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd0 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd0 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd0 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))) != 0)
 );
@@ -1047,11 +792,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[255:128]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-<<<<<<< HEAD
-) u_power_probe_78 (
-=======
-) u_power_probe_94 (
->>>>>>> errlog
+) u_power_probe_93 (
     .i_clk(i_clk),
     .i_enable(((((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd1 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd1 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd1 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))) != 0)
 );
@@ -1059,11 +800,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[383:256]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-<<<<<<< HEAD
-) u_power_probe_79 (
-=======
-) u_power_probe_95 (
->>>>>>> errlog
+) u_power_probe_94 (
     .i_clk(i_clk),
     .i_enable(((((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd2 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd2 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd2 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))) != 0)
 );
@@ -1071,11 +808,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[511:384]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-<<<<<<< HEAD
-) u_power_probe_80 (
-=======
-) u_power_probe_96 (
->>>>>>> errlog
+) u_power_probe_95 (
     .i_clk(i_clk),
     .i_enable(((((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd3 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd3 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd3 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))) != 0)
 );
@@ -1083,11 +816,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[639:512]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-<<<<<<< HEAD
-) u_power_probe_81 (
-=======
-) u_power_probe_97 (
->>>>>>> errlog
+) u_power_probe_96 (
     .i_clk(i_clk),
     .i_enable(((((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd4 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd4 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd4 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))) != 0)
 );
@@ -1095,11 +824,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[767:640]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-<<<<<<< HEAD
-) u_power_probe_82 (
-=======
-) u_power_probe_98 (
->>>>>>> errlog
+) u_power_probe_97 (
     .i_clk(i_clk),
     .i_enable(((((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd5 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd5 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd5 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))) != 0)
 );
@@ -1107,11 +832,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[895:768]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-<<<<<<< HEAD
-) u_power_probe_83 (
-=======
-) u_power_probe_99 (
->>>>>>> errlog
+) u_power_probe_98 (
     .i_clk(i_clk),
     .i_enable(((((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd6 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd6 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd6 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))) != 0)
 );
@@ -1119,11 +840,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[1023:896]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-<<<<<<< HEAD
-) u_power_probe_84 (
-=======
-) u_power_probe_100 (
->>>>>>> errlog
+) u_power_probe_99 (
     .i_clk(i_clk),
     .i_enable(((((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd7 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd7 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd7 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))) != 0)
 );
@@ -1131,11 +848,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[1151:1024]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-<<<<<<< HEAD
-) u_power_probe_85 (
-=======
-) u_power_probe_101 (
->>>>>>> errlog
+) u_power_probe_100 (
     .i_clk(i_clk),
     .i_enable(((((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd0 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd0 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd0 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))) != 0)
 );
@@ -1143,11 +856,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[1279:1152]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-<<<<<<< HEAD
-) u_power_probe_86 (
-=======
-) u_power_probe_102 (
->>>>>>> errlog
+) u_power_probe_101 (
     .i_clk(i_clk),
     .i_enable(((((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd1 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd1 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd1 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))) != 0)
 );
@@ -1155,11 +864,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[1407:1280]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-<<<<<<< HEAD
-) u_power_probe_87 (
-=======
-) u_power_probe_103 (
->>>>>>> errlog
+) u_power_probe_102 (
     .i_clk(i_clk),
     .i_enable(((((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd2 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd2 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd2 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))) != 0)
 );
@@ -1167,11 +872,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[1535:1408]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-<<<<<<< HEAD
-) u_power_probe_88 (
-=======
-) u_power_probe_104 (
->>>>>>> errlog
+) u_power_probe_103 (
     .i_clk(i_clk),
     .i_enable(((((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd3 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd3 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd3 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))) != 0)
 );
@@ -1179,11 +880,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[1663:1536]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-<<<<<<< HEAD
-) u_power_probe_89 (
-=======
-) u_power_probe_105 (
->>>>>>> errlog
+) u_power_probe_104 (
     .i_clk(i_clk),
     .i_enable(((((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd4 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd4 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd4 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))) != 0)
 );
@@ -1191,11 +888,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[1791:1664]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-<<<<<<< HEAD
-) u_power_probe_90 (
-=======
-) u_power_probe_106 (
->>>>>>> errlog
+) u_power_probe_105 (
     .i_clk(i_clk),
     .i_enable(((((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd5 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd5 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd5 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))) != 0)
 );
@@ -1203,11 +896,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[1919:1792]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-<<<<<<< HEAD
-) u_power_probe_91 (
-=======
-) u_power_probe_107 (
->>>>>>> errlog
+) u_power_probe_106 (
     .i_clk(i_clk),
     .i_enable(((((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd6 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd6 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd6 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))) != 0)
 );
@@ -1215,11 +904,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[2047:1920]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-<<<<<<< HEAD
-) u_power_probe_92 (
-=======
-) u_power_probe_108 (
->>>>>>> errlog
+) u_power_probe_107 (
     .i_clk(i_clk),
     .i_enable(((((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd7 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd7 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd7 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))) != 0)
 );
@@ -1227,11 +912,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_mask_r[127:0]"),
     .BITS ($bits(asm_mask_r) == 256 ? 128 : 0)
-<<<<<<< HEAD
-) u_power_probe_93 (
-=======
-) u_power_probe_109 (
->>>>>>> errlog
+) u_power_probe_108 (
     .i_clk(i_clk),
     .i_enable(((((old_continues & ((beat_mask_hit >> ((32'sd0 >> 32'h0) & {1{1'b1}})) & {1{1'b1}})))) || ((!((old_continues & ((beat_mask_hit >> ((32'sd0 >> 32'h0) & {1{1'b1}})) & {1{1'b1}})))) && ((new_opens & ((beat_mask_hit >> (2'h2 + ((32'sd0 >> 32'h0) & {1{1'b1}}))) & {1{1'b1}}))))) != 0)
 );
@@ -1239,11 +920,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_mask_r[255:128]"),
     .BITS ($bits(asm_mask_r) == 256 ? 128 : 0)
-<<<<<<< HEAD
-) u_power_probe_94 (
-=======
-) u_power_probe_110 (
->>>>>>> errlog
+) u_power_probe_109 (
     .i_clk(i_clk),
     .i_enable(((((old_continues & ((beat_mask_hit >> ((32'sd1 >> 32'h0) & {1{1'b1}})) & {1{1'b1}})))) || ((!((old_continues & ((beat_mask_hit >> ((32'sd1 >> 32'h0) & {1{1'b1}})) & {1{1'b1}})))) && ((new_opens & ((beat_mask_hit >> (2'h2 + ((32'sd1 >> 32'h0) & {1{1'b1}}))) & {1{1'b1}}))))) != 0)
 );
@@ -1251,7 +928,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_rsp acg_tb_power_probe_site #(
     .LABEL("atomic_report_r[135:0]"),
     .BITS ($bits(atomic_report_r) == 137 ? 136 : 0)
-) u_power_probe_111 (
+) u_power_probe_110 (
     .i_clk   (i_clk),
     .i_enable((((o_atomic_fail))) != 0)
 );
@@ -1259,11 +936,7 @@ bind acg_ibc_rsp acg_tb_power_probe_site #(
 bind acg_ibc_rsp acg_tb_power_probe_site #(
     .LABEL("c1_chunk_r"),
     .BITS ($bits(c1_chunk_r) == 128 ? 128 : 0)
-<<<<<<< HEAD
-) u_power_probe_95 (
-=======
-) u_power_probe_112 (
->>>>>>> errlog
+) u_power_probe_111 (
     .i_clk   (i_clk),
     .i_enable(((((c0_go & ((c0_grant >> 2'h2) & {1{1'b1}}))))) != 0)
 );
@@ -1271,11 +944,7 @@ bind acg_ibc_rsp acg_tb_power_probe_site #(
 bind acg_ibc_rsp acg_tb_power_probe_site #(
     .LABEL("out_data_r"),
     .BITS ($bits(out_data_r) == 2048 ? 2048 : 0)
-<<<<<<< HEAD
-) u_power_probe_96 (
-=======
-) u_power_probe_113 (
->>>>>>> errlog
+) u_power_probe_112 (
     .i_clk   (i_clk),
     .i_enable(((((out_load & ((rsp_hdr >> 32'h5d) & {1{1'b1}}))))) != 0)
 );
@@ -1283,27 +952,15 @@ bind acg_ibc_rsp acg_tb_power_probe_site #(
 bind acg_ibc_rsp acg_tb_power_probe_site #(
     .LABEL("out_hdr_r"),
     .BITS ($bits(out_hdr_r) == 128 ? 128 : 0)
-<<<<<<< HEAD
-) u_power_probe_97 (
-=======
-) u_power_probe_114 (
->>>>>>> errlog
+) u_power_probe_113 (
     .i_clk   (i_clk),
     .i_enable((((out_load))) != 0)
 );
 
-<<<<<<< HEAD
-bind acg_csr_log acg_tb_power_probe_site #(
-    .LABEL("data_r"),
-    .BITS ($bits(data_r) == 128 ? 128 : 0)
-) u_power_probe_98 (
-    .i_clk   (i_clk),
-    .i_enable((((i_rst_n) && (capture)) || ((i_rst_n) && (!(capture)) && (i_clear))) != 0)
-=======
 bind acg_ibc_sched acg_tb_power_probe_site #(
     .LABEL("decerr_report_r[135:0]"),
     .BITS ($bits(decerr_report_r) == 137 ? 136 : 0)
-) u_power_probe_115 (
+) u_power_probe_114 (
     .i_clk   (i_clk),
     .i_enable((((o_decerr))) != 0)
 );
@@ -1311,10 +968,17 @@ bind acg_ibc_sched acg_tb_power_probe_site #(
 bind acg_ibc_sched acg_tb_power_probe_site #(
     .LABEL("slverr_report_r[135:0]"),
     .BITS ($bits(slverr_report_r) == 137 ? 136 : 0)
-) u_power_probe_116 (
+) u_power_probe_115 (
     .i_clk   (i_clk),
     .i_enable((((o_slverr))) != 0)
->>>>>>> errlog
+);
+
+bind acg_csr_log acg_tb_power_probe_site #(
+    .LABEL("data_r"),
+    .BITS ($bits(data_r) == 128 ? 128 : 0)
+) u_power_probe_116 (
+    .i_clk   (i_clk),
+    .i_enable((((i_rst_n) && (capture)) || ((i_rst_n) && (!(capture)) && (i_clear))) != 0)
 );
 
 bind acg_ibc_alu acg_tb_power_probe_site #(

@@ -30,6 +30,7 @@
   localparam int unsigned CAUSE_DECERR_MISS = 1;
   localparam int unsigned CAUSE_DECERR_NODE = 2;
   localparam int unsigned CAUSE_SLVERR_ILLEGAL = 1;
+  localparam int unsigned CAUSE_SLVERR_RETRY = 3;
   localparam int unsigned CAUSE_AXI_RESERVED_BURST = 1;
   localparam int unsigned CAUSE_AXI_WRAP_LENGTH = 2;
   localparam int unsigned CAUSE_AXI_WRAP_ALIGN = 3;
@@ -520,8 +521,9 @@
       program_node(node);
       wait_relink(rises[0], rises[1], 40000, "first_access");
       // the peer saw a new epoch, took the link down and logged why
+      // a peer reset sets PEER_RESET rather than LINK_DOWN, and is logged as a link down
       check_irq_source(peer, IRQ_PEER_RESET, "first_access");
-      check_irq_source(peer, IRQ_LINK_DOWN, "first_access");
+      irq_must_be_clear(peer, IRQ_LINK_DOWN, "first_access");
       check_log(peer, ERR_LINK_DOWN, 1, 0, CAUSE_DOWN_PEER_RESET, '0, '0, "first_access");
       irq_must_be_clear(node, IRQ_PEER_RESET, "first_access");
     end
@@ -595,8 +597,8 @@
     report_channels();
     check_irq_source(0, IRQ_REPLAY_LIMIT, "link_down");
     check_irq_source(0, IRQ_LINK_DOWN, "link_down");
-    check_irq_source(1, IRQ_LINK_DOWN, "link_down");
     check_irq_source(1, IRQ_PEER_RESET, "link_down");
+    irq_must_be_clear(1, IRQ_LINK_DOWN, "link_down");
     check_log(0, ERR_REPLAY_LIMIT, 1, 0, CAUSE_DOWN_REPLAY_LIMIT, '0, '0, "link_down");
     check_log(0, ERR_LINK_DOWN, 1, 0, CAUSE_DOWN_REPLAY_LIMIT, '0, '0, "link_down");
     check_log(1, ERR_LINK_DOWN, 1, 0, CAUSE_DOWN_PEER_RESET, '0, '0, "link_down");
@@ -700,7 +702,7 @@
     check_log(1, ERR_MALFORMED, 1, 0, g_node[1].u_chan.expect_cause, '1,
               g_node[1].u_chan.expect_data, "malformed");
     check_log(1, ERR_LINK_DOWN, 1, 0, CAUSE_DOWN_PROTOCOL, '0, '0, "malformed");
-    check_irq_source(0, IRQ_LINK_DOWN, "malformed");
+    irq_must_be_clear(0, IRQ_LINK_DOWN, "malformed");
     check_log(0, ERR_LINK_DOWN, 1, 0, CAUSE_DOWN_PEER_RESET, '0, '0, "malformed");
     irq_allowed[0] = LINK_FAULT_SIDE_EFFECTS;
     irq_allowed[1] = LINK_FAULT_SIDE_EFFECTS;
@@ -920,6 +922,9 @@
                        g_node[1].u_mem.exclusive_fails - fails_before, count * (limit + 1)));
     // the register map counts this SLVERR as one the completer generates
     check_irq_source(1, IRQ_SLVERR, "slverr_retry");
+    check_log(1, ERR_SLVERR, count, 0, CAUSE_SLVERR_RETRY, HEADER_ROUTE_MASK,
+              header_bits(VC_REQ, OP_ATOMIC_LOAD, node_ids[0], node_ids[1], atomics[0].addr),
+              "slverr_retry");
     irq_must_be_clear(0, IRQ_SLVERR, "slverr_retry");
     apb_write(1, REG_ATOMIC_RETRY_LIMIT, 4);
     traffic_both(100);
