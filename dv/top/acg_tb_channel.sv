@@ -39,12 +39,15 @@ module acg_tb_channel
     MALFORM_KIND3,
     MALFORM_GAP,
     MALFORM_HEADER,
-    MALFORM_LINK_KIND
+    MALFORM_LINK_KIND,
+    MALFORM_OPCODE,
+    MALFORM_EXTRA_HEADER
   } malform_e;
 
   typedef enum int {
     ACT_DROP,
-    ACT_CORRUPT
+    ACT_CORRUPT,
+    ACT_FEC
   } action_e;
 
   typedef struct {
@@ -106,6 +109,11 @@ module acg_tb_channel
   logic [SLOT_W-1:0] expect_data;
   int unsigned directive_hits;
   int unsigned blackout_drops;
+
+  // link headers of the last aimed flit and of the next payload flit after it
+  logic [SLOT_W-1:0] hit_header;
+  logic [SLOT_W-1:0] after_hit_header;
+  bit after_hit_wanted;
 
   // counters of impairments
   int unsigned flits_in;
@@ -192,6 +200,9 @@ module acg_tb_channel
     malformed_cycle     = NEVER;
     directive_hits      = 0;
     blackout_drops      = 0;
+    hit_header          = '0;
+    after_hit_header    = '0;
+    after_hit_wanted    = 0;
     flits_in            = 0;
     flits_dropped       = 0;
     flits_flipped       = 0;
@@ -255,6 +266,11 @@ module acg_tb_channel
 
   function automatic void add_corrupt(logic [SEQ_W-1:0] seq, int unsigned skip, int unsigned times);
     add_directive(ACT_CORRUPT, seq, 0, skip, times);
+  endfunction
+
+  // the flit arrives intact with the uncorrectable-FEC flag on its last beat
+  function automatic void add_fec(logic [SEQ_W-1:0] seq, int unsigned skip, int unsigned times);
+    add_directive(ACT_FEC, seq, 0, skip, times);
   endfunction
 
   // hits only transmissions that the sender replays
@@ -510,6 +526,12 @@ module acg_tb_channel
       malformed_flits.push_back(record);
       return 1;
     end
+    // a read request given an opcode outside the request set still parses, so the completer
+    // answers it with SLVERR and the flit is not malformed
+    if (malform_mode == MALFORM_OPCODE) return unknown_opcode(beat0, beat1, record);
+    // a copy of a read request in an empty slot of beat 1 breaks no slot rule, so only the
+    // receiver's credit count can catch it
+    if (malform_mode == MALFORM_EXTRA_HEADER) return extra_header(beat0, beat1, record);
     pending = open_slots;
     owner   = open_header;
     for (int unsigned index = 0; index < FLIT_BEATS * PAY_SLOTS; index++) begin
@@ -708,6 +730,99 @@ module acg_tb_channel
     if (changed) beat1[CRC_LSB+:CRC_W] = acg_zlib_crc32({beat1[CRC_LSB-1:0], beat0});
   endfunction
 
+  function automatic bit extra_header(inout logic [BEAT_W-1:0] beat0,
+                                      inout logic [BEAT_W-1:0] beat1,
+                                      inout malformed_flit_t record);
+    int unsigned pending;
+    int unsigned starts;
+    int unsigned free_slot;
+    bit have_read;
+    txn_hdr_t copy;
+    pending   = open_slots;
+    have_read = 0;
+    starts    = 0;
+    free_slot = PAY_SLOTS;
+    for (int unsigned index = 0; index < FLIT_BEATS * PAY_SLOTS; index++) begin
+      int unsigned beat_index;
+      int unsigned slot;
+      logic [SLOT_KIND_W-1:0] kind;
+      beat_index = index / PAY_SLOTS;
+      slot       = index % PAY_SLOTS;
+      kind       = slot_kind(slot_map_of(beat0, beat1, beat_index), slot);
+      if (pending != 0) begin
+        pending--;
+        continue;
+      end
+      if (kind == SLOT_HEADER) begin
+        txn_hdr_t header;
+        header  = header_at(beat0, beat1, beat_index, slot);
+        pending = slots_after_header(header);
+        if (beat_index == 0 && header.vc == VC_REQ && header.opcode == OP_READ) begin
+          have_read = 1;
+          copy      = header;
+        end
+        if (beat_index == 1 && header.vc == VC_REQ) starts++;
+      end else if (kind == SLOT_EMPTY && beat_index == 1 && free_slot == PAY_SLOTS) begin
+        free_slot = slot;
+      end
+    end
+    if (!have_read || starts != 0 || free_slot == PAY_SLOTS || pending != 0) return 0;
+    // every slot after the copy is empty, as the slot rules want
+    for (int unsigned slot = free_slot + 1; slot < PAY_SLOTS; slot++)
+      if (slot_kind(slot_map_of(beat0, beat1, 1), slot) != SLOT_EMPTY) return 0;
+    copy.tag = copy.tag ^ 9'h100;
+    beat1[slot_offset(1, free_slot)+:SLOT_W]              = copy;
+    beat1[TRAILER_LSB+free_slot*SLOT_KIND_W+:SLOT_KIND_W] = SLOT_HEADER;
+    malformed_slot        = PAY_SLOTS + free_slot;
+    malformed_owner       = copy;
+    expect_cause          = 1;
+    expect_slot           = PAY_SLOTS + free_slot + 1;
+    expect_data           = copy;
+    beat1[CRC_LSB+:CRC_W] = acg_zlib_crc32({beat1[CRC_LSB-1:0], beat0});
+    record.bad0           = beat0;
+    record.bad1           = beat1;
+    malformed_flits.push_back(record);
+    return 1;
+  endfunction
+
+  function automatic bit unknown_opcode(inout logic [BEAT_W-1:0] beat0,
+                                        inout logic [BEAT_W-1:0] beat1,
+                                        inout malformed_flit_t record);
+    int unsigned pending;
+    pending = open_slots;
+    for (int unsigned index = 0; index < FLIT_BEATS * PAY_SLOTS; index++) begin
+      int unsigned beat_index;
+      int unsigned slot;
+      int unsigned offset;
+      txn_hdr_t header;
+      beat_index = index / PAY_SLOTS;
+      slot       = index % PAY_SLOTS;
+      if (pending != 0) begin
+        pending--;
+        continue;
+      end
+      if (slot_kind(slot_map_of(beat0, beat1, beat_index), slot) != SLOT_HEADER) continue;
+      header  = header_at(beat0, beat1, beat_index, slot);
+      pending = slots_after_header(header);
+      if (header.vc != VC_REQ || header.opcode != OP_READ) continue;
+      header.opcode         = OPCODE_W'(malform_opcode);
+      offset                = slot_offset(beat_index, slot);
+      if (beat_index == 0) beat0[offset+:SLOT_W] = header;
+      else beat1[offset+:SLOT_W] = header;
+      malformed_slot        = index;
+      malformed_owner       = header;
+      expect_cause          = 1;
+      expect_slot           = 0;
+      expect_data           = header;
+      beat1[CRC_LSB+:CRC_W] = acg_zlib_crc32({beat1[CRC_LSB-1:0], beat0});
+      record.bad0           = beat0;
+      record.bad1           = beat1;
+      malformed_flits.push_back(record);
+      return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic void push(beat_entry_t entry, longint unsigned arrival);
     longint unsigned due;
     due = arrival + delay + extra_delay;
@@ -779,6 +894,8 @@ module acg_tb_channel
 
     // aimed at one sequence number
     if (link.kind == FLIT_PAYLOAD) begin
+      bit hit;
+      hit = 0;
       foreach (directives[i]) begin
         if (directives[i].times == 0 || directives[i].seq != link.seq) continue;
         if (directives[i].replay_only && fresh) continue;
@@ -788,8 +905,17 @@ module acg_tb_channel
         end
         directives[i].times--;
         directive_hits++;
+        hit = 1;
         if (directives[i].action == ACT_DROP) drop = 1;
+        else if (directives[i].action == ACT_FEC) fec = 1;
         else corrupt = 1;
+      end
+      if (hit) begin
+        hit_header       = beat0[SLOT_W-1:0];
+        after_hit_wanted = 1;
+      end else if (after_hit_wanted) begin
+        after_hit_header = beat0[SLOT_W-1:0];
+        after_hit_wanted = 0;
       end
     end
 

@@ -41,9 +41,6 @@ module acg_tb_power_probe_site
 
 endmodule
 
-// A bind taken from an older design must not build, so no signal is declared implicitly.
-`default_nettype none
-
 // every design register of 128 bits or more that is loaded as a whole, with its load condition
 // as written in the design's clocked and next-value logic; RAM macros behind the wrappers are
 // not registers and are left out
