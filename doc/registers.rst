@@ -439,10 +439,11 @@ is also set in ``IRQ_ENABLE``. It follows a write to either register in the next
      - a received flit failed its CRC or carried the uncorrectable-FEC flag
    * - 1
      - ``LINK_DOWN``
-     - the link went down
+     - the link was taken down by this side (replay limit, malformed flit or credit overflow);
+       a peer reset sets ``PEER_RESET`` only
    * - 2
      - ``PEER_RESET``
-     - the peer was seen to reset
+     - the peer was seen to reset, which also ends the link session
    * - 3
      - ``TAG_TIMEOUT``
      - an outstanding request timed out and was answered with SLVERR

@@ -2,11 +2,12 @@ Verification
 ============
 
 The top-level testbench connects two ``acg_link_endpoint`` instances, node A and node B,
-back to back through a switch and channel model. Every check compares the design against a
-transaction-level reference model written from the interface specification, and expected CRC
-values come from zlib ``crc32`` through DPI-C. The testbench is module based: each port has
-its own bus-functional model with tasks, and no value is taken from the design to predict
-another.
+back to back through a switch and channel model. A second build of it makes node B an
+``acg_link_completer`` (see *Completer-only testbench*). Every check compares the design
+against a transaction-level reference model written from the interface specification, and
+expected CRC values come from zlib ``crc32`` through DPI-C. The testbench is module based:
+each port has its own bus-functional model with tasks, and no value is taken from the design
+to predict another.
 
 Testbench
 ---------
@@ -528,6 +529,127 @@ node B has at most 143 flits unacknowledged and reads reach 105.5 bytes per cycl
 cycles the buffer fills. The target still holds at 136 cycles (103.3 bytes per cycle) because
 of the margin between 94.1% and 90%, but not at 140 cycles (99.8 bytes per cycle).
 
+Register and error tests
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests raise each interrupt source by a real event and read the error logs and counters
+over APB. Every interrupt check also requires that ``o_irq`` follows ``IRQ_ENABLE``, that a
+written zero leaves the bit set and a written one clears it, and that a write to one log's
+``ERR_INFO`` empties that log only. Expected log contents come from the channel model, the
+BFMs and the reference model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Measures or requires
+   * - ``csr_crc_nak``
+     - one flit with a bad CRC, one with the FEC flag and one dropped, under traffic
+     - ``CRC_ERROR`` and ``NAK`` bits, the CRC log (cause 1 with the header as received,
+       then cause 2 after a clear), the NAK log, and five counters
+   * - ``csr_counters``
+     - flips, drops and duplicates into node B only, duplicates into node A
+     - all 18 counters of both nodes equal the flit monitors', channel models' and PCS
+       models' counts at quiet points, and clearing one counter leaves the others
+   * - ``csr_first_access``
+     - an APB read of ``ID``, a counter and a log, and a write of ``IRQ_ENABLE``, each in the
+       first cycle after reset, for each node alone and for both together
+     - the values read, and ``PEER_RESET`` with a link-down log of cause 4 on the peer
+   * - ``csr_link_down``
+     - every flit from node A dropped, ``REPLAY_LIMIT`` 2
+     - ``REPLAY_LIMIT`` and ``LINK_DOWN`` on node A, both logs with cause 1, ``PEER_RESET`` on
+       node B, and ``REPLAYS`` equal to the channel's count
+   * - ``csr_timeout``
+     - eight requests held past ``TAG_TIMEOUT`` and then answered
+     - the timeout record and the late-response header, ``TIMEOUTS`` and ``LATE_RESPONSES``
+       both 8
+   * - ``csr_malformed``
+     - the channel model's malformed flit
+     - malformed log as the channel predicts, link-down causes 2 and 4
+   * - ``csr_admit_hold``
+     - admission limit 1 and hold limit 4 at node B, slow local memory
+     - ``ADMIT_STALL`` of the held source within 16 cycles per request of the stall seen at the
+       ports, other sources 0, ``HOLD_EXCESS`` set
+   * - ``csr_decerr``
+     - a window miss at node A, then a window that names node 33
+     - DECERR logs of cause 1 (the AXI request) and cause 2 (the request header)
+   * - ``csr_slverr``, ``csr_slverr_retry``
+     - a request whose opcode the channel changes to 6; atomics whose exclusive writes all
+       fail, retry limit 2
+     - SLVERR logs of cause 1 and cause 3, and exactly nine failed exclusive writes for three
+       atomics
+   * - ``csr_axi_protocol``
+     - each AXI protocol violation in turn at node A's subordinate
+     - causes 1 to 5 answered SLVERR with their records, and a misplaced WLAST reported while
+       the write completes with OKAY
+   * - ``csr_credit_overflow``
+     - a grant of one request header, and a request header copied into an empty slot by the
+       channel
+     - ``CREDIT_OVERFLOW`` with cause 1 at slot 8, and a link-down log of cause 3
+   * - ``csr_isolation``
+     - node B's local memory holds one address range for 30,000 cycles while node A keeps
+       sending to it, ``DST_LIMIT`` 64 requests and 16 writes, ``TAG_TIMEOUT`` 4
+     - node A's requests in flight never exceed the limits, every timed-out request is
+       answered SLVERR once, ``TIMEOUTS`` equals ``LATE_RESPONSES``, no ``HOLD_EXCESS``, and
+       traffic after the release is served
+   * - ``csr_width_errors``
+     - forced x4 to x1 to x4, then the predictor on, under full traffic with 1% flips, drops
+       and duplicates in both directions
+     - zero loss, ``WIDTH_CHANGES`` 4, and the width cycle counters equal the PCS models'
+
+Completer-only testbench
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/top_completer`` builds the same testbench with node B as ``acg_link_completer``. Node B's
+subordinate BFM is present with its ports tied off, and an assertion fails if a test issues
+on it. In every test node B must never send a request, node A never a response, and node A's
+local memory must stay untouched.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Measures or requires
+   * - ``smoke``, ``random``, ``atomics_random``, ``flood_short``
+     - node A's random traffic, atomics and short-transaction floods served by node B
+     - every response and node B's final memory image as the reference model predicts
+   * - ``link_errors``, ``soak``
+     - flips, drops, duplicates, FEC flags and delayed acks in both directions
+     - as above, with replays in both directions
+   * - ``latency``, ``bandwidth``
+     - as the endpoint tests of the same names
+     - 9 and 10 cycles, 105.5 bytes per cycle
+   * - ``width_change``, ``width_change_b``, ``width_change_errors``
+     - forced x4 to x1 to x4 under full traffic, started by node A or by node B, and with link
+       errors
+     - zero loss; at most 2,000 cycles each way on a clean link
+   * - ``power_idle``, ``idle_reset_b``, ``width_peer_reset_b``
+     - the predictor on with light traffic; node B reset while idle and during a width change
+       that it started
+     - the link narrows, idles and wakes in each of three rounds, and comes up once after
+       each reset
+   * - ``reset_alone_a``, ``reset_alone_b``, ``reset_b_init_loss``
+     - one node reset in mid-traffic, with init flits lost and duplicated in the last
+     - outstanding requests answered SLVERR, an APB access in the first cycle after reset
+   * - ``rsp_dropped``
+     - 12 responses written into empty slots of node A's payload flits by the channel model,
+       whose credit returns are taken back out of node B's link headers on the way to node A
+     - ``RSP_DROPPED`` 12, interrupt bit 13, the credits returned by node B as sent, and node
+       A's traffic unaffected
+   * - ``malformed_b_kind``, ``malformed_b_header``, ``malformed_a_gap``,
+       ``malformed_b_wready``
+     - malformed flits into either node
+     - the error log as the channel predicts, and the link up once after each
+   * - ``memory_stall``
+     - node B's local memory stalled for 12,000 cycles, ``DST_LIMIT`` 16
+     - at most 16 requests in flight on the link, timeouts and late responses, no
+       ``HOLD_EXCESS``
+   * - ``registers``
+     - node B's outbound registers written and read back, grants changed
+     - the values read, and node B's init flits carrying the grants set
+
 Figures
 -------
 
@@ -597,8 +719,12 @@ Not covered
 -----------
 
 The flood of short transactions runs at x4 only, and x2 is reached only by the collision
-test. The counters are not built, so the counts of replays, naks and CRC errors are taken
-from the channel model. No test aims a received beat at the first cycle after a reset. The same-cycle retire and
+test. No test aims a received beat at the first cycle after a reset. Some log causes are not
+reached at the top level (CRC cause 3, NAK cause 2, LATE_RSP cause 2, SLVERR cause 2 and
+CREDIT_OVERFLOW causes 2 to 4), and counter wrap, log count saturation and same-cycle set and
+clear races are left to the register block's own testbench. The link-down record's data bytes
+are not compared. Injected responses in ``rsp_dropped`` always fit inside one flit and are not
+combined with link errors. The same-cycle retire and
 arrival race of the reorder unit's ready queue is internal and is not visible at the ports.
 
 Unit testbenches
