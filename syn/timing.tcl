@@ -1,8 +1,9 @@
-# ACG_SIZED=1 under openroad: fix slew, capacitance and fanout by sizing and buffering first,
-# as the resize step of the flow would, but with no placement and so no wire load. setup repair
-# is left out, because it is slow on a unit with thousands of failing endpoints.
-set sized [expr { [info exists ::env(ACG_SIZED)] && $::env(ACG_SIZED) == 1 }]
-if { $sized } {
+# ACG_BUFFERED=1 under openroad: size the drivers and build buffer trees on high-fanout nets first,
+# as the flow does from placement on, but with no wire load. abc leaves single small cells on
+# nets to many ram macro pins, which can cost over half a nanosecond. setup repair is left out,
+# because it is slow on a unit with thousands of failing endpoints.
+set buffered [expr { [info exists ::env(ACG_BUFFERED)] && $::env(ACG_BUFFERED) == 1 }]
+if { $buffered } {
   foreach lef $::env(ACG_LEFS) {
     read_lef $lef
   }
@@ -13,9 +14,9 @@ foreach lib $::env(ACG_LIBS) {
 read_verilog $::env(ACG_NETLIST)
 link_design $::env(ACG_TOP)
 read_sdc $::env(ACG_SDC)
-if { $sized } {
+if { $buffered } {
   source $::env(ACG_RC)
-  repair_design
+  repair_design -pre_placement
 }
 
 # leaf cells and their area below a hierarchical instance
