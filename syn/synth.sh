@@ -62,15 +62,15 @@ if ! sta -no_splash -exit "$root/syn/timing.tcl" > "$work/timing.rpt" 2>&1 ||
   exit 1
 fi
 
-# the same report once high-fanout nets are buffered, which the raw mapping lacks
-export ACG_BUFFERED=1
+# the same report after the repair that the flow starts at the floorplan
+export ACG_REPAIRED=1
 export ACG_RC=$platform/setRC.tcl
 export ACG_LEFS="$platform/lef/asap7_tech_1x_201209.lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef \
 $platform/lef/fakeram_256x128.lef $platform/lef/fakeregfile_128x64.lef"
-if ! openroad -no_splash -exit "$root/syn/timing.tcl" > "$work/timing_buffered.rpt" 2>&1 ||
-  grep -q '^\[ERROR' "$work/timing_buffered.rpt"; then
-  grep -m5 '^\[ERROR' "$work/timing_buffered.rpt" || tail -30 "$work/timing_buffered.rpt"
-  echo "FAIL synth $name: buffered timing"
+if ! openroad -no_splash -exit "$root/syn/timing.tcl" > "$work/timing_repaired.rpt" 2>&1 ||
+  grep -q '^\[ERROR' "$work/timing_repaired.rpt"; then
+  grep -m5 '^\[ERROR' "$work/timing_repaired.rpt" || tail -30 "$work/timing_repaired.rpt"
+  echo "FAIL synth $name: repaired timing"
   exit 1
 fi
 
@@ -79,15 +79,15 @@ report=$work/summary.rpt
   echo "design $top"
   grep -h -i 'problems' "$work/reports/asap7/$top/base/synth_check.txt" || true
   sed -n '/^== cells$/,$p' "$work/timing.rpt"
-  sed -n '/^== worst setup slack$/,/^== worst path detail$/p' "$work/timing_buffered.rpt" |
-    sed -e '/^== worst path detail$/d' -e 's/^== /== buffered, /'
+  sed -n '/^== worst setup slack$/,/^== worst path detail$/p' "$work/timing_repaired.rpt" |
+    sed -e '/^== worst path detail$/d' -e 's/^== /== repaired, /'
   echo "== run time"
   echo "$SECONDS s"
 } > "$report"
 
 status=0
 for section in "== cells" "== area" "== worst setup slack" "== worst paths" \
-  "== buffered, worst setup slack" "== buffered, worst paths"; do
+  "== repaired, worst setup slack" "== repaired, worst paths"; do
   awk -v s="$section" '$0 == s { found = 1; next }
     found && NF { ok = ($0 !~ /^==/); exit } END { exit !ok }' "$report" || { echo "missing section: $section"; status=1; }
 done

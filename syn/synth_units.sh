@@ -14,8 +14,8 @@ printf '%s\n' "$@" | xargs -P "$jobs" -I{} \
 
 # one line per unit from its own summary; a unit without a full summary fails
 status=0
-printf '%-10s %9s %12s %9s %9s %9s %9s %9s  %s\n' unit cells "area um2" slack reg2reg buffered \
-  "buf r2r" minutes "worst path"
+printf '%-10s %9s %12s %9s %9s %9s %9s %9s  %s\n' unit cells "area um2" slack reg2reg repaired \
+  "rep r2r" minutes "worst path"
 for unit in "$@"; do
   log=$root/build/syn/$unit.log
   report=$root/build/syn/$unit/summary.rpt
@@ -30,13 +30,13 @@ for unit in "$@"; do
     section == "area" && NF { area = $1 }
     section == "worst setup slack" && $1 == "worst" { slack = $NF }
     section == "worst setup slack" && $1 == "reg2reg" { reg2reg = $NF }
-    section == "buffered, worst setup slack" && $1 == "worst" { buffered = $NF }
-    section == "buffered, worst setup slack" && $1 == "reg2reg" { buffered_reg2reg = $NF }
+    section == "repaired, worst setup slack" && $1 == "worst" { repaired = $NF }
+    section == "repaired, worst setup slack" && $1 == "reg2reg" { repaired_reg2reg = $NF }
     section == "run time" && NF { minutes = $1 / 60 }
     section == "worst paths" && $1 ~ /^-?[0-9.]+$/ && path == "" { path = $3 " -> " $4 " (" $2 " levels)" }
     END {
       printf "%-10s %9s %12s %9s %9s %9s %9s %9.1f  %s\n", unit, cells, area, slack, reg2reg,
-        buffered, buffered_reg2reg, minutes, path
+        repaired, repaired_reg2reg, minutes, path
     }
   ' "$report"
 done

@@ -1,9 +1,8 @@
-# ACG_BUFFERED=1 under openroad: size the drivers and build buffer trees on high-fanout nets first,
-# as the flow does from placement on, but with no wire load. abc leaves single small cells on
-# nets to many ram macro pins, which can cost over half a nanosecond. setup repair is left out,
-# because it is slow on a unit with thousands of failing endpoints.
-set buffered [expr { [info exists ::env(ACG_BUFFERED)] && $::env(ACG_BUFFERED) == 1 }]
-if { $buffered } {
+# ACG_REPAIRED=1 under openroad: repair slew and capacitance, then the worst setup path by sizing,
+# pin swaps and cloning. with no placement there is no wire load, which makes the figure
+# optimistic, and no buffer tree, which makes it pessimistic on nets to many ram macros.
+set repaired [expr { [info exists ::env(ACG_REPAIRED)] && $::env(ACG_REPAIRED) == 1 }]
+if { $repaired } {
   foreach lef $::env(ACG_LEFS) {
     read_lef $lef
   }
@@ -14,9 +13,10 @@ foreach lib $::env(ACG_LIBS) {
 read_verilog $::env(ACG_NETLIST)
 link_design $::env(ACG_TOP)
 read_sdc $::env(ACG_SDC)
-if { $buffered } {
+if { $repaired } {
   source $::env(ACG_RC)
-  repair_design -pre_placement
+  repair_design
+  repair_timing -setup -repair_tns 0 -skip_last_gasp
 }
 
 # leaf cells and their area below a hierarchical instance
