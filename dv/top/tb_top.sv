@@ -590,6 +590,7 @@ module tb_top;
     if (node == 1 && g_node[1].u_chan.flits_truncated + g_node[1].u_chan.flits_flipped +
         g_node[1].u_chan.flits_fec != 0)
       allowed = 32'h1;
+    allowed |= irq_allowed[node];
     apb_access(node, 1'b0, REG_IRQ_STATUS, '0, status, error);
     tb_check((status & ~allowed) == 0 && !error,
              $sformatf("node %0d IRQ_STATUS %h at the end", node, status));
@@ -1037,6 +1038,8 @@ module tb_top;
                                            per_cycle));
   endtask
 
+  `include "dv/top/acg_tb_tests_link.svh"
+
   // occupancy seen at the ports
   int unsigned max_requests_open[2];
   longint unsigned credit_in_use_max[2][NUM_CREDITS];
@@ -1202,6 +1205,12 @@ module tb_top;
 
     case (test_name)
       "smoke": test_smoke();
+      "seq_wrap", "credit_loss", "credit_loss_payload", "tag_timeout", "compare_race",
+          "compare_race_noexcl", "timeout_during_replay", "reset_alone_a", "reset_alone_b",
+          "peer_reset_init_loss", "single_loss", "bandwidth_far", "malformed_kind",
+          "malformed_gap", "malformed_header", "malformed_read", "malformed_no_timeout",
+          "malformed_wready", "straddle_reset", "soak_1", "soak_2", "soak_3", "fixed_overlap":
+      run_link_test(test_name);
       "random", "flood", "link_errors": traffic_both(plusarg_int("traffic", 600));
       "atomics", "atomics_noexcl": test_atomics();
       "decerr": test_decerr();
