@@ -65,7 +65,7 @@ PCS with 256-byte flits. The block is written in SystemVerilog and runs on one 4
 | `make elab` | Yosys reads the whole design and checks for latches, loops and driver faults |
 | `make test` | every unit testbench and the two-node top-level testbench |
 | `make mutants` | the planted-fault table for the units that have joined it |
-| `make ci` | the four targets above; this is the test command that CI runs |
+| `make ci` | the four targets above; this is the test command that CI runs (12 minutes on 8 cores and about 38 CPU-minutes for `.ci/run` on a clean clone; not timed on 2 cores) |
 | `make model` | the Murphi models of the link protocol (not in CI) |
 | `make synth` | ASAP7 synthesis and slow-corner timing of the whole endpoint (not in CI) |
 | `make synth-units` | the same for each unit as its own top, three at a time, with a table of cells, area and slack (not in CI) |
@@ -118,11 +118,6 @@ each.
   limits and the reworked channel model were merged; the cause of the difference has not been
   found. `top/power` is listed in `dv/known_failures.txt`. OpenSTA power from simulation
   activity has not been run.
-- The six `top/malformed_*` tests fail in the testbench, which does not yet follow a link
-  re-initialization: its credit check keeps the old link's counts and its flit monitor flags
-  the cut flit that the link layer sends with an inverted CRC. The link layer and unpacker
-  handle malformed flits in their unit tests (`txprxu/unpacker_malformed`,
-  `dll/protocol_error_*`). The tests are listed in `dv/known_failures.txt`.
 - Timing is not shown to be met. The per-unit synthesis of the design before this revision
   found -109 ps in the link layer, on a replay RAM address that fans out to 16 macros without
   buffers, and -286 ps in the completer, from the unpacker's slot routing into the
