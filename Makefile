@@ -5,7 +5,7 @@ TOP_TB := dv/top
 LINT_TOPS := acg_link_endpoint acg_link_completer
 export TMPDIR := /tmp
 
-.PHONY: all ci lint test elab model synth synth-units synth-hier mutants format clean
+.PHONY: all ci lint test elab model synth synth-units synth-hier power mutants format clean
 
 all: ci
 
@@ -45,6 +45,10 @@ synth-units:
 # the whole endpoint with the units kept apart, for cells per unit
 synth-hier:
 	ACG_HIER=1 syn/synth.sh acg_link_endpoint rtl/endpoint.f acg_link_endpoint_hier
+
+# OpenSTA power of the synthesized endpoint from node A's activity in the power test
+power:
+	syn/power.sh
 
 mutants:
 	scripts/mutants.sh run

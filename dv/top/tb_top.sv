@@ -1187,6 +1187,23 @@ module tb_top;
              g_node[1].u_mem.writes_seen);
   endtask
 
+  // activity of node A for power analysis; needs a build with --trace-saif or --trace, and the
+  // run ends with the window, because a SAIF file is written only when it is closed
+  initial begin
+    string activity_file;
+    longint unsigned activity_start;
+    if ($value$plusargs("activity_file=%s", activity_file)) begin
+      activity_start = plusarg_int("activity_start", 50000);
+      wait (cycle >= activity_start);
+      @(posedge clk);
+      $dumpfile(activity_file);
+      $dumpvars(0, g_node[0].u_dut);
+      repeat (plusarg_int("activity_cycles", 20000)) @(posedge clk);
+      $display("activity of node A written from cycle %0d to %0d", activity_start, cycle);
+      $finish;
+    end
+  end
+
   initial begin
     int unsigned checked;
     model = new();

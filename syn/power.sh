@@ -1,0 +1,81 @@
+#!/usr/bin/env bash
+# usage: syn/power.sh [NAME TOP SCOPE]
+# NAME is the synthesis folder under build/syn, TOP its top module and SCOPE the instance path
+# of TOP below node A's endpoint ("u_core/u_ibc" for a unit netlist, empty for the endpoint)
+set -euo pipefail
+root=$(cd "$(dirname "$0")/.." && pwd)
+name=${1:-acg_link_endpoint}
+top=${2:-acg_link_endpoint}
+scope=${3:-}
+build=$root/build/power
+start=${ACG_ACTIVITY_START:-50000}
+cycles=${ACG_ACTIVITY_CYCLES:-20000}
+platform=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7
+netlist=$root/build/syn/$name/results/asap7/$top/base/1_2_yosys.v
+period_ps=$(awk '$1 == "set" && $2 == "clk_period" { print $3 }' "$root/syn/constraints.sdc")
+libs="$(ls "$platform"/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*) \
+$platform/lib/NLDM/fakeram_256x128.lib $platform/lib/NLDM/fakeregfile_128x64.lib"
+fail() {
+  echo "FAIL power $name: $1"
+  exit 1
+}
+[ -f "$netlist" ] || fail "no netlist $netlist (run make synth first)"
+mkdir -p "$build"
+cd "$root"
+
+# the power test as CI runs it, built with SAIF tracing, for the proxy figures
+BUILD_DIR=$build VFLAGS="--trace-saif --trace-max-width 4096 --trace-max-array 1024" \
+  TEST_TIMEOUT=${TEST_TIMEOUT:-3600} scripts/run_tests.sh dv/top power > "$build/test.txt" || true
+cat "$build/test.txt"
+grep -q -E '^(PASS|KNOWN) top/power' "$build/test.txt" || fail "power test"
+
+# the same test again, with node A's activity written over the window
+args=$(awk '$1 == "power" { $1 = ""; print }' dv/top/tests.txt)
+# shellcheck disable=SC2086
+timeout "${TEST_TIMEOUT:-3600}" "$build/top/obj/tb_top" +verilator+seed+1 +verilator+rand+reset+2 \
+  +test=power $args +activity_file="$build/node_a.saif" +activity_start="$start" \
+  +activity_cycles="$cycles" > "$build/activity.log" 2>&1 || true
+grep -q "^activity of node A written" "$build/activity.log" || fail "activity run, see $build/activity.log"
+
+# rtl names to the driver pins of the flat netlist
+dut=tb_top/g_node[0]/u_dut${scope:+/$scope}
+# shellcheck disable=SC2086
+python3 "$root/syn/saif_map.py" "$build/node_a.saif" "$dut" "$cycles" "$netlist" "$top" "$period_ps" \
+  "$build/$name.saif" $libs > "$build/map.txt" || fail "activity mapping: $(cat "$build/map.txt")"
+
+ACG_LIBS=$libs ACG_NETLIST=$netlist ACG_TOP=$top ACG_SDC=$root/syn/constraints.sdc \
+  ACG_SAIF=$build/$name.saif sta -no_splash -exit "$root/syn/power.tcl" > "$build/power.rpt" 2>&1 ||
+  fail "sta, see $build/power.rpt"
+grep -m5 '^Error' "$build/power.rpt" && fail "sta, see $build/power.rpt"
+
+report=$build/$name.summary
+awk -v name="$name" -v start="$start" -v cycles="$cycles" '
+  FNR == 1 { file++ }
+  file == 1 && /^FIGURE (narrow_or_idle_pct|register_enable_max_pct)/ { print }
+  file == 2 && $1 == "flop" { flops = $3; flop_total = $5 }
+  file == 3 && /^Annotated/ { annotated = $2 }
+  file == 3 && $1 == "nets" { nets = $2 }
+  file == 3 && $1 == "Total" && NF == 6 {
+    internal = $2; switching = $3; leakage = $4; total = $5
+  }
+  END {
+    printf "design %s, node A activity over cycles %d to %d of the power test\n", name, start,
+      start + cycles
+    if (annotated != "" && nets > 0)
+      printf "annotated nets %d of %d (%.1f%%)\n", annotated, nets, 100 * annotated / nets
+    if (flop_total > 0)
+      printf "annotated flop outputs %d of %d (%.1f%%)\n", flops, flop_total, 100 * flops / flop_total
+    if (total != "") {
+      printf "internal power %.3f mW\n", internal * 1000
+      printf "switching power %.3f mW\n", switching * 1000
+      printf "leakage power %.3f mW\n", leakage * 1000
+      printf "total power %.3f mW\n", total * 1000
+    }
+  }
+' "$build/top/power.log" "$build/map.txt" "$build/power.rpt" > "$report"
+cat "$report"
+for part in "annotated nets" "annotated flop outputs" "internal power" "switching power" \
+  "leakage power" "total power"; do
+  grep -q "^$part " "$report" || fail "no $part in the report"
+done
+echo "PASS power $name"
