@@ -35,8 +35,10 @@ test:
 model:
 	scripts/run_models.sh
 
+# the whole endpoint is mapped for area and timed without the repair step, because the speed
+# mapping alone takes more than three hours on the reorder unit
 synth:
-	syn/synth.sh acg_link_endpoint rtl/endpoint.f
+	ABC_AREA=1 ACG_REPAIR=0 syn/synth.sh acg_link_endpoint rtl/endpoint.f
 
 # each unit as its own top, three at a time; UNITS picks a subset
 synth-units:

@@ -11,15 +11,12 @@ from unit_cells import read_liberty, read_netlist
 # from the one-net-per-line layout that Verilator writes
 def collect(path, scope):
     found = {}
-    duration = None
     stack = []
     entry = re.compile(r"\((\S+) \(T0 (\d+)\) \(T1 (\d+)\).*\(TC (\d+)\)\)")
     with open(path) as saif:
         for line in saif:
             text = line.strip()
-            if text.startswith("(DURATION"):
-                duration = int(text.split()[1].rstrip(")"))
-            elif text.startswith("(INSTANCE"):
+            if text.startswith("(INSTANCE"):
                 stack.append(text.split(None, 1)[1].replace("\\", ""))
             elif text == "(NET":
                 stack.append(None)
@@ -34,7 +31,7 @@ def collect(path, scope):
                 name = re.sub(r"\((\d+)\)", r"[\1]", match.group(1).replace("\\", ""))
                 found[f"{prefix}.{name}" if prefix else name] = {
                     "T1": int(match.group(3)), "TC": int(match.group(4))}
-    return found, duration
+    return found
 
 
 def escape(name):
@@ -44,8 +41,8 @@ def escape(name):
 def main():
     rtl_path, scope, expected, netlist_path, top, clock_ps, out_path = sys.argv[1:8]
     outputs, _ = read_liberty(sys.argv[8:])
-    found, duration = collect(rtl_path, scope.split("/"))
-    if not found or not duration:
+    found = collect(rtl_path, scope.split("/"))
+    if not found:
         print(f"no activity under scope {scope} in {rtl_path}")
         return 1
 

@@ -32,11 +32,16 @@ flatten "$filelist" "$root" > "$work/sources.f"
 # ABC_AREA=1 maps for area, which is faster on the largest units
 make_args=(-C "$flow" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work"
   ACG_TOP="$top" ACG_FILELIST="$work/sources.f" ABC_AREA="${ABC_AREA:-0}")
-# ACG_HIER=1 keeps the units apart, so the report can give cells per unit; the huge minimum
-# size stops the flow from keeping every mid-sized module as well
+# ACG_HIER=1 keeps the units apart, so the report can give cells per unit. the slang frontend
+# names each module after its instance path, and make expands a single dollar sign, so the names
+# are doubled here. the huge minimum size stops the flow from keeping every other module too.
 if [ "${ACG_HIER:-0}" = 1 ]; then
-  keep=${ACG_KEEP_MODULES:-acg_ore acg_rob acg_ibc acg_txp acg_rxu acg_dll acg_lpm acg_csr}
-  make_args+=(SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=1000000000 "SYNTH_KEEP_MODULES=$keep")
+  core=$top.u_core
+  keep=${ACG_KEEP_MODULES:-"acg_ore\$$core.g_requester.u_ore acg_rob\$$core.g_requester.u_rob \
+acg_ibc\$$core.u_ibc acg_txp\$$core.u_txp acg_rxu\$$core.u_rxu acg_dll\$$core.u_dll \
+acg_lpm\$$core.u_lpm acg_csr\$$core.u_csr"}
+  make_args+=(SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=1000000000
+    "SYNTH_KEEP_MODULES=${keep//\$/\$\$}")
 fi
 # ACG_RETIME=1 times the existing netlist again, for a changed constraint or report
 if [ "${ACG_RETIME:-0}" != 1 ]; then
@@ -62,16 +67,27 @@ if ! sta -no_splash -exit "$root/syn/timing.tcl" > "$work/timing.rpt" 2>&1 ||
   exit 1
 fi
 
-# the same report after the repair that the flow starts at the floorplan
-export ACG_REPAIRED=1
-export ACG_RC=$platform/setRC.tcl
-export ACG_LEFS="$platform/lef/asap7_tech_1x_201209.lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef \
+# the same report after the repair that the flow starts at the floorplan; ACG_REPAIR=0 leaves it
+# out, because on the whole endpoint the repair takes longer than the synthesis
+repair=${ACG_REPAIR:-1}
+if [ "$repair" = 1 ]; then
+  export ACG_REPAIRED=1
+  export ACG_RC=$platform/setRC.tcl
+  export ACG_LEFS="$platform/lef/asap7_tech_1x_201209.lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef \
 $platform/lef/fakeram_256x128.lef $platform/lef/fakeregfile_128x64.lef"
-if ! openroad -no_splash -exit "$root/syn/timing.tcl" > "$work/timing_repaired.rpt" 2>&1 ||
-  grep -q '^\[ERROR' "$work/timing_repaired.rpt"; then
-  grep -m5 '^\[ERROR' "$work/timing_repaired.rpt" || tail -30 "$work/timing_repaired.rpt"
-  echo "FAIL synth $name: repaired timing"
-  exit 1
+  if ! openroad -no_splash -exit "$root/syn/timing.tcl" > "$work/timing_repaired.rpt" 2>&1 ||
+    grep -q '^\[ERROR' "$work/timing_repaired.rpt"; then
+    grep -m5 '^\[ERROR' "$work/timing_repaired.rpt" || tail -30 "$work/timing_repaired.rpt"
+    echo "FAIL synth $name: repaired timing"
+    exit 1
+  fi
+fi
+
+# gates of a flat netlist are given to units by their loads, so that split is an estimate
+if [ "${ACG_HIER:-0}" != 1 ]; then
+  # shellcheck disable=SC2086
+  python3 "$root/syn/unit_cells.py" "$ACG_NETLIST" "$top" $ACG_LIBS > "$work/unit_cells.rpt" 2>&1 ||
+    { cat "$work/unit_cells.rpt"; echo "FAIL synth $name: cells per unit"; exit 1; }
 fi
 
 report=$work/summary.rpt
@@ -79,17 +95,34 @@ report=$work/summary.rpt
   echo "design $top"
   grep -h -i 'problems' "$work/reports/asap7/$top/base/synth_check.txt" || true
   sed -n '/^== cells$/,$p' "$work/timing.rpt"
-  sed -n '/^== worst setup slack$/,/^== worst path detail$/p' "$work/timing_repaired.rpt" |
-    sed -e '/^== worst path detail$/d' -e 's/^== /== repaired, /'
+  if [ "$repair" = 1 ]; then
+    sed -n '/^== worst setup slack$/,/^== worst path detail$/p' "$work/timing_repaired.rpt" |
+      sed -e '/^== worst path detail$/d' -e 's/^== /== repaired, /'
+  fi
+  if [ -f "$work/unit_cells.rpt" ] && [ "${ACG_HIER:-0}" != 1 ]; then
+    echo "== cells per unit, gates estimated"
+    cat "$work/unit_cells.rpt"
+  fi
+  echo "== yosys run time and peak memory"
+  grep -h 'Elapsed time' "$work"/logs/asap7/"$top"/base/1_*_yosys*.log |
+    sed 's/.*Elapsed time: \([^.]*\)\..*Peak memory: \([0-9]*\)KB.*/\1 \2 KB/'
   echo "== run time"
   echo "$SECONDS s"
 } > "$report"
 
 status=0
-for section in "== cells" "== area" "== worst setup slack" "== worst paths" \
-  "== repaired, worst setup slack" "== repaired, worst paths"; do
+sections=("== cells" "== area" "== worst setup slack" "== worst paths" "== run time")
+[ "$repair" = 1 ] && sections+=("== repaired, worst setup slack" "== repaired, worst paths")
+[ "${ACG_HIER:-0}" != 1 ] && sections+=("== cells per unit, gates estimated")
+for section in "${sections[@]}"; do
   awk -v s="$section" '$0 == s { found = 1; next }
     found && NF { ok = ($0 !~ /^==/); exit } END { exit !ok }' "$report" || { echo "missing section: $section"; status=1; }
+done
+# both slacks must be numbers, in every timing section
+for label in "worst slack" "reg2reg slack"; do
+  want=$((repair + 1))
+  have=$(grep -c -E "^$label (max )?-?[0-9]+(\.[0-9]+)?$" "$report" || true)
+  [ "$have" -eq "$want" ] || { echo "missing figure: $label ($have of $want)"; status=1; }
 done
 cat "$report"
 if [ $status -ne 0 ]; then

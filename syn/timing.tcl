@@ -95,6 +95,7 @@ proc path_levels { path } {
 puts "== worst paths"
 puts [format "%9s %6s  %-60s %s" slack levels startpoint endpoint]
 set seen [dict create]
+set group_paths {}
 foreach path [find_timing_paths -path_delay max -group_path_count 10000 -endpoint_path_count 1 \
     -unique_paths_to_endpoint] {
   set start [bus_name [get_full_name [get_property $path startpoint]]]
@@ -103,11 +104,25 @@ foreach path [find_timing_paths -path_delay max -group_path_count 10000 -endpoin
     continue
   }
   dict set seen "$start $end" 1
+  lappend group_paths $path
   puts [format "%9.1f %6d  %-60s %s" [get_property $path slack] [path_levels $path] $start $end]
   if { [dict size $seen] >= 25 } {
     break
   }
 }
+
+# the worst path of each failing group, with its nets and the source lines of named cells
+puts "== failing group detail"
+sta::set_report_path_fields 0 0 1 0 0 1 0 1
+set shown 0
+foreach path $group_paths {
+  if { [get_property $path slack] >= 0 || $shown >= 12 } {
+    break
+  }
+  sta::report_path_ends [list $path]
+  incr shown
+}
+puts "failing groups shown $shown"
 
 puts "== worst path detail"
 report_checks -path_delay max -group_path_count 3 -fields {fanout} -digits 1
