@@ -24,7 +24,7 @@ mkdir -p "$build"
 cd "$root"
 
 # the power test as CI runs it, built with SAIF tracing, for the proxy figures
-BUILD_DIR=$build VFLAGS="--trace-saif --trace-max-width 4096 --trace-max-array 1024" \
+BUILD_DIR=$build VFLAGS="--trace-saif --trace-max-width 262144 --trace-max-array 4096" \
   TEST_TIMEOUT=${TEST_TIMEOUT:-3600} scripts/run_tests.sh dv/top power > "$build/test.txt" || true
 cat "$build/test.txt"
 grep -q -E '^(PASS|KNOWN) top/power' "$build/test.txt" || fail "power test"
@@ -55,6 +55,9 @@ awk -v name="$name" -v start="$start" -v cycles="$cycles" '
   file == 2 && $1 == "flop" { flops = $3; flop_total = $5 }
   file == 3 && /^Annotated/ { annotated = $2 }
   file == 3 && $1 == "nets" { nets = $2 }
+  file == 3 && NF == 6 && $1 ~ /^(Sequential|Combinational|Macro)$/ {
+    groups = groups sprintf("%s power %.3f mW\n", tolower($1), $5 * 1000)
+  }
   file == 3 && $1 == "Total" && NF == 6 {
     internal = $2; switching = $3; leakage = $4; total = $5
   }
@@ -70,6 +73,7 @@ awk -v name="$name" -v start="$start" -v cycles="$cycles" '
       printf "switching power %.3f mW\n", switching * 1000
       printf "leakage power %.3f mW\n", leakage * 1000
       printf "total power %.3f mW\n", total * 1000
+      printf "%s", groups
     }
   }
 ' "$build/top/power.log" "$build/map.txt" "$build/power.rpt" > "$report"

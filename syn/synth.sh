@@ -67,8 +67,7 @@ if ! sta -no_splash -exit "$root/syn/timing.tcl" > "$work/timing.rpt" 2>&1 ||
   exit 1
 fi
 
-# the same report after the repair that the flow starts at the floorplan; ACG_REPAIR=0 leaves it
-# out, because on the whole endpoint the repair takes longer than the synthesis
+# the same report after the repair that the flow starts at the floorplan; ACG_REPAIR=0 leaves it out
 repair=${ACG_REPAIR:-1}
 if [ "$repair" = 1 ]; then
   export ACG_REPAIRED=1
@@ -84,7 +83,9 @@ $platform/lef/fakeram_256x128.lef $platform/lef/fakeregfile_128x64.lef"
 fi
 
 # gates of a flat netlist are given to units by their loads, so that split is an estimate
-if [ "${ACG_HIER:-0}" != 1 ]; then
+units=0
+case "$top" in acg_link_*) [ "${ACG_HIER:-0}" != 1 ] && units=1 ;; esac
+if [ "$units" = 1 ]; then
   # shellcheck disable=SC2086
   python3 "$root/syn/unit_cells.py" "$ACG_NETLIST" "$top" $ACG_LIBS > "$work/unit_cells.rpt" 2>&1 ||
     { cat "$work/unit_cells.rpt"; echo "FAIL synth $name: cells per unit"; exit 1; }
@@ -99,7 +100,7 @@ report=$work/summary.rpt
     sed -n '/^== worst setup slack$/,/^== worst path detail$/p' "$work/timing_repaired.rpt" |
       sed -e '/^== worst path detail$/d' -e 's/^== /== repaired, /'
   fi
-  if [ -f "$work/unit_cells.rpt" ] && [ "${ACG_HIER:-0}" != 1 ]; then
+  if [ "$units" = 1 ]; then
     echo "== cells per unit, gates estimated"
     cat "$work/unit_cells.rpt"
   fi
@@ -113,7 +114,7 @@ report=$work/summary.rpt
 status=0
 sections=("== cells" "== area" "== worst setup slack" "== worst paths" "== run time")
 [ "$repair" = 1 ] && sections+=("== repaired, worst setup slack" "== repaired, worst paths")
-[ "${ACG_HIER:-0}" != 1 ] && sections+=("== cells per unit, gates estimated")
+[ "$units" = 1 ] && sections+=("== cells per unit, gates estimated")
 for section in "${sections[@]}"; do
   awk -v s="$section" '$0 == s { found = 1; next }
     found && NF { ok = ($0 !~ /^==/); exit } END { exit !ok }' "$report" || { echo "missing section: $section"; status=1; }
