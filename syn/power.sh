@@ -41,12 +41,12 @@ grep -q "^activity of node A written" "$build/activity.log" || fail "activity ru
 dut=tb_top/g_node[0]/u_dut${scope:+/$scope}
 # shellcheck disable=SC2086
 python3 "$root/syn/saif_map.py" "$build/node_a.saif" "$dut" "$cycles" "$netlist" "$top" "$period_ps" \
-  "$build/$name.saif" $libs > "$build/map.txt" || fail "activity mapping: $(cat "$build/map.txt")"
+  "$build/$name.saif" $libs > "$build/$name.map.txt" || fail "activity mapping: $(cat "$build/$name.map.txt")"
 
 ACG_LIBS=$libs ACG_NETLIST=$netlist ACG_TOP=$top ACG_SDC=$root/syn/constraints.sdc \
-  ACG_SAIF=$build/$name.saif sta -no_splash -exit "$root/syn/power.tcl" > "$build/power.rpt" 2>&1 ||
-  fail "sta, see $build/power.rpt"
-grep -m5 '^Error' "$build/power.rpt" && fail "sta, see $build/power.rpt"
+  ACG_SAIF=$build/$name.saif sta -no_splash -exit "$root/syn/power.tcl" > "$build/$name.power.rpt" 2>&1 ||
+  fail "sta, see $build/$name.power.rpt"
+grep -m5 '^Error' "$build/$name.power.rpt" && fail "sta, see $build/$name.power.rpt"
 
 report=$build/$name.summary
 awk -v name="$name" -v start="$start" -v cycles="$cycles" '
@@ -76,7 +76,7 @@ awk -v name="$name" -v start="$start" -v cycles="$cycles" '
       printf "%s", groups
     }
   }
-' "$build/top/power.log" "$build/map.txt" "$build/power.rpt" > "$report"
+' "$build/top/power.log" "$build/$name.map.txt" "$build/$name.power.rpt" > "$report"
 cat "$report"
 for part in "annotated nets" "annotated flop outputs" "internal power" "switching power" \
   "leakage power" "total power"; do
