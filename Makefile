@@ -44,9 +44,10 @@ synth:
 synth-units:
 	syn/synth_units.sh $(UNITS)
 
-# the whole endpoint with the units kept apart, for cells per unit
+# the whole endpoint with the units kept apart, for cells per unit, mapped like make synth
 synth-hier:
-	ACG_HIER=1 syn/synth.sh acg_link_endpoint rtl/endpoint.f acg_link_endpoint_hier
+	ACG_HIER=1 ABC_AREA=1 ACG_REPAIR=0 syn/synth.sh acg_link_endpoint rtl/endpoint.f \
+	  acg_link_endpoint_hier
 
 # OpenSTA power of the synthesized endpoint from node A's activity in the power test
 power:

@@ -33,15 +33,17 @@ flatten "$filelist" "$root" > "$work/sources.f"
 make_args=(-C "$flow" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work"
   ACG_TOP="$top" ACG_FILELIST="$work/sources.f" ABC_AREA="${ABC_AREA:-0}")
 # ACG_HIER=1 keeps the units apart, so the report can give cells per unit. the slang frontend
-# names each module after its instance path, and make expands a single dollar sign, so the names
-# are doubled here. the huge minimum size stops the flow from keeping every other module too.
+# names each module after its instance path ("acg_ibc$acg_link_endpoint.u_core.u_ibc"), and the
+# flow passes the list through make, an echo in a shell and a bash -c to a second make, so every
+# dollar sign is escaped for all four. the huge minimum size stops the flow from keeping every
+# other module too.
 if [ "${ACG_HIER:-0}" = 1 ]; then
   core=$top.u_core
   keep=${ACG_KEEP_MODULES:-"acg_ore\$$core.g_requester.u_ore acg_rob\$$core.g_requester.u_rob \
 acg_ibc\$$core.u_ibc acg_txp\$$core.u_txp acg_rxu\$$core.u_rxu acg_dll\$$core.u_dll \
 acg_lpm\$$core.u_lpm acg_csr\$$core.u_csr"}
   make_args+=(SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=1000000000
-    "SYNTH_KEEP_MODULES=${keep//\$/\$\$}")
+    "SYNTH_KEEP_MODULES=${keep//\$/\\\\\\\$\$\\\\\\\$\$}")
 fi
 # ACG_RETIME=1 times the existing netlist again, for a changed constraint or report
 if [ "${ACG_RETIME:-0}" != 1 ]; then
