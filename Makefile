@@ -5,7 +5,7 @@ TOP_TB := dv/top dv/top_completer
 LINT_TOPS := acg_link_endpoint acg_link_completer
 export TMPDIR := /tmp
 
-.PHONY: all ci lint test elab model synth synth-units synth-hier mutants format clean
+.PHONY: all ci lint test elab model synth synth-units synth-hier power mutants format clean
 
 all: ci
 
@@ -35,16 +35,23 @@ test:
 model:
 	scripts/run_models.sh
 
+# the whole endpoint is mapped for area and timed without the repair step, because the speed
+# mapping alone takes more than three hours on the reorder unit
 synth:
-	syn/synth.sh acg_link_endpoint rtl/endpoint.f
+	ABC_AREA=1 ACG_REPAIR=0 syn/synth.sh acg_link_endpoint rtl/endpoint.f
 
 # each unit as its own top, three at a time; UNITS picks a subset
 synth-units:
 	syn/synth_units.sh $(UNITS)
 
-# the whole endpoint with the units kept apart, for cells per unit
+# the whole endpoint with the units kept apart, for cells per unit, mapped like make synth
 synth-hier:
-	ACG_HIER=1 syn/synth.sh acg_link_endpoint rtl/endpoint.f acg_link_endpoint_hier
+	ACG_HIER=1 ABC_AREA=1 ACG_REPAIR=0 syn/synth.sh acg_link_endpoint rtl/endpoint.f \
+	  acg_link_endpoint_hier
+
+# OpenSTA power of the synthesized endpoint from node A's activity in the power test
+power:
+	syn/power.sh
 
 mutants:
 	scripts/mutants.sh run

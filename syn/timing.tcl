@@ -1,8 +1,8 @@
-# ACG_SIZED=1 under openroad: fix slew, capacitance and fanout by sizing and buffering first,
-# as the resize step of the flow would, but with no placement and so no wire load. setup repair
-# is left out, because it is slow on a unit with thousands of failing endpoints.
-set sized [expr { [info exists ::env(ACG_SIZED)] && $::env(ACG_SIZED) == 1 }]
-if { $sized } {
+# ACG_REPAIRED=1 under openroad: repair slew and capacitance, then the worst setup path by sizing,
+# pin swaps and cloning. with no placement there is no wire load, which makes the figure
+# optimistic, and no buffer tree, which makes it pessimistic on nets to many ram macros.
+set repaired [expr { [info exists ::env(ACG_REPAIRED)] && $::env(ACG_REPAIRED) == 1 }]
+if { $repaired } {
   foreach lef $::env(ACG_LEFS) {
     read_lef $lef
   }
@@ -13,9 +13,10 @@ foreach lib $::env(ACG_LIBS) {
 read_verilog $::env(ACG_NETLIST)
 link_design $::env(ACG_TOP)
 read_sdc $::env(ACG_SDC)
-if { $sized } {
+if { $repaired } {
   source $::env(ACG_RC)
   repair_design
+  repair_timing -setup -repair_tns 0 -skip_last_gasp
 }
 
 # leaf cells and their area below a hierarchical instance
@@ -94,6 +95,7 @@ proc path_levels { path } {
 puts "== worst paths"
 puts [format "%9s %6s  %-60s %s" slack levels startpoint endpoint]
 set seen [dict create]
+set group_paths {}
 foreach path [find_timing_paths -path_delay max -group_path_count 10000 -endpoint_path_count 1 \
     -unique_paths_to_endpoint] {
   set start [bus_name [get_full_name [get_property $path startpoint]]]
@@ -102,11 +104,25 @@ foreach path [find_timing_paths -path_delay max -group_path_count 10000 -endpoin
     continue
   }
   dict set seen "$start $end" 1
+  lappend group_paths $path
   puts [format "%9.1f %6d  %-60s %s" [get_property $path slack] [path_levels $path] $start $end]
   if { [dict size $seen] >= 25 } {
     break
   }
 }
+
+# the worst path of each failing group, with its nets and the source lines of named cells
+puts "== failing group detail"
+sta::set_report_path_fields 0 0 1 0 0 1 0 1
+set shown 0
+foreach path $group_paths {
+  if { [get_property $path slack] >= 0 || $shown >= 12 } {
+    break
+  }
+  sta::report_path_ends [list $path]
+  incr shown
+}
+puts "failing groups shown $shown"
 
 puts "== worst path detail"
 report_checks -path_delay max -group_path_count 3 -fields {fanout} -digits 1
