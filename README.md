@@ -4,6 +4,11 @@ Aconcagua-SUL is a load-store link controller for accelerator scale-up. One acce
 stores and runs AXI5 atomics in another accelerator's memory through a switch, over a four-lane
 PCS with 256-byte flits. The block is written in SystemVerilog and runs on one 450 MHz clock.
 
+Two variants are built from one source. The endpoint (`acg_link_endpoint`, `rtl/endpoint.f`)
+has every unit shown below. The completer-only variant (`acg_link_completer`,
+`rtl/completer.f`) is for a pooled-memory node: it has no AXI subordinate port and leaves out
+`acg_ore` and `acg_rob`, so it serves the peer's requests and sends responses only.
+
 ```
                  +-------------------------------- acg_link_endpoint ---------------------------------+
   AXI4           |  acg_ore            request queue                                                  |
@@ -54,22 +59,29 @@ PCS with 256-byte flits. The block is written in SystemVerilog and runs on one 4
   credit and replay state are kept across every change. The predictor is off after reset
   (``PM_CTRL.PREDICT``), so the link stays at x4 until software enables it.
 - APB4 registers for node ID, window table, credit grants, admission, destination and hold
-  limits, timers, power settings, the first-error log and the interrupt. The C register header
-  is `sw/acg_regs.h`.
+  limits, timers and power settings; a first-error log with the failing header for each of
+  eleven error classes; counters of flits by kind, replays, naks, CRC errors, timeouts, late
+  responses, width changes, cycles at each width and admission stalls per source; and a
+  14-source interrupt. The C register header is `sw/acg_regs.h`.
+- AXI protocol checks at the subordinate (reserved burst, illegal WRAP, 4 KB crossing, illegal
+  atomic, misplaced WLAST) and a credit check on everything the peer sends.
+- Completer-only variant: a response that reaches it is dropped and counted, and its credits
+  are returned.
 
 ## Usage
 
 | Command | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the endpoint build |
-| `make elab` | Yosys reads the whole design and checks for latches, loops and driver faults |
-| `make test` | every unit testbench and the two-node top-level testbench |
+| `make lint` | Verilator `-Wall` and slang on both builds |
+| `make elab` | Yosys reads each build and checks for latches, loops and driver faults |
+| `make test` | every unit testbench and the two-node top-level testbench, built once with two endpoints (`dv/top`) and once with node B as the completer-only variant (`dv/top_completer`) |
 | `make mutants` | the planted-fault table for the units that have joined it |
 | `make ci` | the four targets above; this is the test command that CI runs (12 minutes on 8 cores and about 38 CPU-minutes for `.ci/run` on a clean clone; not timed on 2 cores) |
 | `make model` | the Murphi models of the link protocol (not in CI) |
 | `make synth` | ASAP7 synthesis and slow-corner timing of the whole endpoint (not in CI) |
 | `make synth-units` | the same for each unit as its own top, three at a time, with a table of cells, area and slack (not in CI) |
 | `make synth-hier` | the whole endpoint with the units kept as hierarchy, for cells per unit (not in CI) |
+| `make power` | OpenSTA power of a synthesized netlist with node A's activity from `top/power`, taken over 20,000 cycles as SAIF (not in CI; `syn/power.sh` takes a unit netlist) |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, eqy, rumur and the OpenROAD
 flow; zlib's development package is needed for the CRC reference (`.ci/run` installs it). A
@@ -98,41 +110,64 @@ regenerates the register list of `dv/top/acg_tb_power_probe.sv` after a design c
 | width change x1 to x4 under full traffic | at most 2,000 cycles | 1,267 cycles, no loss | `make test` (`top/width_change`) |
 | link at x1 or idle at 5% load, predictor on | at least 80% of the time | 96.8% | `make test` (`top/power`) |
 | largest wide-register enable share at 5% load | at most 10% of cycles | 8.7%, packer `slots_r` | `make test` (`top/power`) |
-| OpenSTA power from simulation activity | reported beside the power proxy | not run | |
-| setup slack at 450 MHz, ASAP7 slow corner, before placement | no negative slack | per unit, each its own top, on the design before this revision: acg_dll -109 ps (a replay RAM address with an unbuffered fan-out to 16 macros, from a register input); acg_ibc -286 ps (from the unpacker's slot routing input to the write-data staging and intake assembly registers, 36 to 41 levels); acg_rob +99 ps with the area-oriented mapping; acg_txp +345 ps, acg_ore +439 ps, acg_rxu +556 ps, acg_csr +1,010 ps; the revised design is not yet synthesized | `make synth-units` |
+| OpenSTA power from simulation activity | reported beside the power proxy | whole endpoint not obtained (its synthesis does not finish, see known issues); acg_rob netlist alone with node A's activity over cycles 50,000 to 70,000 of `top/power`, on the design before the power manager's drain fix: 114.6 mW (internal 107.5, switching 0.44, leakage 6.61, of which 97.9 in the RAM macros, whose models charge a fixed energy on every clock edge), 99.9% of flop outputs annotated | `syn/power.sh acg_rob_area acg_rob u_core/g_requester/u_rob` after `make synth-units` |
+| setup slack at 450 MHz, ASAP7 slow corner, before placement | no negative slack | each unit as its own top, with 30% input and output delay budgets: acg_txp -2,008 ps (register to register -1,475 ps, -48 ps after the flow's buffering and sizing); acg_ibc -86 ps with the speed mapping (-479 ps with the area mapping, +102 ps after repair); acg_rob -15 ps (area mapping, +14 ps after repair); acg_dll +271 ps, acg_ore +240 ps, acg_rxu +577 ps, acg_lpm +840 ps, acg_csr +977 ps. The whole endpoint is not timed | `make synth-units` |
+| cells | reported per unit | each unit as its own top: acg_ibc 351,830 (area mapping), acg_rob 333,628 (area mapping), acg_txp 115,398, acg_dll 67,354, acg_csr 55,226, acg_ore 50,326, acg_rxu 9,148, acg_lpm 1,425; about 980,000 in all | `make synth-units` |
+| completer-only variant: latency and bandwidth served to an endpoint | as for the endpoint | 9 and 10 cycles, 105.5 bytes per cycle | `make test` (`top_completer/latency`, `top_completer/bandwidth`) |
 
 The bandwidth figure is the ceiling of the flit format. A 256-byte read response takes 17
 slots (its header and 16 data chunks), so 256-byte reads can fill at most 16/17 (94.1%) of
-the payload capacity. Cell counts of the units before this revision, each synthesized as its
-own top: acg_rob 338,903 (area-oriented mapping), acg_ibc 330,890, acg_txp 120,201, acg_dll
-58,831 (with 16 replay RAM macros), acg_csr 38,854, acg_ore 38,185, acg_rxu 6,914. The
-synthesis of acg_rob and acg_ibc with the timing-oriented mapping took more than 30 minutes
-each.
+the payload capacity. Every unit passes 40,000 cells except acg_rxu and acg_lpm, so a layout
+must run unit by unit. The whole endpoint's flat synthesis ran out of memory in ABC's area
+mapping with 717,692 generic gates (8.8 GB for ABC and 5.3 GB for Yosys). The unit figures
+were taken on each unit as it stood on its own line of work, before the last merges of this
+revision (error reports, registered replay store and completer intake), so each may differ
+slightly from the units on this branch.
 
 ## Known issues
 
-- OpenSTA power from simulation activity has not been run. The power proxy at 5% load has
-  little margin: the busiest wide registers (the packer's open beat and the link layer's
-  payload slots) load in 8.7% of cycles against 10%.
-- Timing is not shown to be met. The per-unit synthesis of the design before this revision
-  found -109 ps in the link layer, on a replay RAM address that fans out to 16 macros without
-  buffers, and -286 ps in the completer, from the unpacker's slot routing into the
-  write-data staging and intake assembly registers. Both start at unit inputs, whose 30%
-  input delay budget is pessimistic for paths that start at registers in the whole design.
-  The revised design has not been synthesized, and layout has not been run.
-- The design was about 1.17 million cells after synthesis. The completer intake, header pool
-  links and read-return data, and the packer's waiting transactions, now sit in RAM wrappers.
-  The packer's store is 8 entries deep on 128-entry register-file macros, so its area grew
-  rather than shrank. The reorder unit's tag state is still in flops.
-- The completer-only variant and the counters are not built.
+- Timing is not met. Each unit synthesized as its own top fails in three places. The packer
+  (acg_txp) fails by 2,008 ps from its link-reset input and by 1,475 ps register to register:
+  the pop decision (eligibility, channel choice, length compares) steers the store's read
+  address, which drives 36 register-file macros through unbuffered nets; after the flow's
+  buffering 48 ps remain. The fix is to decide the store's RAM read from registered state
+  (a prefetched body per channel). The completer (acg_ibc) fails by 86 ps from its epoch
+  input through the response stage's epoch compare into a select with a fan-out of 33
+  (`acg_ibc_rsp.sv`, `c1_keep` to `c0_go`), and the reorder unit (acg_rob) by 15 ps on tag
+  allocation into the ready queue. The two paths found by the previous synthesis (the replay
+  store address and the completer intake) were fixed and meet timing; the packer path came
+  with the packer's RAM store and has not been worked on.
+- `make synth` does not finish on a 23 GB machine: the flat endpoint's ABC area mapping was
+  killed for lack of memory, and `make synth-hier` was stopped during the completer. The whole
+  endpoint has therefore not been timed, and its cell count is the sum of the units.
+- OpenSTA power of the whole endpoint has not been obtained. The one figure (acg_rob) was
+  taken with activity from the design before the power manager's drain fix, and most of it
+  is the fixed per-clock energy of the RAM macro models.
+- The power proxy has little margin: the busiest wide registers (the packer's open beat and
+  the link layer's receive flit registers) load in 8.7% of cycles against 10%. The link layer
+  takes each packed beat at once, so beats are not held open at x1 to fill densely.
+- The reorder unit's tag state is still in flops, and acg_ibc, acg_rob and acg_txp are each
+  over 100,000 cells.
 - A response whose data is held up between two flits (for example during a replay) stalls the
   R channel for every ID until it completes, because R beat 0 leaves before the rest of the
   response has arrived.
 - A full issued-request table (128 entries) or all eight atomic slots busy stalls issue for
   every source. Strict isolation on the read path needs admission limits that sum to at most
   128; the default limit of 128 per source does not.
+- A width change under link errors can take longer than 2,000 cycles: when a replayed flit is
+  lost at x1 while a nak is outstanding, recovery waits for the nak repeat timer (4,784 cycles
+  seen once in a run outside the suite). The 2,000-cycle target is measured on a clean link.
+- Two reports of one error class in the same cycle (a window miss and a completer DECERR, an
+  illegal-request SLVERR and an atomic past its retry limit, an address-channel violation and
+  a misplaced WLAST) log one report and pulse the event once.
+- A peer reset sets `PEER_RESET` only, not `LINK_DOWN`, and is logged in the link-down log.
+  Writing a `GRANT_*` register while the link initializes can make the credit check disagree
+  with the grant the peer recorded, so grants are written only with `CTRL.LINK_EN` clear.
+- The register block's unit testbench was written with its RTL. The top-level register tests
+  were written from the documents only, and some log causes are reached only in unit tests
+  (see the test plan). The counter wrap test presets counters through internal names.
 - `top/width_last_ack` does not reach the path in which a duplicate is dropped and acked,
   because later payload flits carry the cumulative ack. The path is covered by `dll/dup_ack`.
-- The two-node test in which one node's local memory stalls for many timeout periods is not in
-  the suite.
-- Coverage and formal proofs are not run yet.
+- The planted-fault table holds 27 rows, short of 30, because rows whose lines were rewritten
+  have left it and later draws may only add units that have no rows.
+- Coverage and formal proofs are not run yet, and layout has not been run.
