@@ -201,7 +201,8 @@ RV5 are the review of the revision, and LR1 to LR4 are findings on the landed de
      - A timed-out tag answers SLVERR and frees its granule but stays in quarantine, out of
        the free list and in its destination's count, until its late response arrives or the
        link is initialized.
-     - ``rob/quarantine``, ``rob/quarantine_link``, ``ore/limit_reinit``
+     - ``rob/quarantine``, ``rob/quarantine_link``, ``ore/limit_reinit``,
+       ``top/csr_isolation``, ``top_completer/memory_stall``
    * - RV3
      - Any fixed-width generation aliases when the completer holds a request for more timeouts
        than the generation counts.
@@ -227,8 +228,8 @@ RV5 are the review of the revision, and LR1 to LR4 are findings on the landed de
      - high
      - Per-destination limits at the requester, the 512-entry pool and per-source hold limits
        at the completer (SR5, RV1, RV2).
-     - ``ibc/isolation_held``, ``ibc/isolation_held_writes``, ``ore/limits``; the two-node
-       test with a stalled memory is not yet in the suite
+     - ``ibc/isolation_held``, ``ibc/isolation_held_writes``, ``ore/limits``,
+       ``top/csr_isolation``
    * - LR2
      - Every inbound read uses ARID 0x00, so local memory returns reads in issue order and a
        source on a slow memory channel delays every other source.
