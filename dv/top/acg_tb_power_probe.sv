@@ -450,7 +450,7 @@ bind acg_dll_replay acg_tb_power_probe_site #(
     .BITS ($bits(ram_wdata_r) == 910 ? 910 : 0)
 ) u_power_probe_50 (
     .i_clk   (i_clk),
-    .i_enable(|(((i_write))))
+    .i_enable(|((((i_write & (~write_blank))))))
 );
 
 bind acg_dll_replay acg_tb_power_probe_site #(

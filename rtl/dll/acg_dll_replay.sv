@@ -84,6 +84,8 @@ module acg_dll_replay
   logic                       ram_we_r;
   logic      [WORD_IDX_W-1:0] ram_addr_r;
   pay_beat_t                  ram_wdata_r;
+  logic                       ram_blank_r;
+  logic                       write_blank;
   pay_beat_t                  ram_rdata;
 
   function automatic logic [WORD_IDX_W-1:0] word_inc(input logic [WORD_IDX_W-1:0] word);
@@ -260,13 +262,21 @@ module acg_dll_replay
     end
   end
 
+  // A blank beat (credit or ack returns only) is written as zeros without loading the wide
+  // write register, which keeps its enable near the share of beats that carry data.
+  assign write_blank = (i_write_data == '0);
+
   always_ff @(posedge i_clk) begin
     if (i_write) begin
       ram_addr_r  <= {head_r, i_write_last};
-      ram_wdata_r <= i_write_data;
+      ram_blank_r <= write_blank;
     end else if (fetch) begin
       ram_addr_r <= fetch_addr_r;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_write && !write_blank) ram_wdata_r <= i_write_data;
   end
 
   acg_ram_sp #(
@@ -279,7 +289,7 @@ module acg_dll_replay
       .i_we   (ram_we_r),
       .i_wmask(1'b1),
       .i_addr (ram_addr_r),
-      .i_wdata(ram_wdata_r),
+      .i_wdata(ram_blank_r ? '0 : ram_wdata_r),
       .o_rdata(ram_rdata)
   );
 
