@@ -584,7 +584,6 @@ module acg_core
     events.late_response   = rob_late_rsp;
     events.decerr_tx       = ibc_decerr || ore_decerr;
     events.slverr_tx       = ibc_slverr;
-    events.malformed       = dll_events.malformed;
     events.hold_excess     = ibc_hold_excess;
     events.rsp_dropped     = rsp_dropped;
     events.credit_overflow = credit_overflow;
