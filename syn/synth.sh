@@ -28,6 +28,7 @@ flatten() {
 case "$filelist" in /*) ;; *) filelist=$root/$filelist ;; esac
 mkdir -p "$work"
 flatten "$filelist" "$root" > "$work/sources.f"
+[ "${ACG_LIST_ONLY:-0}" = 1 ] && exit 0
 
 # ABC_AREA=1 maps for area, which is faster on the largest units
 make_args=(-C "$flow" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work"
