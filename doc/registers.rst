@@ -518,7 +518,9 @@ number. The first report after reset or after the log was emptied is kept in ``E
 only increment ``ERR_INFO.COUNT``, which stops at 65,535. A log is empty while its count is
 zero, because a cause of zero is a valid code in some classes. A write of any value to
 ``ERR_INFO`` empties that log. A report in the same cycle as that write becomes the first
-entry of the new log, with a count of 1. Each class takes at most one report per cycle.
+entry of the new log, with a count of 1. Two reports of one class can meet in one cycle in
+classes 7, 8 and 10. The log then keeps the report named below for its class, and
+``ERR_INFO.COUNT`` counts both, so it steps by two in that cycle.
 
 .. list-table::
    :header-rows: 1
@@ -733,9 +735,8 @@ The data is the response header as received.
    * - 2
      - response that matches no outstanding request (tag not waiting, or wrong generation)
 
-DECERR (class 7) takes one report per cycle. When the subordinate and the completer report
-in the same cycle, the subordinate's report is logged and the completer's is only counted
-by the interrupt event.
+When the subordinate and the completer report DECERR (class 7) in the same cycle, the
+subordinate's report is kept and both are counted.
 
 .. list-table::
    :header-rows: 1
@@ -754,8 +755,8 @@ by the interrupt event.
 SLVERR (class 8) is reported by the completer for every SLVERR that it generates itself.
 SLVERR or DECERR passed on from local memory is not reported. The data is the request header,
 with its reserved and response fields zero. Errors of requests left from an earlier link
-session are neither reported nor answered. A cause 3 report in the same cycle as a cause 1
-or 2 report is only counted by the interrupt event.
+session are neither reported nor answered. When a cause 3 report meets a cause 1 or 2 report
+in one cycle, the cause 1 or 2 report is kept and both are counted.
 
 .. list-table::
    :header-rows: 1
@@ -792,8 +793,8 @@ specification). The data is the excess transaction header, and the slot is its f
 
 AXI_PROTOCOL (class 10) is reported by the subordinate with the causes of *AXI protocol
 violations* in the interface specification. Causes 1 to 5 are reported when the request is
-answered, cause 6 when the W beat is accepted. A cause 6 report in the same cycle as one of
-causes 1 to 5 is only counted by the interrupt event.
+answered, cause 6 when the W beat is accepted. When a cause 6 report meets one of causes 1
+to 5 in one cycle, the cause 1 to 5 report is kept and both are counted.
 
 The AXI request record of classes 7 and 10 is laid out as follows.
 

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# usage: mutants.sh draw UNIT COUNT TEST   add COUNT rows for rtl/UNIT (once per unit)
+# usage: mutants.sh draw UNIT COUNT TEST   add COUNT rows for rtl/UNIT
 #        mutants.sh run [ID...]            run the rows of enabled units
 # The table holds deliberate test bugs. Each row is applied to a copy of the tree, never to
 # the product, and run against the test named in the row; the test must fail.
@@ -14,23 +14,27 @@ cd "$root"
 draw() {
   local unit=$1 count=$2 test=$3
   [ -f "$table" ] || printf 'id\tunit\tfile\tline\tclass\told\tnew\ttest\n' > "$table"
-  if cut -f2 "$table" | grep -qx "$unit"; then
-    echo "rows for $unit exist; later draws only add rows for new units" >&2
-    exit 2
-  fi
-  local next half
+  local next half seed candidates
   next=$(($(tail -n +2 "$table" | cut -f1 | sort -n | tail -1) + 1))
   half=$(((count + 1) / 2))
+  # a later draw for a unit takes a new seed and only lines that have no row yet
+  seed="acg-$unit"
+  cut -f2 "$table" | grep -qx "$unit" && seed="acg-$unit-$next"
+  candidates=$(mktemp)
+  scripts/mutant_lines.py "$unit" |
+    awk -F'\t' 'NR == FNR { taken[$3 FS $4] = 1; next } !(($1 FS $2) in taken)' "$table" - \
+      > "$candidates"
   {
-    scripts/mutant_lines.py "$unit" | awk -F'\t' '$3 == "control"' |
-      shuf -n "$half" --random-source=<(yes "acg-$unit-control")
-    scripts/mutant_lines.py "$unit" | awk -F'\t' '$3 == "data"' |
-      shuf -n $((count - half)) --random-source=<(yes "acg-$unit-data")
+    awk -F'\t' '$3 == "control"' "$candidates" |
+      shuf -n "$half" --random-source=<(yes "$seed-control")
+    awk -F'\t' '$3 == "data"' "$candidates" |
+      shuf -n $((count - half)) --random-source=<(yes "$seed-data")
   } | while IFS=$'\t' read -r file line class old new; do
     printf '%d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next" "$unit" "$file" "$line" "$class" \
       "$old" "$new" "$test" >> "$table"
     next=$((next + 1))
   done
+  rm -f "$candidates"
 }
 
 apply() {

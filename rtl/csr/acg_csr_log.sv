@@ -7,6 +7,7 @@ module acg_csr_log
     input  logic                     i_clk,
     input  logic                     i_rst_n,
     input  err_report_t              i_report,
+    input  logic                     i_second,
     input  logic                     i_clear,
     output logic        [WORD_W-1:0] o_info,
     output logic        [SLOT_W-1:0] o_data
@@ -18,6 +19,8 @@ module acg_csr_log
   logic [     SLOT_W-1:0] data_r;
   logic                   empty;
   logic                   capture;
+  logic [    COUNT_W-1:0] step;
+  logic [      COUNT_W:0] sum;
 
   // The log is empty while its count is zero, because a cause of zero is legal in some classes.
   assign empty   = (count_r == '0);
@@ -43,11 +46,15 @@ module acg_csr_log
     else if (i_clear) data_r <= '0;
   end
 
-  // report count
+  // report count, two when a second report shares the cycle
+  assign step = COUNT_W'(i_report.valid) + COUNT_W'(i_report.valid && i_second);
+  assign sum  = {1'b0, count_r} + {1'b0, step};
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) count_r <= '0;
-    else if (i_clear) count_r <= COUNT_W'(i_report.valid);
-    else if (i_report.valid && (count_r != '1)) count_r <= count_r + 1'b1;
+    else if (i_clear) count_r <= step;
+    else if (sum[COUNT_W]) count_r <= '1;
+    else count_r <= sum[COUNT_W-1:0];
   end
 
   assign o_info = {count_r, 4'b0000, slot_r, 4'b0000, cause_r};
@@ -67,9 +74,13 @@ module acg_csr_log
       (count_r == '1) && !i_clear |=> count_r == '1);
   a_count_steps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_report.valid && !i_clear && (count_r != '1) |=> count_r == $past(
+      i_report.valid && !i_clear && !sum[COUNT_W] |=> count_r == $past(
       count_r
-  ) + 1'b1);
+  ) + $past(
+      step
+  ));
+  a_second_with_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_second |-> i_report.valid);
   a_empty_clean :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       empty |-> (data_r == '0) && (cause_r == '0) && (slot_r == '0));

@@ -60,6 +60,7 @@ module acg_ibc
     output logic                                          o_slverr,
     output err_report_t                                   o_err_decerr,
     output err_report_t                                   o_err_slverr,
+    output logic                                          o_err_slverr_second,
     output logic           [NUM_SOURCES-1:0]              o_admit_stall
 );
 
@@ -490,6 +491,7 @@ module acg_ibc
   // the scheduler's report wins a cycle shared with an atomic past its retry limit
   assign o_slverr = sched_slverr || rsp_atomic_fail;
   assign o_err_slverr = sched_err_slverr.valid ? sched_err_slverr : rsp_err_atomic;
+  assign o_err_slverr_second = sched_err_slverr.valid && rsp_err_atomic.valid;
 
   // old writes still own buffer space or a local-memory transaction
   assign o_store_busy = (hdr_used != '0) || (gran_used != '0) || (irt_used != '0) || atomic_busy ||

@@ -49,7 +49,8 @@ module acg_ore
     output logic                            o_decerr,
     output logic                            o_axi_protocol,
     output err_report_t                     o_err_decerr,
-    output err_report_t                     o_err_protocol
+    output err_report_t                     o_err_protocol,
+    output logic                            o_err_protocol_second
 );
 
   localparam int unsigned SIDES = 2;
@@ -304,9 +305,10 @@ module acg_ore
   end
 
   // the address check wins a cycle shared with a misplaced WLAST
-  assign o_err_decerr   = decerr_report_r;
-  assign o_err_protocol = proto_report_r.valid ? proto_report_r : wlast_report;
-  assign o_axi_protocol = proto_report_r.valid || wlast_report.valid;
+  assign o_err_decerr          = decerr_report_r;
+  assign o_err_protocol        = proto_report_r.valid ? proto_report_r : wlast_report;
+  assign o_axi_protocol        = proto_report_r.valid || wlast_report.valid;
+  assign o_err_protocol_second = proto_report_r.valid && wlast_report.valid;
 
 `ifndef SYNTHESIS
   // verible-verilog-format off

@@ -217,14 +217,17 @@ module acg_core
 
   // error logs and admission stalls
   err_report_vec_t err_reports;
+  logic [NUM_ERR_CLASSES-1:0] err_second;
   logic [NUM_SOURCES-1:0] admit_stall;
   err_report_t ore_err_decerr;
   err_report_t ore_err_protocol;
+  logic ore_err_protocol_second;
   logic ore_axi_protocol;
   err_report_t rob_err_timeout;
   err_report_t rob_err_late_rsp;
   err_report_t ibc_err_decerr;
   err_report_t ibc_err_slverr;
+  logic ibc_err_slverr_second;
   err_report_t dll_err_crc;
   err_report_t dll_err_nak;
   err_report_t dll_err_replay_limit;
@@ -253,50 +256,51 @@ module acg_core
     logic [AXI_ID_MAX_W-1:0] s_rid;
 
     acg_ore u_ore (
-        .i_clk          (i_clk),
-        .i_rst_n        (i_rst_n),
-        .i_s_awvalid    (i_s_awvalid),
-        .o_s_awready    (s_awready_int),
-        .i_s_awid       (AXI_ID_MAX_W'(i_s_awid)),
-        .i_s_awaddr     (i_s_awaddr),
-        .i_s_awlen      (i_s_awlen),
-        .i_s_awsize     (i_s_awsize),
-        .i_s_awburst    (i_s_awburst),
-        .i_s_awatop     (i_s_awatop),
-        .i_s_wvalid     (i_s_wvalid),
-        .o_s_wready     (s_wready_int),
-        .i_s_wdata      (i_s_wdata),
-        .i_s_wstrb      (i_s_wstrb),
-        .i_s_wlast      (i_s_wlast),
-        .i_s_arvalid    (i_s_arvalid),
-        .o_s_arready    (s_arready_int),
-        .i_s_arid       (AXI_ID_MAX_W'(i_s_arid)),
-        .i_s_araddr     (i_s_araddr),
-        .i_s_arlen      (i_s_arlen),
-        .i_s_arsize     (i_s_arsize),
-        .i_s_arburst    (i_s_arburst),
-        .i_node_id      (cfg.node_id),
-        .i_windows      (windows),
-        .i_dst_limit    (dst_limit),
-        .i_tag_valid    (tag_valid),
-        .i_tag          (tag),
-        .i_tag_gen      (tag_gen),
-        .i_granule_valid(granule_valid),
-        .i_granule      (granule),
-        .o_alloc_valid  (alloc_valid),
-        .o_alloc        (alloc),
-        .o_req_valid    (req_valid),
-        .i_req_ready    (req_ready),
-        .o_req_txn      (req_txn),
-        .i_release_valid(release_valid),
-        .i_release_tag  (release_tag),
-        .i_release_dst  (release_dst),
-        .i_release_write(release_write),
-        .i_link_reset   (link_reset),
-        .o_decerr       (ore_decerr),
-        .o_axi_protocol (ore_axi_protocol),
-        .o_err_decerr   (ore_err_decerr),
-        .o_err_protocol (ore_err_protocol)
+        .i_clk                (i_clk),
+        .i_rst_n              (i_rst_n),
+        .i_s_awvalid          (i_s_awvalid),
+        .o_s_awready          (s_awready_int),
+        .i_s_awid             (AXI_ID_MAX_W'(i_s_awid)),
+        .i_s_awaddr           (i_s_awaddr),
+        .i_s_awlen            (i_s_awlen),
+        .i_s_awsize           (i_s_awsize),
+        .i_s_awburst          (i_s_awburst),
+        .i_s_awatop           (i_s_awatop),
+        .i_s_wvalid           (i_s_wvalid),
+        .o_s_wready           (s_wready_int),
+        .i_s_wdata            (i_s_wdata),
+        .i_s_wstrb            (i_s_wstrb),
+        .i_s_wlast            (i_s_wlast),
+        .i_s_arvalid          (i_s_arvalid),
+        .o_s_arready          (s_arready_int),
+        .i_s_arid             (AXI_ID_MAX_W'(i_s_arid)),
+        .i_s_araddr           (i_s_araddr),
+        .i_s_arlen            (i_s_arlen),
+        .i_s_arsize           (i_s_arsize),
+        .i_s_arburst          (i_s_arburst),
+        .i_node_id            (cfg.node_id),
+        .i_windows            (windows),
+        .i_dst_limit          (dst_limit),
+        .i_tag_valid          (tag_valid),
+        .i_tag                (tag),
+        .i_tag_gen            (tag_gen),
+        .i_granule_valid      (granule_valid),
+        .i_granule            (granule),
+        .o_alloc_valid        (alloc_valid),
+        .o_alloc              (alloc),
+        .o_req_valid          (req_valid),
+        .i_req_ready          (req_ready),
+        .o_req_txn            (req_txn),
+        .i_release_valid      (release_valid),
+        .i_release_tag        (release_tag),
+        .i_release_dst        (release_dst),
+        .i_release_write      (release_write),
+        .i_link_reset         (link_reset),
+        .o_decerr             (ore_decerr),
+        .o_axi_protocol       (ore_axi_protocol),
+        .o_err_decerr         (ore_err_decerr),
+        .o_err_protocol       (ore_err_protocol),
+        .o_err_protocol_second(ore_err_protocol_second)
     );
 
     acg_rob u_rob (
@@ -341,31 +345,32 @@ module acg_core
     assign o_s_rid     = ID_W'(s_rid);
     assign o_s_bid     = ID_W'(s_bid);
   end else begin : g_no_requester
-    assign s_awready_int    = 1'b0;
-    assign s_wready_int     = 1'b0;
-    assign s_arready_int    = 1'b0;
-    assign s_rvalid_int     = 1'b0;
-    assign o_s_rdata        = '0;
-    assign o_s_rresp        = '0;
-    assign o_s_rlast        = 1'b0;
-    assign s_bvalid_int     = 1'b0;
-    assign o_s_bresp        = '0;
-    assign o_s_rid          = '0;
-    assign o_s_bid          = '0;
-    assign req_valid        = 1'b0;
-    assign req_txn          = '0;
-    assign ore_decerr       = 1'b0;
-    assign ore_axi_protocol = 1'b0;
-    assign ore_err_decerr   = '0;
-    assign ore_err_protocol = '0;
-    assign rob_timeout      = 1'b0;
-    assign rob_late_rsp     = 1'b0;
-    assign rob_err_timeout  = '0;
-    assign rob_err_late_rsp = '0;
+    assign s_awready_int           = 1'b0;
+    assign s_wready_int            = 1'b0;
+    assign s_arready_int           = 1'b0;
+    assign s_rvalid_int            = 1'b0;
+    assign o_s_rdata               = '0;
+    assign o_s_rresp               = '0;
+    assign o_s_rlast               = 1'b0;
+    assign s_bvalid_int            = 1'b0;
+    assign o_s_bresp               = '0;
+    assign o_s_rid                 = '0;
+    assign o_s_bid                 = '0;
+    assign req_valid               = 1'b0;
+    assign req_txn                 = '0;
+    assign ore_decerr              = 1'b0;
+    assign ore_axi_protocol        = 1'b0;
+    assign ore_err_decerr          = '0;
+    assign ore_err_protocol        = '0;
+    assign ore_err_protocol_second = 1'b0;
+    assign rob_timeout             = 1'b0;
+    assign rob_late_rsp            = 1'b0;
+    assign rob_err_timeout         = '0;
+    assign rob_err_late_rsp        = '0;
     // a response has no tag here, so it is dropped and counted and its credits returned
-    assign rsp_dropped      = rsp_hdr_valid;
-    assign credit_rsp_hdr   = rsp_hdr_valid;
-    assign credit_rsp_data  = rsp_hdr_valid && rsp_hdr.has_data;
+    assign rsp_dropped             = rsp_hdr_valid;
+    assign credit_rsp_hdr          = rsp_hdr_valid;
+    assign credit_rsp_data         = rsp_hdr_valid && rsp_hdr.has_data;
 
     // no subordinate port behind this core
     logic unused_subordinate;
@@ -457,6 +462,7 @@ module acg_core
       .o_slverr            (ibc_slverr),
       .o_err_decerr        (ibc_err_decerr),
       .o_err_slverr        (ibc_err_slverr),
+      .o_err_slverr_second (ibc_err_slverr_second),
       .o_admit_stall       (admit_stall)
   );
 
@@ -613,6 +619,14 @@ module acg_core
     err_reports[ERR_AXI_PROTOCOL]    = ore_err_protocol;
   end
 
+  // a report that lost its cycle to another of its class still counts
+  always_comb begin
+    err_second                   = '0;
+    err_second[ERR_DECERR]       = ore_err_decerr.valid && ibc_err_decerr.valid;
+    err_second[ERR_SLVERR]       = ibc_err_slverr_second;
+    err_second[ERR_AXI_PROTOCOL] = ore_err_protocol_second;
+  end
+
   acg_csr u_csr (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -633,6 +647,7 @@ module acg_core
       .o_hold_limit (hold_limit),
       .i_events     (events),
       .i_err        (err_reports),
+      .i_err_second (err_second),
       .i_admit_stall(admit_stall),
       .i_width      (width),
       .i_link_up    (link_up),

@@ -77,6 +77,7 @@ module tb_csr;
   hold_limit_t [NUM_SOURCES-1:0] hold_limit;
   csr_event_t events = '0;
   err_report_vec_t err_in = '0;
+  logic [CLASSES-1:0] err_second = '0;
   logic [NUM_SOURCES-1:0] admit_stall = '0;
   width_e width = WIDTH_IDLE;
   logic link_up = 1'b0;
@@ -124,6 +125,7 @@ module tb_csr;
       .o_hold_limit (hold_limit),
       .i_events     (events),
       .i_err        (err_in),
+      .i_err_second (err_second),
       .i_admit_stall(admit_stall),
       .i_width      (width),
       .i_link_up    (link_up),
@@ -314,6 +316,7 @@ module tb_csr;
       for (int unsigned c = 0; c < CLASSES; c++) begin
         bit clear;
         bit empty;
+        logic [16:0] step;
         clear = write_now && kind == KIND_LOG_INFO && index == c;
         empty = log_count[c] == 16'd0;
         if (err_in[c].valid && (empty || clear)) begin
@@ -325,8 +328,11 @@ module tb_csr;
           log_slot[c]  <= '0;
           log_data[c]  <= '0;
         end
-        if (clear) log_count[c] <= 16'(err_in[c].valid);
-        else if (err_in[c].valid && log_count[c] != 16'hFFFF) log_count[c] <= log_count[c] + 1'b1;
+        // a second report of the class in the same cycle counts too
+        step = 17'(err_in[c].valid) + 17'(err_in[c].valid && err_second[c]);
+        if (clear) log_count[c] <= 16'(step);
+        else if (17'(log_count[c]) + step > 17'hFFFF) log_count[c] <= 16'hFFFF;
+        else log_count[c] <= log_count[c] + 16'(step);
       end
 
       // a write clears one counter, and an event in that cycle counts in the new run
@@ -504,6 +510,7 @@ module tb_csr;
   task automatic quiet_inputs();
     events      = '0;
     err_in      = '0;
+    err_second  = '0;
     admit_stall = '0;
   endtask
 
@@ -768,10 +775,26 @@ module tb_csr;
       check_log(c);
       if (log_count[c] !== 16'd1) fail("model count after clear");
     end
+    // two reports of one class in one cycle: the first is kept and both are counted
+    for (int unsigned c = 0; c < CLASSES; c++) begin
+      do_write(12'(log_addr(c, 0)), 32'h0);
+      first = random_report();
+      err_in[c] = first;
+      err_second[c] = 1'b1;
+      @(negedge clk);
+      err_in[c] = '0;
+      err_second[c] = 1'b0;
+      if (log_count[c] !== 16'd2 || log_data[c] !== first.data) fail("model missed the pair");
+      check_log(c);
+      pulse_error(c, random_report());
+      check_log(c);
+      if (log_count[c] !== 16'd3) fail("model count after the pair");
+    end
     // every class at once
     repeat (200) begin
       for (int unsigned c = 0; c < CLASSES; c++) begin
         err_in[c] = ($urandom_range(2) == 0) ? random_report() : '0;
+        err_second[c] = err_in[c].valid && ($urandom_range(1) == 0);
       end
       @(negedge clk);
     end
@@ -948,6 +971,7 @@ module tb_csr;
       events = ($urandom_range(15) == 0) ? csr_event_t'($urandom) : '0;
       for (int unsigned c = 0; c < CLASSES; c++) begin
         err_in[c] = ($urandom_range(63) == 0) ? random_report() : '0;
+        err_second[c] = err_in[c].valid && ($urandom_range(3) == 0);
       end
       admit_stall = ($urandom_range(7) == 0) ? {$urandom, $urandom} : '0;
       @(negedge clk);
