@@ -5,6 +5,7 @@ rtl/common/acg_skid.sv
 rtl/common/acg_rr_arb.sv
 rtl/common/acg_ram_sp.sv
 rtl/common/acg_ram_1r1w.sv
+rtl/common/acg_flop_1r1w.sv
 rtl/txp/acg_txp.sv
 rtl/txp/acg_txp_credit.sv
 rtl/txp/acg_txp_store.sv

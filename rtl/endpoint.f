@@ -7,6 +7,7 @@ rtl/common/acg_skid.sv
 rtl/common/acg_rr_arb.sv
 rtl/common/acg_ram_sp.sv
 rtl/common/acg_ram_1r1w.sv
+rtl/common/acg_flop_1r1w.sv
 rtl/ore/acg_ore.sv
 rtl/ore/acg_ore_front.sv
 rtl/ore/acg_ore_wbuf.sv

@@ -74,7 +74,6 @@ module acg_txp
   // queues
   logic     [NUM_VC-1:0]               head_valid;
   txn_hdr_t [NUM_VC-1:0]               head;
-  logic     [NUM_VC-1:0]               head_ready;
   body_t    [NUM_VC-1:0]               head_body;
   logic     [NUM_VC-1:0][  BODY_W-1:0] head_bits;
   logic     [NUM_VC-1:0]               pop;
@@ -82,23 +81,37 @@ module acg_txp
   len_t     [NUM_VC-1:0]               head_len;
   logic     [NUM_VC-1:0][ NMASK_W-1:0] head_nmask;
   chunk_t   [NUM_VC-1:0]               head_dbase;
+  logic     [NUM_VC-1:0]               store_ready;
+
+  // Link reset is registered here because it reaches every queue and beat register. The
+  // cycles of the raw and the registered pulse start nothing, and the ready outputs stay low
+  // in both, so the flush one cycle late drops exactly what the raw pulse would have dropped.
+  logic                                link_reset_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) link_reset_r <= 1'b0;
+    else link_reset_r <= i_link_reset;
+  end
 
   acg_txp_store u_store (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_flush     (i_link_reset),
+      .i_flush     (link_reset_r),
       .i_valid     ({i_rsp_valid, i_req_valid}),
-      .o_ready     ({o_rsp_ready, o_req_ready}),
+      .o_ready     (store_ready),
       .i_txn       ({i_rsp_txn, i_req_txn}),
       .o_head_valid(head_valid),
       .o_head      (head),
-      .o_head_ready(head_ready),
       .o_head_body (head_bits),
       .i_pop       (pop),
       .o_count     (queue_count)
   );
 
-  assign head_body = head_bits;
+  // a push in the raw pulse is dropped by the flush, so it is not acknowledged
+  assign o_req_ready = store_ready[VC_REQ] && !i_link_reset;
+  assign o_rsp_ready = store_ready[VC_RSP] && !i_link_reset;
+
+  assign head_body   = head_bits;
 
   for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_head
     assign head_len[vc] = txn_len(
@@ -198,8 +211,7 @@ module acg_txp
 
     // channel choice at transaction boundaries
     for (int unsigned vc = 0; vc < NUM_VC; vc++) begin
-      eligible[vc] = i_link_up && !i_link_reset && head_valid[vc] && head_ready[vc] &&
-          credit_ok[vc] && !hdr_seen[vc];
+      eligible[vc] = i_link_up && !link_reset_r && head_valid[vc] && credit_ok[vc] && !hdr_seen[vc];
     end
     req_turn = head_valid[VC_REQ] && (rsp_streak_r >= i_rsp_grant_limit);
     if (req_turn) first_vc = eligible[VC_REQ] ? VC_REQ : VC_RSP;
@@ -308,7 +320,7 @@ module acg_txp
       hdr_seen_r   <= '0;
       cur_valid_r  <= 1'b0;
       rsp_streak_r <= '0;
-    end else if (i_link_reset) begin
+    end else if (link_reset_r) begin
       kinds_r      <= {PAY_SLOTS{SLOT_EMPTY}};
       fill_r       <= '0;
       hdr_seen_r   <= '0;
@@ -359,11 +371,11 @@ module acg_txp
   end
 
   // outputs
-  assign o_pay_valid = (fill_r != '0);
+  assign o_pay_valid = (fill_r != '0) && !link_reset_r;
   assign o_pay.slots = slots_r;
   assign o_pay.map = kinds_r;
-  assign o_backlog   = BACKLOG_W'(queue_count[VC_REQ]) + BACKLOG_W'(queue_count[VC_RSP]) +
-      BACKLOG_W'(cur_valid_r);
+  assign o_backlog = link_reset_r ? '0 : BACKLOG_W'(queue_count[VC_REQ]) +
+      BACKLOG_W'(queue_count[VC_RSP]) + BACKLOG_W'(cur_valid_r);
 
 `ifndef SYNTHESIS
   logic [NUM_VC-1:0][FILL_W-1:0] beat_headers;
@@ -397,7 +409,7 @@ module acg_txp
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       cur_valid_r |-> fill_r == FILL_W'(PAY_SLOTS));
   a_pay_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_reset)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_reset || link_reset_r)
       o_pay_valid && !i_pay_ready |=> o_pay_valid &&
       (((o_pay.slots ^ $past(
       o_pay.slots
@@ -406,6 +418,12 @@ module acg_txp
   )) == '0));
   a_start_link_up :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (pop != '0) |-> i_link_up);
+  // the link layer lowers link up with the reset pulse, so nothing starts in the raw pulse
+  a_reset_link_down :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_link_reset |-> !i_link_up);
+  a_no_start_in_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_link_reset || link_reset_r |-> (pop == '0));
   a_chunk_order_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       head_valid[VC_REQ] && head[VC_REQ].has_data |->

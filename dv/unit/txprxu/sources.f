@@ -1,5 +1,5 @@
 rtl/pkg/acg_pkg.sv
-rtl/common/acg_ram_1r1w.sv
+rtl/common/acg_flop_1r1w.sv
 rtl/txp/acg_txp_store.sv
 rtl/txp/acg_txp_credit.sv
 rtl/txp/acg_txp.sv

@@ -612,19 +612,23 @@ module tb_txprxu;
   endtask
 
   // cover points of the packer's transaction store
-  longint ram_writes = 0;
-  longint ram_reads = 0;
-  longint read_races = 0;
-  longint write_turns = 0;
-  longint ram_fronts_sent = 0;
+  longint body_writes = 0;
+  longint double_writes = 0;
+  longint stored_sent = 0;
+  longint passed_sent = 0;
+  longint full_queues = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_txp.u_store.ram_wen) ram_writes++;
-      if (u_txp.u_store.ram_ren) ram_reads++;
-      if (u_txp.u_store.need_read == 2'b11) read_races++;
-      if (u_txp.u_store.ring_bound == 2'b11) write_turns++;
-      if ((u_txp.u_store.front_ram_r & u_txp.u_store.consume) != '0) ram_fronts_sent++;
+      if (u_txp.u_store.body_write != '0) body_writes++;
+      if (u_txp.u_store.body_write == 2'b11) double_writes++;
+      for (int vc = 0; vc < NUM_VC; vc++) begin
+        if (u_txp.pop[vc] && u_txp.head[vc].has_data) begin
+          if (u_txp.u_store.passed[vc]) passed_sent++;
+          else stored_sent++;
+        end
+        if (int'(u_txp.u_store.count_r[vc]) == int'(u_txp.u_store.DEPTH)) full_queues++;
+      end
     end
   end
 
@@ -1266,10 +1270,11 @@ module tb_txprxu;
     $display("beats %0d, slots %0d, fill %0.2f%%, full beats %0d, two-header beats %0d", beats,
              beat_slots, fill, full_beats, two_header_beats);
     $display("cycles from first to last beat %0d", last_beat_cycle - first_beat_cycle + 1);
-    $display("store: ram writes %0d, reads %0d, read races %0d, write turns %0d, sent from ram %0d",
-             ram_writes, ram_reads, read_races, write_turns, ram_fronts_sent);
-    if (check_store && (ram_writes == 0 || ram_reads == 0 || read_races == 0 ||
-                        write_turns == 0 || ram_fronts_sent == 0)) begin
+    $display(
+        "store: body writes %0d, double writes %0d, sent stored %0d, sent passed %0d, full %0d",
+        body_writes, double_writes, stored_sent, passed_sent, full_queues);
+    if (check_store && (body_writes == 0 || double_writes == 0 || stored_sent == 0 ||
+                        passed_sent == 0 || full_queues == 0)) begin
       fail("the transaction store did not reach every case");
     end
     if (check_fill) begin
