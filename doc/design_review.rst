@@ -177,7 +177,7 @@ Review of the revised plan
 
 The revision of the plan that followed the first landed endpoint was reviewed against the
 requirements and the whole plan, and the landed endpoint was read as a whole. The rows RV1 to
-RV5 are the review of the revision, and LR1 to LR4 are findings on the landed design.
+RV5 are the review of the revision, and LR1 to LR5 are findings on the landed design.
 
 .. list-table::
    :header-rows: 1
@@ -255,3 +255,13 @@ RV5 are the review of the revision, and LR1 to LR4 are findings on the landed de
      - low
      - The model accepts the value of any beat, as the specification allows.
      - ``top/fixed_overlap``
+   * - LR5
+     - The packer's pop decision, and its link-reset input, steer the read address of its
+       transaction store into 36 register-file macros through unbuffered nets, so the packer
+       misses 450 MHz by 2,008 ps.
+     - high
+     - Waiting bodies are held in flops behind ``acg_flop_1r1w`` and read at a registered head
+       pointer, so a pop moves only the pointer. The packer registers the link reset and keeps
+       its ready outputs low in the raw pulse.
+     - ``make synth-units`` (acg_txp); ``txprxu/link_reset_mid``, ``txprxu/random_paced`` with
+       the store's cover points; ``top/reset``, ``top/reset_alone_a``

@@ -206,6 +206,11 @@ Link-dependent state is dropped as follows:
    * - write-data granules of the older epoch
      - released as their data is read out, without a credit return
 
+The packer registers the link reset pulse and flushes its queues and open beat one cycle after
+it. Link up falls with the pulse, so no transaction starts in either cycle. The packer offers no
+beat in the later cycle, and its ready outputs are low in both, so it accepts nothing that the
+flush would drop.
+
 A side sends no init flit while write-data granules of the older epoch are still held, so the
 grants it advertises are free.
 

@@ -513,7 +513,8 @@ narrower than 128 bits, such as the tag and list tables, or whose next value is 
 entry by entry, such as the destination counters, is a set of narrow registers and is not
 counted. An array of wide entries written at an index gets one counter per entry, and a
 register loaded in parts gets one counter per part with its own condition. The RAMs behind the
-wrappers are macros and are left out. The list must be taken again when a wide register is
+macro wrappers are left out, and every word of the flop register file (``acg_flop_1r1w``) is
+counted. The list must be taken again when a wide register is
 added or its load condition changes. The share is counted from the start of the traffic,
 including the time the predictor needs to leave x4 after link-up.
 

@@ -111,8 +111,8 @@ regenerates the register list of `dv/top/acg_tb_power_probe.sv` after a design c
 | link at x1 or idle at 5% load, predictor on | at least 80% of the time | 96.8% | `make test` (`top/power`) |
 | largest wide-register enable share at 5% load | at most 10% of cycles | 8.7%, packer `slots_r` | `make test` (`top/power`) |
 | OpenSTA power from simulation activity | reported beside the power proxy | whole endpoint not obtained (its synthesis does not finish, see known issues); acg_rob netlist alone with node A's activity over cycles 50,000 to 70,000 of `top/power`, on the design before the power manager's drain fix: 114.6 mW (internal 107.5, switching 0.44, leakage 6.61, of which 97.9 in the RAM macros, whose models charge a fixed energy on every clock edge), 99.9% of flop outputs annotated | `syn/power.sh acg_rob_area acg_rob u_core/g_requester/u_rob` after `make synth-units` |
-| setup slack at 450 MHz, ASAP7 slow corner, before placement | no negative slack | each unit as its own top, with 30% input and output delay budgets: acg_txp -2,008 ps (register to register -1,475 ps, -48 ps after the flow's buffering and sizing); acg_ibc -86 ps with the speed mapping (-479 ps with the area mapping, +102 ps after repair); acg_rob -15 ps (area mapping, +14 ps after repair); acg_dll +271 ps, acg_ore +240 ps, acg_rxu +577 ps, acg_lpm +840 ps, acg_csr +977 ps. The whole endpoint is not timed | `make synth-units` |
-| cells | reported per unit | each unit as its own top: acg_ibc 351,830 (area mapping), acg_rob 333,628 (area mapping), acg_txp 115,398, acg_dll 67,354, acg_csr 55,226, acg_ore 50,326, acg_rxu 9,148, acg_lpm 1,425; about 980,000 in all | `make synth-units` |
+| setup slack at 450 MHz, ASAP7 slow corner, before placement | no negative slack | each unit as its own top, with 30% input and output delay budgets: acg_txp +320 ps (register to register +847 ps, the same after the flow's buffering and sizing); acg_ibc -86 ps with the speed mapping (-479 ps with the area mapping, +102 ps after repair); acg_rob -15 ps (area mapping, +14 ps after repair); acg_dll +271 ps, acg_ore +240 ps, acg_rxu +577 ps, acg_lpm +840 ps, acg_csr +977 ps. The whole endpoint is not timed | `make synth-units` |
+| cells | reported per unit | each unit as its own top: acg_ibc 351,830 (area mapping), acg_rob 333,628 (area mapping), acg_txp 157,831, acg_dll 67,354, acg_csr 55,226, acg_ore 50,326, acg_rxu 9,148, acg_lpm 1,425; about 1,030,000 in all | `make synth-units` |
 | completer-only variant: latency and bandwidth served to an endpoint | as for the endpoint | 9 and 10 cycles, 105.5 bytes per cycle | `make test` (`top_completer/latency`, `top_completer/bandwidth`) |
 
 The bandwidth figure is the ceiling of the flit format. A 256-byte read response takes 17
@@ -126,17 +126,12 @@ slightly from the units on this branch.
 
 ## Known issues
 
-- Timing is not met. Each unit synthesized as its own top fails in three places. The packer
-  (acg_txp) fails by 2,008 ps from its link-reset input and by 1,475 ps register to register:
-  the pop decision (eligibility, channel choice, length compares) steers the store's read
-  address, which drives 36 register-file macros through unbuffered nets; after the flow's
-  buffering 48 ps remain. The fix is to decide the store's RAM read from registered state
-  (a prefetched body per channel). The completer (acg_ibc) fails by 86 ps from its epoch
-  input through the response stage's epoch compare into a select with a fan-out of 33
-  (`acg_ibc_rsp.sv`, `c1_keep` to `c0_go`), and the reorder unit (acg_rob) by 15 ps on tag
-  allocation into the ready queue. The two paths found by the previous synthesis (the replay
-  store address and the completer intake) were fixed and meet timing; the packer path came
-  with the packer's RAM store and has not been worked on.
+- Timing is not met. Each unit synthesized as its own top fails in two places. The completer
+  (acg_ibc) fails by 86 ps from its epoch input through the response stage's epoch compare
+  into a select with a fan-out of 33 (`acg_ibc_rsp.sv`, `c1_keep` to `c0_go`), and the
+  reorder unit (acg_rob) by 15 ps on tag allocation into the ready queue. The paths found by
+  earlier syntheses (the replay store address, the completer intake and the packer's store
+  read) were fixed and meet timing.
 - `make synth` does not finish on a 23 GB machine: the flat endpoint's ABC area mapping was
   killed for lack of memory, and `make synth-hier` was stopped during the completer. The whole
   endpoint has therefore not been timed, and its cell count is the sum of the units.
@@ -147,7 +142,9 @@ slightly from the units on this branch.
   the link layer's receive flit registers) load in 8.7% of cycles against 10%. The link layer
   takes each packed beat at once, so beats are not held open at x1 to fill densely.
 - The reorder unit's tag state is still in flops, and acg_ibc, acg_rob and acg_txp are each
-  over 100,000 cells.
+  over 100,000 cells. The packer holds its eight waiting transaction bodies (18,432 bits) in
+  flops, which took it from 115,398 to 157,831 cells while its area fell from 22,700 to
+  20,580 um2, because the 36 register-file macros that it replaced used 8 of their 128 words.
 - A response whose data is held up between two flits (for example during a replay) stalls the
   R channel for every ID until it completes, because R beat 0 leaves before the rest of the
   response has arrived.
