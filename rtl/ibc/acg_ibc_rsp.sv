@@ -64,27 +64,33 @@ module acg_ibc_rsp
   } done_kind_e;
 
   // completion select
-  logic        [           3:0] c0_req;
-  logic        [           3:0] c0_grant;
-  logic        [           1:0] c0_kind;
-  logic                         c0_any;
-  logic                         c1_valid_r;
-  done_kind_e                   c1_kind_r;
-  logic        [     IRT_W-1:0] c1_idx_r;
-  logic        [AXI_RESP_W-1:0] c1_resp_r;
-  logic        [    SLOT_W-1:0] c1_chunk_r;
-  logic                         c1_fail_r;
-  txn_hdr_t                     req_hdr;
-  err_report_t                  atomic_report_r;
-  logic                         c1_keep;
-  logic                         out_free;
+  logic        [                3:0] c0_req;
+  logic        [                3:0] c0_grant;
+  logic        [                1:0] c0_kind;
+  logic                              c0_any;
+  logic                              c1_valid_r;
+  done_kind_e                        c1_kind_r;
+  logic        [          IRT_W-1:0] c1_idx_r;
+  logic        [     AXI_RESP_W-1:0] c1_resp_r;
+  logic        [         SLOT_W-1:0] c1_chunk_r;
+  logic                              c1_fail_r;
+  txn_hdr_t                          req_hdr;
+  err_report_t                       atomic_report_r;
+  logic                              c1_keep;
+  logic                              c1_stale_r;
+  logic                              out_free;
+
+  // stale entries, so no epoch compare sits on the completion path
+  logic        [        EPOCH_W-1:0] epoch_seen_r;
+  logic                              epoch_moved;
+  logic        [IBC_IRT_ENTRIES-1:0] stale_r;
 
   // issued-request table
-  logic                         c0_go;
-  logic        [     IRT_W-1:0] c0_idx;
-  ctx_t                         ctx;
-  logic                         c1_finish;
-  logic                         c1_release;
+  logic                              c0_go;
+  logic        [          IRT_W-1:0] c0_idx;
+  ctx_t                              ctx;
+  logic                              c1_finish;
+  logic                              c1_release;
 
   acg_ibc_freelist #(
       .DEPTH(IBC_IRT_ENTRIES)
@@ -247,17 +253,33 @@ module acg_ibc_rsp
   assign o_atomic_done_ready = c0_go && c0_grant[C_ATOMIC];
   assign err_pop             = c0_go && c0_grant[C_ERROR];
 
-  // response build
-  assign out_free            = !o_rsp_valid || i_rsp_ready;
-  assign c1_keep             = (ctx.epoch == i_epoch) && !i_link_reset;
-  assign c1_finish           = c1_valid_r && (!c1_keep || out_free);
-  assign c1_release          = c1_finish;
+  // An entry turns stale when the link epoch moves, and a stale entry is released without a
+  // response. In the first cycle of a new epoch the flag is not yet set, and the link reset of
+  // that cycle clears the output register instead.
+  assign epoch_moved         = (i_epoch != epoch_seen_r);
 
-  assign o_done_valid        = c1_finish;
-  assign o_done_src          = ctx.src;
-  assign o_done_hz           = ctx.hz;
-  assign o_done_tag          = ctx.block_tag;
-  assign o_done_idx          = c1_idx_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      epoch_seen_r <= '0;
+      stale_r      <= '1;
+    end else begin
+      epoch_seen_r <= i_epoch;
+      if (epoch_moved) stale_r <= '1;
+      else if (i_irt_alloc) stale_r[o_irt_idx] <= (i_irt_ctx.epoch != i_epoch);
+    end
+  end
+
+  // response build
+  assign out_free     = !o_rsp_valid || i_rsp_ready;
+  assign c1_keep      = !c1_stale_r;
+  assign c1_finish    = c1_valid_r && (!c1_keep || out_free);
+  assign c1_release   = c1_finish;
+
+  assign o_done_valid = c1_finish;
+  assign o_done_src   = ctx.src;
+  assign o_done_hz    = ctx.hz;
+  assign o_done_tag   = ctx.block_tag;
+  assign o_done_idx   = c1_idx_r;
 
   txn_hdr_t                                rsp_hdr;
   logic     [BLOCK_CHUNKS-1:0][SLOT_W-1:0] rsp_data;
@@ -300,15 +322,16 @@ module acg_ibc_rsp
     rsp_hdr.resp = status;
   end
 
+  // An atomic's chunk is repeated at every position, because only the chunk inside the
+  // response's range is sent.
   always_comb begin
     logic first_word;
     first_word = ctx.first_chunk[CHUNK_W-1];
-    rsp_data   = '0;
     if (c1_kind_r == C_READ) begin
       rsp_data[WORD_GROUPS-1:0]            = rb_data[0];
       rsp_data[BLOCK_CHUNKS-1:WORD_GROUPS] = first_word ? rb_data[0] : rb_data[1];
     end else begin
-      rsp_data[ctx.addr[BLOCK_OFS_W-1-:CHUNK_W]] = c1_chunk_r;
+      rsp_data = {BLOCK_CHUNKS{c1_chunk_r}};
     end
   end
 
@@ -332,7 +355,7 @@ module acg_ibc_rsp
     req_hdr.atop        = ctx.atop;
   end
 
-  assign o_atomic_fail = out_load && c1_fail_r;
+  assign o_atomic_fail = out_load && c1_fail_r && !i_link_reset;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) atomic_report_r.valid <= 1'b0;
@@ -375,9 +398,11 @@ module acg_ibc_rsp
       c1_idx_r   <= '0;
       c1_resp_r  <= '0;
       c1_fail_r  <= 1'b0;
+      c1_stale_r <= 1'b0;
     end else begin
       if (c0_go) begin
         c1_valid_r <= 1'b1;
+        c1_stale_r <= stale_r[c0_idx] || epoch_moved;
         c1_fail_r  <= c0_grant[C_ATOMIC] && i_atomic_done_fail;
         c1_kind_r  <= done_kind_e'(c0_kind);
         c1_idx_r   <= c0_idx;
@@ -387,8 +412,9 @@ module acg_ibc_rsp
           C_ATOMIC: c1_resp_r <= i_atomic_done_resp;
           default:  c1_resp_r <= err_resp;
         endcase
-      end else if (c1_finish) begin
-        c1_valid_r <= 1'b0;
+      end else begin
+        if (c1_finish) c1_valid_r <= 1'b0;
+        if (epoch_moved) c1_stale_r <= 1'b1;
       end
     end
   end
@@ -455,6 +481,10 @@ module acg_ibc_rsp
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_err_valid |-> o_err_ready);
   c_atomic_beside_read :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) r_atomic && rb_valid);
+  a_stale_matches_epoch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) c1_valid_r && !epoch_moved && !$past(
+      epoch_moved
+  ) |-> c1_stale_r == (ctx.epoch != i_epoch));
   c_discard_old_epoch :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) c1_finish && !c1_keep);
 `endif
