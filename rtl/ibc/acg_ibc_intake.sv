@@ -35,6 +35,8 @@ module acg_ibc_intake
     output logic                                 o_staged
 );
 
+  localparam int unsigned LANE_W = $clog2(WORD_GROUPS);
+
   // input stage
   logic req_valid_r;
   // the reserved field and the status of a request header are not used
@@ -69,6 +71,7 @@ module acg_ibc_intake
   logic [1:0][1:0] beat_mask_hit;
   logic [1:0][1:0][SLOT_W-1:0] beat_mask;
   logic [1:0] beat_last;
+  logic [1:0][LANE_W-1:0] lane_offset;
 
   logic [1:0][WORD_GROUPS-1:0] asm_lanes_r;
   logic [1:0][WORD_GROUPS-1:0] asm_lanes_nxt;
@@ -232,14 +235,19 @@ module acg_ibc_intake
   assign o_enq_granule  = gran_idx;
   assign o_enq_has_data = req_hdr_r.has_data;
 
-  // slot routing, one and-or select per lane so that no slot needs a demultiplexer
+  // slot routing
+  // The data slots of one txn carry consecutive chunks, so a single rotation by the txn's chunk
+  // to slot offset puts each of them on its lane, and both words share the rotated beat.
   always_comb begin
     beat_lanes    = '0;
     beat_data     = '0;
     beat_mask_hit = '0;
     beat_mask     = '0;
     beat_last     = '0;
+    lane_offset   = '0;
     for (int unsigned txn = 0; txn < 2; txn++) begin
+      logic [WORD_GROUPS-1:0][SLOT_W-1:0] lanes;
+      logic [WORD_GROUPS-1:0][SLOT_W-1:0] turned;
       for (int unsigned slot = 0; slot < PAY_SLOTS; slot++) begin
         slot_info_t info;
         logic [SLOT_W-1:0] payload;
@@ -248,6 +256,7 @@ module acg_ibc_intake
         payload = slots_r[slot];
         mine    = info.valid && (info.is_new == 1'(txn));
         beat_last[txn] |= mine && info.last;
+        if (mine && !info.is_mask) lane_offset[txn] |= LANE_W'(info.chunk) - LANE_W'(slot);
         for (int unsigned word = 0; word < 2; word++) begin
           logic hit;
           hit = mine && info.is_mask && (info.chunk[0] == 1'(word));
@@ -256,10 +265,20 @@ module acg_ibc_intake
           for (int unsigned lane = 0; lane < WORD_GROUPS; lane++) begin
             hit = mine && !info.is_mask && (info.chunk == CHUNK_W'(word * WORD_GROUPS + lane));
             beat_lanes[txn][word][lane] |= hit;
-            beat_data[txn][word][lane] |= payload & {SLOT_W{hit}};
           end
         end
       end
+
+      lanes = '0;
+      for (int unsigned slot = 0; slot < PAY_SLOTS; slot++) lanes[slot] = slots_r[slot];
+      for (int unsigned step = 0; step < LANE_W; step++) begin
+        for (int unsigned lane = 0; lane < WORD_GROUPS; lane++) begin
+          turned[(lane+(1<<step))%WORD_GROUPS] = lanes[lane];
+        end
+        if (lane_offset[txn][step]) lanes = turned;
+      end
+      beat_data[txn][0] = lanes;
+      beat_data[txn][1] = lanes;
     end
   end
 
@@ -377,6 +396,15 @@ module acg_ibc_intake
   a_gran_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_gran_used <= (IBC_GRANULE_W + 1)'(IBC_GRANULES));
+  for (genvar txn = 0; txn < 2; txn++) begin : g_route_check
+    for (genvar slot = 0; slot < PAY_SLOTS; slot++) begin : g_slot
+      a_lane_of_slot :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          req_info_r[slot].valid && (req_info_r[slot].is_new == 1'(txn)) &&
+          !req_info_r[slot].is_mask |->
+          LANE_W'(slot) + lane_offset[txn] == LANE_W'(req_info_r[slot].chunk));
+    end
+  end
   c_abort_by_header :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) abort && !link_reset_r);
   c_abort_by_link_reset :
