@@ -24,6 +24,8 @@ module acg_ibc_fifo2 #(
   logic [COUNT_W-1:0] count_r;
   logic [COUNT_W-1:0] pushes;
   logic pop;
+  logic [DEPTH-1:0] take_first;
+  logic [DEPTH-1:0] take_second;
 
   function automatic logic [PTR_W-1:0] ptr_add(input logic [PTR_W-1:0] ptr,
                                                input logic [COUNT_W-1:0] step);
@@ -51,12 +53,18 @@ module acg_ibc_fifo2 #(
     end
   end
 
-  // storage loads only on push
+  // storage loads only on push, each entry from one of the two inputs
+  always_comb begin
+    for (int unsigned entry = 0; entry < DEPTH; entry++) begin
+      take_first[entry]  = i_push_first && (wr_ptr_r == PTR_W'(entry));
+      take_second[entry] = i_push_second && ((i_push_first ? wr_next : wr_ptr_r) == PTR_W'(entry));
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    if (i_push_first) store_r[wr_ptr_r] <= i_first;
-    if (i_push_second) begin
-      if (i_push_first) store_r[wr_next] <= i_second;
-      else store_r[wr_ptr_r] <= i_second;
+    for (int unsigned entry = 0; entry < DEPTH; entry++) begin
+      if (take_first[entry] || take_second[entry])
+        store_r[entry] <= take_second[entry] ? i_second : i_first;
     end
   end
 
@@ -66,6 +74,8 @@ module acg_ibc_fifo2 #(
       32'(count_r) + 32'(pushes) <= DEPTH + 32'(pop));
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= DEPTH);
+  a_one_input_per_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (take_first & take_second) == '0);
   a_stable_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_pop |=> o_valid && $stable(
       o_data
