@@ -38,10 +38,10 @@ module acg_ibc_rbuf
   logic                                                      ready_r;
   logic                                                      in_valid_r;
   logic      [                    IRT_W-1:0]                 in_idx_r;
-  logic      [               AXI_DATA_W-1:0]                 in_data_r;
   logic      [               AXI_RESP_W-1:0]                 in_resp_r;
   logic                                                      in_last_r;
   logic                                                      in_beat;
+  logic                                                      r_beat;
   logic      [               AXI_RESP_W-1:0]                 in_resp_sum;
   logic                                                      push;
   logic                                                      done_ready;
@@ -82,11 +82,10 @@ module acg_ibc_rbuf
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_r_valid) in_data_r <= i_r_data;
-  end
-
   // beat store
+  // R data goes into the banks as it arrives, and only the beat's control is registered. Beat 1
+  // of an entry can arrive while its beat 0 is still in that register, so the beat is forwarded.
+  assign r_beat      = beat_r[i_r_idx] || (in_valid_r && (in_idx_r == i_r_idx));
   assign in_beat     = beat_r[in_idx_r];
   assign in_resp_sum = in_beat ? worst_resp(resp_r[in_idx_r], in_resp_r) : in_resp_r;
   assign push        = in_valid_r && in_last_r;
@@ -100,9 +99,9 @@ module acg_ibc_rbuf
         .i_ren  (i_read),
         .i_raddr(i_read_idx),
         .o_rdata(o_read_data[bank]),
-        .i_wen  (in_valid_r && (in_beat == 1'(bank))),
-        .i_waddr(in_idx_r),
-        .i_wdata(in_data_r)
+        .i_wen  (i_r_valid && (r_beat == 1'(bank))),
+        .i_waddr(i_r_idx),
+        .i_wdata(i_r_data)
     );
   end
 
@@ -191,6 +190,8 @@ module acg_ibc_rbuf
   a_beat_has_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       in_valid_r |-> state_r[in_idx_r] == RB_OPEN);
+  a_beat_forward :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_valid_r |-> in_beat == $past(r_beat));
   a_beat_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       in_valid_r |-> in_last_r == (beat_r[in_idx_r] == len_r[in_idx_r]));
