@@ -80,6 +80,8 @@ module acg_ibc_atomic
   logic        [  WIN_BYTES-1:0]                 alu_strb;
   logic                                          alu_write;
   logic        [      WIN_W-1:0]                 r_window;
+  logic        [ SLOT_IDX_W-1:0]                 orig_slot;
+  logic        [      WIN_W-1:0]                 orig_read;
 
   function automatic logic [SLOT_IDX_W-1:0] first_set(input logic [ATOMIC_POOL-1:0] vec);
     logic [SLOT_IDX_W-1:0] idx;
@@ -128,7 +130,7 @@ module acg_ibc_atomic
       .i_rst_n (i_rst_n),
       .i_valid (alu_start),
       .i_slot  (alu_slot),
-      .i_orig  (orig_r[alu_slot]),
+      .i_orig  (orig_read),
       .i_opnd  (opnd_r[alu_slot]),
       .i_atop  (atop_r[alu_slot]),
       .i_size  (size_r[alu_slot]),
@@ -141,8 +143,12 @@ module acg_ibc_atomic
   );
 
   // completion, original value at its own position inside the chunk
+  // The alu and the completion share one read of the original values, and a completion waits
+  // in a cycle that starts the alu.
   assign done_slot    = first_set(done_vec);
-  assign o_done_valid = |done_vec;
+  assign orig_slot    = alu_start ? alu_slot : done_slot;
+  assign orig_read    = orig_r[orig_slot];
+  assign o_done_valid = |done_vec && !alu_start;
   assign o_done_irt   = irt_r[done_slot];
   assign o_done_resp  = resp_r[done_slot];
 
@@ -152,7 +158,7 @@ module acg_ibc_atomic
     logic [4:0] offset;
     logic [5:0] bytes;
     logic [WIN_BYTES-1:0] keep;
-    window = orig_r[done_slot];
+    window = orig_read;
     offset = addr_r[done_slot][4:0];
     bytes  = 6'd1 << size_r[done_slot];
     if (atop_r[done_slot] == ATOP_COMPARE) bytes = bytes >> 1;
@@ -246,6 +252,10 @@ module acg_ibc_atomic
   a_alu_return :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       alu_valid |-> state_r[alu_out_slot] == A_CALC);
+  a_done_read_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done_valid |-> orig_slot == done_slot);
+  c_done_waits_for_alu :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) (done_vec != '0) && alu_start);
   c_retry :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       i_b_valid && i_b_resp == RESP_OKAY && excl_r[i_b_slot] &&

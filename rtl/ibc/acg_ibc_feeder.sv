@@ -67,6 +67,8 @@ module acg_ibc_feeder
   logic     [        BLOCK_OFS_W-1:0] f1_stop_r;
   logic     [         SLOT_IDX_W-1:0] f1_slot_r;
 
+  logic                               first_word;
+  logic     [             BANK_W-1:0] first_read;
   logic                               w_push_first;
   logic                               w_push_second;
   logic     [         AXI_DATA_W-1:0] first_data;
@@ -180,23 +182,25 @@ module acg_ibc_feeder
     return strb;
   endfunction
 
+  // the operand comes from the word that the first beat selects
+  assign first_word   = f1_dual_r ? 1'b0 : f1_word_r;
+  assign first_read   = i_read_data[first_word];
+
   assign o_wslot      = f1_slot_r;
   assign o_opnd_valid = f1_valid_r && (f1_kind_r == F_OPND);
   assign o_opnd_slot  = f1_slot_r;
-  assign o_opnd_data  = i_read_data[f1_word_r][f1_start_r[6:5]*WIN_W+:WIN_W];
+  assign o_opnd_data  = first_read[f1_start_r[6:5]*WIN_W+:WIN_W];
 
   // beats in word order
   always_comb begin
-    logic first_word;
     logic [AXI_STRB_W-1:0] first_strb;
-    first_word = f1_dual_r ? 1'b0 : f1_word_r;
     if (f1_kind_r == F_ATOMIC) begin
       first_data = {WIN_PER_WORD{i_slot_window}};
       first_strb = AXI_STRB_W'(i_slot_strb) << (WIN_BYTES * i_slot_pos);
       first_tail = {1'b1, first_strb};
     end else begin
-      first_data = i_read_data[first_word][AXI_DATA_W-1:0];
-      first_strb = f1_has_mask_r ? i_read_data[first_word][AXI_DATA_W+:AXI_STRB_W] :
+      first_data = first_read[AXI_DATA_W-1:0];
+      first_strb = f1_has_mask_r ? first_read[AXI_DATA_W+:AXI_STRB_W] :
           range_strb(first_word, f1_start_r, f1_stop_r);
       first_tail = {f1_last_r && !f1_dual_r, first_strb};
     end
@@ -267,6 +271,8 @@ module acg_ibc_feeder
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_valid |-> o_job_ready);
   a_job_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(job_count) <= JOB_DEPTH);
+  a_opnd_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_opnd_valid |-> !f1_dual_r);
   a_dual_starts_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) step && dual |-> job_pop);
 `endif
