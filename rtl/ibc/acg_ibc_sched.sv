@@ -358,46 +358,56 @@ module acg_ibc_sched
   assign o_admit_stall = admit_stall_r;
 
   // source state
+  // Each source works out its own next state from the events that name it, so no event
+  // rewrites the whole array.
   always_comb begin
-    head_nxt     = head_r;
-    second_nxt   = second_r;
-    count_nxt    = count_r;
-    infl_nxt     = infl_r;
-    wait_nxt     = wait_r;
-    wait_tag_nxt = wait_tag_r;
-
-    if (fresh_update) begin
-      count_nxt[pk_src_r] = count_r[pk_src_r] - 1'b1;
-      head_nxt[pk_src_r]  = second_r[pk_src_r];
-      infl_nxt[pk_src_r]  = infl_r[pk_src_r] + 1'b1;
-    end
-
-    if (fetch_r) second_nxt[fetch_src_r] = link_rdata;
-
-    if (i_enq_valid) begin
-      if (count_nxt[i_enq_src] == '0) head_nxt[i_enq_src] = i_enq_entry;
-      else if (count_nxt[i_enq_src] == COUNT_W'(1)) second_nxt[i_enq_src] = i_enq_entry;
-      count_nxt[i_enq_src] = count_nxt[i_enq_src] + 1'b1;
-    end
-
-    if (i_done_valid) infl_nxt[i_done_src] = infl_nxt[i_done_src] - 1'b1;
+    logic [IBC_HDR_W-1:0] refill;
+    logic [2:0] squash_add;
+    logic wake_blocked;
+    if (d1_cancel) refill = d1_entry_r;
+    else refill = pk_entry_r;
+    squash_add   = 3'd1 + 3'(squash_extra);
+    wake_blocked = dec_wakes && (i_done_tag == d2_ctx_r.block_tag);
 
     for (int unsigned src = 0; src < NUM_SOURCES; src++) begin
-      if (wait_r[src] && dec_wakes && (i_done_tag[WAKE_W-1:0] == wait_tag_r[src]))
-        wait_nxt[src] = 1'b0;
-    end
+      logic pick_here;
+      logic fetch_here;
+      logic enq_here;
+      logic done_here;
+      logic squash_here;
+      logic [COUNT_W-1:0] left;
+      logic [IBC_HDR_W-1:0] head_after;
+      logic [IBC_HDR_W-1:0] second_after;
 
-    // a squashed source restarts at its blocked entry, followed by the younger picks it cancels
-    if (squash) begin
-      if (d1_cancel) second_nxt[d2_src_r] = d1_entry_r;
-      else if (pk_cancel && !pk_fresh_r) second_nxt[d2_src_r] = pk_entry_r;
-      else second_nxt[d2_src_r] = head_nxt[d2_src_r];
-      head_nxt[d2_src_r]  = d2_entry_r;
-      count_nxt[d2_src_r] = count_nxt[d2_src_r] + 1'b1 + COUNT_W'(squash_extra);
-      infl_nxt[d2_src_r]  = infl_nxt[d2_src_r] - 1'b1 - INFL_W'(squash_extra);
-      if (!(dec_wakes && (i_done_tag == d2_ctx_r.block_tag))) begin
-        wait_nxt[d2_src_r]     = 1'b1;
-        wait_tag_nxt[d2_src_r] = d2_ctx_r.block_tag[WAKE_W-1:0];
+      pick_here    = fresh_update && (pk_src_r == SRC_W'(src));
+      fetch_here   = fetch_r && (fetch_src_r == SRC_W'(src));
+      enq_here     = i_enq_valid && (i_enq_src == SRC_W'(src));
+      done_here    = i_done_valid && (i_done_src == SRC_W'(src));
+      squash_here  = squash && (d2_src_r == SRC_W'(src));
+
+      // pick, link fetch and arrival
+      left         = count_r[src] - COUNT_W'(pick_here);
+      head_after   = pick_here ? second_r[src] : head_r[src];
+      second_after = fetch_here ? link_rdata : second_r[src];
+      if (enq_here && (left == '0)) head_after = i_enq_entry;
+      if (enq_here && (left == COUNT_W'(1))) second_after = i_enq_entry;
+
+      // a squashed source restarts at its blocked entry, followed by the younger picks it cancels
+      head_nxt[src] = squash_here ? d2_entry_r : head_after;
+      if (squash_here && (d1_cancel || (pk_cancel && !pk_fresh_r))) second_nxt[src] = refill;
+      else if (squash_here) second_nxt[src] = head_after;
+      else second_nxt[src] = second_after;
+
+      count_nxt[src] = count_r[src] - COUNT_W'(pick_here) + COUNT_W'(enq_here) +
+          (squash_here ? COUNT_W'(squash_add) : '0);
+      infl_nxt[src] = infl_r[src] + INFL_W'(pick_here) - INFL_W'(done_here) -
+          (squash_here ? INFL_W'(squash_add) : '0);
+
+      wait_nxt[src] = wait_r[src] && !(dec_wakes && (i_done_tag[WAKE_W-1:0] == wait_tag_r[src]));
+      wait_tag_nxt[src] = wait_tag_r[src];
+      if (squash_here && !wake_blocked) begin
+        wait_nxt[src]     = 1'b1;
+        wait_tag_nxt[src] = d2_ctx_r.block_tag[WAKE_W-1:0];
       end
     end
   end
