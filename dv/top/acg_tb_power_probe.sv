@@ -973,10 +973,18 @@ bind acg_ibc_rsp acg_tb_power_probe_site #(
     .i_enable(|(((out_load))))
 );
 
+bind acg_ibc_rsp acg_tb_power_probe_site #(
+    .LABEL("stale_r"),
+    .BITS ($bits(stale_r) == 128 ? 128 : 0)
+) u_power_probe_116 (
+    .i_clk   (i_clk),
+    .i_enable(|(((i_rst_n) && (epoch_moved))))
+);
+
 bind acg_ibc_sched acg_tb_power_probe_site #(
     .LABEL("decerr_report_r[135:0]"),
     .BITS ($bits(decerr_report_r) == 137 ? 136 : 0)
-) u_power_probe_116 (
+) u_power_probe_117 (
     .i_clk   (i_clk),
     .i_enable(|(((o_decerr))))
 );
@@ -984,7 +992,7 @@ bind acg_ibc_sched acg_tb_power_probe_site #(
 bind acg_ibc_sched acg_tb_power_probe_site #(
     .LABEL("slverr_report_r[135:0]"),
     .BITS ($bits(slverr_report_r) == 137 ? 136 : 0)
-) u_power_probe_117 (
+) u_power_probe_118 (
     .i_clk   (i_clk),
     .i_enable(|(((o_slverr))))
 );
@@ -992,7 +1000,7 @@ bind acg_ibc_sched acg_tb_power_probe_site #(
 bind acg_csr_log acg_tb_power_probe_site #(
     .LABEL("data_r"),
     .BITS ($bits(data_r) == 128 ? 128 : 0)
-) u_power_probe_118 (
+) u_power_probe_119 (
     .i_clk   (i_clk),
     .i_enable(|(((i_rst_n) && (capture)) || ((i_rst_n) && (!(capture)) && (i_clear))))
 );
@@ -1000,7 +1008,7 @@ bind acg_csr_log acg_tb_power_probe_site #(
 bind acg_ibc_alu acg_tb_power_probe_site #(
     .LABEL("s1_opnd_r"),
     .BITS ($bits(s1_opnd_r) == 256 ? 256 : 0)
-) u_power_probe_119 (
+) u_power_probe_120 (
     .i_clk   (i_clk),
     .i_enable(|(((i_valid))))
 );
@@ -1008,7 +1016,7 @@ bind acg_ibc_alu acg_tb_power_probe_site #(
 bind acg_ibc_alu acg_tb_power_probe_site #(
     .LABEL("s1_orig_r"),
     .BITS ($bits(s1_orig_r) == 256 ? 256 : 0)
-) u_power_probe_120 (
+) u_power_probe_121 (
     .i_clk   (i_clk),
     .i_enable(|(((i_valid))))
 );
@@ -1016,17 +1024,9 @@ bind acg_ibc_alu acg_tb_power_probe_site #(
 bind acg_ibc_alu acg_tb_power_probe_site #(
     .LABEL("s2_result_r"),
     .BITS ($bits(s2_result_r) == 256 ? 256 : 0)
-) u_power_probe_121 (
-    .i_clk   (i_clk),
-    .i_enable(|(((s1_valid_r))))
-);
-
-bind acg_ibc_rbuf acg_tb_power_probe_site #(
-    .LABEL("in_data_r"),
-    .BITS ($bits(in_data_r) == 1024 ? 1024 : 0)
 ) u_power_probe_122 (
     .i_clk   (i_clk),
-    .i_enable(|(((i_r_valid))))
+    .i_enable(|(((s1_valid_r))))
 );
 
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
@@ -1034,7 +1034,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .BITS ($bits(store_r) == 3504 ? 1168 : 0)
 ) u_power_probe_123 (
     .i_clk(i_clk),
-    .i_enable(|((((i_push_first)) && (((((32'h490 * wr_ptr_r) >> 32'h0) & {12{1'b1}})) == 0)) || (((i_push_second) && (i_push_first)) && (((((32'h490 * wr_next) >> 32'h0) & {12{1'b1}})) == 0)) || (((i_push_second) && (!(i_push_first))) && (((((32'h490 * wr_ptr_r) >> 32'h0) & {12{1'b1}})) == 0))))
+    .i_enable(|((((((take_first >> ((32'sd0 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}) | ((take_second >> ((32'sd0 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}))))))
 );
 
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
@@ -1042,7 +1042,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .BITS ($bits(store_r) == 3504 ? 1168 : 0)
 ) u_power_probe_124 (
     .i_clk(i_clk),
-    .i_enable(|((((i_push_first)) && (((((32'h490 * wr_ptr_r) >> 32'h0) & {12{1'b1}})) == 1168)) || (((i_push_second) && (i_push_first)) && (((((32'h490 * wr_next) >> 32'h0) & {12{1'b1}})) == 1168)) || (((i_push_second) && (!(i_push_first))) && (((((32'h490 * wr_ptr_r) >> 32'h0) & {12{1'b1}})) == 1168))))
+    .i_enable(|((((((take_first >> ((32'sd1 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}) | ((take_second >> ((32'sd1 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}))))))
 );
 
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
@@ -1050,7 +1050,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .BITS ($bits(store_r) == 3504 ? 1168 : 0)
 ) u_power_probe_125 (
     .i_clk(i_clk),
-    .i_enable(|((((i_push_first)) && (((((32'h490 * wr_ptr_r) >> 32'h0) & {12{1'b1}})) == 2336)) || (((i_push_second) && (i_push_first)) && (((((32'h490 * wr_next) >> 32'h0) & {12{1'b1}})) == 2336)) || (((i_push_second) && (!(i_push_first))) && (((((32'h490 * wr_ptr_r) >> 32'h0) & {12{1'b1}})) == 2336))))
+    .i_enable(|((((((take_first >> ((32'sd2 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}) | ((take_second >> ((32'sd2 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}))))))
 );
 
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
@@ -1058,7 +1058,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .BITS ($bits(store_r) == 4096 ? 1024 : 0)
 ) u_power_probe_126 (
     .i_clk(i_clk),
-    .i_enable(|((((i_push_first)) && (((((wr_ptr_r << 32'ha) >> 32'h0) & {12{1'b1}})) == 0)) || (((i_push_second) && (i_push_first)) && (((((wr_next << 32'ha) >> 32'h0) & {12{1'b1}})) == 0)) || (((i_push_second) && (!(i_push_first))) && (((((wr_ptr_r << 32'ha) >> 32'h0) & {12{1'b1}})) == 0))))
+    .i_enable(|((((((take_first >> ((32'sd0 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}) | ((take_second >> ((32'sd0 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}))))))
 );
 
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
@@ -1066,7 +1066,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .BITS ($bits(store_r) == 4096 ? 1024 : 0)
 ) u_power_probe_127 (
     .i_clk(i_clk),
-    .i_enable(|((((i_push_first)) && (((((wr_ptr_r << 32'ha) >> 32'h0) & {12{1'b1}})) == 1024)) || (((i_push_second) && (i_push_first)) && (((((wr_next << 32'ha) >> 32'h0) & {12{1'b1}})) == 1024)) || (((i_push_second) && (!(i_push_first))) && (((((wr_ptr_r << 32'ha) >> 32'h0) & {12{1'b1}})) == 1024))))
+    .i_enable(|((((((take_first >> ((32'sd1 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}) | ((take_second >> ((32'sd1 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}))))))
 );
 
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
@@ -1074,7 +1074,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .BITS ($bits(store_r) == 4096 ? 1024 : 0)
 ) u_power_probe_128 (
     .i_clk(i_clk),
-    .i_enable(|((((i_push_first)) && (((((wr_ptr_r << 32'ha) >> 32'h0) & {12{1'b1}})) == 2048)) || (((i_push_second) && (i_push_first)) && (((((wr_next << 32'ha) >> 32'h0) & {12{1'b1}})) == 2048)) || (((i_push_second) && (!(i_push_first))) && (((((wr_ptr_r << 32'ha) >> 32'h0) & {12{1'b1}})) == 2048))))
+    .i_enable(|((((((take_first >> ((32'sd2 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}) | ((take_second >> ((32'sd2 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}))))))
 );
 
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
@@ -1082,7 +1082,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .BITS ($bits(store_r) == 4096 ? 1024 : 0)
 ) u_power_probe_129 (
     .i_clk(i_clk),
-    .i_enable(|((((i_push_first)) && (((((wr_ptr_r << 32'ha) >> 32'h0) & {12{1'b1}})) == 3072)) || (((i_push_second) && (i_push_first)) && (((((wr_next << 32'ha) >> 32'h0) & {12{1'b1}})) == 3072)) || (((i_push_second) && (!(i_push_first))) && (((((wr_ptr_r << 32'ha) >> 32'h0) & {12{1'b1}})) == 3072))))
+    .i_enable(|((((((take_first >> ((32'sd3 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}) | ((take_second >> ((32'sd3 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}))))))
 );
 
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
@@ -1090,7 +1090,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .BITS ($bits(store_r) == 516 ? 129 : 0)
 ) u_power_probe_130 (
     .i_clk(i_clk),
-    .i_enable(|((((i_push_first)) && (((((32'h81 * wr_ptr_r) >> 32'h0) & {10{1'b1}})) == 0)) || (((i_push_second) && (i_push_first)) && (((((32'h81 * wr_next) >> 32'h0) & {10{1'b1}})) == 0)) || (((i_push_second) && (!(i_push_first))) && (((((32'h81 * wr_ptr_r) >> 32'h0) & {10{1'b1}})) == 0))))
+    .i_enable(|((((((take_first >> ((32'sd0 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}) | ((take_second >> ((32'sd0 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}))))))
 );
 
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
@@ -1098,7 +1098,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .BITS ($bits(store_r) == 516 ? 129 : 0)
 ) u_power_probe_131 (
     .i_clk(i_clk),
-    .i_enable(|((((i_push_first)) && (((((32'h81 * wr_ptr_r) >> 32'h0) & {10{1'b1}})) == 129)) || (((i_push_second) && (i_push_first)) && (((((32'h81 * wr_next) >> 32'h0) & {10{1'b1}})) == 129)) || (((i_push_second) && (!(i_push_first))) && (((((32'h81 * wr_ptr_r) >> 32'h0) & {10{1'b1}})) == 129))))
+    .i_enable(|((((((take_first >> ((32'sd1 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}) | ((take_second >> ((32'sd1 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}))))))
 );
 
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
@@ -1106,7 +1106,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .BITS ($bits(store_r) == 516 ? 129 : 0)
 ) u_power_probe_132 (
     .i_clk(i_clk),
-    .i_enable(|((((i_push_first)) && (((((32'h81 * wr_ptr_r) >> 32'h0) & {10{1'b1}})) == 258)) || (((i_push_second) && (i_push_first)) && (((((32'h81 * wr_next) >> 32'h0) & {10{1'b1}})) == 258)) || (((i_push_second) && (!(i_push_first))) && (((((32'h81 * wr_ptr_r) >> 32'h0) & {10{1'b1}})) == 258))))
+    .i_enable(|((((((take_first >> ((32'sd2 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}) | ((take_second >> ((32'sd2 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}))))))
 );
 
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
@@ -1114,7 +1114,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .BITS ($bits(store_r) == 516 ? 129 : 0)
 ) u_power_probe_133 (
     .i_clk(i_clk),
-    .i_enable(|((((i_push_first)) && (((((32'h81 * wr_ptr_r) >> 32'h0) & {10{1'b1}})) == 387)) || (((i_push_second) && (i_push_first)) && (((((32'h81 * wr_next) >> 32'h0) & {10{1'b1}})) == 387)) || (((i_push_second) && (!(i_push_first))) && (((((32'h81 * wr_ptr_r) >> 32'h0) & {10{1'b1}})) == 387))))
+    .i_enable(|((((((take_first >> ((32'sd3 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}) | ((take_second >> ((32'sd3 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}))))))
 );
 
 bind acg_fifo acg_tb_power_probe_site #(
