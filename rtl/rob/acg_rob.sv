@@ -57,6 +57,7 @@ module acg_rob
   logic claim_valid;
   logic [TAG_W-1:0] claim_tag;
   logic [GEN_W-1:0] claim_gen;
+  logic [GEN_W-1:0] claim_tag_gen;
   logic claim_complete;
   logic claim_data;
   logic [AXI_RESP_W-1:0] claim_resp;
@@ -112,6 +113,7 @@ module acg_rob
   logic [WORDS-1:0][BEAT_W-1:0] bank_rdata;
   logic r_release_valid;
   logic [TAG_W-1:0] r_release_tag;
+  logic [GEN_W-1:0] r_release_tag_gen;
   logic r_release_granule;
   logic [ROB_GRANULE_W-1:0] r_release_granule_idx;
   logic r_release_free;
@@ -123,6 +125,7 @@ module acg_rob
   logic [AXI_RESP_W-1:0] b_lookup_resp;
   logic b_release_free;
   logic [GEN_W-1:0] b_release_gen;
+  logic [GEN_W-1:0] b_retire_gen;
 
   // tag returns
   logic r_return_ready;
@@ -192,6 +195,9 @@ module acg_rob
     alloc_piece.start       = i_alloc.start;
     alloc_piece.size        = i_alloc.size;
     alloc_piece.beats       = i_alloc.beats;
+    alloc_piece.gen         = o_tag_gen;
+    alloc_piece.local_err   = i_alloc.local_err;
+    alloc_piece.local_resp  = i_alloc.local_resp;
   end
 
   acg_rob_intake u_intake (
@@ -205,6 +211,7 @@ module acg_rob
       .i_alloc_granule    (o_granule),
       .i_alloc_dst        (i_alloc.dst),
       .i_alloc_write      (i_alloc.on_b),
+      .i_alloc_gen        (o_tag_gen),
       .i_rsp_hdr_valid    (i_rsp_hdr_valid),
       .i_rsp_hdr          (i_rsp_hdr),
       .i_rsp_info         (i_rsp_info),
@@ -215,6 +222,7 @@ module acg_rob
       .o_claim_dst        (claim_dst),
       .o_claim_write      (claim_write),
       .o_claim_gen        (claim_gen),
+      .o_claim_tag_gen    (claim_tag_gen),
       .o_claim_complete   (claim_complete),
       .o_claim_data       (claim_data),
       .o_claim_resp       (claim_resp),
@@ -230,58 +238,60 @@ module acg_rob
   );
 
   acg_rob_tags u_tags (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_link_reset     (i_link_reset),
-      .i_tag_timeout    (i_tag_timeout),
-      .i_fence          (fence_r),
-      .i_alloc_valid    (i_alloc_valid),
-      .i_alloc_tag      (o_tag),
-      .i_alloc_gen      (o_tag_gen),
-      .i_alloc_id       (i_alloc.id),
-      .i_alloc_dst      (i_alloc.dst),
-      .i_alloc_on_r     (i_alloc.on_r),
-      .i_alloc_on_b     (i_alloc.on_b),
-      .i_alloc_done     (i_alloc.local_err),
-      .i_alloc_resp     (i_alloc.local_resp),
-      .i_claim_valid    (claim_valid),
-      .i_claim_tag      (claim_tag),
-      .i_claim_gen      (claim_gen),
-      .i_claim_complete (claim_complete),
-      .i_claim_data     (claim_data),
-      .i_claim_resp     (claim_resp),
-      .o_claim_accept   (claim_accept),
-      .o_claim_late     (claim_late),
-      .o_claim_on_r     (claim_on_r),
-      .o_claim_on_b     (claim_on_b),
-      .i_data_end_valid (data_end_valid),
-      .i_data_end_tag   (data_end_tag),
-      .o_fail_valid     (fail_valid),
-      .o_fail_tag       (fail_tag),
-      .o_fail_id        (fail_id),
-      .o_fail_dst       (fail_dst),
-      .o_fail_gen       (fail_gen),
-      .o_fail_on_r      (fail_on_r),
-      .o_fail_on_b      (fail_on_b),
-      .o_timeout        (timeout),
-      .o_reclaim_valid  (reclaim_valid),
-      .o_reclaim        (reclaim),
-      .i_probe_tag      (next_tag),
-      .o_probe_sendable (next_sendable),
-      .i_r_lookup_tag   (r_lookup_tag),
-      .o_r_lookup_resp  (r_lookup_resp),
-      .o_r_lookup_done  (r_lookup_done),
-      .i_r_release_valid(r_release_valid),
-      .i_r_release_tag  (r_release_tag),
-      .o_r_release_free (r_release_free),
-      .o_r_release_data (r_release_data),
-      .o_r_release_gen  (r_release_gen),
-      .i_b_lookup_tag   (b_lookup_tag),
-      .o_b_lookup_resp  (b_lookup_resp),
-      .i_b_release_valid(retire_valid[LIST_B]),
-      .i_b_release_tag  (retire_tag[LIST_B]),
-      .o_b_release_free (b_release_free),
-      .o_b_release_gen  (b_release_gen)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_link_reset       (i_link_reset),
+      .i_tag_timeout      (i_tag_timeout),
+      .i_fence            (fence_r),
+      .i_alloc_valid      (i_alloc_valid),
+      .i_alloc_tag        (o_tag),
+      .i_alloc_gen        (o_tag_gen),
+      .i_alloc_id         (i_alloc.id),
+      .i_alloc_dst        (i_alloc.dst),
+      .i_alloc_on_r       (i_alloc.on_r),
+      .i_alloc_on_b       (i_alloc.on_b),
+      .i_alloc_done       (i_alloc.local_err),
+      .i_claim_valid      (claim_valid),
+      .i_claim_tag        (claim_tag),
+      .i_claim_gen        (claim_gen),
+      .i_claim_tag_gen    (claim_tag_gen),
+      .i_claim_complete   (claim_complete),
+      .i_claim_data       (claim_data),
+      .i_claim_resp       (claim_resp),
+      .o_claim_accept     (claim_accept),
+      .o_claim_late       (claim_late),
+      .o_claim_on_r       (claim_on_r),
+      .o_claim_on_b       (claim_on_b),
+      .i_data_end_valid   (data_end_valid),
+      .i_data_end_tag     (data_end_tag),
+      .o_fail_valid       (fail_valid),
+      .o_fail_tag         (fail_tag),
+      .o_fail_id          (fail_id),
+      .o_fail_dst         (fail_dst),
+      .o_fail_gen         (fail_gen),
+      .o_fail_on_r        (fail_on_r),
+      .o_fail_on_b        (fail_on_b),
+      .o_timeout          (timeout),
+      .o_reclaim_valid    (reclaim_valid),
+      .o_reclaim          (reclaim),
+      .i_probe_tag        (next_tag),
+      .o_probe_sendable   (next_sendable),
+      .i_r_lookup_tag     (r_lookup_tag),
+      .o_r_lookup_resp    (r_lookup_resp),
+      .o_r_lookup_done    (r_lookup_done),
+      .i_r_release_valid  (r_release_valid),
+      .i_r_release_tag    (r_release_tag),
+      .i_r_release_tag_gen(r_release_tag_gen),
+      .o_r_release_free   (r_release_free),
+      .o_r_release_data   (r_release_data),
+      .o_r_release_gen    (r_release_gen),
+      .i_b_lookup_tag     (b_lookup_tag),
+      .o_b_lookup_resp    (b_lookup_resp),
+      .i_b_release_valid  (retire_valid[LIST_B]),
+      .i_b_release_tag    (retire_tag[LIST_B]),
+      .i_b_release_tag_gen(b_retire_gen),
+      .o_b_release_free   (b_release_free),
+      .o_b_release_gen    (b_release_gen)
   );
 
   // per-id lists, r then b
@@ -363,6 +373,7 @@ module acg_rob
       .i_rdata              (bank_rdata),
       .o_release_valid      (r_release_valid),
       .o_release_tag        (r_release_tag),
+      .o_release_gen        (r_release_tag_gen),
       .o_release_granule    (r_release_granule),
       .o_release_granule_idx(r_release_granule_idx),
       .i_release_ready      (r_return_ready),
@@ -383,12 +394,16 @@ module acg_rob
       .i_alloc_tag       (o_tag),
       .i_alloc_id        (i_alloc.id),
       .i_alloc_last_piece(i_alloc.last_piece),
+      .i_alloc_gen       (o_tag_gen),
+      .i_alloc_local_err (i_alloc.local_err),
+      .i_alloc_local_resp(i_alloc.local_resp),
       .i_ready_valid     (ready_valid[LIST_B]),
       .i_ready_tag       (ready_tag[LIST_B]),
       .o_pick            (pick[LIST_B]),
       .o_retire_valid    (retire_valid[LIST_B]),
       .o_retire_id       (retire_id[LIST_B]),
       .o_retire_tag      (retire_tag[LIST_B]),
+      .o_retire_gen      (b_retire_gen),
       .o_lookup_tag      (b_lookup_tag),
       .i_lookup_resp     (b_lookup_resp),
       .i_release_count   (b_return_count),

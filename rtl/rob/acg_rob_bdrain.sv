@@ -14,12 +14,16 @@ module acg_rob_bdrain
     input  logic [          TAG_W-1:0] i_alloc_tag,
     input  logic [           ID_W-1:0] i_alloc_id,
     input  logic                       i_alloc_last_piece,
+    input  logic [          GEN_W-1:0] i_alloc_gen,
+    input  logic                       i_alloc_local_err,
+    input  logic [     AXI_RESP_W-1:0] i_alloc_local_resp,
     input  logic                       i_ready_valid,
     input  logic [          TAG_W-1:0] i_ready_tag,
     output logic                       o_pick,
     output logic                       o_retire_valid,
     output logic [           ID_W-1:0] o_retire_id,
     output logic [          TAG_W-1:0] o_retire_tag,
+    output logic [          GEN_W-1:0] o_retire_gen,
     output logic [          TAG_W-1:0] o_lookup_tag,
     input  logic [     AXI_RESP_W-1:0] i_lookup_resp,
     input  logic [RELEASE_COUNT_W-1:0] i_release_count,
@@ -36,8 +40,11 @@ module acg_rob_bdrain
 
   // static fields of a write piece
   typedef struct packed {
-    logic [ID_W-1:0] id;
-    logic            last_piece;
+    logic [ID_W-1:0]       id;
+    logic                  last_piece;
+    logic [GEN_W-1:0]      gen;
+    logic                  local_err;
+    logic [AXI_RESP_W-1:0] local_resp;
   } b_piece_t;
 
   b_piece_t alloc_piece;
@@ -50,6 +57,7 @@ module acg_rob_bdrain
   b_piece_t piece;
   logic [ID_W-1:0] lookup_id;
   logic lookup_last_piece;
+  logic [AXI_RESP_W-1:0] piece_resp;
 
   logic fetch_valid_r;
   logic [TAG_W-1:0] fetch_tag_r;
@@ -67,7 +75,13 @@ module acg_rob_bdrain
       ((32'(i_release_count) + 32'(fetch_valid_r)) < RELEASE_DEPTH);
   assign o_lookup_tag = fetch_tag_r;
 
-  assign alloc_piece = '{id: i_alloc_id, last_piece: i_alloc_last_piece};
+  assign alloc_piece = '{
+          id: i_alloc_id,
+          last_piece: i_alloc_last_piece,
+          gen: i_alloc_gen,
+          local_err: i_alloc_local_err,
+          local_resp: i_alloc_local_resp
+      };
 
   // the piece is written a cycle after its allocation to keep load off the allocation bus, so a
   // pick in the cycle of that write takes the word from the write register
@@ -108,11 +122,13 @@ module acg_rob_bdrain
   assign o_retire_valid = fetch_valid_r;
   assign o_retire_id = lookup_id;
   assign o_retire_tag = fetch_tag_r;
+  assign o_retire_gen = piece.gen;
+  assign piece_resp = piece.local_err ? piece.local_resp : i_lookup_resp;
 
   // worst status over the pieces of a burst
   assign burst_resp = worst_valid_r[lookup_id] ? worse_resp(
-      worst_r[lookup_id], i_lookup_resp
-  ) : i_lookup_resp;
+      worst_r[lookup_id], piece_resp
+  ) : piece_resp;
   assign send = fetch_valid_r && lookup_last_piece;
   assign b_in.id = lookup_id;
   assign b_in.resp = burst_resp;

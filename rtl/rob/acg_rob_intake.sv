@@ -16,6 +16,7 @@ module acg_rob_intake
     input  logic           [ROB_GRANULE_W-1:0]              i_alloc_granule,
     input  logic           [       NODE_W-1:0]              i_alloc_dst,
     input  logic                                            i_alloc_write,
+    input  logic           [        GEN_W-1:0]              i_alloc_gen,
     input  logic                                            i_rsp_hdr_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     input  txn_hdr_t                                        i_rsp_hdr,
@@ -28,6 +29,7 @@ module acg_rob_intake
     output logic           [       NODE_W-1:0]              o_claim_dst,
     output logic                                            o_claim_write,
     output logic           [        GEN_W-1:0]              o_claim_gen,
+    output logic           [        GEN_W-1:0]              o_claim_tag_gen,
     output logic                                            o_claim_complete,
     output logic                                            o_claim_data,
     output logic           [   AXI_RESP_W-1:0]              o_claim_resp,
@@ -79,6 +81,7 @@ module acg_rob_intake
 
   // claim lookup
   typedef struct packed {
+    logic [GEN_W-1:0]         gen;
     logic [NODE_W-1:0]        dst;
     logic                     write;
     logic [AXI_ID_MAX_W-1:0]  id;
@@ -88,6 +91,9 @@ module acg_rob_intake
 
   lookup_t lookup_rdata;
   lookup_t lookup_wdata;
+  lookup_t lookup;
+  logic lookup_fresh_r;
+  lookup_t lookup_fresh_data_r;
   logic new_has_granule;
   logic [ROB_GRANULE_W-1:0] new_granule;
   logic new_keep;
@@ -174,6 +180,7 @@ module acg_rob_intake
   end
 
   assign lookup_wdata = '{
+          gen: i_alloc_gen,
           dst: i_alloc_dst,
           write: i_alloc_write,
           id: i_alloc_id,
@@ -194,11 +201,23 @@ module acg_rob_intake
       .i_wdata(lookup_wdata)
   );
 
-  assign o_claim_id = lookup_rdata.id;
-  assign o_claim_dst = lookup_rdata.dst;
-  assign o_claim_write = lookup_rdata.write;
-  assign new_has_granule = lookup_rdata.has_granule;
-  assign new_granule = lookup_rdata.granule;
+  // a header that meets the allocation of its tag reads the new fields
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) lookup_fresh_r <= 1'b0;
+    else if (i_rsp_hdr_valid) lookup_fresh_r <= i_alloc_valid && (i_alloc_tag == i_rsp_hdr.tag);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rsp_hdr_valid && i_alloc_valid) lookup_fresh_data_r <= lookup_wdata;
+  end
+
+  assign lookup = lookup_fresh_r ? lookup_fresh_data_r : lookup_rdata;
+  assign o_claim_id = lookup.id;
+  assign o_claim_dst = lookup.dst;
+  assign o_claim_write = lookup.write;
+  assign o_claim_tag_gen = lookup.gen;
+  assign new_has_granule = lookup.has_granule;
+  assign new_granule = lookup.granule;
 
   // claim
   assign o_claim_valid = hdr_valid_r && !i_link_reset;

@@ -47,10 +47,14 @@ module acg_rob_list
   logic retire_last;
   logic same_id;
   logic append_linked;
+  logic append_ready;
+  logic append_push_r;
+  logic [TAG_W-1:0] append_tag_r;
   logic [PORTS-1:0] push;
   logic [PORTS-1:0][TAG_W-1:0] push_tag;
 
   assign append_linked = i_append_valid && nonempty_r[i_append_id];
+  assign append_ready  = i_append_valid && !nonempty_r[i_append_id] && i_append_done;
   assign next_known    = forward_valid_r ? forward_tag_r : next_rdata;
   assign retire_last   = (tail_r[i_retire_id] == i_retire_tag);
   assign same_id       = i_append_valid && i_retire_valid && (i_append_id == i_retire_id);
@@ -67,10 +71,21 @@ module acg_rob_list
           !queued_r[i_event_id[event_idx]];
       push_tag[event_idx] = i_event_tag[event_idx];
     end
-    push[PORT_APPEND]     = i_append_valid && !nonempty_r[i_append_id] && i_append_done;
-    push_tag[PORT_APPEND] = i_append_tag;
+    push[PORT_APPEND]     = append_push_r;
+    push_tag[PORT_APPEND] = append_tag_r;
     push[PORT_RETIRE]     = check_valid_r && i_next_sendable;
     push_tag[PORT_RETIRE] = check_tag_r;
+  end
+
+  // a piece that is done at allocation is pushed a cycle later, which keeps the allocation
+  // inputs out of the queue write path. its id is marked queued at once
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) append_push_r <= 1'b0;
+    else append_push_r <= append_ready;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (append_ready) append_tag_r <= i_append_tag;
   end
 
   // the new head is checked a cycle after its retire, which keeps the id and tag lookups out
@@ -104,7 +119,7 @@ module acg_rob_list
       end
       if (i_append_valid) begin
         nonempty_r[i_append_id] <= 1'b1;
-        if (push[PORT_APPEND]) queued_r[i_append_id] <= 1'b1;
+        if (append_ready) queued_r[i_append_id] <= 1'b1;
       end
     end
   end
@@ -176,8 +191,7 @@ module acg_rob_list
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       push[PORT_FAIL] |-> !queued_r[i_event_id[PORT_FAIL]]);
   a_no_duplicate_append :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      push[PORT_APPEND] |-> !queued_r[i_append_id]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) append_ready |-> !queued_r[i_append_id]);
   a_distinct_ids :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(push[PORT_CLAIM] && push[PORT_FAIL] &&

@@ -27,6 +27,9 @@ package acg_rob_pkg;
     logic [BLOCK_OFS_W-1:0]   start;
     logic [AXI_SIZE_W-1:0]    size;
     logic [BEATS_W-1:0]       beats;
+    logic [GEN_W-1:0]         gen;
+    logic                     local_err;
+    logic [AXI_RESP_W-1:0]    local_resp;
   } piece_t;
 
   localparam int unsigned PIECE_W = $bits(piece_t);

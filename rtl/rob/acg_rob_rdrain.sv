@@ -32,6 +32,7 @@ module acg_rob_rdrain
     input  logic   [        WORDS-1:0][BEAT_W-1:0] i_rdata,
     output logic                                   o_release_valid,
     output logic   [        TAG_W-1:0]             o_release_tag,
+    output logic   [        GEN_W-1:0]             o_release_gen,
     output logic                                   o_release_granule,
     output logic   [ROB_GRANULE_W-1:0]             o_release_granule_idx,
     input  logic                                   i_release_ready,
@@ -66,6 +67,9 @@ module acg_rob_rdrain
   logic [AXI_SIZE_W-1:0] beat_size_r;
   logic [BEATS_W-1:0] beat_left_r;
   logic beat_last_piece_r;
+  logic [GEN_W-1:0] beat_gen_r;
+  logic beat_local_err_r;
+  logic [AXI_RESP_W-1:0] beat_local_resp_r;
 
   logic cur_valid;
   logic [TAG_W-1:0] cur_tag;
@@ -76,6 +80,10 @@ module acg_rob_rdrain
   logic [AXI_SIZE_W-1:0] cur_size;
   logic [BEATS_W-1:0] cur_left;
   logic cur_last_piece;
+  logic [GEN_W-1:0] cur_gen;
+  logic cur_local_err;
+  logic [AXI_RESP_W-1:0] cur_local_resp;
+  logic [AXI_RESP_W-1:0] cur_resp;
   logic cur_word;
   logic cur_final;
   logic cur_zero;
@@ -134,6 +142,9 @@ module acg_rob_rdrain
       cur_size        = beat_size_r;
       cur_left        = beat_left_r;
       cur_last_piece  = beat_last_piece_r;
+      cur_gen         = beat_gen_r;
+      cur_local_err   = beat_local_err_r;
+      cur_local_resp  = beat_local_resp_r;
     end else begin
       cur_tag         = fetch_tag_r;
       cur_id          = fetch_piece.id;
@@ -143,6 +154,9 @@ module acg_rob_rdrain
       cur_size        = fetch_piece.size;
       cur_left        = fetch_piece.beats;
       cur_last_piece  = fetch_piece.last_piece;
+      cur_gen         = fetch_piece.gen;
+      cur_local_err   = fetch_piece.local_err;
+      cur_local_resp  = fetch_piece.local_resp;
     end
   end
 
@@ -150,7 +164,8 @@ module acg_rob_rdrain
   assign o_word_granule = cur_granule;
   assign cur_word       = cur_addr[BLOCK_OFS_W-1];
   assign cur_final      = (cur_left == BEATS_W'(1));
-  assign cur_zero       = i_lookup_resp[1] || !cur_has_granule;
+  assign cur_resp       = cur_local_err ? cur_local_resp : i_lookup_resp;
+  assign cur_zero       = cur_resp[1] || !cur_has_granule;
 
   // a finished response that never wrote this word will not write it later
   assign cur_missing    = !cur_zero && i_lookup_done && !i_word_valid[cur_word] && i_banks_idle;
@@ -182,6 +197,7 @@ module acg_rob_rdrain
 
   assign o_release_valid       = issue && cur_final;
   assign o_release_tag         = cur_tag;
+  assign o_release_gen         = cur_gen;
   assign o_release_granule     = cur_has_granule;
   assign o_release_granule_idx = cur_granule;
 
@@ -216,13 +232,16 @@ module acg_rob_rdrain
       beat_size_r        <= cur_size;
       beat_left_r        <= cur_left - 1'b1;
       beat_last_piece_r  <= cur_last_piece;
+      beat_gen_r         <= cur_gen;
+      beat_local_err_r   <= cur_local_err;
+      beat_local_resp_r  <= cur_local_resp;
     end
     if (issue) begin
       out_word_r  <= cur_word;
       out_zero_r  <= cur_zero || cur_missing;
       out_lanes_r <= cur_lanes;
       out_id_r    <= cur_id;
-      out_resp_r  <= cur_missing ? RESP_SLVERR : i_lookup_resp;
+      out_resp_r  <= cur_missing ? RESP_SLVERR : cur_resp;
       out_last_r  <= cur_final && cur_last_piece;
     end
   end

@@ -3,7 +3,11 @@ module acg_rob_ready_queue #(
     parameter  int unsigned PORTS   = 4,
     parameter  int unsigned WIDTH   = 9,
     localparam int unsigned PTR_W   = $clog2(DEPTH),
-    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1),
+    localparam int unsigned LANES   = PORTS,
+    localparam int unsigned LANE_W  = $clog2(LANES),
+    localparam int unsigned ROWS    = DEPTH / LANES,
+    localparam int unsigned ROW_W   = PTR_W - LANE_W
 ) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
@@ -14,20 +18,26 @@ module acg_rob_ready_queue #(
     input  logic                        i_pop
 );
 
-  logic [DEPTH-1:0][WIDTH-1:0] store_r;
+  // entries are interleaved over one lane per port, so the pushes of a cycle, packed from the
+  // write pointer on, land in distinct lanes and each entry has a single write source
+  logic [LANES-1:0][ROWS-1:0][WIDTH-1:0] store_r;
   logic [PTR_W-1:0] rd_ptr_r;
   logic [PTR_W-1:0] wr_ptr_r;
   logic [COUNT_W-1:0] count_r;
   logic [PORTS-1:0] store_push;
   logic [PORTS-1:0][PTR_W-1:0] push_addr;
   logic [COUNT_W-1:0] pushes;
+  logic [LANES-1:0] lane_write;
+  logic [LANES-1:0][ROW_W-1:0] lane_row;
+  logic [LANES-1:0][WIDTH-1:0] lane_data;
   logic stored_pop;
   logic bypass;
 
   // port 0 passes straight to the output when the queue is empty
-  assign bypass     = (count_r == '0) && i_push[0];
-  assign o_valid    = (count_r != '0) || i_push[0];
-  assign o_data     = (count_r != '0) ? store_r[rd_ptr_r] : i_push_data[0];
+  assign bypass = (count_r == '0) && i_push[0];
+  assign o_valid = (count_r != '0) || i_push[0];
+  assign o_data     = (count_r != '0) ? store_r[LANE_W'(rd_ptr_r)][rd_ptr_r[PTR_W-1:LANE_W]] :
+      i_push_data[0];
   assign stored_pop = i_pop && (count_r != '0);
 
   always_comb begin
@@ -37,6 +47,22 @@ module acg_rob_ready_queue #(
     for (int unsigned port = 0; port < PORTS; port++) begin
       push_addr[port] = wr_ptr_r + PTR_W'(pushes);
       pushes          = pushes + COUNT_W'(store_push[port]);
+    end
+  end
+
+  // lane steering
+  always_comb begin
+    lane_write = '0;
+    lane_row   = '0;
+    lane_data  = '0;
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        if (store_push[port] && (LANE_W'(push_addr[port]) == LANE_W'(lane))) begin
+          lane_write[lane] = 1'b1;
+          lane_row[lane]   = push_addr[port][PTR_W-1:LANE_W];
+          lane_data[lane]  = i_push_data[port];
+        end
+      end
     end
   end
 
@@ -53,17 +79,34 @@ module acg_rob_ready_queue #(
   end
 
   always_ff @(posedge i_clk) begin
-    for (int unsigned port = 0; port < PORTS; port++) begin
-      if (store_push[port]) store_r[push_addr[port]] <= i_push_data[port];
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (lane_write[lane]) store_r[lane][lane_row[lane]] <= lane_data[lane];
     end
   end
 
 `ifndef SYNTHESIS
+  logic [LANES-1:0] lane_claims;
+
+  always_comb begin
+    lane_claims = '0;
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      if (store_push[port]) lane_claims[LANE_W'(push_addr[port])] = 1'b1;
+    end
+  end
+
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(count_r) + 32'(pushes) - 32'(stored_pop) <= DEPTH);
   a_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_valid);
+  a_lanes_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      lane_claims
+  ) == $countones(
+      store_push
+  ));
+  a_shape :
+  assert property (@(posedge i_clk) (DEPTH % LANES == 0) && (LANES == (1 << LANE_W)));
 `endif
 
 endmodule

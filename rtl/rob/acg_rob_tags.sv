@@ -18,10 +18,10 @@ module acg_rob_tags
     input  logic                                   i_alloc_on_r,
     input  logic                                   i_alloc_on_b,
     input  logic                                   i_alloc_done,
-    input  logic       [AXI_RESP_W-1:0]            i_alloc_resp,
     input  logic                                   i_claim_valid,
     input  logic       [     TAG_W-1:0]            i_claim_tag,
     input  logic       [     GEN_W-1:0]            i_claim_gen,
+    input  logic       [     GEN_W-1:0]            i_claim_tag_gen,
     input  logic                                   i_claim_complete,
     input  logic                                   i_claim_data,
     input  logic       [AXI_RESP_W-1:0]            i_claim_resp,
@@ -48,6 +48,7 @@ module acg_rob_tags
     output logic                                   o_r_lookup_done,
     input  logic                                   i_r_release_valid,
     input  logic       [     TAG_W-1:0]            i_r_release_tag,
+    input  logic       [     GEN_W-1:0]            i_r_release_tag_gen,
     output logic                                   o_r_release_free,
     output logic                                   o_r_release_data,
     output logic       [     GEN_W-1:0]            o_r_release_gen,
@@ -55,19 +56,21 @@ module acg_rob_tags
     output logic       [AXI_RESP_W-1:0]            o_b_lookup_resp,
     input  logic                                   i_b_release_valid,
     input  logic       [     TAG_W-1:0]            i_b_release_tag,
+    input  logic       [     GEN_W-1:0]            i_b_release_tag_gen,
     output logic                                   o_b_release_free,
     output logic       [     GEN_W-1:0]            o_b_release_gen
 );
 
   // the id that a failed tag reports is kept with its stamp
   typedef struct packed {
+    logic [GEN_W-1:0]   gen;
     logic [NODE_W-1:0]  dst;
     logic [ID_W-1:0]    id;
     logic [STAMP_W-1:0] stamp;
   } scan_entry_t;
 
   tag_state_e state_r[NUM_TAGS];
-  logic [NUM_TAGS-1:0][GEN_W-1:0] gen_r;
+  logic [NUM_TAGS-1:0] bump_r;
   logic [NUM_TAGS-1:0][AXI_RESP_W-1:0] resp_r;
   logic [NUM_TAGS-1:0] r_pending_r;
   logic [NUM_TAGS-1:0] b_pending_r;
@@ -90,6 +93,7 @@ module acg_rob_tags
   logic [TAG_W-1:0] check_tag_r;
   logic [ID_W-1:0] check_id_r;
   logic [NODE_W-1:0] check_dst_r;
+  logic [GEN_W-1:0] check_gen_r;
   logic check_over_r;
   logic check_stale_r;
   tag_state_e check_state;
@@ -99,6 +103,10 @@ module acg_rob_tags
   logic scan_doomed;
   logic scan_settle;
   logic scan_reclaim;
+  logic scan_write;
+  tag_state_e scan_state;
+  logic claim_write;
+  tag_state_e claim_next;
   logic fail_valid;
   logic reclaim_valid_r;
   tag_entry_t reclaim_r;
@@ -113,13 +121,15 @@ module acg_rob_tags
   logic [PROBES-1:0][TAG_W-1:0] probe_tag_r;
 
   // claim resolution
-  // a waiting tag takes its response, and a timed-out one drops its late response
+  // a waiting tag takes its response, and a timed-out one drops its late response. the
+  // generation compared is the one given at allocation, because a tag times out at most once
+  // in each use
   assign claim_state = state_r[i_claim_tag];
   assign o_claim_accept = i_claim_valid && (state_r[i_claim_tag] == TAG_WAITING) &&
-      (gen_r[i_claim_tag] == i_claim_gen) && !sweep_r[i_claim_tag];
+      (i_claim_tag_gen == i_claim_gen) && !sweep_r[i_claim_tag];
   assign claim_late = i_claim_valid &&
       ((claim_state == TAG_EXPIRED) || (claim_state == TAG_QUARANTINE)) &&
-      ((i_claim_gen + 1'b1) == gen_r[i_claim_tag]) && !sweep_r[i_claim_tag];
+      (i_claim_tag_gen == i_claim_gen) && !sweep_r[i_claim_tag];
   assign o_claim_late = claim_late;
   assign o_claim_on_r = r_pending_r[i_claim_tag];
   assign o_claim_on_b = b_pending_r[i_claim_tag];
@@ -146,7 +156,7 @@ module acg_rob_tags
   assign o_fail_tag = check_tag_r;
   assign o_fail_id = check_id_r;
   assign o_fail_dst = check_dst_r;
-  assign o_fail_gen = gen_r[check_tag_r];
+  assign o_fail_gen = check_gen_r;
   assign o_fail_on_r = r_pending_r[check_tag_r];
   assign o_fail_on_b = b_pending_r[check_tag_r];
   assign o_timeout = fail_valid && !scan_doomed;
@@ -178,6 +188,7 @@ module acg_rob_tags
       check_tag_r  <= scan_tag_r;
       check_id_r   <= scan_rdata.id;
       check_dst_r  <= scan_rdata.dst;
+      check_gen_r  <= scan_rdata.gen;
       check_over_r <= (i_tag_timeout != '0) && (scan_age > i_tag_timeout);
     end
   end
@@ -186,7 +197,7 @@ module acg_rob_tags
     if (scan_active) scan_tag_r <= scan_ptr_r;
   end
 
-  assign alloc_entry = '{dst: i_alloc_dst, id: i_alloc_id, stamp: now_r};
+  assign alloc_entry = '{gen: i_alloc_gen, dst: i_alloc_dst, id: i_alloc_id, stamp: now_r};
 
   // the stamp is written a cycle after allocation to keep load off the allocation bus, and a
   // read in that cycle is stale as well
@@ -222,7 +233,7 @@ module acg_rob_tags
   end
 
   always_ff @(posedge i_clk) begin
-    if (scan_reclaim) reclaim_r <= '{gen: gen_r[check_tag_r], tag: check_tag_r};
+    if (scan_reclaim) reclaim_r <= '{gen: check_gen_r + 1'b1, tag: check_tag_r};
   end
 
   assign o_reclaim_valid = reclaim_valid_r;
@@ -245,8 +256,9 @@ module acg_rob_tags
   end
 
   // drain lookups and release
-  // a tag that still owes its late response is quarantined instead of freed
-  assign o_r_lookup_resp = resp_r[i_r_lookup_tag];
+  // a failed tag answers slverr, and a tag freed after a timeout goes back with its next
+  // generation. a tag that still owes its late response is quarantined instead of freed
+  assign o_r_lookup_resp = bump_r[i_r_lookup_tag] ? RESP_SLVERR : resp_r[i_r_lookup_tag];
   assign o_r_lookup_done = (state_r[i_r_lookup_tag] == TAG_DONE) ||
       (state_r[i_r_lookup_tag] == TAG_EXPIRED);
   assign r_owed = (state_r[i_r_release_tag] == TAG_EXPIRED) && !sweep_r[i_r_release_tag];
@@ -255,14 +267,24 @@ module acg_rob_tags
   assign r_release_free = r_release_last && !r_owed;
   assign o_r_release_free = r_release_free;
   assign o_r_release_data = has_data_r[i_r_release_tag];
-  assign o_r_release_gen = gen_r[i_r_release_tag];
-  assign o_b_lookup_resp = resp_r[i_b_lookup_tag];
+  assign o_r_release_gen = i_r_release_tag_gen + GEN_W'(bump_r[i_r_release_tag]);
+  assign o_b_lookup_resp = bump_r[i_b_lookup_tag] ? RESP_SLVERR : resp_r[i_b_lookup_tag];
   assign b_owed = (state_r[i_b_release_tag] == TAG_EXPIRED) && !sweep_r[i_b_release_tag];
   assign b_release_last = !r_pending_r[i_b_release_tag] &&
       !(i_r_release_valid && (i_r_release_tag == i_b_release_tag));
   assign b_release_free = b_release_last && !b_owed;
   assign o_b_release_free = b_release_free;
-  assign o_b_release_gen = gen_r[i_b_release_tag];
+  assign o_b_release_gen = i_b_release_tag_gen + GEN_W'(bump_r[i_b_release_tag]);
+
+  // scanner and claim writes
+  always_comb begin
+    scan_write = fail_valid || scan_settle || scan_reclaim;
+    scan_state = TAG_DONE;
+    if (scan_reclaim) scan_state = TAG_FREE;
+    else if (fail_valid && !scan_doomed) scan_state = TAG_EXPIRED;
+    claim_write = o_claim_accept || (claim_late && (claim_state == TAG_EXPIRED));
+    claim_next  = (o_claim_accept && !i_claim_complete) ? TAG_FILLING : TAG_DONE;
+  end
 
   // control state
   // where two writes reach one tag in a cycle, the later one below wins
@@ -280,16 +302,9 @@ module acg_rob_tags
         end
       end
       if (check_swept) sweep_r[check_tag_r] <= 1'b0;
-      if (fail_valid) state_r[check_tag_r] <= scan_doomed ? TAG_DONE : TAG_EXPIRED;
-      if (scan_settle) state_r[check_tag_r] <= TAG_DONE;
-      if (scan_reclaim) state_r[check_tag_r] <= TAG_FREE;
-      if (o_claim_accept) begin
-        state_r[i_claim_tag] <= i_claim_complete ? TAG_DONE : TAG_FILLING;
-      end
-      if (claim_late) begin
-        sweep_r[i_claim_tag] <= 1'b1;
-        if (claim_state == TAG_EXPIRED) state_r[i_claim_tag] <= TAG_DONE;
-      end
+      if (scan_write) state_r[check_tag_r] <= scan_state;
+      if (claim_write) state_r[i_claim_tag] <= claim_next;
+      if (claim_late) sweep_r[i_claim_tag] <= 1'b1;
       if (i_data_end_valid) state_r[i_data_end_tag] <= TAG_DONE;
       if (i_r_release_valid) begin
         r_pending_r[i_r_release_tag] <= 1'b0;
@@ -308,22 +323,26 @@ module acg_rob_tags
     end
   end
 
+  // a failed tag is marked until its next allocation
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bump_r <= '0;
+    end else begin
+      if (fail_valid) bump_r[check_tag_r] <= 1'b1;
+      if (i_alloc_valid) bump_r[i_alloc_tag] <= 1'b0;
+    end
+  end
+
   // per-tag fields, written before they are read
+  // the response status is written by the response alone, and a tag done at allocation takes
+  // its status from the drains' piece fields
   always_ff @(posedge i_clk) begin
     if (i_link_reset) has_data_r <= '0;
-    if (fail_valid) begin
-      gen_r[check_tag_r]  <= gen_r[check_tag_r] + 1'b1;
-      resp_r[check_tag_r] <= RESP_SLVERR;
-    end
     if (o_claim_accept) begin
       resp_r[i_claim_tag]     <= i_claim_resp;
       has_data_r[i_claim_tag] <= i_claim_data;
     end
-    if (i_alloc_valid) begin
-      gen_r[i_alloc_tag]      <= i_alloc_gen;
-      resp_r[i_alloc_tag]     <= i_alloc_done ? i_alloc_resp : RESP_OKAY;
-      has_data_r[i_alloc_tag] <= 1'b0;
-    end
+    if (i_alloc_valid) has_data_r[i_alloc_tag] <= 1'b0;
   end
 
 `ifndef SYNTHESIS
@@ -356,6 +375,14 @@ module acg_rob_tags
   a_quarantine_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       scan_reclaim |-> !r_pending_r[check_tag_r] && !b_pending_r[check_tag_r]);
+  a_quarantine_bumped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) scan_reclaim |-> bump_r[check_tag_r]);
+  a_fail_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fail_valid |-> !bump_r[check_tag_r]);
+  a_claim_unfailed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_claim_accept |-> !bump_r[i_claim_tag]);
+  a_late_failed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) claim_late |-> bump_r[i_claim_tag]);
   a_late_keeps_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       claim_late |-> !(i_alloc_valid && (i_alloc_tag == i_claim_tag)));
