@@ -57,10 +57,8 @@ module acg_rob_intake
   } beat_part_t;
 
   beat_part_t [SOURCES-1:0] part_in;
-  logic [SOURCES-1:0][BEAT_W-1:0] lanes_in;
   logic [SOURCES-1:0] any_in;
   logic [SOURCES-1:0][2:0] rotate;
-  logic [SOURCES-1:0][BEAT_W-1:0] rotated;
 
   logic hdr_valid_r;
   logic [TAG_W-1:0] hdr_tag_r;
@@ -68,7 +66,9 @@ module acg_rob_intake
   logic [AXI_RESP_W-1:0] hdr_resp_r;
   logic hdr_has_data_r;
   beat_part_t [SOURCES-1:0] part_r;
-  logic [SOURCES-1:0][BEAT_W-1:0] lanes_r;
+  logic [PAY_W-1:0] slots_r;
+  logic [SOURCES-1:0][2:0] rotate_r;
+  logic [SOURCES-1:0][BEAT_W-1:0] lanes;
 
   logic open_valid_r;
   logic open_accepted_r;
@@ -130,20 +130,18 @@ module acg_rob_intake
     end
   end
 
-  // chunk rotator
+  // chunk rotator, after the slot register so that the beat is held once
   always_comb begin
     for (int unsigned source = 0; source < SOURCES; source++) begin
-      rotated[source] = {{SLOT_W{1'b0}}, i_slots};
+      lanes[source] = {{SLOT_W{1'b0}}, slots_r};
       for (int unsigned step = 0; step < 3; step++) begin
-        if (rotate[source][step]) begin
-          rotated[source] = (rotated[source] << (SLOT_W << step)) |
-              (rotated[source] >> (BEAT_W - (SLOT_W << step)));
+        if (rotate_r[source][step]) begin
+          lanes[source] = (lanes[source] << (SLOT_W << step)) |
+              (lanes[source] >> (BEAT_W - (SLOT_W << step)));
         end
       end
     end
   end
-
-  assign lanes_in   = rotated;
 
   assign beat_valid = !i_link_reset && (i_rsp_hdr_valid || (any_in != '0));
 
@@ -172,10 +170,11 @@ module acg_rob_intake
     end
   end
 
-  // data lanes load only when slots arrive
+  // data slots load only when they arrive
   always_ff @(posedge i_clk) begin
+    if (any_in != '0) slots_r <= i_slots;
     for (int unsigned source = 0; source < SOURCES; source++) begin
-      if (any_in[source]) lanes_r[source] <= lanes_in[source];
+      if (any_in[source]) rotate_r[source] <= rotate[source];
     end
   end
 
@@ -238,7 +237,7 @@ module acg_rob_intake
 
   // merge held partial word
   always_comb begin
-    open_merged      = lanes_r[SRC_OPEN];
+    open_merged      = lanes[SRC_OPEN];
     open_merged_mask = '0;
     for (int unsigned lane = 0; lane < WORD_LANES; lane++) begin
       if (part_r[SRC_OPEN].hit[lane] && (part_r[SRC_OPEN].word[lane] == merge_word_r)) begin
@@ -257,7 +256,7 @@ module acg_rob_intake
     for (int unsigned word = 0; word < WORDS; word++) begin
       o_write[word][SRC_OPEN].granule = open_granule_r;
       o_write[word][SRC_NEW].granule  = new_granule;
-      o_write[word][SRC_NEW].data     = lanes_r[SRC_NEW];
+      o_write[word][SRC_NEW].data     = lanes[SRC_NEW];
       for (int unsigned lane = 0; lane < WORD_LANES; lane++) begin
         o_write[word][SRC_NEW].mask[lane] = part_r[SRC_NEW].hit[lane] &&
             (part_r[SRC_NEW].word[lane] == 1'(word));
@@ -266,7 +265,7 @@ module acg_rob_intake
         o_write[word][SRC_OPEN].data = open_merged;
         o_write[word][SRC_OPEN].mask = open_merged_mask;
       end else begin
-        o_write[word][SRC_OPEN].data = lanes_r[SRC_OPEN];
+        o_write[word][SRC_OPEN].data = lanes[SRC_OPEN];
         for (int unsigned lane = 0; lane < WORD_LANES; lane++) begin
           o_write[word][SRC_OPEN].mask[lane] = part_r[SRC_OPEN].hit[lane] &&
               (part_r[SRC_OPEN].word[lane] == 1'(word));
@@ -292,7 +291,7 @@ module acg_rob_intake
     merge_data_nxt = open_merged;
     if (new_continues) begin
       merge_load     = 1'b1;
-      merge_data_nxt = lanes_r[SRC_NEW];
+      merge_data_nxt = lanes[SRC_NEW];
       merge_mask_nxt = '0;
       merge_word_nxt = 1'b0;
       for (int unsigned word = 0; word < WORDS; word++) begin
@@ -313,7 +312,7 @@ module acg_rob_intake
           if (merge_word_r == 1'(word)) begin
             merge_mask_nxt = open_merged_mask;
           end else begin
-            merge_data_nxt = lanes_r[SRC_OPEN];
+            merge_data_nxt = lanes[SRC_OPEN];
             for (int unsigned lane = 0; lane < WORD_LANES; lane++) begin
               merge_mask_nxt[lane] = part_r[SRC_OPEN].hit[lane] &&
                   (part_r[SRC_OPEN].word[lane] == 1'(word));

@@ -30,8 +30,8 @@ module acg_rob_list
   localparam int unsigned PORT_RETIRE = 3;
   localparam int unsigned PORTS = 4;
 
-  logic [NUM_IDS-1:0][TAG_W-1:0] head_r;
   logic [NUM_IDS-1:0][TAG_W-1:0] tail_r;
+  logic [NUM_TAGS-1:0] at_head_r;
   logic [NUM_IDS-1:0] nonempty_r;
   logic [NUM_IDS-1:0] queued_r;
   logic [TAG_W-1:0] next_rdata;
@@ -66,8 +66,7 @@ module acg_rob_list
     push     = '0;
     push_tag = '0;
     for (int unsigned event_idx = 0; event_idx < EVENTS; event_idx++) begin
-      push[event_idx] = i_event_valid[event_idx] && nonempty_r[i_event_id[event_idx]] &&
-          (head_r[i_event_id[event_idx]] == i_event_tag[event_idx]) &&
+      push[event_idx] = i_event_valid[event_idx] && at_head_r[i_event_tag[event_idx]] &&
           !queued_r[i_event_id[event_idx]];
       push_tag[event_idx] = i_event_tag[event_idx];
     end
@@ -125,10 +124,17 @@ module acg_rob_list
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_retire_valid && next_valid) head_r[i_retire_id] <= o_next_tag;
-    if (i_append_valid) begin
-      tail_r[i_append_id] <= i_append_tag;
-      if (!nonempty_r[i_append_id]) head_r[i_append_id] <= i_append_tag;
+    if (i_append_valid) tail_r[i_append_id] <= i_append_tag;
+  end
+
+  // head of its list, kept per tag so that an event checks one bit of its own tag
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      at_head_r <= '0;
+    end else begin
+      if (i_retire_valid) at_head_r[i_retire_tag] <= 1'b0;
+      if (next_valid) at_head_r[o_next_tag] <= 1'b1;
+      if (i_append_valid && !nonempty_r[i_append_id]) at_head_r[i_append_tag] <= 1'b1;
     end
   end
 
@@ -178,6 +184,13 @@ module acg_rob_list
   );
 
 `ifndef SYNTHESIS
+  logic [NUM_IDS-1:0][TAG_W-1:0] head_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_retire_valid && next_valid) head_r[i_retire_id] <= o_next_tag;
+    if (i_append_valid && !nonempty_r[i_append_id]) head_r[i_append_id] <= i_append_tag;
+  end
+
   a_retire_after_pick :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire_valid == retire_pending_r);
   a_retire_head :
@@ -203,6 +216,19 @@ module acg_rob_list
   a_check_not_retired :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       check_valid_r |-> !(i_retire_valid && (i_retire_id == check_id_r)));
+  a_head_mark :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_event_valid[PORT_CLAIM] |-> at_head_r[i_event_tag[PORT_CLAIM]] ==
+      (nonempty_r[i_event_id[PORT_CLAIM]] &&
+       (head_r[i_event_id[PORT_CLAIM]] == i_event_tag[PORT_CLAIM])));
+  a_head_mark_fail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_event_valid[PORT_FAIL] |-> at_head_r[i_event_tag[PORT_FAIL]] ==
+      (nonempty_r[i_event_id[PORT_FAIL]] &&
+       (head_r[i_event_id[PORT_FAIL]] == i_event_tag[PORT_FAIL])));
+  a_append_fresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_append_valid |-> !at_head_r[i_append_tag]);
   c_retire_meets_claim :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       next_valid && i_event_valid[PORT_CLAIM] && (i_event_tag[PORT_CLAIM] == o_next_tag));
