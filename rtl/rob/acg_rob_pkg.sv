@@ -8,15 +8,21 @@ package acg_rob_pkg;
   localparam int unsigned STAMP_W = 16;
   localparam int unsigned TICK_W = 8;
 
-  // a timed-out tag owes its late response: expired until its SLVERR drains, then quarantined
+  // a timed-out tag owes its late response: expired until its SLVERR drains, then quarantined.
+  // the codes give single-bit tests to the drains and probes, which read the state most
   typedef enum logic [2:0] {
-    TAG_FREE       = 3'd0,
-    TAG_WAITING    = 3'd1,
-    TAG_FILLING    = 3'd2,
-    TAG_DONE       = 3'd3,
-    TAG_EXPIRED    = 3'd4,
-    TAG_QUARANTINE = 3'd5
+    TAG_FREE       = 3'b000,
+    TAG_WAITING    = 3'b010,
+    TAG_FILLING    = 3'b001,
+    TAG_DONE       = 3'b011,
+    TAG_EXPIRED    = 3'b111,
+    TAG_QUARANTINE = 3'b100
   } tag_state_e;
+
+  // state bits: sendable, done once sendable, and owing a late response
+  localparam int unsigned STATE_SEND = 0;
+  localparam int unsigned STATE_DONE = 1;
+  localparam int unsigned STATE_OWED = 2;
 
   // static fields of a piece, written once at allocation
   typedef struct packed {

@@ -128,7 +128,7 @@ module acg_rob_tags
   assign o_claim_accept = i_claim_valid && (state_r[i_claim_tag] == TAG_WAITING) &&
       (i_claim_tag_gen == i_claim_gen) && !sweep_r[i_claim_tag];
   assign claim_late = i_claim_valid &&
-      ((claim_state == TAG_EXPIRED) || (claim_state == TAG_QUARANTINE)) &&
+      claim_state[STATE_OWED] &&
       (i_claim_tag_gen == i_claim_gen) && !sweep_r[i_claim_tag];
   assign o_claim_late = claim_late;
   assign o_claim_on_r = r_pending_r[i_claim_tag];
@@ -246,9 +246,7 @@ module acg_rob_tags
 
   always_comb begin
     for (int unsigned probe = 0; probe < PROBES; probe++) begin
-      o_probe_sendable[probe] = (state_r[probe_tag_r[probe]] == TAG_FILLING) ||
-          (state_r[probe_tag_r[probe]] == TAG_DONE) ||
-          (state_r[probe_tag_r[probe]] == TAG_EXPIRED) ||
+      o_probe_sendable[probe] = state_r[probe_tag_r[probe]][STATE_SEND] ||
           (o_claim_accept && (i_claim_tag == probe_tag_r[probe])) ||
           (fail_valid && (check_tag_r == probe_tag_r[probe])) ||
           (i_alloc_valid && i_alloc_done && (i_alloc_tag == probe_tag_r[probe]));
@@ -259,9 +257,10 @@ module acg_rob_tags
   // a failed tag answers slverr, and a tag freed after a timeout goes back with its next
   // generation. a tag that still owes its late response is quarantined instead of freed
   assign o_r_lookup_resp = bump_r[i_r_lookup_tag] ? RESP_SLVERR : resp_r[i_r_lookup_tag];
-  assign o_r_lookup_done = (state_r[i_r_lookup_tag] == TAG_DONE) ||
-      (state_r[i_r_lookup_tag] == TAG_EXPIRED);
-  assign r_owed = (state_r[i_r_release_tag] == TAG_EXPIRED) && !sweep_r[i_r_release_tag];
+  assign o_r_lookup_done = state_r[i_r_lookup_tag][STATE_SEND] &&
+      state_r[i_r_lookup_tag][STATE_DONE];
+  assign r_owed = state_r[i_r_release_tag][STATE_SEND] && state_r[i_r_release_tag][STATE_OWED] &&
+      !sweep_r[i_r_release_tag];
   assign r_release_last = !b_pending_r[i_r_release_tag] ||
       (i_b_release_valid && (i_b_release_tag == i_r_release_tag));
   assign r_release_free = r_release_last && !r_owed;
@@ -269,7 +268,8 @@ module acg_rob_tags
   assign o_r_release_data = has_data_r[i_r_release_tag];
   assign o_r_release_gen = i_r_release_tag_gen + GEN_W'(bump_r[i_r_release_tag]);
   assign o_b_lookup_resp = bump_r[i_b_lookup_tag] ? RESP_SLVERR : resp_r[i_b_lookup_tag];
-  assign b_owed = (state_r[i_b_release_tag] == TAG_EXPIRED) && !sweep_r[i_b_release_tag];
+  assign b_owed = state_r[i_b_release_tag][STATE_SEND] && state_r[i_b_release_tag][STATE_OWED] &&
+      !sweep_r[i_b_release_tag];
   assign b_release_last = !r_pending_r[i_b_release_tag] &&
       !(i_r_release_valid && (i_r_release_tag == i_b_release_tag));
   assign b_release_free = b_release_last && !b_owed;
