@@ -16,6 +16,7 @@ module acg_rob_intake
     input  logic           [ROB_GRANULE_W-1:0]              i_alloc_granule,
     input  logic           [       NODE_W-1:0]              i_alloc_dst,
     input  logic                                            i_alloc_write,
+    input  logic           [        GEN_W-1:0]              i_alloc_gen,
     input  logic                                            i_rsp_hdr_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     input  txn_hdr_t                                        i_rsp_hdr,
@@ -28,6 +29,7 @@ module acg_rob_intake
     output logic           [       NODE_W-1:0]              o_claim_dst,
     output logic                                            o_claim_write,
     output logic           [        GEN_W-1:0]              o_claim_gen,
+    output logic           [        GEN_W-1:0]              o_claim_tag_gen,
     output logic                                            o_claim_complete,
     output logic                                            o_claim_data,
     output logic           [   AXI_RESP_W-1:0]              o_claim_resp,
@@ -55,10 +57,8 @@ module acg_rob_intake
   } beat_part_t;
 
   beat_part_t [SOURCES-1:0] part_in;
-  logic [SOURCES-1:0][BEAT_W-1:0] lanes_in;
   logic [SOURCES-1:0] any_in;
   logic [SOURCES-1:0][2:0] rotate;
-  logic [SOURCES-1:0][BEAT_W-1:0] rotated;
 
   logic hdr_valid_r;
   logic [TAG_W-1:0] hdr_tag_r;
@@ -66,7 +66,9 @@ module acg_rob_intake
   logic [AXI_RESP_W-1:0] hdr_resp_r;
   logic hdr_has_data_r;
   beat_part_t [SOURCES-1:0] part_r;
-  logic [SOURCES-1:0][BEAT_W-1:0] lanes_r;
+  logic [PAY_W-1:0] slots_r;
+  logic [SOURCES-1:0][2:0] rotate_r;
+  logic [SOURCES-1:0][BEAT_W-1:0] lanes;
 
   logic open_valid_r;
   logic open_accepted_r;
@@ -79,6 +81,7 @@ module acg_rob_intake
 
   // claim lookup
   typedef struct packed {
+    logic [GEN_W-1:0]         gen;
     logic [NODE_W-1:0]        dst;
     logic                     write;
     logic [AXI_ID_MAX_W-1:0]  id;
@@ -88,6 +91,9 @@ module acg_rob_intake
 
   lookup_t lookup_rdata;
   lookup_t lookup_wdata;
+  lookup_t lookup;
+  logic lookup_fresh_r;
+  lookup_t lookup_fresh_data_r;
   logic new_has_granule;
   logic [ROB_GRANULE_W-1:0] new_granule;
   logic new_keep;
@@ -124,20 +130,18 @@ module acg_rob_intake
     end
   end
 
-  // chunk rotator
+  // chunk rotator, after the slot register so that the beat is held once
   always_comb begin
     for (int unsigned source = 0; source < SOURCES; source++) begin
-      rotated[source] = {{SLOT_W{1'b0}}, i_slots};
+      lanes[source] = {{SLOT_W{1'b0}}, slots_r};
       for (int unsigned step = 0; step < 3; step++) begin
-        if (rotate[source][step]) begin
-          rotated[source] = (rotated[source] << (SLOT_W << step)) |
-              (rotated[source] >> (BEAT_W - (SLOT_W << step)));
+        if (rotate_r[source][step]) begin
+          lanes[source] = (lanes[source] << (SLOT_W << step)) |
+              (lanes[source] >> (BEAT_W - (SLOT_W << step)));
         end
       end
     end
   end
-
-  assign lanes_in   = rotated;
 
   assign beat_valid = !i_link_reset && (i_rsp_hdr_valid || (any_in != '0));
 
@@ -166,14 +170,16 @@ module acg_rob_intake
     end
   end
 
-  // data lanes load only when slots arrive
+  // data slots load only when they arrive
   always_ff @(posedge i_clk) begin
+    if (any_in != '0) slots_r <= i_slots;
     for (int unsigned source = 0; source < SOURCES; source++) begin
-      if (any_in[source]) lanes_r[source] <= lanes_in[source];
+      if (any_in[source]) rotate_r[source] <= rotate[source];
     end
   end
 
   assign lookup_wdata = '{
+          gen: i_alloc_gen,
           dst: i_alloc_dst,
           write: i_alloc_write,
           id: i_alloc_id,
@@ -194,11 +200,23 @@ module acg_rob_intake
       .i_wdata(lookup_wdata)
   );
 
-  assign o_claim_id = lookup_rdata.id;
-  assign o_claim_dst = lookup_rdata.dst;
-  assign o_claim_write = lookup_rdata.write;
-  assign new_has_granule = lookup_rdata.has_granule;
-  assign new_granule = lookup_rdata.granule;
+  // a header that meets the allocation of its tag reads the new fields
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) lookup_fresh_r <= 1'b0;
+    else if (i_rsp_hdr_valid) lookup_fresh_r <= i_alloc_valid && (i_alloc_tag == i_rsp_hdr.tag);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rsp_hdr_valid && i_alloc_valid) lookup_fresh_data_r <= lookup_wdata;
+  end
+
+  assign lookup = lookup_fresh_r ? lookup_fresh_data_r : lookup_rdata;
+  assign o_claim_id = lookup.id;
+  assign o_claim_dst = lookup.dst;
+  assign o_claim_write = lookup.write;
+  assign o_claim_tag_gen = lookup.gen;
+  assign new_has_granule = lookup.has_granule;
+  assign new_granule = lookup.granule;
 
   // claim
   assign o_claim_valid = hdr_valid_r && !i_link_reset;
@@ -219,7 +237,7 @@ module acg_rob_intake
 
   // merge held partial word
   always_comb begin
-    open_merged      = lanes_r[SRC_OPEN];
+    open_merged      = lanes[SRC_OPEN];
     open_merged_mask = '0;
     for (int unsigned lane = 0; lane < WORD_LANES; lane++) begin
       if (part_r[SRC_OPEN].hit[lane] && (part_r[SRC_OPEN].word[lane] == merge_word_r)) begin
@@ -238,7 +256,7 @@ module acg_rob_intake
     for (int unsigned word = 0; word < WORDS; word++) begin
       o_write[word][SRC_OPEN].granule = open_granule_r;
       o_write[word][SRC_NEW].granule  = new_granule;
-      o_write[word][SRC_NEW].data     = lanes_r[SRC_NEW];
+      o_write[word][SRC_NEW].data     = lanes[SRC_NEW];
       for (int unsigned lane = 0; lane < WORD_LANES; lane++) begin
         o_write[word][SRC_NEW].mask[lane] = part_r[SRC_NEW].hit[lane] &&
             (part_r[SRC_NEW].word[lane] == 1'(word));
@@ -247,7 +265,7 @@ module acg_rob_intake
         o_write[word][SRC_OPEN].data = open_merged;
         o_write[word][SRC_OPEN].mask = open_merged_mask;
       end else begin
-        o_write[word][SRC_OPEN].data = lanes_r[SRC_OPEN];
+        o_write[word][SRC_OPEN].data = lanes[SRC_OPEN];
         for (int unsigned lane = 0; lane < WORD_LANES; lane++) begin
           o_write[word][SRC_OPEN].mask[lane] = part_r[SRC_OPEN].hit[lane] &&
               (part_r[SRC_OPEN].word[lane] == 1'(word));
@@ -273,7 +291,7 @@ module acg_rob_intake
     merge_data_nxt = open_merged;
     if (new_continues) begin
       merge_load     = 1'b1;
-      merge_data_nxt = lanes_r[SRC_NEW];
+      merge_data_nxt = lanes[SRC_NEW];
       merge_mask_nxt = '0;
       merge_word_nxt = 1'b0;
       for (int unsigned word = 0; word < WORDS; word++) begin
@@ -294,7 +312,7 @@ module acg_rob_intake
           if (merge_word_r == 1'(word)) begin
             merge_mask_nxt = open_merged_mask;
           end else begin
-            merge_data_nxt = lanes_r[SRC_OPEN];
+            merge_data_nxt = lanes[SRC_OPEN];
             for (int unsigned lane = 0; lane < WORD_LANES; lane++) begin
               merge_mask_nxt[lane] = part_r[SRC_OPEN].hit[lane] &&
                   (part_r[SRC_OPEN].word[lane] == 1'(word));
