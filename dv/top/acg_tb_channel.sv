@@ -285,18 +285,24 @@ module acg_tb_channel
     return left;
   endfunction
 
+  // The helpers below that read only their arguments are kept as calls, because Verilator
+  // would otherwise copy them into every call site of the clocked block, making one C++
+  // function of several megabytes per channel.
   function automatic int unsigned slot_offset(int unsigned beat_index, int unsigned slot);
+    /*verilator no_inline_task*/
     return (beat_index == 0 ? slot + 1 : slot) * SLOT_W;
   endfunction
 
   function automatic logic [SLOT_MAP_W-1:0] slot_map_of(
       logic [BEAT_W-1:0] beat0, logic [BEAT_W-1:0] beat1, int unsigned beat_index);
+    /*verilator no_inline_task*/
     if (beat_index == 0) return beat0[MAP0_LSB+:SLOT_MAP_W];
     return beat1[TRAILER_LSB+:SLOT_MAP_W];
   endfunction
 
   function automatic logic [SLOT_W-1:0] payload_at(logic [BEAT_W-1:0] beat0,
                                                    logic [BEAT_W-1:0] beat1, int unsigned index);
+    /*verilator no_inline_task*/
     logic [BEAT_W-1:0] beat;
     beat = (index < PAY_SLOTS ? beat0 : beat1) >> slot_offset(index / PAY_SLOTS, index % PAY_SLOTS);
     return beat[SLOT_W-1:0];
@@ -304,12 +310,14 @@ module acg_tb_channel
 
   function automatic txn_hdr_t header_at(logic [BEAT_W-1:0] beat0, logic [BEAT_W-1:0] beat1,
                                          int unsigned beat_index, int unsigned slot);
+    /*verilator no_inline_task*/
     logic [BEAT_W-1:0] beat;
     beat = (beat_index == 0 ? beat0 : beat1) >> slot_offset(beat_index, slot);
     return txn_hdr_t'(beat[SLOT_W-1:0]);
   endfunction
 
   function automatic int unsigned slots_after_header(txn_hdr_t header);
+    /*verilator no_inline_task*/
     if (!header.has_data) return 0;
     return int'(header.last_chunk) - int'(header.first_chunk) + 1 +
         (header.has_mask ? MASK_SLOTS : 0);
@@ -609,6 +617,40 @@ module acg_tb_channel
     return 1;
   endfunction
 
+  // first run of need empty slots outside every transaction, starting in a beat that is not
+  // barred; the carried slots belong to a transaction open from the previous flit
+  function automatic int unsigned empty_run(logic [BEAT_W-1:0] beat0, logic [BEAT_W-1:0] beat1,
+                                            int unsigned carried, int unsigned need,
+                                            bit [FLIT_BEATS-1:0] barred);
+    /*verilator no_inline_task*/
+    int unsigned pending;
+    pending = carried;
+    for (int unsigned index = 0; index < FLIT_BEATS * PAY_SLOTS; index++) begin
+      int unsigned beat_index;
+      int unsigned slot;
+      logic [SLOT_KIND_W-1:0] kind;
+      bit room;
+      beat_index = index / PAY_SLOTS;
+      slot = index % PAY_SLOTS;
+      kind = slot_kind(slot_map_of(beat0, beat1, beat_index), slot);
+      if (pending != 0) begin
+        pending--;
+        continue;
+      end
+      if (kind == SLOT_HEADER)
+        pending = slots_after_header(header_at(beat0, beat1, beat_index, slot));
+      if (kind != SLOT_EMPTY || barred[beat_index]) continue;
+      if (index + need > FLIT_BEATS * PAY_SLOTS) break;
+      room = 1;
+      for (int unsigned k = 0; k < need; k++)
+        if (slot_kind(slot_map_of(beat0, beat1, (index + k) / PAY_SLOTS), (index + k) % PAY_SLOTS)
+            != SLOT_EMPTY)
+          room = 0;
+      if (room) return index;
+    end
+    return FLIT_BEATS * PAY_SLOTS;
+  endfunction
+
   // the first run of empty slots that takes the next queued transaction whole, outside any
   // transaction of the sender and in a beat where no response header starts
   function automatic bit inject(inout logic [BEAT_W-1:0] beat0, inout logic [BEAT_W-1:0] beat1,
@@ -617,28 +659,21 @@ module acg_tb_channel
     int unsigned need;
     int unsigned pending;
     int unsigned start;
-    bit found;
-    bit rsp_start[FLIT_BEATS];
-    bit req_start[FLIT_BEATS];
-    logic [SLOT_KIND_W-1:0] kinds[FLIT_BEATS*PAY_SLOTS];
+    bit [FLIT_BEATS-1:0] rsp_start;
+    bit [FLIT_BEATS-1:0] req_start;
     item = inject_queue[0];
     need = 1 + item.chunks;
     pending = carried;
-    found = 0;
-    start = 0;
-    rsp_start[0] = 0;
-    rsp_start[1] = 0;
-    req_start[0] = 0;
-    req_start[1] = 0;
+    rsp_start = '0;
+    req_start = '0;
     for (int unsigned index = 0; index < FLIT_BEATS * PAY_SLOTS; index++) begin
       int unsigned beat_index;
       int unsigned slot;
       beat_index = index / PAY_SLOTS;
       slot = index % PAY_SLOTS;
-      kinds[index] = slot_kind(slot_map_of(beat0, beat1, beat_index), slot);
       if (pending != 0) begin
         pending--;
-      end else if (kinds[index] == SLOT_HEADER) begin
+      end else if (slot_kind(slot_map_of(beat0, beat1, beat_index), slot) == SLOT_HEADER) begin
         txn_hdr_t header;
         header = header_at(beat0, beat1, beat_index, slot);
         if (header.vc == VC_RSP) rsp_start[beat_index] = 1;
@@ -646,25 +681,8 @@ module acg_tb_channel
         pending = slots_after_header(header);
       end
     end
-    pending = carried;
-    for (int unsigned index = 0; index < FLIT_BEATS * PAY_SLOTS && !found; index++) begin
-      bit room;
-      if (pending != 0) begin
-        pending--;
-        continue;
-      end
-      if (kinds[index] == SLOT_HEADER)
-        pending = slots_after_header(header_at(beat0, beat1, index / PAY_SLOTS, index % PAY_SLOTS));
-      if (kinds[index] != SLOT_EMPTY || rsp_start[index/PAY_SLOTS]) continue;
-      if (index + need > FLIT_BEATS * PAY_SLOTS) break;
-      room = 1;
-      for (int unsigned k = 0; k < need; k++) if (kinds[index+k] != SLOT_EMPTY) room = 0;
-      if (room) begin
-        found = 1;
-        start = index;
-      end
-    end
-    if (!found) return 0;
+    start = empty_run(beat0, beat1, carried, need, rsp_start);
+    if (start == FLIT_BEATS * PAY_SLOTS) return 0;
     for (int unsigned k = 0; k < need; k++) begin
       int unsigned beat_index;
       int unsigned slot;
@@ -741,19 +759,16 @@ module acg_tb_channel
     pending   = open_slots;
     have_read = 0;
     starts    = 0;
-    free_slot = PAY_SLOTS;
     for (int unsigned index = 0; index < FLIT_BEATS * PAY_SLOTS; index++) begin
       int unsigned beat_index;
       int unsigned slot;
-      logic [SLOT_KIND_W-1:0] kind;
       beat_index = index / PAY_SLOTS;
       slot       = index % PAY_SLOTS;
-      kind       = slot_kind(slot_map_of(beat0, beat1, beat_index), slot);
       if (pending != 0) begin
         pending--;
         continue;
       end
-      if (kind == SLOT_HEADER) begin
+      if (slot_kind(slot_map_of(beat0, beat1, beat_index), slot) == SLOT_HEADER) begin
         txn_hdr_t header;
         header  = header_at(beat0, beat1, beat_index, slot);
         pending = slots_after_header(header);
@@ -762,11 +777,11 @@ module acg_tb_channel
           copy      = header;
         end
         if (beat_index == 1 && header.vc == VC_REQ) starts++;
-      end else if (kind == SLOT_EMPTY && beat_index == 1 && free_slot == PAY_SLOTS) begin
-        free_slot = slot;
       end
     end
-    if (!have_read || starts != 0 || free_slot == PAY_SLOTS || pending != 0) return 0;
+    free_slot = empty_run(beat0, beat1, open_slots, 1, 2'b01);
+    if (!have_read || starts != 0 || free_slot == FLIT_BEATS * PAY_SLOTS || pending != 0) return 0;
+    free_slot -= PAY_SLOTS;
     // every slot after the copy is empty, as the slot rules want
     for (int unsigned slot = free_slot + 1; slot < PAY_SLOTS; slot++)
       if (slot_kind(slot_map_of(beat0, beat1, 1), slot) != SLOT_EMPTY) return 0;
