@@ -2,6 +2,8 @@
 # usage: run_tests.sh TESTBENCH_DIR [TEST_NAME]
 # Builds TESTBENCH_DIR/sources.f with Verilator and runs each line of TESTBENCH_DIR/tests.txt
 # ("name +plusargs ..."). A test passes on exit code 0 with a "TEST PASSED" line.
+# VFLAGS is added to the Verilator command, RUN_ARGS to every test's command line, and
+# BUILD_DIR replaces the build folder.
 set -u
 dir=${1:?testbench dir}
 only=${2:-}
@@ -12,7 +14,10 @@ top=tb_$name
 known=$root/dv/known_failures.txt
 mkdir -p "$build"
 cd "$root"
+start=$(date +%s)
+# small C++ files and functions, so that the compiler runs them in parallel
 verilator --binary --timing --assert -j "${JOBS:-2}" \
+  --output-split 20000 --output-split-cfuncs 20000 \
   -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique \
   -CFLAGS "-O1" -LDFLAGS "-lz" \
@@ -22,11 +27,12 @@ verilator --binary --timing --assert -j "${JOBS:-2}" \
   echo "FAIL $name: build"
   exit 1
 }
+echo "BUILD $name $(($(date +%s) - start)) s"
 run_one() {
   local test=$1 args=$2 log="$build/$1.log"
   # shellcheck disable=SC2086
   timeout "${TEST_TIMEOUT:-900}" "$build/obj/$top" +verilator+seed+1 +verilator+rand+reset+2 \
-    +test=$test $args > "$log" 2>&1
+    +test=$test $args ${RUN_ARGS:-} > "$log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log"; then
     echo "PASS $name/$test"

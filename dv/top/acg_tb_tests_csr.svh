@@ -1276,26 +1276,22 @@
     end
   endtask
 
-  task automatic run_csr_test(string name);
-    link_knobs();
-    case (name)
-      "csr_crc_nak": test_csr_crc_nak();
-      "csr_counters": test_csr_counters();
-      "csr_first_access": test_csr_first_access();
-      "csr_link_down": test_csr_link_down();
-      "csr_timeout": test_csr_timeout();
-      "csr_malformed": test_csr_malformed();
-      "csr_admit_hold": test_csr_admit_hold();
-      "csr_decerr": test_csr_decerr();
-      "csr_slverr": test_csr_slverr();
-      "csr_slverr_retry": test_csr_slverr_retry();
-      "csr_axi_protocol": test_csr_axi_protocol();
-      "csr_isolation": test_csr_isolation();
-      "csr_credit_overflow": test_csr_credit_overflow();
-      "csr_width_errors": test_csr_width_errors();
-      default: $fatal(1, "unknown register test %s", name);
-    endcase
-  endtask
+`ifndef ACG_TB_COMPLETER_B
+  `ACG_TB_TEST(test_name == "csr_crc_nak", link_knobs(); test_csr_crc_nak();)
+  `ACG_TB_TEST(test_name == "csr_counters", link_knobs(); test_csr_counters();)
+  `ACG_TB_TEST(test_name == "csr_first_access", link_knobs(); test_csr_first_access();)
+  `ACG_TB_TEST(test_name == "csr_link_down", link_knobs(); test_csr_link_down();)
+  `ACG_TB_TEST(test_name == "csr_timeout", link_knobs(); test_csr_timeout();)
+  `ACG_TB_TEST(test_name == "csr_malformed", link_knobs(); test_csr_malformed();)
+  `ACG_TB_TEST(test_name == "csr_admit_hold", link_knobs(); test_csr_admit_hold();)
+  `ACG_TB_TEST(test_name == "csr_decerr", link_knobs(); test_csr_decerr();)
+  `ACG_TB_TEST(test_name == "csr_slverr", link_knobs(); test_csr_slverr();)
+  `ACG_TB_TEST(test_name == "csr_slverr_retry", link_knobs(); test_csr_slverr_retry();)
+  `ACG_TB_TEST(test_name == "csr_axi_protocol", link_knobs(); test_csr_axi_protocol();)
+  `ACG_TB_TEST(test_name == "csr_isolation", link_knobs(); test_csr_isolation();)
+  `ACG_TB_TEST(test_name == "csr_credit_overflow", link_knobs(); test_csr_credit_overflow();)
+  `ACG_TB_TEST(test_name == "csr_width_errors", link_knobs(); test_csr_width_errors();)
+`endif
 
   `undef ACG_TB_ON_NODE
   `undef ACG_TB_NODE_VALUE

@@ -873,26 +873,26 @@
     tb_check(middle != 0, "fixed_overlap: no read saw a beat original the last one");
   endtask
 
-  task automatic run_link_test(string name);
-    link_knobs();
-    case (name)
-      "seq_wrap": test_seq_wrap();
-      "credit_loss", "credit_loss_payload": test_credit_loss();
-      "tag_timeout": test_tag_timeout();
-      "compare_race", "compare_race_noexcl": test_compare_race();
-      "timeout_during_replay": test_timeout_during_replay();
-      "reset_alone_a", "reset_alone_b", "peer_reset_init_loss": test_reset_alone();
-      "single_loss": test_single_loss();
-      "bandwidth_far": test_bandwidth_far();
-      "malformed_kind", "malformed_gap", "malformed_header", "malformed_read",
-      "malformed_no_timeout", "malformed_wready", "malformed_link_kind":
-      test_malformed();
-      "straddle_reset": test_straddle_reset();
-      "soak_1", "soak_2", "soak_3": test_soak();
-      "fixed_overlap": test_fixed_overlap();
-      default: $fatal(1, "unknown link test %s", name);
-    endcase
-  endtask
+`ifndef ACG_TB_COMPLETER_B
+  `ACG_TB_TEST(test_name == "seq_wrap", link_knobs(); test_seq_wrap();)
+  `ACG_TB_TEST(test_name inside {"credit_loss", "credit_loss_payload"},
+               link_knobs(); test_credit_loss();)
+  `ACG_TB_TEST(test_name == "tag_timeout", link_knobs(); test_tag_timeout();)
+  `ACG_TB_TEST(test_name inside {"compare_race", "compare_race_noexcl"},
+               link_knobs(); test_compare_race();)
+  `ACG_TB_TEST(test_name == "timeout_during_replay", link_knobs(); test_timeout_during_replay();)
+  `ACG_TB_TEST(test_name inside {"reset_alone_a", "reset_alone_b", "peer_reset_init_loss"},
+               link_knobs(); test_reset_alone();)
+  `ACG_TB_TEST(test_name == "single_loss", link_knobs(); test_single_loss();)
+  `ACG_TB_TEST(test_name == "bandwidth_far", link_knobs(); test_bandwidth_far();)
+  `ACG_TB_TEST(test_name inside {"malformed_kind", "malformed_gap", "malformed_header",
+                                 "malformed_read", "malformed_no_timeout", "malformed_wready",
+                                 "malformed_link_kind"},
+               link_knobs(); test_malformed();)
+  `ACG_TB_TEST(test_name == "straddle_reset", link_knobs(); test_straddle_reset();)
+  `ACG_TB_TEST(test_name inside {"soak_1", "soak_2", "soak_3"}, link_knobs(); test_soak();)
+  `ACG_TB_TEST(test_name == "fixed_overlap", link_knobs(); test_fixed_overlap();)
+`endif
 
   `undef ACG_TB_ON_NODE
   `undef ACG_TB_NODE_VALUE

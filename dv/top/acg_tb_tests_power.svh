@@ -794,19 +794,19 @@
     traffic_both(60);
   endtask
 
-  task automatic run_power_test();
-    case (test_name)
-      "width_change": test_width_change();
-      "power": test_power();
-      "width_collision": test_width_collision();
-      "width_agree_lost": test_width_agree_lost();
-      "idle_wake": test_idle_wake();
-      "idle_race": test_idle_race();
-      "width_replay": test_width_replay();
-      "width_last_ack": test_width_last_ack();
-      "width_peer_reset": test_width_peer_reset();
-      default: $fatal(1, "unknown test %s", test_name);
-    endcase
+`ifndef ACG_TB_COMPLETER_B
+  `ACG_TB_TEST(test_name == "width_change", test_width_change(); power_test_end();)
+  `ACG_TB_TEST(test_name == "power", test_power(); power_test_end();)
+  `ACG_TB_TEST(test_name == "width_collision", test_width_collision(); power_test_end();)
+  `ACG_TB_TEST(test_name == "width_agree_lost", test_width_agree_lost(); power_test_end();)
+  `ACG_TB_TEST(test_name == "idle_wake", test_idle_wake(); power_test_end();)
+  `ACG_TB_TEST(test_name == "idle_race", test_idle_race(); power_test_end();)
+  `ACG_TB_TEST(test_name == "width_replay", test_width_replay(); power_test_end();)
+  `ACG_TB_TEST(test_name == "width_last_ack", test_width_last_ack(); power_test_end();)
+  `ACG_TB_TEST(test_name == "width_peer_reset", test_width_peer_reset(); power_test_end();)
+`endif
+
+  task automatic power_test_end();
     tb_check(pcs_violations() == 0, $sformatf("%0d PCS protocol violations", pcs_violations()));
     $display("FIGURE pcs_stopped_cycles node A %0d node B %0d, joint trainings cancelled %0d",
              g_node[0].u_pcs.stopped_cycles, g_node[1].u_pcs.stopped_cycles,

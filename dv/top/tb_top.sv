@@ -28,6 +28,22 @@ module tb_top;
   longint unsigned max_cycles;
   longint unsigned stall_limit;
   bit link_checked;
+  bit test_started;
+  bit test_claimed;
+  bit test_finished;
+
+  // every test body runs as a process of its own, started once bring-up is done; Verilator
+  // inlines tasks into their caller, so one dispatcher calling every test would become a single
+  // C++ function too large to compile in reasonable time
+  `define ACG_TB_TEST(MATCH, BODY) \
+    initial begin \
+      wait (test_started); \
+      if (MATCH) begin \
+        test_claimed = 1; \
+        BODY \
+        test_finished = 1; \
+      end \
+    end
 
   initial begin
     clk = 1'b0;
@@ -1147,7 +1163,23 @@ module tb_top;
 
 `ifdef ACG_TB_COMPLETER_B
   `include "dv/top_completer/acg_tb_tests_completer.svh"
+`else
+  `ACG_TB_TEST(test_name == "smoke", test_smoke();)
+  `ACG_TB_TEST(test_name inside {"random", "flood", "link_errors"},
+               traffic_both(plusarg_int("traffic", 600));)
+  `ACG_TB_TEST(test_name inside {"atomics", "atomics_noexcl"}, test_atomics();)
+  `ACG_TB_TEST(test_name == "decerr", test_decerr();)
+  `ACG_TB_TEST(test_name == "ooo", test_ooo();)
+  `ACG_TB_TEST(test_name == "reset", test_reset();)
+  `ACG_TB_TEST(test_name == "latency", test_latency();)
+  `ACG_TB_TEST(test_name == "bandwidth", test_bandwidth();)
 `endif
+
+  initial begin
+    wait (test_started);
+    @(posedge clk);
+    if (!test_claimed) $fatal(1, "unknown test %s", test_name);
+  end
 
   // occupancy seen at the ports
   int unsigned max_requests_open[2];
@@ -1329,35 +1361,8 @@ module tb_top;
     hold_reset(1, 1, 20);
     bring_up();
 
-`ifdef ACG_TB_COMPLETER_B
-    run_completer_test(test_name);
-`else
-    case (test_name)
-      "smoke": test_smoke();
-      "seq_wrap", "credit_loss", "credit_loss_payload", "tag_timeout", "compare_race",
-          "compare_race_noexcl", "timeout_during_replay", "reset_alone_a", "reset_alone_b",
-          "peer_reset_init_loss", "single_loss", "bandwidth_far", "malformed_kind",
-          "malformed_gap", "malformed_header", "malformed_read", "malformed_no_timeout",
-          "malformed_wready", "malformed_link_kind", "straddle_reset", "soak_1", "soak_2",
-          "soak_3", "fixed_overlap":
-      run_link_test(test_name);
-      "random", "flood", "link_errors": traffic_both(plusarg_int("traffic", 600));
-      "atomics", "atomics_noexcl": test_atomics();
-      "decerr": test_decerr();
-      "ooo": test_ooo();
-      "reset": test_reset();
-      "latency": test_latency();
-      "bandwidth": test_bandwidth();
-      "width_change", "power", "width_collision", "width_agree_lost", "idle_wake", "idle_race",
-          "width_replay", "width_last_ack", "width_peer_reset":
-      run_power_test();
-      "csr_crc_nak", "csr_counters", "csr_first_access", "csr_link_down", "csr_timeout",
-          "csr_malformed", "csr_admit_hold", "csr_decerr", "csr_slverr", "csr_slverr_retry", "csr_axi_protocol",
-          "csr_isolation", "csr_width_errors", "csr_credit_overflow":
-      run_csr_test(test_name);
-      default: $fatal(1, "unknown test %s", test_name);
-    endcase
-`endif
+    test_started = 1;
+    wait (test_finished);
 
     wait_idle(0, 60000);
     wait_idle(1, 60000);

@@ -776,27 +776,31 @@
     g_node[0].u_mgr.random_traffic(plusarg_int("traffic", 100));
   endtask
 
-  task automatic run_completer_test(string name);
-    case (name)
-      "smoke": completer_smoke();
-      "random", "link_errors", "soak", "flood_short", "atomics_random": completer_random();
-      "latency": test_latency();
-      "bandwidth": test_bandwidth();
-      "width_change", "width_change_errors": completer_width_change(0);
-      "width_change_b": completer_width_change(1);
-      "power_idle": completer_power_idle();
-      "reset_alone_a": completer_reset_alone(0);
-      "reset_alone_b", "reset_b_init_loss": completer_reset_alone(1);
-      "rsp_dropped": completer_rsp_dropped();
-      "memory_stall": completer_memory_stall();
-      "registers": completer_registers();
-      "idle_reset_b": completer_idle_reset();
-      "width_peer_reset_b": completer_width_peer_reset();
-      "malformed_b_kind", "malformed_b_header", "malformed_a_gap", "malformed_b_wready":
-      completer_malformed();
-      default: $fatal(1, "unknown completer test %s", name);
-    endcase
-    if (name.substr(0, 4) == "width" || name == "power_idle" || name == "idle_reset_b") begin
+  `ACG_TB_TEST(test_name == "smoke", completer_smoke(); completer_test_end();)
+  `ACG_TB_TEST(test_name inside {"random", "link_errors", "soak", "flood_short", "atomics_random"},
+               completer_random(); completer_test_end();)
+  `ACG_TB_TEST(test_name == "latency", test_latency(); completer_test_end();)
+  `ACG_TB_TEST(test_name == "bandwidth", test_bandwidth(); completer_test_end();)
+  `ACG_TB_TEST(test_name inside {"width_change", "width_change_errors"},
+               completer_width_change(0); completer_test_end();)
+  `ACG_TB_TEST(test_name == "width_change_b", completer_width_change(1); completer_test_end();)
+  `ACG_TB_TEST(test_name == "power_idle", completer_power_idle(); completer_test_end();)
+  `ACG_TB_TEST(test_name == "reset_alone_a", completer_reset_alone(0); completer_test_end();)
+  `ACG_TB_TEST(test_name inside {"reset_alone_b", "reset_b_init_loss"},
+               completer_reset_alone(1); completer_test_end();)
+  `ACG_TB_TEST(test_name == "rsp_dropped", completer_rsp_dropped(); completer_test_end();)
+  `ACG_TB_TEST(test_name == "memory_stall", completer_memory_stall(); completer_test_end();)
+  `ACG_TB_TEST(test_name == "registers", completer_registers(); completer_test_end();)
+  `ACG_TB_TEST(test_name == "idle_reset_b", completer_idle_reset(); completer_test_end();)
+  `ACG_TB_TEST(test_name == "width_peer_reset_b",
+               completer_width_peer_reset(); completer_test_end();)
+  `ACG_TB_TEST(test_name inside {"malformed_b_kind", "malformed_b_header", "malformed_a_gap",
+                                 "malformed_b_wready"},
+               completer_malformed(); completer_test_end();)
+
+  task automatic completer_test_end();
+    if (test_name.substr(0, 4) == "width" || test_name == "power_idle" ||
+        test_name == "idle_reset_b") begin
       tb_check(pcs_violations() == 0, $sformatf("%0d PCS protocol violations", pcs_violations()));
       $display("FIGURE pcs_stopped_cycles node A %0d node B %0d", g_node[0].u_pcs.stopped_cycles,
                g_node[1].u_pcs.stopped_cycles);
