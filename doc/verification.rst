@@ -574,6 +574,12 @@ BFMs and the reference model.
    * - ``csr_decerr``
      - a window miss at node A, then a window that names node 33
      - DECERR logs of cause 1 (the AXI request) and cause 2 (the request header)
+   * - ``csr_decerr_same_cycle``
+     - node B's manager reads where no window hits while node A sends 256-byte reads to
+       node 33, at full rate and long enough that the two sources of node B must report in
+       the same cycle, once from an empty log and once with the log emptied mid-stream
+     - ``ERR_INFO.COUNT`` of DECERR equal to the number of DECERR responses generated, the
+       first report kept, and after the clear exactly one of the two reports logged whole
    * - ``csr_slverr``, ``csr_slverr_retry``
      - a request whose opcode the channel changes to 6; atomics whose exclusive writes all
        fail, retry limit 2

@@ -850,6 +850,156 @@
     traffic_both(100);
   endtask
 
+  // the request that node A's window 1 sends to OTHER_NODE, as node B's DECERR log gives it
+  function automatic logic [SLOT_W-1:0] other_node_header(longint unsigned addr);
+    logic [SLOT_W-1:0] header;
+    header = header_bits(VC_REQ, OP_READ, node_ids[0], OTHER_NODE, addr);
+    header[84:77] = 8'd255;
+    return header;
+  endfunction
+
+  // node A sends 256-byte reads to OTHER_NODE through its window 1 while node B's own manager
+  // reads where no window hits, so that both sources of node B report DECERR in the same cycles
+  task automatic decerr_streams(int unsigned count, longint unsigned offset,
+                                output acg_tb_txn misses[$], output acg_tb_txn requests[$]);
+    int unsigned arrived;
+    misses = {};
+    requests = {};
+    arrived = 0;
+    fork
+      for (int unsigned i = 0; i < count; i++) begin
+        acg_tb_txn txn;
+        txn = g_node[0].u_mgr.make_read(i % 16, DISABLED_BASE + offset + 64'h100 * i, 1, 7,
+                                        BURST_INCR);
+        requests.push_back(txn);
+        issue(0, txn);
+      end
+      begin
+        // the misses start once the first request has reached node B
+        while (arrived == 0) begin
+          @(posedge clk);
+          foreach (hdr_events[k])
+            if (hdr_events[k].monitor == 3 && hdr_events[k].opcode == OP_READ) arrived++;
+        end
+        for (int unsigned i = 0; i < count; i++) begin
+          acg_tb_txn txn;
+          txn = g_node[1].u_mgr.make_read(16 + i % 16, MISS_BASE + offset + 64'h100 * i, 0, 7,
+                                          BURST_INCR);
+          misses.push_back(txn);
+          issue(1, txn);
+        end
+      end
+    join
+    wait_idle(0, 40000);
+    wait_idle(1, 40000);
+  endtask
+
+  // Each source reports a fixed number of cycles after its port event, and these delays differ
+  // by far less than DECERR_SLACK cycles. More port events in the common span than the span has
+  // cycles, with that slack, then put both reports in one cycle at least once.
+  localparam int unsigned DECERR_SLACK = 64;
+
+  task automatic check_decerr_overlap(acg_tb_txn misses[$], longint unsigned since, string what);
+    longint unsigned arrivals[$];
+    longint unsigned first;
+    longint unsigned last;
+    int unsigned events;
+    foreach (hdr_events[k])
+      if (hdr_events[k].monitor == 3 && hdr_events[k].opcode == OP_READ &&
+          hdr_events[k].cycle >= since)
+        arrivals.push_back(hdr_events[k].cycle);
+    tb_check(arrivals.size() != 0 && misses.size() != 0, $sformatf("%s: no event seen", what));
+    if (arrivals.size() == 0 || misses.size() == 0) return;
+    first = arrivals[0] > misses[0].t_accept ? arrivals[0] : misses[0].t_accept;
+    last = arrivals[$] < misses[$].t_accept ? arrivals[$] : misses[$].t_accept;
+    events = 0;
+    foreach (arrivals[k]) if (arrivals[k] >= first && arrivals[k] <= last) events++;
+    foreach (misses[k]) if (misses[k].t_accept >= first && misses[k].t_accept <= last) events++;
+    $display("FIGURE decerr_overlap %s: %0d requests in and %0d misses accepted, %0d of them in the %0d common cycles",
+             what, arrivals.size(), misses.size(), events, last - first + 1);
+    tb_check(last > first && events > last - first + 1 + 2 * DECERR_SLACK,
+             $sformatf("%s: %0d events in %0d common cycles cannot force a shared cycle", what,
+                       events, last - first + 1));
+  endtask
+
+  // window misses at node B's subordinate and requests to another node at node B's completer
+  // meet in the same cycles; the DECERR log counts every report and keeps one
+  task automatic test_csr_decerr_same_cycle();
+    int unsigned count;
+    longint unsigned page;
+    longint unsigned mask;
+    longint unsigned since;
+    acg_tb_txn first;
+    acg_tb_txn misses[$];
+    acg_tb_txn requests[$];
+    logic [31:0] info;
+    logic [SLOT_W-1:0] data;
+    bit matched;
+    count = plusarg_int("reports", 1000);
+    page = DISABLED_BASE >> WINDOW_LSB;
+    mask = ~((REGION_BYTES >> WINDOW_LSB) - 1) & 64'hF_FFFF_FFFF;
+    g_node[0].u_mon_tx.dst_id = -1;
+    apb_write(0, REG_WINDOW + 12'h14, {1'b1, 17'd0, 6'(OTHER_NODE), 4'd0, page[35:32]});
+    model.set_window(0, 1, 1, page, mask, OTHER_NODE);
+    apb_write(1, log_base(ERR_DECERR), 32'd0);
+    hdr_events = {};
+    record_headers = 1;
+
+    // a lone miss first, so that the first report is known
+    first = g_node[1].u_mgr.make_read(2, MISS_BASE + 64'h80, 0, 7, BURST_INCR);
+    issue(1, first);
+    wait_idle(1, 20000);
+    quiet(200);
+    since = cycle;
+    decerr_streams(count, 64'h0, misses, requests);
+    quiet(500);
+    check_decerr_overlap(misses, since, "decerr_same_cycle");
+    tb_check(misses.size() == count && requests.size() == count,
+             "decerr_same_cycle: not every request was made");
+    foreach (requests[k])
+      tb_check(requests[k].rresp.size() != 0 && requests[k].rresp[0] == RESP_DECERR,
+               $sformatf("decerr_same_cycle: request %0d to another node not answered DECERR", k));
+    check_irq_source(1, IRQ_DECERR, "decerr_same_cycle");
+    check_log(1, ERR_DECERR, 1 + 2 * count, 0, CAUSE_DECERR_MISS, AXI_RECORD_MASK,
+              axi_record(first), "decerr_same_cycle");
+
+    // the log emptied while both sources report, so that its first entry comes from a shared
+    // cycle; either report may be kept, but only one, whole
+    hdr_events = {};
+    since = cycle;
+    fork
+      decerr_streams(count / 4, 64'h10_0000, misses, requests);
+      begin
+        while (g_node[1].u_mgr.decerr_count < count + 1 + count / 8) @(posedge clk);
+        apb_write(1, log_base(ERR_DECERR), 32'd0);
+      end
+    join
+    quiet(500);
+    check_decerr_overlap(misses, since, "decerr_same_cycle_clear");
+    read_log(1, ERR_DECERR, info, data);
+    $display("FIGURE log node B DECERR after the clear: cause %0d count %0d data %h", info[3:0],
+             info[31:16], data);
+    matched = 0;
+    if (info[3:0] == 4'(CAUSE_DECERR_MISS))
+      foreach (misses[k])
+        if ((data & AXI_RECORD_MASK) == (axi_record(misses[k]) & AXI_RECORD_MASK)) matched = 1;
+    if (info[3:0] == 4'(CAUSE_DECERR_NODE))
+      foreach (requests[k])
+        if ((data & (HEADER_ROUTE_MASK | DECERR_HEADER_MASK)) ==
+            (other_node_header(requests[k].addr) & (HEADER_ROUTE_MASK | DECERR_HEADER_MASK)))
+          matched = 1;
+    tb_check(info[31:16] != 0 && matched,
+             $sformatf("decerr_same_cycle: log after the clear holds cause %0d data %h, not one of the reports",
+                       info[3:0], data));
+    apb_write(1, log_base(ERR_DECERR), 32'd0);
+
+    record_headers = 0;
+    apb_write(0, REG_WINDOW + 12'h14, {18'd0, 6'(node_ids[1]), 4'd0, page[35:32]});
+    model.set_window(0, 1, 0, page, mask, node_ids[1]);
+    g_node[0].u_mon_tx.dst_id = node_ids[1];
+    traffic_both(100);
+  endtask
+
   // a read request from node A reaches node B with an opcode outside the request set
   task automatic test_csr_slverr();
     logic [SLOT_W-1:0] expected;
@@ -1285,6 +1435,7 @@
   `ACG_TB_TEST(test_name == "csr_malformed", link_knobs(); test_csr_malformed();)
   `ACG_TB_TEST(test_name == "csr_admit_hold", link_knobs(); test_csr_admit_hold();)
   `ACG_TB_TEST(test_name == "csr_decerr", link_knobs(); test_csr_decerr();)
+  `ACG_TB_TEST(test_name == "csr_decerr_same_cycle", link_knobs(); test_csr_decerr_same_cycle();)
   `ACG_TB_TEST(test_name == "csr_slverr", link_knobs(); test_csr_slverr();)
   `ACG_TB_TEST(test_name == "csr_slverr_retry", link_knobs(); test_csr_slverr_retry();)
   `ACG_TB_TEST(test_name == "csr_axi_protocol", link_knobs(); test_csr_axi_protocol();)

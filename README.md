@@ -159,7 +159,8 @@ slightly from the units on this branch.
   seen once in a run outside the suite). The 2,000-cycle target is measured on a clean link.
 - Two reports of one error class in the same cycle (a window miss and a completer DECERR, an
   illegal-request SLVERR and an atomic past its retry limit, an address-channel violation and
-  a misplaced WLAST) log one report and pulse the event once.
+  a misplaced WLAST) log one report and pulse the event once, so `ERR_INFO.COUNT` falls short
+  of the reports made. `top/csr_decerr_same_cycle` checks the count and fails for this reason.
 - A peer reset sets `PEER_RESET` only, not `LINK_DOWN`, and is logged in the link-down log.
   Writing a `GRANT_*` register while the link initializes can make the credit check disagree
   with the grant the peer recorded, so grants are written only with `CTRL.LINK_EN` clear.
