@@ -111,8 +111,8 @@ regenerates the register list of `dv/top/acg_tb_power_probe.sv` after a design c
 | link at x1 or idle at 5% load, predictor on | at least 80% of the time | 96.8% | `make test` (`top/power`) |
 | largest wide-register enable share at 5% load | at most 10% of cycles | 8.7%, packer `slots_r` | `make test` (`top/power`) |
 | OpenSTA power from simulation activity | reported beside the power proxy | whole endpoint not obtained (its synthesis does not finish, see known issues); acg_rob netlist alone with node A's activity over cycles 50,000 to 70,000 of `top/power`, on the design before the power manager's drain fix: 114.6 mW (internal 107.5, switching 0.44, leakage 6.61, of which 97.9 in the RAM macros, whose models charge a fixed energy on every clock edge), 99.9% of flop outputs annotated | `syn/power.sh acg_rob_area acg_rob u_core/g_requester/u_rob` after `make synth-units` |
-| setup slack at 450 MHz, ASAP7 slow corner, before placement | no negative slack | each unit as its own top, with 30% input and output delay budgets: acg_txp -2,008 ps (register to register -1,475 ps, -48 ps after the flow's buffering and sizing); acg_ibc -86 ps with the speed mapping (-479 ps with the area mapping, +102 ps after repair); acg_rob -15 ps (area mapping, +14 ps after repair); acg_dll +271 ps, acg_ore +240 ps, acg_rxu +577 ps, acg_lpm +840 ps, acg_csr +977 ps. The whole endpoint is not timed | `make synth-units` |
-| cells | reported per unit | each unit as its own top: acg_ibc 351,830 (area mapping), acg_rob 333,628 (area mapping), acg_txp 115,398, acg_dll 67,354, acg_csr 55,226, acg_ore 50,326, acg_rxu 9,148, acg_lpm 1,425; about 980,000 in all | `make synth-units` |
+| setup slack at 450 MHz, ASAP7 slow corner, before placement | no negative slack | each unit as its own top, with 30% input and output delay budgets: acg_txp -2,008 ps (register to register -1,475 ps, -48 ps after the flow's buffering and sizing); acg_ibc -86 ps with the speed mapping (-479 ps with the area mapping, +102 ps after repair); acg_rob -15 ps (area mapping, +14 ps after repair, on the design before its ready-queue change, which has not been synthesized since); acg_dll +271 ps, acg_ore +240 ps, acg_rxu +577 ps, acg_lpm +840 ps, acg_csr +977 ps. The whole endpoint is not timed | `make synth-units` |
+| cells | reported per unit | each unit as its own top: acg_ibc 351,830 (area mapping), acg_rob 333,628 (area mapping, before the tag-state and list changes, which cut its Yosys generic gates from 258,989 to 178,486), acg_txp 115,398, acg_dll 67,354, acg_csr 55,226, acg_ore 50,326, acg_rxu 9,148, acg_lpm 1,425; about 980,000 in all | `make synth-units` |
 | completer-only variant: latency and bandwidth served to an endpoint | as for the endpoint | 9 and 10 cycles, 105.5 bytes per cycle | `make test` (`top_completer/latency`, `top_completer/bandwidth`) |
 
 The bandwidth figure is the ceiling of the flit format. A 256-byte read response takes 17
@@ -133,8 +133,10 @@ slightly from the units on this branch.
   buffering 48 ps remain. The fix is to decide the store's RAM read from registered state
   (a prefetched body per channel). The completer (acg_ibc) fails by 86 ps from its epoch
   input through the response stage's epoch compare into a select with a fan-out of 33
-  (`acg_ibc_rsp.sv`, `c1_keep` to `c0_go`), and the reorder unit (acg_rob) by 15 ps on tag
-  allocation into the ready queue. The two paths found by the previous synthesis (the replay
+  (`acg_ibc_rsp.sv`, `c1_keep` to `c0_go`). The reorder unit (acg_rob) failed by 15 ps on
+  tag allocation into the ready queue. A piece that is done at allocation now enters the
+  ready queue a cycle later, but the changed unit has not been timed, because its ABC mapping
+  was killed twice for lack of memory on a shared machine. The two paths found by the previous synthesis (the replay
   store address and the completer intake) were fixed and meet timing; the packer path came
   with the packer's RAM store and has not been worked on.
 - `make synth` does not finish on a 23 GB machine: the flat endpoint's ABC area mapping was
@@ -146,8 +148,11 @@ slightly from the units on this branch.
 - The power proxy has little margin: the busiest wide registers (the packer's open beat and
   the link layer's receive flit registers) load in 8.7% of cycles against 10%. The link layer
   takes each packed beat at once, so beats are not held open at x1 to fill densely.
-- The reorder unit's tag state is still in flops, and acg_ibc, acg_rob and acg_txp are each
-  over 100,000 cells.
+- The reorder unit's per-tag control fields (state, pending, sweep, failure mark, response
+  status and data flag, 512 entries of one to three bits each) stay in flops, because up to six
+  ports write them and up to six read them in one cycle. Its fields written only at
+  allocation (ID, destination, generation, piece fields, local status) are in 1R1W register
+  files. acg_ibc, acg_rob and acg_txp are each over 100,000 cells.
 - A response whose data is held up between two flits (for example during a replay) stalls the
   R channel for every ID until it completes, because R beat 0 leaves before the rest of the
   response has arrived.
