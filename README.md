@@ -111,8 +111,8 @@ regenerates the register list of `dv/top/acg_tb_power_probe.sv` after a design c
 | link at x1 or idle at 5% load, predictor on | at least 80% of the time | 96.8% | `make test` (`top/power`) |
 | largest wide-register enable share at 5% load | at most 10% of cycles | 8.7%, packer `slots_r` | `make test` (`top/power`) |
 | OpenSTA power from simulation activity | reported beside the power proxy | whole endpoint not obtained (its synthesis does not finish, see known issues); acg_rob netlist alone with node A's activity over cycles 50,000 to 70,000 of `top/power`, on the design before the power manager's drain fix: 114.6 mW (internal 107.5, switching 0.44, leakage 6.61, of which 97.9 in the RAM macros, whose models charge a fixed energy on every clock edge), 99.9% of flop outputs annotated | `syn/power.sh acg_rob_area acg_rob u_core/g_requester/u_rob` after `make synth-units` |
-| setup slack at 450 MHz, ASAP7 slow corner, before placement | no negative slack | each unit as its own top, with 30% input and output delay budgets: acg_txp -2,008 ps (register to register -1,475 ps, -48 ps after the flow's buffering and sizing); acg_ibc -86 ps with the speed mapping (-479 ps with the area mapping, +102 ps after repair); acg_rob -15 ps (area mapping, +14 ps after repair); acg_dll +271 ps, acg_ore +240 ps, acg_rxu +577 ps, acg_lpm +840 ps, acg_csr +977 ps. The whole endpoint is not timed | `make synth-units` |
-| cells | reported per unit | each unit as its own top: acg_ibc 351,830 (area mapping), acg_rob 333,628 (area mapping), acg_txp 115,398, acg_dll 67,354, acg_csr 55,226, acg_ore 50,326, acg_rxu 9,148, acg_lpm 1,425; about 980,000 in all | `make synth-units` |
+| setup slack at 450 MHz, ASAP7 slow corner, before placement | no negative slack | each unit as its own top, with 30% input and output delay budgets: acg_txp -2,008 ps (register to register -1,475 ps, -48 ps after the flow's buffering and sizing); acg_ibc -86 ps with the speed mapping (-479 ps with the area mapping, +102 ps after repair), measured before its epoch compare was replaced by a stale flag and not measured since; acg_rob -15 ps (area mapping, +14 ps after repair); acg_dll +271 ps, acg_ore +240 ps, acg_rxu +577 ps, acg_lpm +840 ps, acg_csr +977 ps. The whole endpoint is not timed | `make synth-units` |
+| cells | reported per unit | each unit as its own top: acg_ibc 351,830 (area mapping) before its area revision, which took its Yosys generic gate count from 301,609 to 183,077 (not mapped since), acg_rob 333,628 (area mapping), acg_txp 115,398, acg_dll 67,354, acg_csr 55,226, acg_ore 50,326, acg_rxu 9,148, acg_lpm 1,425; about 980,000 in all | `make synth-units` |
 | completer-only variant: latency and bandwidth served to an endpoint | as for the endpoint | 9 and 10 cycles, 105.5 bytes per cycle | `make test` (`top_completer/latency`, `top_completer/bandwidth`) |
 
 The bandwidth figure is the ceiling of the flit format. A 256-byte read response takes 17
@@ -131,9 +131,11 @@ slightly from the units on this branch.
   the pop decision (eligibility, channel choice, length compares) steers the store's read
   address, which drives 36 register-file macros through unbuffered nets; after the flow's
   buffering 48 ps remain. The fix is to decide the store's RAM read from registered state
-  (a prefetched body per channel). The completer (acg_ibc) fails by 86 ps from its epoch
+  (a prefetched body per channel). The completer (acg_ibc) failed by 86 ps from its epoch
   input through the response stage's epoch compare into a select with a fan-out of 33
-  (`acg_ibc_rsp.sv`, `c1_keep` to `c0_go`), and the reorder unit (acg_rob) by 15 ps on tag
+  (`acg_ibc_rsp.sv`, `c1_keep` to `c0_go`). That compare is now replaced by a stale flag per
+  issued-request entry, but the completer has not been synthesized since, so its slack and
+  its next worst path are not known. The reorder unit (acg_rob) fails by 15 ps on tag
   allocation into the ready queue. The two paths found by the previous synthesis (the replay
   store address and the completer intake) were fixed and meet timing; the packer path came
   with the packer's RAM store and has not been worked on.
