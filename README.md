@@ -76,7 +76,7 @@ has every unit shown below. The completer-only variant (`acg_link_completer`,
 | `make elab` | Yosys reads each build and checks for latches, loops and driver faults |
 | `make test` | every unit testbench and the two-node top-level testbench, built once with two endpoints (`dv/top`) and once with node B as the completer-only variant (`dv/top_completer`) |
 | `make mutants` | the planted-fault table for the units that have joined it |
-| `make ci` | the four targets above; this is the test command that CI runs (32 minutes on 8 cores shared with other jobs and about 80 CPU-minutes for `.ci/run` on a clean clone; not timed on 2 cores, where the two top-level testbench builds, each about 15 minutes of one compiler process, run in turn) |
+| `make ci` | the four targets above; this is the test command that CI runs (32 minutes on 8 cores shared with other jobs and about 80 CPU-minutes for `.ci/run` on a clean clone, measured before the top-level tests became processes of their own; not timed on 2 cores) |
 | `make model` | the Murphi models of the link protocol (not in CI) |
 | `make synth` | ASAP7 synthesis and slow-corner timing of the whole endpoint (not in CI) |
 | `make synth-units` | the same for each unit as its own top, three at a time, with a table of cells, area and slack (not in CI) |
