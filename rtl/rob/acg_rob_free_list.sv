@@ -113,6 +113,29 @@ module acg_rob_free_list #(
   a_push_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_push |-> total < (INDEX_W + 3)'(ENTRIES));
+
+  // every entry is either owned by the user or in the list, never both
+  logic [ENTRIES-1:0] owned_r;
+  logic [  INDEX_W:0] owned_count_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owned_r       <= '0;
+      owned_count_r <= '0;
+    end else begin
+      if (i_pop) owned_r[o_data[INDEX_W-1:0]] <= 1'b1;
+      if (i_push) owned_r[i_push_data[INDEX_W-1:0]] <= 1'b0;
+      owned_count_r <= owned_count_r + (INDEX_W + 1)'(i_pop) - (INDEX_W + 1)'(i_push);
+    end
+  end
+  a_offer_not_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid |-> !owned_r[o_data[INDEX_W-1:0]]);
+  a_push_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_push |-> owned_r[i_push_data[INDEX_W-1:0]]);
+  a_conserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      total + (INDEX_W + 3)'(owned_count_r) == (INDEX_W + 3)'(ENTRIES));
 `endif
 
 endmodule

@@ -2,26 +2,29 @@ module acg_rob_list
   import acg_pkg::*;
   import acg_rob_pkg::*;
 #(
+    parameter  int unsigned IDS    = NUM_IDS,
+    parameter  int unsigned TAGS   = NUM_TAGS,
     localparam int unsigned EVENTS = 2,
-    localparam int unsigned ID_W   = AXI_ID_MAX_W
+    localparam int unsigned ID_W   = $clog2(IDS),
+    localparam int unsigned INDEX_W  = $clog2(TAGS)
 ) (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  logic                         i_append_valid,
-    input  logic [  ID_W-1:0]            i_append_id,
-    input  logic [ TAG_W-1:0]            i_append_tag,
-    input  logic                         i_append_done,
-    input  logic [EVENTS-1:0]            i_event_valid,
-    input  logic [EVENTS-1:0][ ID_W-1:0] i_event_id,
-    input  logic [EVENTS-1:0][TAG_W-1:0] i_event_tag,
-    output logic                         o_ready_valid,
-    output logic [ TAG_W-1:0]            o_ready_tag,
-    input  logic                         i_pick,
-    input  logic                         i_retire_valid,
-    input  logic [  ID_W-1:0]            i_retire_id,
-    input  logic [ TAG_W-1:0]            i_retire_tag,
-    output logic [ TAG_W-1:0]            o_next_tag,
-    input  logic                         i_next_sendable
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_append_valid,
+    input  logic [   ID_W-1:0]              i_append_id,
+    input  logic [INDEX_W-1:0]              i_append_tag,
+    input  logic                            i_append_done,
+    input  logic [ EVENTS-1:0]              i_event_valid,
+    input  logic [ EVENTS-1:0][   ID_W-1:0] i_event_id,
+    input  logic [ EVENTS-1:0][INDEX_W-1:0] i_event_tag,
+    output logic                            o_ready_valid,
+    output logic [INDEX_W-1:0]              o_ready_tag,
+    input  logic                            i_pick,
+    input  logic                            i_retire_valid,
+    input  logic [   ID_W-1:0]              i_retire_id,
+    input  logic [INDEX_W-1:0]              i_retire_tag,
+    output logic [INDEX_W-1:0]              o_next_tag,
+    input  logic                            i_next_sendable
 );
 
   localparam int unsigned PORT_CLAIM = 0;
@@ -30,25 +33,25 @@ module acg_rob_list
   localparam int unsigned PORT_RETIRE = 3;
   localparam int unsigned PORTS = 4;
 
-  logic [NUM_IDS-1:0][TAG_W-1:0] head_r;
-  logic [NUM_IDS-1:0][TAG_W-1:0] tail_r;
-  logic [NUM_IDS-1:0] nonempty_r;
-  logic [NUM_IDS-1:0] queued_r;
-  logic [TAG_W-1:0] next_rdata;
+  logic [IDS-1:0][INDEX_W-1:0] head_r;
+  logic [IDS-1:0][INDEX_W-1:0] tail_r;
+  logic [IDS-1:0] nonempty_r;
+  logic [IDS-1:0] queued_r;
+  logic [INDEX_W-1:0] next_rdata;
   logic forward_valid_r;
-  logic [TAG_W-1:0] forward_tag_r;
+  logic [INDEX_W-1:0] forward_tag_r;
   logic retire_pending_r;
-  logic [TAG_W-1:0] picked_tag_r;
-  logic [TAG_W-1:0] next_known;
+  logic [INDEX_W-1:0] picked_tag_r;
+  logic [INDEX_W-1:0] next_known;
   logic next_valid;
   logic check_valid_r;
   logic [ID_W-1:0] check_id_r;
-  logic [TAG_W-1:0] check_tag_r;
+  logic [INDEX_W-1:0] check_tag_r;
   logic retire_last;
   logic same_id;
   logic append_linked;
   logic [PORTS-1:0] push;
-  logic [PORTS-1:0][TAG_W-1:0] push_tag;
+  logic [PORTS-1:0][INDEX_W-1:0] push_tag;
 
   assign append_linked = i_append_valid && nonempty_r[i_append_id];
   assign next_known    = forward_valid_r ? forward_tag_r : next_rdata;
@@ -136,8 +139,8 @@ module acg_rob_list
   end
 
   acg_ram_1r1w #(
-      .DEPTH(NUM_TAGS),
-      .WIDTH(TAG_W)
+      .DEPTH(TAGS),
+      .WIDTH(INDEX_W)
   ) u_next (
       .i_clk  (i_clk),
       .i_ren  (i_pick),
@@ -149,9 +152,9 @@ module acg_rob_list
   );
 
   acg_rob_ready_queue #(
-      .DEPTH(NUM_IDS),
+      .DEPTH(IDS),
       .PORTS(PORTS),
-      .WIDTH(TAG_W)
+      .WIDTH(INDEX_W)
   ) u_queue (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -189,6 +192,25 @@ module acg_rob_list
   a_check_not_retired :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       check_valid_r |-> !(i_retire_valid && (i_retire_id == check_id_r)));
+  // each id retires its tags in append order
+  logic [INDEX_W-1:0] order_q     [IDS][$];
+  logic               order_empty;
+  logic [INDEX_W-1:0] order_head;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned id = 0; id < IDS; id++) order_q[id].delete();
+    end else begin
+      if (i_retire_valid && (order_q[i_retire_id].size() != 0)) begin
+        void'(order_q[i_retire_id].pop_front());
+      end
+      if (i_append_valid) order_q[i_append_id].push_back(i_append_tag);
+    end
+  end
+  assign order_empty = (order_q[i_retire_id].size() == 0);
+  assign order_head  = order_empty ? '0 : order_q[i_retire_id][0];
+  a_retire_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_retire_valid |-> !order_empty && (i_retire_tag == order_head));
   c_retire_meets_claim :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       next_valid && i_event_valid[PORT_CLAIM] && (i_event_tag[PORT_CLAIM] == o_next_tag));

@@ -64,6 +64,25 @@ module acg_rob_ready_queue #(
       32'(count_r) + 32'(pushes) - 32'(stored_pop) <= DEPTH);
   a_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_valid);
+
+  // entries leave in arrival order, ports in order within a cycle
+  logic [WIDTH-1:0] model_q[$];
+  logic [WIDTH-1:0] model_head;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      model_q.delete();
+    end else begin
+      for (int unsigned port = 0; port < PORTS; port++) begin
+        if (i_push[port]) model_q.push_back(i_push_data[port]);
+      end
+      if (i_pop) void'(model_q.pop_front());
+    end
+  end
+  assign model_head = (model_q.size() != 0) ? model_q[0] : i_push_data[0];
+  a_fifo_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_data == model_head);
+  a_model_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) == model_q.size());
 `endif
 
 endmodule
