@@ -1,7 +1,8 @@
 module acg_ibc_freelist #(
-    parameter  int unsigned DEPTH   = 128,
-    localparam int unsigned IDX_W   = $clog2(DEPTH),
-    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+    parameter  int unsigned DEPTH         = 128,
+    parameter  int unsigned FLOP_BITS_MAX = 4096,
+    localparam int unsigned IDX_W         = $clog2(DEPTH),
+    localparam int unsigned COUNT_W       = $clog2(DEPTH + 1)
 ) (
     input  logic               i_clk,
     input  logic               i_rst_n,
@@ -15,7 +16,6 @@ module acg_ibc_freelist #(
 
   localparam int unsigned PREFETCH = 2;
   localparam int unsigned PF_COUNT_W = $clog2(PREFETCH + 1);
-  localparam int unsigned FLOP_BITS_MAX = 4096;
 
   // fresh indices come from a counter after reset, recycled ones from a store with a registered
   // read behind a two-entry prefetch. a release goes straight into the prefetch when it has
@@ -131,6 +131,22 @@ module acg_ibc_freelist #(
   a_recycled_visible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (fetch_r || stored_r != '0) |-> pf_valid);
+  // every entry is either owned by the completer or in the list, never both
+  logic [DEPTH-1:0] owned_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owned_r <= '0;
+    end else begin
+      if (i_alloc) owned_r[o_idx] <= 1'b1;
+      if (i_release) owned_r[i_release_idx] <= 1'b0;
+    end
+  end
+  a_offer_not_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !owned_r[o_idx]);
+  a_release_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_release |-> owned_r[i_release_idx]);
+  a_used_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(used_r) == 32'($countones(owned_r)));
   c_spill :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) spill);
   c_take_from_store :
