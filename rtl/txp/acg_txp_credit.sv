@@ -1,29 +1,32 @@
 module acg_txp_credit
   import acg_pkg::*;
-(
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  logic                          i_clear,
-    input  logic                          i_init,
-    input  credit_vec_t                   i_grant,
-    input  logic                          i_update,
-    input  credit_vec_t                   i_cum,
-    input  logic        [NUM_CREDITS-1:0] i_take,
-    output logic        [NUM_CREDITS-1:0] o_avail
+#(
+    parameter int unsigned POOLS = NUM_CREDITS,
+    parameter int unsigned WIDTH = CREDIT_W
+) (
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_clear,
+    input  logic                        i_init,
+    input  logic [POOLS-1:0][WIDTH-1:0] i_grant,
+    input  logic                        i_update,
+    input  logic [POOLS-1:0][WIDTH-1:0] i_cum,
+    input  logic [POOLS-1:0]            i_take,
+    output logic [POOLS-1:0]            o_avail
 );
 
-  credit_vec_t                   avail_r;
-  credit_vec_t                   avail_nxt;
-  credit_vec_t                   seen_r;
-  credit_vec_t                   grant_r;
-  logic        [NUM_CREDITS-1:0] nonzero_r;
-  logic        [   CREDIT_W-1:0] returned;
+  logic [POOLS-1:0][WIDTH-1:0] avail_r;
+  logic [POOLS-1:0][WIDTH-1:0] avail_nxt;
+  logic [POOLS-1:0][WIDTH-1:0] seen_r;
+  logic [POOLS-1:0][WIDTH-1:0] grant_r;
+  logic [POOLS-1:0]            nonzero_r;
+  logic [WIDTH-1:0]            returned;
 
   // available = grant + returned - consumed, kept as one running count
   always_comb begin
-    for (int unsigned pool = 0; pool < NUM_CREDITS; pool++) begin
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
       returned        = i_update ? (i_cum[pool] - seen_r[pool]) : '0;
-      avail_nxt[pool] = avail_r[pool] + returned - CREDIT_W'(i_take[pool]);
+      avail_nxt[pool] = avail_r[pool] + returned - WIDTH'(i_take[pool]);
       if (i_init) avail_nxt[pool] = i_grant[pool];
       if (i_clear) avail_nxt[pool] = '0;
     end
@@ -37,7 +40,7 @@ module acg_txp_credit
       nonzero_r <= '0;
     end else begin
       avail_r <= avail_nxt;
-      for (int unsigned pool = 0; pool < NUM_CREDITS; pool++) begin
+      for (int unsigned pool = 0; pool < POOLS; pool++) begin
         nonzero_r[pool] <= (avail_nxt[pool] != '0);
       end
       if (i_clear || i_init) begin
@@ -56,13 +59,35 @@ module acg_txp_credit
   assign o_avail = nonzero_r;
 
 `ifndef SYNTHESIS
-  for (genvar pool = 0; pool < NUM_CREDITS; pool++) begin : g_check
+  for (genvar pool = 0; pool < POOLS; pool++) begin : g_check
     a_no_underflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take[pool] |-> avail_r[pool] != '0);
     a_within_grant :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) avail_r[pool] <= grant_r[pool]);
     a_take_not_init :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take[pool] |-> !i_init && !i_clear);
+    a_return_within_grant :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_update && !i_init && !i_clear |->
+        32'(avail_r[pool]) + 32'(WIDTH'(i_cum[pool] - seen_r[pool])) <= 32'(grant_r[pool]));
+    a_init_to_grant :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_init && !i_clear |=> avail_r[pool] == $past(
+        i_grant[pool]
+    ));
+  end
+`endif
+
+`ifdef FORMAL
+  for (genvar pool = 0; pool < POOLS; pool++) begin : g_formal
+    f_no_underflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_take[pool] || avail_r[pool] != '0);
+    f_within_grant :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) avail_r[pool] <= grant_r[pool]);
+    f_return_within_grant :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !i_update || i_init || i_clear ||
+        32'(avail_r[pool]) + 32'(WIDTH'(i_cum[pool] - seen_r[pool])) <= 32'(grant_r[pool]));
   end
 `endif
 
