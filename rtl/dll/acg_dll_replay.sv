@@ -1,6 +1,8 @@
 module acg_dll_replay
   import acg_pkg::*;
-(
+#(
+    parameter int unsigned FLITS = REPLAY_FLITS
+) (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
     input  logic                  i_flush,
@@ -34,9 +36,10 @@ module acg_dll_replay
     output logic                  o_link_down
 );
 
-  localparam int unsigned FLIT_IDX_W = $clog2(REPLAY_FLITS);
-  localparam int unsigned WORD_IDX_W = $clog2(REPLAY_WORDS);
-  localparam int unsigned COUNT_W = $clog2(REPLAY_WORDS + 1);
+  localparam int unsigned WORDS = FLITS * FLIT_BEATS;
+  localparam int unsigned FLIT_IDX_W = $clog2(FLITS);
+  localparam int unsigned WORD_IDX_W = $clog2(WORDS);
+  localparam int unsigned COUNT_W = $clog2(WORDS + 1);
 
   logic      [     SEQ_W-1:0] next_seq_r;
   logic      [     SEQ_W-1:0] ack_seq_r;
@@ -89,13 +92,13 @@ module acg_dll_replay
   pay_beat_t                  ram_rdata;
 
   function automatic logic [WORD_IDX_W-1:0] word_inc(input logic [WORD_IDX_W-1:0] word);
-    return (word == WORD_IDX_W'(REPLAY_WORDS - 1)) ? '0 : word + 1'b1;
+    return (word == WORD_IDX_W'(WORDS - 1)) ? '0 : word + 1'b1;
   endfunction
 
   // occupancy is counted so that full and empty come from a register
   assign unacked    = SEQ_W'(count_r);
   assign o_next_seq = next_seq_r;
-  assign o_full     = (count_r == (FLIT_IDX_W + 1)'(REPLAY_FLITS));
+  assign o_full     = (count_r == (FLIT_IDX_W + 1)'(FLITS));
   assign o_empty    = (count_r == '0);
   assign o_busy     = pending_r || active_r;
   assign o_running  = active_r && !pending_r;
@@ -107,7 +110,7 @@ module acg_dll_replay
       head_r     <= '0;
     end else if (i_write && i_write_last) begin
       next_seq_r <= next_seq_r + 1'b1;
-      head_r     <= (head_r == FLIT_IDX_W'(REPLAY_FLITS - 1)) ? '0 : head_r + 1'b1;
+      head_r     <= (head_r == FLIT_IDX_W'(FLITS - 1)) ? '0 : head_r + 1'b1;
     end
   end
 
@@ -132,8 +135,8 @@ module acg_dll_replay
       nak_change_r <= i_peer_valid && (i_peer_nak != peer_nak_r);
       if (ack_apply) begin
         ack_seq_r <= ack_value_r;
-        tail_r <= (tail_sum >= (FLIT_IDX_W + 1)'(REPLAY_FLITS)) ?
-            FLIT_IDX_W'(tail_sum - (FLIT_IDX_W + 1)'(REPLAY_FLITS)) : FLIT_IDX_W'(tail_sum);
+        tail_r <= (tail_sum >= (FLIT_IDX_W + 1)'(FLITS)) ?
+            FLIT_IDX_W'(tail_sum - (FLIT_IDX_W + 1)'(FLITS)) : FLIT_IDX_W'(tail_sum);
       end
     end
   end
@@ -280,7 +283,7 @@ module acg_dll_replay
   end
 
   acg_ram_sp #(
-      .DEPTH (REPLAY_WORDS),
+      .DEPTH (WORDS),
       .WIDTH (REPLAY_WORD_W),
       .GROUPS(1)
   ) u_store (
@@ -295,7 +298,7 @@ module acg_dll_replay
 
 `ifndef SYNTHESIS
   a_occupancy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= (FLIT_IDX_W + 1)'(REPLAY_FLITS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= (FLIT_IDX_W + 1)'(FLITS));
   a_count_matches_seq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) unacked == next_seq_r - ack_seq_r);
   a_no_write_when_full :
@@ -307,7 +310,7 @@ module acg_dll_replay
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_write && fetch));
   logic [FLIT_IDX_W:0] pointer_span;
   assign pointer_span = (head_r >= tail_r) ? (FLIT_IDX_W + 1)'(head_r - tail_r) :
-      (FLIT_IDX_W + 1)'(head_r) + (FLIT_IDX_W + 1)'(REPLAY_FLITS) - (FLIT_IDX_W + 1)'(tail_r);
+      (FLIT_IDX_W + 1)'(head_r) + (FLIT_IDX_W + 1)'(FLITS) - (FLIT_IDX_W + 1)'(tail_r);
   a_pointers_match_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       (pointer_span == count_r) || ((pointer_span == '0) && o_full));
@@ -344,6 +347,28 @@ module acg_dll_replay
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_word_pop ##1 i_word_pop ##1 i_word_pop);
   a_start_at_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> i_boundary && !i_write);
+
+  // Acks arrive at most once in two cycles, because a good flit takes two beats. Two in a row
+  // would both be measured against the same release point and free the flits twice.
+  a_peer_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_peer_valid |=> !i_peer_valid);
+  a_peer_ack_sent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_peer_valid |-> SEQ_W'(next_seq_r - 1'b1 - i_peer_ack) < SEQ_W'(1 << (SEQ_W - 1)));
+
+  // release point never passes the newest ack
+  logic [SEQ_W-1:0] newest_ack_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) newest_ack_r <= '1;
+    else if (i_peer_valid && (SEQ_W'(i_peer_ack - newest_ack_r) < SEQ_W'(1 << (SEQ_W - 1))))
+      newest_ack_r <= i_peer_ack;
+  end
+  a_release_acked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      SEQ_W'(newest_ack_r + 1'b1 - ack_seq_r) < SEQ_W'(1 << (SEQ_W - 1)));
+  a_write_not_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_write && !i_write_last && (count_r != '0) |-> head_r != tail_r);
 `endif
 
 endmodule

@@ -340,6 +340,23 @@ module acg_dll_rx
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |=> !commit);
   a_accept_good :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_accept |-> good);
+
+  // flits delivered in this session, counted at beat 0 of the output
+  logic [SEQ_W-1:0] delivered_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !session) delivered_r <= '0;
+    else if (out_valid_r && second_r) delivered_r <= delivered_r + 1'b1;
+  end
+  a_commit_next_delivered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> header.seq == delivered_r);
+  a_commit_beat0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      commit |=> o_rx_valid && second_r && (o_rx.map == $past(
+      header.slot_map
+  )));
+  a_beat1_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rx_valid && second_r |=> o_rx_valid && !second_r);
 `endif
 
 endmodule
