@@ -5,11 +5,11 @@ TOP_TB := dv/top dv/top_completer
 LINT_TOPS := acg_link_endpoint acg_link_completer
 export TMPDIR := /tmp
 
-.PHONY: all ci lint test elab model synth synth-units synth-hier power mutants format clean
+.PHONY: all ci lint test elab formal model synth synth-units synth-hier power mutants format clean
 
 all: ci
 
-ci: lint elab test mutants
+ci: lint elab test formal mutants
 
 # each shipped build: the full endpoint and the completer-only variant
 lint:
@@ -31,6 +31,10 @@ test:
 	@fail=0; for tb in $(UNIT_TBS) $(TOP_TB); do \
 	  scripts/run_tests.sh $$tb || fail=1; \
 	done; exit $$fail
+
+# SymbiYosys proofs at small sizes, two at a time
+formal:
+	scripts/formal.sh
 
 model:
 	scripts/run_models.sh

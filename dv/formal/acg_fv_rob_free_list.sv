@@ -12,6 +12,7 @@ module acg_fv_rob_free_list #(
   logic             valid;
   logic [INDEX_W:0] data;
 
+  // the extra bit stands for the generation, which the list carries along
   acg_rob_free_list #(
       .ENTRIES(ENTRIES),
       .WIDTH  (INDEX_W + 1)
@@ -30,7 +31,7 @@ module acg_fv_rob_free_list #(
   logic [$clog2(ENTRIES + 1)-1:0] owned_count;
   logic [            INDEX_W+2:0] listed;
 
-  // the extra bit stands for the generation, which the list carries along
+  // entries in the list
   assign listed = (INDEX_W + 3)'(ENTRIES) - (INDEX_W + 3)'(u_dut.fresh_r) +
       (INDEX_W + 3)'(u_dut.stored_r) + (INDEX_W + 3)'(u_dut.held_r) +
       (INDEX_W + 3)'(u_dut.read_pending_r);
