@@ -855,3 +855,164 @@ row's test there. A row passes only when its test fails. A build error or a wall
 time-out is not a kill, and a row that does not build is removed from the table. Rows that
 cannot be caught because the fault changes no behaviour are listed in
 ``dv/mutants/waivers.tsv`` with the reason; at most two are allowed.
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs listed in ``dv/formal/proofs.txt``, two at a time.
+Each proof reads one RTL module, with its sub-modules, into a small harness under
+``dv/formal``. The harness drives every input freely, states the module's environment as
+assumptions, and keeps the shadow state that a property needs. Yosys reads the design with
+``SYNTHESIS`` and ``FORMAL`` defined, so the concurrent assertions of the RTL are left out and
+only one-expression assertions are proved. These are placed in the harness, or at the end of
+the module under ``ifdef FORMAL``. Every proved property is also written as a concurrent
+assertion at the end of its RTL module, where the unit and top-level testbenches check it in
+Verilator. A proof passes only when sby reports PASS. A failure, an undecided result or a
+time-out (240 seconds) fails ``make formal``.
+
+Sizes are cut down through parameters whose defaults are the shipped sizes. The replay buffer
+holds three flits, which keeps the wrap at a size that is not a power of two as at 144 flits.
+The credit counter is proved with two pools of 4-bit counters, so the cumulative returns wrap
+often. Sequence numbers keep their 12 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Module
+     - Size
+     - Engine
+     - Result
+     - Run time
+   * - Every committed flit carries the next sequence number of its session, counted at the
+       output, and its two beats leave in the next two cycles with its slot map, whatever the
+       channel dropped, repeated or replayed
+     - ``acg_dll_rx``
+     - shipped, CRC cut out
+     - abc pdr
+     - PASS
+     - 56 s (13 s)
+   * - A flit that the peer has not acked stays in the replay buffer and no fresh flit is
+       written over it, and the occupancy never passes the buffer size
+     - ``acg_dll_replay``
+     - 3 flits
+     - smtbmc yices, k-induction
+     - PASS, depth 3
+     - 12 s (1 s)
+   * - The peer never holds more entries than it granted, and a credit is taken only when the
+       peer has room, across lost credit returns and link initialization
+     - ``acg_txp_credit``
+     - 2 pools, 4 bits
+     - smtbmc yices, k-induction
+     - PASS, depth 2
+     - 9 s (1 s)
+   * - A tag on offer is never owned, and every tag is either owned or in the list
+     - ``acg_rob_free_list``
+     - 4 tags
+     - abc pdr
+     - PASS
+     - 53 s (8 s)
+   * - The ready queue hands out entries in arrival order, ports in order within a cycle,
+       with none lost or repeated
+     - ``acg_rob_ready_queue``
+     - 4 entries, 4 ports
+     - smtbmc yices, k-induction
+     - PASS, depth 2
+     - 14 s (2 s)
+   * - A response is picked only after it has arrived, only as the oldest listed tag of its
+       ID, and only once, and an ID whose oldest response has arrived is always queued
+     - ``acg_rob_list``
+     - 2 IDs, 2 tags
+     - abc pdr
+     - PASS
+     - 13 s (1 s)
+   * - A header-pool or issued-request entry on offer is never owned, and the used count
+       equals the entries owned, for the flop store and for the RAM store
+     - ``acg_ibc_freelist``
+     - 4 entries
+     - abc pdr
+     - PASS (both)
+     - 103 s (6 s), 110 s (7 s)
+   * - A request to the block of a write or atomic in flight to local memory sees it until
+       it completes
+     - ``acg_ibc_hazard``
+     - 4 entries, 3-bit tags
+     - smtbmc yices, k-induction
+     - PASS, depth 2
+     - 120 s (0 s)
+   * - A response at the head of the packer's queue is started within 32 cycles, with
+       response credits available, the PCS taking a beat at least once in four cycles (x1)
+       and ``RSP_GRANT_LIMIT`` from 1 to 255
+     - ``acg_txp``
+     - shipped
+     - abc bmc3
+     - bounded, depth 40, no failure
+     - 85 s (12 s)
+
+Run times are wall-clock times on a shared machine with a load average of 35 to 50 on eight
+cores, with the process time reported by sby in parentheses. One complete ``make formal`` took
+4 minutes 16 seconds there. Under that load the receive proof once ran past its 240-second
+limit, because abc pdr gives up on a frame by wall-clock time, and the run failed as it
+should. Its time in the table comes from a run alone.
+
+The harnesses assume the following of the environment. Each assumption is also a concurrent
+assertion in the RTL, checked in simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Assumption
+     - Assertion in the RTL
+   * - receive
+     - the link state accepts only flits that passed the check
+     - ``acg_dll_rx.a_accept_good``
+   * - replay
+     - fresh flits are written whole, beat 0 only with room and no replay running
+     - ``acg_dll_replay.a_no_write_when_full``, ``a_no_write_in_replay``
+   * - replay
+     - acks arrive at most once in two cycles and never ahead of the flits sent
+     - ``acg_dll_replay.a_peer_spacing``, ``a_peer_ack_sent``
+   * - credits
+     - a credit is taken only when ``o_avail`` shows it, and the peer's cumulative return
+       never runs ahead of what it freed
+     - ``acg_txp_credit.a_no_underflow``, ``a_return_within_grant``
+   * - free lists
+     - only an offered entry is taken and only an owned entry is returned
+     - ``acg_rob_free_list.a_push_owned``, ``acg_ibc_freelist.a_release_owned``
+   * - reorder lists
+     - the drain retires the picked tag in the next cycle, and the tag table answers the
+       probe a cycle late, seeing that cycle's arrivals
+     - ``acg_rob_list.a_retire_after_pick``, ``a_retire_head``
+   * - hazards
+     - an entry is inserted only when free and removed only when held
+     - ``acg_ibc_hazard.a_insert_free``, ``a_remove_held``
+
+Two findings came out of the proofs. Two acks in consecutive cycles would each be measured
+against the same release point, so the replay buffer would free the newest flit twice. A good
+flit takes two beats, so this cannot happen in the link layer, and ``a_peer_spacing`` now
+checks it. With ``RSP_GRANT_LIMIT`` set to 0, every turn goes to a waiting request, so a
+steady stream of requests starves the responses. The progress proof leaves that setting out.
+
+The proofs leave out the following.
+
+* The CRC itself. The receive proof replaces ``acg_dll_crc`` with a model under which a flit
+  passes exactly when its CRC field is zero. The CRC is checked against zlib in simulation.
+* Link initialization and epochs (``acg_dll_init``), the nak timer and the replay read
+  pipeline. The first two are covered by the Murphi models.
+* The tag table (``acg_rob_tags``). The property that each allocated tag completes exactly
+  once, by its response or by its timeout when the two race, is written in the harness
+  ``acg_fv_rob_tags`` (``dv/formal/rob_tags.sby``) and is not part of ``make formal``. At the
+  shipped size of 512 tags, with a timestamp that advances once in 256 cycles, a timeout is
+  reached only hundreds of cycles after reset, beyond the depth that a bounded proof reaches
+  in the time budget. The proof needs a tag-count parameter and a tick-width parameter on the
+  tag table, so that the scanner can meet a response within a few cycles.
+* Posted-write order from one source to one block. Writes of one source leave the per-source
+  queue in order and share one AXI ID, so local memory keeps their order. The per-source
+  queues and the scheduler (``acg_ibc_intake``, ``acg_ibc_sched``) are not proved. Such a
+  proof needs a harness around the scheduler with the number of sources and entries as
+  parameters and local memory modelled as one ordered write channel.
+* The packer's progress bound is shown only for traces of 40 cycles from reset, so a
+  response that arrives in the first 8 cycles is checked against the full bound.
+* Data integrity beyond the slot map on the receive path, and every size above those in the
+  table.
