@@ -891,7 +891,7 @@ often. Sequence numbers keep their 12 bits.
      - shipped, CRC cut out
      - abc pdr
      - PASS
-     - 56 s (13 s)
+     - 38 s (11 s)
    * - A flit that the peer has not acked stays in the replay buffer and no fresh flit is
        written over it, and the occupancy never passes the buffer size
      - ``acg_dll_replay``

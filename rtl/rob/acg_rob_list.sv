@@ -206,8 +206,10 @@ module acg_rob_list
       if (i_append_valid) order_q[i_append_id].push_back(i_append_tag);
     end
   end
-  assign order_empty = (order_q[i_retire_id].size() == 0);
-  assign order_head  = order_empty ? '0 : order_q[i_retire_id][0];
+  always_comb begin
+    order_empty = (order_q[i_retire_id].size() == 0);
+    order_head  = order_empty ? '0 : order_q[i_retire_id][0];
+  end
   a_retire_oldest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_retire_valid |-> !order_empty && (i_retire_tag == order_head));

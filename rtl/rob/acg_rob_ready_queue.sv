@@ -78,11 +78,15 @@ module acg_rob_ready_queue #(
       if (i_pop) void'(model_q.pop_front());
     end
   end
-  assign model_head = (model_q.size() != 0) ? model_q[0] : i_push_data[0];
+  logic [31:0] model_count;
+  always_comb begin
+    model_count = model_q.size();
+    model_head  = (model_count != 0) ? model_q[0] : i_push_data[0];
+  end
   a_fifo_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_data == model_head);
   a_model_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) == model_q.size());
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) == model_count);
 `endif
 
 endmodule
