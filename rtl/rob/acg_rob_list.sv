@@ -229,6 +229,27 @@ module acg_rob_list
   a_append_fresh :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_append_valid |-> !at_head_r[i_append_tag]);
+  // each id retires its tags in append order
+  logic [TAG_W-1:0] order_q     [NUM_IDS][$];
+  logic             order_empty;
+  logic [TAG_W-1:0] order_head;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned id = 0; id < NUM_IDS; id++) order_q[id].delete();
+    end else begin
+      if (i_retire_valid && (order_q[i_retire_id].size() != 0)) begin
+        void'(order_q[i_retire_id].pop_front());
+      end
+      if (i_append_valid) order_q[i_append_id].push_back(i_append_tag);
+    end
+  end
+  always_comb begin
+    order_empty = (order_q[i_retire_id].size() == 0);
+    order_head  = order_empty ? '0 : order_q[i_retire_id][0];
+  end
+  a_retire_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_retire_valid |-> !order_empty && (i_retire_tag == order_head));
   c_retire_meets_claim :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       next_valid && i_event_valid[PORT_CLAIM] && (i_event_tag[PORT_CLAIM] == o_next_tag));
