@@ -5,11 +5,12 @@ TOP_TB := dv/top dv/top_completer
 LINT_TOPS := acg_link_endpoint acg_link_completer
 export TMPDIR := /tmp
 
-.PHONY: all ci lint test elab model synth synth-units synth-hier power mutants format clean
+.PHONY: all ci lint test coverage elab model synth synth-units synth-hier power mutants format clean
 
 all: ci
 
-ci: lint elab test mutants
+# the tests run once, with coverage on, and fail ci as make test would
+ci: lint elab coverage mutants
 
 # each shipped build: the full endpoint and the completer-only variant
 lint:
@@ -31,6 +32,10 @@ test:
 	@fail=0; for tb in $(UNIT_TBS) $(TOP_TB); do \
 	  scripts/run_tests.sh $$tb || fail=1; \
 	done; exit $$fail
+
+# every test built with line coverage of rtl/, then the figures and cover points
+coverage:
+	BUILD_DIR=$(abspath $(BUILD)) scripts/coverage.sh
 
 model:
 	scripts/run_models.sh

@@ -26,7 +26,7 @@ run_one() {
   local test=$1 args=$2 log="$build/$1.log"
   # shellcheck disable=SC2086
   timeout "${TEST_TIMEOUT:-900}" "$build/obj/$top" +verilator+seed+1 +verilator+rand+reset+2 \
-    +test=$test $args > "$log" 2>&1
+    +test=$test $args +verilator+coverage+file+"$build/$test.dat" ${RUN_ARGS:-} > "$log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log"; then
     echo "PASS $name/$test"

@@ -1,0 +1,3 @@
+`verilator_config
+// measure the design only
+coverage_off -file "dv/*"
