@@ -844,6 +844,122 @@ must be proposed. Every change must complete within 2,000 cycles.
        the early peer in ``random_seed2``
      - the traffic delivered and both sides at x2
 
+Coverage
+--------
+
+``make coverage`` builds every unit testbench and both top-level testbenches with Verilator
+line coverage (``--coverage-line``) and runs each of their tests once. ``dv/coverage.vlt``
+turns coverage off for the testbench files, so only the design under ``rtl/`` is counted.
+Every test still checks itself, and a failing test fails the target exactly as it fails
+``make test``. ``make ci`` runs the tests only this way, and ``make test`` remains for runs
+without coverage.
+
+Each test writes its own database (``build/coverage/<testbench>/<test>.dat``).
+``verilator_coverage`` merges them and writes an lcov file, and the script counts its line
+(``DA``) and branch (``BRDA``) records. A line is reached when any coverage point on it has
+run. Verilator places a point on each branch of an ``if``, each ``case`` item and each arm of
+a conditional operator, and lcov lists the points of a line that has more than one as its
+branches. A branch alone on its line is therefore counted as a line. The points of each
+parameter set of a module are kept apart, so a branch that one of them cannot take stays
+in the count. The figures are taken for each unit (a folder under ``rtl/``) and for the
+whole design, and every one of them must reach 90% of lines and 90% of branches. The points
+not reached are listed in ``build/coverage/uncovered.txt``.
+
+The cover points of the top-level testbench are summed by name over every test of both
+builds, from the ``COVER`` lines that each test prints, and a point that no test reached
+fails the target.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage_exclusions.txt`` holds every exclusion on a line of its own: the file and line
+(or range), text that the first line must still contain, and the reason. An entry whose line
+no longer holds its text fails the target, so an exclusion cannot silently move to another
+line after a design change. Every excluded line falls in one of three groups.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Lines
+   * - dead code
+     - defaults of a ``case`` over every value of its code, such as an unused state encoding
+   * - elaboration only
+     - constant functions that build tables, which the simulation never calls
+   * - tool limit
+     - ``case`` items that only ``return``, which Verilator 5.052 never counts because it
+       places the counter after the return; the items are reached
+
+Measured figures
+~~~~~~~~~~~~~~~~
+
+The figures below come from an incomplete run on a shared machine that was short of memory.
+Every test of the seven unit testbenches ran and passed, except ``ibc/atomic_write_error`` and
+``ibc/atomic_write_error_noexcl``, which were added for the two lines still open in
+``acg_ibc`` and have not been run yet. Of the completer-only testbench, 20 of 24 tests ran and
+passed, and ``link_errors``, ``soak``, ``latency`` and ``width_change_b`` were stopped by the
+900-second wall-clock limit of ``scripts/run_tests.sh`` while the machine was thrashing (each
+had used only seconds of processor time). The two-endpoint testbench (``dv/top``) did not run,
+because its instrumented build was stopped when the compiler ran out of memory. The target
+therefore still fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``common``
+     - 53 of 53 (100%)
+     - 758 of 819 (92.6%)
+   * - ``csr``
+     - 168 of 168 (100%)
+     - 436 of 448 (97.3%)
+   * - ``dll``
+     - 484 of 484 (100%)
+     - 1,235 of 1,254 (98.5%)
+   * - ``ibc``
+     - 883 of 885 (99.8%)
+     - 2,398 of 2,430 (98.7%)
+   * - ``lpm``
+     - 225 of 225 (100%)
+     - 530 of 538 (98.5%)
+   * - ``ore``
+     - 332 of 332 (100%)
+     - 1,080 of 1,146 (94.2%)
+   * - ``rob``
+     - 541 of 541 (100%)
+     - 1,507 of 1,512 (99.7%)
+   * - ``rxu``
+     - 140 of 140 (100%)
+     - 356 of 362 (98.3%)
+   * - ``top``
+     - 27 of 27 (100%)
+     - 59 of 60 (98.3%)
+   * - ``txp``
+     - 218 of 218 (100%)
+     - 614 of 622 (98.7%)
+   * - whole design
+     - 3,075 of 3,077 (99.9%)
+     - 8,973 of 9,191 (97.6%)
+
+Of the 70 cover points, 64 were reached. The six that were not (``atomic_illegal``,
+``memory_exclusive_unsupported``, ``race_atomic_after_local_write``,
+``race_local_write_after_atomic``, ``race_local_write_lost`` and ``same_id_out_of_order``)
+are reached only by tests of the two-endpoint testbench (``decerr``, ``atomics``,
+``atomics_noexcl``, ``compare_race`` and ``ooo``), which did not run.
+
+Most missed branches belong to one parameter set of a shared module, such as the read
+instance of ``acg_ore_front``, whose atomic branches cannot be taken because its requests
+carry no atomic opcode, or FIFO instances whose flush input is tied low. They are left in the
+count because the exclusion file works on whole lines.
+
+Instrumented simulation took 1.49 times the processor time of the plain build over the 14
+register-block tests (11.85 s against 7.95 s) and 1.09 times over the first ten link-layer
+tests. The instrumented two-endpoint build spent 10.5 processor-minutes in Verilator before
+its C++ compile, and the plain build had spent more than 6 minutes when it was stopped, so the
+build slowdown was not measured.
+
 Planted faults
 --------------
 

@@ -9,6 +9,7 @@ module tb_ibc;
   localparam longint unsigned SHARED_ADDR = 64'h0000_2000_0040;
   localparam longint unsigned ERR_SLV_BASE = 64'h00EE_0000_0000;
   localparam longint unsigned ERR_DEC_BASE = 64'h00DD_0000_0000;
+  localparam longint unsigned ERR_WR_BASE = 64'h00CC_0000_0000;
   localparam int unsigned MAX_SRC = 8;
   localparam int unsigned HELD_REQ = 128;
   localparam int unsigned HELD_WR = 32;
@@ -39,6 +40,7 @@ module tb_ibc;
   int unsigned pct_atomic;
   int unsigned pct_error;
   int unsigned pct_memerr;
+  int unsigned pct_wrerr;
   int unsigned admit_value;
   int unsigned timeout_cycles;
   int unsigned bandwidth_mode;
@@ -469,6 +471,9 @@ module tb_ibc;
       ) + 256 * $urandom_range(
           0, 3
       );
+    // atomics whose write local memory refuses after a good read
+    if (kind == 2 && pct_wrerr != 0 && coin(pct_wrerr))
+      block = ERR_WR_BASE + region_of(src) + 256 * $urandom_range(0, 3);
     // a write must not pass a read of its own source that is still out, so a free block is
     // preferred and otherwise the write is held back until those reads are answered
     for (
@@ -606,7 +611,7 @@ module tb_ibc;
       if (block >= ERR_DEC_BASE) begin
         exp.hdr.resp = (block >= ERR_SLV_BASE) ? RESP_SLVERR : RESP_DECERR;
         orig         = '0;
-      end else if (excl_fail_pct >= 100 && excl_support) begin
+      end else if (block >= ERR_WR_BASE || (excl_fail_pct >= 100 && excl_support)) begin
         // every exclusive write fails, and only a compare that misses succeeds without a write
         bit equal;
         equal = (txn.hdr.opcode == OP_ATOMIC_COMPARE);
@@ -619,8 +624,11 @@ module tb_ibc;
           orig[8*(offset+i)+:8] = ref_byte(block + offset + i);
         end else begin
           exp.hdr.resp = RESP_SLVERR;
-          want_slverr++;
-          report_kind = 4;
+          // an error from local memory is passed on without a report
+          if (block < ERR_WR_BASE) begin
+            want_slverr++;
+            report_kind = 4;
+          end
         end
       end else if (!shared_mode) begin
         ref_atomic(txn.hdr.addr, txn.hdr.size, txn.hdr.atop, operand, orig);
@@ -890,7 +898,7 @@ module tb_ibc;
 
   function automatic int unsigned src_of(input longint unsigned addr);
     longint unsigned plain;
-    plain = (addr >= ERR_DEC_BASE) ? (addr & 64'h0000_FFFF_FFFF) : addr;
+    plain = (addr >= ERR_WR_BASE) ? (addr & 64'h0000_FFFF_FFFF) : addr;
     if (plain >= REGION_BASE && plain < REGION_BASE + NUM_SOURCES * REGION_SIZE)
       return (plain - REGION_BASE) / REGION_SIZE;
     return NUM_SOURCES;
@@ -939,7 +947,8 @@ module tb_ibc;
   function automatic logic [AXI_RESP_W-1:0] mem_apply(input bresp_t b);
     logic [AXI_RESP_W-1:0] resp;
     bit do_write;
-    resp     = region_resp(b.aw.addr);
+    resp = region_resp(b.aw.addr);
+    if (b.aw.addr >= ERR_WR_BASE && b.aw.addr < ERR_DEC_BASE) resp = RESP_SLVERR;
     do_write = (resp == RESP_OKAY);
     if (b.aw.lock && excl_support && resp == RESP_OKAY) begin
       longint unsigned key;
@@ -1420,6 +1429,7 @@ module tb_ibc;
     if (!$value$plusargs("atomic=%d", pct_atomic)) pct_atomic = 25;
     if (!$value$plusargs("error=%d", pct_error)) pct_error = 0;
     if (!$value$plusargs("memerr=%d", pct_memerr)) pct_memerr = 0;
+    if (!$value$plusargs("wrerr=%d", pct_wrerr)) pct_wrerr = 0;
     if (!$value$plusargs("admit=%d", admit_value)) admit_value = 0;
     if (!$value$plusargs("timeout=%d", timeout_cycles)) timeout_cycles = 200000;
     if (!$value$plusargs("bandwidth=%d", bandwidth_mode)) bandwidth_mode = 0;

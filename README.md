@@ -76,7 +76,8 @@ has every unit shown below. The completer-only variant (`acg_link_completer`,
 | `make elab` | Yosys reads each build and checks for latches, loops and driver faults |
 | `make test` | every unit testbench and the two-node top-level testbench, built once with two endpoints (`dv/top`) and once with node B as the completer-only variant (`dv/top_completer`) |
 | `make mutants` | the planted-fault table for the units that have joined it |
-| `make ci` | the four targets above; this is the test command that CI runs (32 minutes on 8 cores shared with other jobs and about 80 CPU-minutes for `.ci/run` on a clean clone; not timed on 2 cores, where the two top-level testbench builds, each about 15 minutes of one compiler process, run in turn) |
+| `make coverage` | every test of `make test`, built with Verilator line coverage of `rtl/`; fails as `make test` does, and on a unit under 90% of lines or branches or a top-level cover point that no test reached (see the test plan) |
+| `make ci` | `make lint`, `make elab`, `make coverage` (which runs the tests in place of `make test`) and `make mutants`; this is the test command that CI runs (measured with `make test` in place of `make coverage`: 32 minutes on 8 cores shared with other jobs and about 80 CPU-minutes for `.ci/run` on a clean clone; not timed on 2 cores, where the two top-level testbench builds, each about 15 minutes of one compiler process, run in turn) |
 | `make model` | the Murphi models of the link protocol (not in CI) |
 | `make synth` | ASAP7 synthesis and slow-corner timing of the whole endpoint (not in CI) |
 | `make synth-units` | the same for each unit as its own top, three at a time, with a table of cells, area and slack (not in CI) |
@@ -170,4 +171,9 @@ slightly from the units on this branch.
   because later payload flits carry the cumulative ack. The path is covered by `dll/dup_ack`.
 - The planted-fault table holds 27 rows, short of 30, because rows whose lines were rewritten
   have left it and later draws may only add units that have no rows.
-- Coverage and formal proofs are not run yet, and layout has not been run.
+- `make coverage` has not yet passed. In its one run so far the two-endpoint testbench was
+  not built (the compiler ran out of memory on a shared machine), four completer-only tests
+  hit the wall-clock limit, and six cover points that only two-endpoint tests reach were
+  missed. The units reached 99.9% of lines and 97.6% of branches (see the test plan). The
+  tests `ibc/atomic_write_error` and `ibc/atomic_write_error_noexcl` have not been run.
+- Formal proofs are not run yet, and layout has not been run.
