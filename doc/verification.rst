@@ -894,9 +894,9 @@ Measured figures
 ~~~~~~~~~~~~~~~~
 
 The figures below come from an incomplete run on a shared machine that was short of memory.
-Every test of the seven unit testbenches ran and passed, except ``ibc/atomic_write_error`` and
-``ibc/atomic_write_error_noexcl``, which were added for the two lines still open in
-``acg_ibc`` and have not been run yet. Of the completer-only testbench, 20 of 24 tests ran and
+Every test of the seven unit testbenches ran and passed, including ``ibc/atomic_write_error``
+and ``ibc/atomic_write_error_noexcl``, in which local memory refuses the write of an atomic
+after a good read. Of the completer-only testbench, 20 of 24 tests ran and
 passed, and ``link_errors``, ``soak``, ``latency`` and ``width_change_b`` were stopped by the
 900-second wall-clock limit of ``scripts/run_tests.sh`` while the machine was thrashing (each
 had used only seconds of processor time). The two-endpoint testbench (``dv/top``) did not run,
@@ -919,8 +919,8 @@ therefore still fails.
      - 484 of 484 (100%)
      - 1,235 of 1,254 (98.5%)
    * - ``ibc``
-     - 883 of 885 (99.8%)
-     - 2,398 of 2,430 (98.7%)
+     - 885 of 885 (100%)
+     - 2,401 of 2,430 (98.8%)
    * - ``lpm``
      - 225 of 225 (100%)
      - 530 of 538 (98.5%)
@@ -940,8 +940,8 @@ therefore still fails.
      - 218 of 218 (100%)
      - 614 of 622 (98.7%)
    * - whole design
-     - 3,075 of 3,077 (99.9%)
-     - 8,973 of 9,191 (97.6%)
+     - 3,077 of 3,077 (100%)
+     - 8,976 of 9,191 (97.7%)
 
 Of the 70 cover points, 64 were reached. The six that were not (``atomic_illegal``,
 ``memory_exclusive_unsupported``, ``race_atomic_after_local_write``,

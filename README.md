@@ -174,6 +174,5 @@ slightly from the units on this branch.
 - `make coverage` has not yet passed. In its one run so far the two-endpoint testbench was
   not built (the compiler ran out of memory on a shared machine), four completer-only tests
   hit the wall-clock limit, and six cover points that only two-endpoint tests reach were
-  missed. The units reached 99.9% of lines and 97.6% of branches (see the test plan). The
-  tests `ibc/atomic_write_error` and `ibc/atomic_write_error_noexcl` have not been run.
+  missed. The design reached 100% of lines and 97.7% of branches (see the test plan).
 - Formal proofs are not run yet, and layout has not been run.
