@@ -5,11 +5,12 @@ TOP_TB := dv/top dv/top_completer
 LINT_TOPS := acg_link_endpoint acg_link_completer
 export TMPDIR := /tmp
 
-.PHONY: all ci lint test elab formal model synth synth-units synth-hier power mutants format clean
+.PHONY: all ci lint test coverage elab formal model synth synth-units synth-hier power mutants format clean
 
 all: ci
 
-ci: lint elab test formal mutants
+# the tests run once, with coverage on, and fail ci as make test would
+ci: lint elab coverage formal mutants
 
 # each shipped build: the full endpoint and the completer-only variant
 lint:
@@ -35,6 +36,10 @@ test:
 # SymbiYosys proofs at small sizes, two at a time
 formal:
 	scripts/formal.sh
+
+# every test built with line coverage of rtl/, then the figures and cover points
+coverage:
+	BUILD_DIR=$(abspath $(BUILD)) scripts/coverage.sh
 
 model:
 	scripts/run_models.sh
