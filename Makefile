@@ -5,7 +5,7 @@ TOP_TB := dv/top dv/top_completer
 LINT_TOPS := acg_link_endpoint acg_link_completer
 export TMPDIR := /tmp
 
-.PHONY: all ci lint test elab model synth synth-units synth-hier power mutants format clean
+.PHONY: all ci lint test elab model synth synth-units power mutants format clean
 
 all: ci
 
@@ -35,21 +35,24 @@ test:
 model:
 	scripts/run_models.sh
 
-# the whole endpoint is mapped for area and timed without the repair step, because the speed
-# mapping alone takes more than three hours on the reorder unit
+# every unit as its own netlist and the glue above them with the units as black boxes, then
+# both tops linked and timed at the slow corner. each of the two largest units takes about
+# GB_TBD GB, so two run at a time on 24 GB.
+SYNTH_JOBS ?= 2
+SYNTH_AREA_UNITS ?= acg_rob acg_ibc
+UNITS ?= acg_rob acg_ibc acg_txp acg_ore acg_dll acg_csr acg_rxu acg_lpm
+
 synth:
-	ABC_AREA=1 ACG_REPAIR=0 syn/synth.sh acg_link_endpoint rtl/endpoint.f
+	ACG_SYNTH_JOBS=$(SYNTH_JOBS) ACG_AREA_UNITS="$(SYNTH_AREA_UNITS)" syn/synth_linked.sh
 
-# each unit as its own top, three at a time; UNITS picks a subset
+# each unit as its own top, timed with the port budgets of the SDC and again after repair
 synth-units:
-	syn/synth_units.sh $(UNITS)
+	@set -e; for unit in $(UNITS); do \
+	  case " $(SYNTH_AREA_UNITS) " in *" $$unit "*) area=1 ;; *) area=0 ;; esac; \
+	  ABC_AREA=$$area syn/synth.sh $$unit rtl/endpoint.f; \
+	done
 
-# the whole endpoint with the units kept apart, for cells per unit, mapped like make synth
-synth-hier:
-	ACG_HIER=1 ABC_AREA=1 ACG_REPAIR=0 syn/synth.sh acg_link_endpoint rtl/endpoint.f \
-	  acg_link_endpoint_hier
-
-# OpenSTA power of the synthesized endpoint from node A's activity in the power test
+# OpenSTA power of the linked endpoint from node A's activity in the power test
 power:
 	syn/power.sh
 

@@ -33,32 +33,36 @@ flatten "$filelist" "$root" > "$work/sources.f"
 # ABC_AREA=1 maps for area, which is faster on the largest units
 make_args=(-C "$flow" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work"
   ACG_TOP="$top" ACG_FILELIST="$work/sources.f" ABC_AREA="${ABC_AREA:-0}")
-# ACG_HIER=1 keeps the units apart, so the report can give cells per unit. the slang frontend
-# names each module after its instance path ("acg_ibc$acg_link_endpoint.u_core.u_ibc"), and the
-# flow passes the list through make, an echo in a shell and a bash -c to a second make, so every
-# dollar sign is escaped for all four. the huge minimum size stops the flow from keeping every
-# other module too.
-if [ "${ACG_HIER:-0}" = 1 ]; then
-  core=$top.u_core
-  keep=${ACG_KEEP_MODULES:-"acg_ore\$$core.g_requester.u_ore acg_rob\$$core.g_requester.u_rob \
-acg_ibc\$$core.u_ibc acg_txp\$$core.u_txp acg_rxu\$$core.u_rxu acg_dll\$$core.u_dll \
-acg_lpm\$$core.u_lpm acg_csr\$$core.u_csr"}
-  make_args+=(SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=1000000000
-    "SYNTH_KEEP_MODULES=${keep//\$/\\\\\\\$\$\\\\\\\$\$}")
-fi
+# the top's own sub-modules stay apart, and ACG_BLACKBOXES lists modules synthesized elsewhere
+make_args+=(SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=1000000000
+  SYNTH_CANONICALIZE_TCL="$root/syn/keep.tcl" SYNTH_BLACKBOXES="${ACG_BLACKBOXES:-}")
+results=$work/results/asap7/$top/base
+netlist=$results/1_2_yosys.v
+
+# only the netlist, because the flow's database needs a LEF view of every black box.
 # ACG_RETIME=1 times the existing netlist again, for a changed constraint or report
 if [ "${ACG_RETIME:-0}" != 1 ]; then
   make "${make_args[@]}" clean_synth > "$work/make.log" 2>&1 || true
-  if ! make "${make_args[@]}" synth >> "$work/make.log" 2>&1; then
+  if ! make "${make_args[@]}" "$netlist" >> "$work/make.log" 2>&1; then
     tail -30 "$work/make.log"
     echo "FAIL synth $name: synthesis"
     exit 1
   fi
 fi
 
-results=$work/results/asap7/$top/base
+# ACG_TIME=0 stops at the netlist, for make synth, which times the units linked
+yosys_usage() {
+  grep -h 'Elapsed time' "$work"/logs/asap7/"$top"/base/1_*_yosys*.log |
+    sed 's/.*Elapsed time: \([^.]*\)\..*Peak memory: \([0-9]*\)KB.*/\1 \2 KB/'
+}
+if [ "${ACG_TIME:-1}" = 0 ]; then
+  yosys_usage
+  echo "PASS synth $name"
+  exit 0
+fi
+
 platform=$flow/platforms/asap7
-export ACG_NETLIST=$results/1_2_yosys.v
+export ACG_NETLIST=$netlist
 export ACG_SDC=$root/syn/constraints.sdc
 export ACG_TOP=$top
 export ACG_LIBS="$(ls "$platform"/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*) \
@@ -85,15 +89,6 @@ $platform/lef/fakeram_256x128.lef $platform/lef/fakeregfile_128x64.lef"
   fi
 fi
 
-# gates of a flat netlist are given to units by their loads, so that split is an estimate
-units=0
-case "$top" in acg_link_*) [ "${ACG_HIER:-0}" != 1 ] && units=1 ;; esac
-if [ "$units" = 1 ]; then
-  # shellcheck disable=SC2086
-  python3 "$root/syn/unit_cells.py" "$ACG_NETLIST" "$top" $ACG_LIBS > "$work/unit_cells.rpt" 2>&1 ||
-    { cat "$work/unit_cells.rpt"; echo "FAIL synth $name: cells per unit"; exit 1; }
-fi
-
 report=$work/summary.rpt
 {
   echo "design $top"
@@ -103,13 +98,8 @@ report=$work/summary.rpt
     sed -n '/^== worst setup slack$/,/^== worst path detail$/p' "$work/timing_repaired.rpt" |
       sed -e '/^== worst path detail$/d' -e 's/^== /== repaired, /'
   fi
-  if [ "$units" = 1 ]; then
-    echo "== cells per unit, gates estimated"
-    cat "$work/unit_cells.rpt"
-  fi
   echo "== yosys run time and peak memory"
-  grep -h 'Elapsed time' "$work"/logs/asap7/"$top"/base/1_*_yosys*.log |
-    sed 's/.*Elapsed time: \([^.]*\)\..*Peak memory: \([0-9]*\)KB.*/\1 \2 KB/'
+  yosys_usage
   echo "== run time"
   echo "$SECONDS s"
 } > "$report"
@@ -117,7 +107,6 @@ report=$work/summary.rpt
 status=0
 sections=("== cells" "== area" "== worst setup slack" "== worst paths" "== run time")
 [ "$repair" = 1 ] && sections+=("== repaired, worst setup slack" "== repaired, worst paths")
-[ "$units" = 1 ] && sections+=("== cells per unit, gates estimated")
 for section in "${sections[@]}"; do
   awk -v s="$section" '$0 == s { found = 1; next }
     found && NF { ok = ($0 !~ /^==/); exit } END { exit !ok }' "$report" || { echo "missing section: $section"; status=1; }

@@ -10,7 +10,10 @@ if { $repaired } {
 foreach lib $::env(ACG_LIBS) {
   read_liberty $lib
 }
-read_verilog $::env(ACG_NETLIST)
+# a linked design is one netlist per unit and one for the glue above them
+foreach netlist $::env(ACG_NETLIST) {
+  read_verilog $netlist
+}
 link_design $::env(ACG_TOP)
 read_sdc $::env(ACG_SDC)
 if { $repaired } {
@@ -19,45 +22,62 @@ if { $repaired } {
   repair_timing -setup -repair_tns 0 -skip_last_gasp
 }
 
-# leaf cells and their area below a hierarchical instance
-proc leaf_stats { pattern } {
+# one pass over the hierarchy: a row for every hierarchical instance down to ACG_DEPTH, each
+# unit instance found on the way (ACG_UNITS) and the area of every library cell
+set depth_limit [expr { [info exists ::env(ACG_DEPTH)] ? $::env(ACG_DEPTH) : 2 }]
+set unit_names [expr { [info exists ::env(ACG_UNITS)] ? $::env(ACG_UNITS) : {} }]
+set rows {}
+set units {}
+set cell_area [dict create]
+
+proc leaf_stats { parent depth } {
+  global rows units unit_names depth_limit cell_area
   set count 0
   set area 0.0
-  foreach cell [get_cells -quiet $pattern] {
-    if { [get_property $cell is_hierarchical] } {
-      lassign [leaf_stats "[get_full_name $cell]/*"] sub_count sub_area
-      incr count $sub_count
-      set area [expr { $area + $sub_area }]
-    } else {
+  foreach cell [get_cells -quiet $parent*] {
+    if { ![get_property $cell is_hierarchical] } {
+      set ref [get_property $cell ref_name]
+      if { ![dict exists $cell_area $ref] } {
+        # a module left unlinked has no area; the caller fails on it
+        if { [catch { get_property [get_lib_cells -of_objects $cell] area } area_of_ref] } {
+          set area_of_ref 0
+        }
+        dict set cell_area $ref $area_of_ref
+      }
       incr count
-      set area [expr { $area + [get_property [get_lib_cells -of_objects $cell] area] }]
+      set area [expr { $area + [dict get $cell_area $ref] }]
+      continue
     }
+    set name [get_full_name $cell]
+    set module [lindex [split [get_property $cell ref_name] "\$"] 0]
+    if { $module in $unit_names } {
+      lappend units $name
+    }
+    set row [llength $rows]
+    lappend rows {}
+    lassign [leaf_stats "$name/" [expr { $depth + 1 }]] sub_count sub_area
+    if { $depth <= $depth_limit } {
+      lset rows $row [list "[string repeat {  } [expr { $depth - 1 }]]$name" $module $sub_count \
+        $sub_area]
+    }
+    incr count $sub_count
+    set area [expr { $area + $sub_area }]
   }
   return [list $count $area]
 }
 
-proc print_instances { pattern depth } {
-  foreach cell [get_cells -quiet $pattern] {
-    if { ![get_property $cell is_hierarchical] } {
-      continue
-    }
-    set name [get_full_name $cell]
-    lassign [leaf_stats "$name/*"] count area
-    puts [format "%-40s %-28s %9d %12.1f" $name [get_property $cell ref_name] $count $area]
-    if { $depth > 1 } {
-      print_instances "$name/*" [expr { $depth - 1 }]
-    }
-  }
-}
-
-lassign [leaf_stats *] total_count total_area
+lassign [leaf_stats "" 1] total_count total_area
 puts "== cells"
 puts $total_count
 puts "== area"
 puts [format "%.1f um2" $total_area]
 puts "== cells per instance"
-puts [format "%-40s %-28s %9s %12s" instance module cells area]
-print_instances * 2
+puts [format "%-56s %-22s %9s %12s" instance module cells "area um2"]
+foreach row $rows {
+  if { $row != {} } {
+    puts [format "%-56s %-22s %9d %12.1f" {*}$row]
+  }
+}
 
 puts "== worst setup slack"
 report_worst_slack -max -digits 1
@@ -130,3 +150,70 @@ report_checks -path_delay max -group_path_count 3 -fields {fanout} -digits 1
 puts "== worst reg2reg path detail"
 report_checks -path_delay max -from [all_registers -clock_pins] -to [all_registers -data_pins] \
   -fields {fanout} -digits 1
+
+proc path_row { label path } {
+  if { $path == {} } {
+    return [format "%-30s %9s" $label none]
+  }
+  return [format "%-30s %9.1f %6d  %s -> %s" $label [get_property $path slack] [path_levels $path] \
+    [bus_name [get_full_name [get_property $path startpoint]]] \
+    [bus_name [get_full_name [get_property $path endpoint]]]]
+}
+
+# paths that start and end in the same unit, and paths that leave a unit through its ports.
+# a path object lives only until the next search, so the worst one is searched again.
+proc leaving_path { unit } {
+  global units unit_registers
+  set registers [dict get $unit_registers $unit]
+  if { $unit == "glue" } {
+    set ports [get_pins [lmap other $units { list $other/* }]]
+  } else {
+    set ports [get_pins $unit/*]
+  }
+  return [lindex [find_timing_paths -path_delay max -from $registers -through $ports] 0]
+}
+
+if { $units != {} } {
+  # registers and macros of each unit, and of the glue around them
+  set unit_registers [dict create]
+  foreach unit [concat $units glue] {
+    dict set unit_registers $unit {}
+  }
+  foreach register [all_registers -cells] {
+    set name [get_full_name $register]
+    set owner glue
+    foreach unit $units {
+      if { [string first "$unit/" $name] == 0 } {
+        set owner $unit
+        break
+      }
+    }
+    dict lappend unit_registers $owner $register
+  }
+
+  puts "== worst path inside each unit"
+  puts [format "%-30s %9s %6s  %s" unit slack levels "startpoint -> endpoint"]
+  foreach unit $units {
+    set registers [dict get $unit_registers $unit]
+    puts [path_row $unit [lindex [find_timing_paths -path_delay max -from $registers \
+      -to $registers] 0]]
+  }
+
+  puts "== worst path between units"
+  puts [format "%-30s %9s %6s  %s" "from unit" slack levels "startpoint -> endpoint"]
+  set worst {}
+  foreach unit [concat $units glue] {
+    set path [leaving_path $unit]
+    puts [path_row $unit $path]
+    if { $path != {} && ($worst == {} || [get_property $path slack] < [lindex $worst 0]) } {
+      set worst [list [get_property $path slack] $unit]
+    }
+  }
+  if { $worst != {} } {
+    set path [leaving_path [lindex $worst 1]]
+    puts [path_row worst $path]
+    puts "== worst path between units detail"
+    sta::set_report_path_fields 0 0 1 0 0 1 0 1
+    sta::report_path_ends [list $path]
+  }
+}
