@@ -36,8 +36,7 @@ model:
 	scripts/run_models.sh
 
 # every unit as its own netlist and the glue above them with the units as black boxes, then
-# both tops linked and timed at the slow corner. each of the two largest units takes about
-# GB_TBD GB, so two run at a time on 24 GB.
+# both tops linked and timed at the slow corner; SYNTH_JOBS units are synthesized at a time
 SYNTH_JOBS ?= 2
 SYNTH_AREA_UNITS ?= acg_rob acg_ibc
 UNITS ?= acg_rob acg_ibc acg_txp acg_ore acg_dll acg_csr acg_rxu acg_lpm

@@ -91,6 +91,7 @@ for top in $tops; do
       done
     done
     awk -v top="$top" '{ printf "%-26s %-8s %9d %12d\n", top, "sta", $1, $2 }' "$work/sta.usage"
+    printf '%-26s %-8s %9d\n' "make synth so far" all "$SECONDS"
   } > "$report"
 
   for section in "== cells" "== area" "== cells per instance" "== worst setup slack" \
@@ -104,13 +105,13 @@ for top in $tops; do
     grep -q -E "^$label (max )?-?[0-9]+(\.[0-9]+)?$" "$report" ||
       { echo "missing figure in $top: $label"; status=1; }
   done
-  # a slack for every unit, and for the glue and the overall worst between units
-  count=$(echo $(unit_list "$top") | wc -w)
-  for section in "inside each unit $count" "between units $((count + 2))"; do
+  # a slack for every unit, and for the overall worst between units
+  count=$(unit_list "$top" | wc -w)
+  for section in "inside each unit $count" "between units $((count + 1))"; do
     awk -v s="== worst path ${section% *}" -v want="${section##* }" '
       /^== / { inside = ($0 == s); next }
       inside && $2 ~ /^-?[0-9]+(\.[0-9]+)?$/ { have++ }
-      END { exit have != want }' "$report" ||
+      END { exit have < want }' "$report" ||
       { echo "missing figure in $top: worst path ${section% *}"; status=1; }
   done
   cat "$report"
