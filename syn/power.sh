@@ -1,17 +1,25 @@
 #!/usr/bin/env bash
-# usage: syn/power.sh [NAME TOP SCOPE]
-# NAME is the synthesis folder under build/syn, TOP its top module and SCOPE the instance path
-# of TOP below node A's endpoint ("u_core/u_ibc" for a unit netlist, empty for the endpoint)
+# usage: syn/power.sh [TOP SCOPE NETLIST...]
+# by default the endpoint linked from the netlists of make synth; for one unit, TOP is the unit,
+# SCOPE its instance path below node A's endpoint ("u_core/u_ibc") and NETLIST its netlist
 set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
-name=${1:-acg_link_endpoint}
-top=${2:-acg_link_endpoint}
-scope=${3:-}
+top=${1:-acg_link_endpoint}
+scope=${2:-}
+shift $(($# < 2 ? $# : 2))
+name=$top
 build=$root/build/power
+synth=$root/build/syn
+if [ $# -eq 0 ]; then
+  set -- "$synth/${top}_glue/results/asap7/$top/base/1_2_yosys.v"
+  for unit in acg_rob acg_ibc acg_txp acg_ore acg_dll acg_csr acg_rxu acg_lpm; do
+    set -- "$@" "$synth/$unit/results/asap7/$unit/base/1_2_yosys.v"
+  done
+fi
+netlists="$*"
 start=${ACG_ACTIVITY_START:-50000}
 cycles=${ACG_ACTIVITY_CYCLES:-20000}
 platform=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7
-netlist=$root/build/syn/$name/results/asap7/$top/base/1_2_yosys.v
 period_ps=$(awk '$1 == "set" && $2 == "clk_period" { print $3 }' "$root/syn/constraints.sdc")
 libs="$(ls "$platform"/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*) \
 $platform/lib/NLDM/fakeram_256x128.lib $platform/lib/NLDM/fakeregfile_128x64.lib"
@@ -19,7 +27,9 @@ fail() {
   echo "FAIL power $name: $1"
   exit 1
 }
-[ -f "$netlist" ] || fail "no netlist $netlist (run make synth first)"
+for netlist in $netlists; do
+  [ -f "$netlist" ] || fail "no netlist $netlist (run make synth first)"
+done
 mkdir -p "$build"
 cd "$root"
 
@@ -37,13 +47,14 @@ timeout "${TEST_TIMEOUT:-3600}" "$build/top/obj/tb_top" +verilator+seed+1 +veril
   +activity_cycles="$cycles" > "$build/activity.log" 2>&1 || true
 grep -q "^activity of node A written" "$build/activity.log" || fail "activity run, see $build/activity.log"
 
-# rtl names to the driver pins of the flat netlist
+# rtl names to the driver pins of the netlist
 dut=tb_top/g_node[0]/u_dut${scope:+/$scope}
 # shellcheck disable=SC2086
-python3 "$root/syn/saif_map.py" "$build/node_a.saif" "$dut" "$cycles" "$netlist" "$top" "$period_ps" \
-  "$build/$name.saif" $libs > "$build/$name.map.txt" || fail "activity mapping: $(cat "$build/$name.map.txt")"
+python3 "$root/syn/saif_map.py" "$build/node_a.saif" "$dut" "$cycles" "$top" "$period_ps" \
+  "$build/$name.saif" "$netlists" $libs > "$build/$name.map.txt" ||
+  fail "activity mapping: $(cat "$build/$name.map.txt")"
 
-ACG_LIBS=$libs ACG_NETLIST=$netlist ACG_TOP=$top ACG_SDC=$root/syn/constraints.sdc \
+ACG_LIBS=$libs ACG_NETLIST=$netlists ACG_TOP=$top ACG_SDC=$root/syn/constraints.sdc \
   ACG_SAIF=$build/$name.saif sta -no_splash -exit "$root/syn/power.tcl" > "$build/$name.power.rpt" 2>&1 ||
   fail "sta, see $build/$name.power.rpt"
 grep -m5 '^Error' "$build/$name.power.rpt" && fail "sta, see $build/$name.power.rpt"
@@ -77,7 +88,9 @@ awk -v name="$name" -v start="$start" -v cycles="$cycles" '
     }
   }
 ' "$build/top/power.log" "$build/$name.map.txt" "$build/$name.power.rpt" > "$report"
+sed -n '/^== power per instance$/,$p' "$build/$name.power.rpt" >> "$report"
 cat "$report"
+[ -z "$scope" ] && ! grep -q '^== power per instance$' "$report" && fail "no power per instance"
 for part in "annotated nets" "annotated flop outputs" "internal power" "switching power" \
   "leakage power" "total power"; do
   grep -q "^$part " "$report" || fail "no $part in the report"
