@@ -78,16 +78,29 @@ has every unit shown below. The completer-only variant (`acg_link_completer`,
 | `make mutants` | the planted-fault table for the units that have joined it |
 | `make ci` | the four targets above; this is the test command that CI runs (32 minutes on 8 cores shared with other jobs and about 80 CPU-minutes for `.ci/run` on a clean clone; not timed on 2 cores, where the two top-level testbench builds, each about 15 minutes of one compiler process, run in turn) |
 | `make model` | the Murphi models of the link protocol (not in CI) |
-| `make synth` | ASAP7 synthesis and slow-corner timing of the whole endpoint (not in CI) |
-| `make synth-units` | the same for each unit as its own top, three at a time, with a table of cells, area and slack (not in CI) |
-| `make synth-hier` | the whole endpoint with the units kept as hierarchy, for cells per unit (not in CI) |
-| `make power` | OpenSTA power of a synthesized netlist with node A's activity from `top/power`, taken over 20,000 cycles as SAIF (not in CI; `syn/power.sh` takes a unit netlist) |
+| `make synth` | ASAP7 synthesis of every unit as its own netlist and of the glue above them, then slow-corner timing of both builds linked from those netlists, with cells per sub-module (not in CI) |
+| `make synth-units` | each unit in `UNITS` synthesized and timed as its own top, with the SDC's port budgets and again after the flow's repair (not in CI) |
+| `make power` | OpenSTA power of the linked endpoint with node A's activity from `top/power`, taken over 20,000 cycles as SAIF (not in CI; `syn/power.sh` also takes one unit's netlist) |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, eqy, rumur and the OpenROAD
 flow; zlib's development package is needed for the CRC reference (`.ci/run` installs it). A
 test listed in `dv/known_failures.txt` is run and reported as KNOWN when it fails, without
 failing `make test`; each such line is also a known issue below. `scripts/power_probe.sh`
 regenerates the register list of `dv/top/acg_tb_power_probe.sv` after a design change.
+
+The endpoint is too large for one synthesis run on a 24 GB machine, so `make synth` builds it
+in parts. Every unit is synthesized by the stock OpenROAD flow as its own top, with its direct
+sub-modules kept as hierarchy so that cells can be counted per sub-module. acg_rob and acg_ibc
+are mapped for area (`SYNTH_AREA_UNITS`), the others for speed. The glue above the units
+(`acg_core` and the top) is synthesized once per build with the units as black boxes. This run
+also elaborates every unit without overrides and fails if a unit instance gets other parameter
+values, because the unit netlists are built with the defaults. Both builds therefore use the
+same unit netlists. OpenSTA reads the netlists, links each top and times it at the slow corner
+with `syn/constraints.sdc`. `SYNTH_JOBS` units (two by default) are synthesized at a time. The
+report of each build is `build/syn/<top>/summary.rpt`. It gives cells and area per instance down
+to the units' sub-modules, the worst setup slack and paths, the worst path that starts and ends
+inside each unit, and the worst path that leaves each unit through its ports. Reset paths are
+left out before placement.
 
 ## Documents
 
@@ -110,9 +123,9 @@ regenerates the register list of `dv/top/acg_tb_power_probe.sv` after a design c
 | width change x1 to x4 under full traffic | at most 2,000 cycles | 1,267 cycles, no loss | `make test` (`top/width_change`) |
 | link at x1 or idle at 5% load, predictor on | at least 80% of the time | 96.8% | `make test` (`top/power`) |
 | largest wide-register enable share at 5% load | at most 10% of cycles | 8.7%, packer `slots_r` | `make test` (`top/power`) |
-| OpenSTA power from simulation activity | reported beside the power proxy | whole endpoint not obtained (its synthesis does not finish, see known issues); acg_rob netlist alone with node A's activity over cycles 50,000 to 70,000 of `top/power`, on the design before the power manager's drain fix: 114.6 mW (internal 107.5, switching 0.44, leakage 6.61, of which 97.9 in the RAM macros, whose models charge a fixed energy on every clock edge), 99.9% of flop outputs annotated | `syn/power.sh acg_rob_area acg_rob u_core/g_requester/u_rob` after `make synth-units` |
-| setup slack at 450 MHz, ASAP7 slow corner, before placement | no negative slack | each unit as its own top, with 30% input and output delay budgets: acg_txp -2,008 ps (register to register -1,475 ps, -48 ps after the flow's buffering and sizing); acg_ibc -86 ps with the speed mapping (-479 ps with the area mapping, +102 ps after repair); acg_rob -15 ps (area mapping, +14 ps after repair); acg_dll +271 ps, acg_ore +240 ps, acg_rxu +577 ps, acg_lpm +840 ps, acg_csr +977 ps. The whole endpoint is not timed | `make synth-units` |
-| cells | reported per unit | each unit as its own top: acg_ibc 351,830 (area mapping), acg_rob 333,628 (area mapping), acg_txp 115,398, acg_dll 67,354, acg_csr 55,226, acg_ore 50,326, acg_rxu 9,148, acg_lpm 1,425; about 980,000 in all | `make synth-units` |
+| OpenSTA power from simulation activity | reported beside the power proxy | whole endpoint not obtained (`make synth` has not been run to the end, see known issues); acg_rob netlist alone with node A's activity over cycles 50,000 to 70,000 of `top/power`, on the design before the power manager's drain fix: 114.6 mW (internal 107.5, switching 0.44, leakage 6.61, of which 97.9 in the RAM macros, whose models charge a fixed energy on every clock edge), 99.9% of flop outputs annotated | `syn/power.sh` on the acg_rob netlist, before `make power` took the linked endpoint |
+| setup slack at 450 MHz, ASAP7 slow corner, before placement | no negative slack | each unit as its own top, with 30% input and output delay budgets: acg_txp -2,008 ps (register to register -1,475 ps, -48 ps after the flow's buffering and sizing); acg_ibc -86 ps with the speed mapping (-479 ps with the area mapping, +102 ps after repair); acg_rob -15 ps (area mapping, +14 ps after repair); acg_dll +271 ps, acg_ore +240 ps, acg_rxu +577 ps, acg_lpm +840 ps, acg_csr +977 ps. The linked endpoint is not timed yet (see known issues). Linked without acg_rob, acg_ibc, acg_ore, acg_csr and acg_rxu, the rest gives -1,812 ps at the same packer path (27 levels, `acg_txp_store` count to the body RAM read address) and +531 ps as the worst path between units (acg_lpm width to acg_dll receive, 36 levels) | `make synth-units`; the partial link by OpenSTA with `syn/timing.tcl` on the netlists of `make synth` |
+| cells | reported per unit | each unit as its own top: acg_ibc 351,830 (area mapping), acg_rob 333,628 (area mapping), acg_txp 115,398, acg_dll 67,354, acg_csr 55,226, acg_ore 50,326, acg_rxu 9,148, acg_lpm 1,425; about 980,000 in all. Per sub-module from `make synth`, see below | `make synth-units` |
 | completer-only variant: latency and bandwidth served to an endpoint | as for the endpoint | 9 and 10 cycles, 105.5 bytes per cycle | `make test` (`top_completer/latency`, `top_completer/bandwidth`) |
 
 The bandwidth figure is the ceiling of the flit format. A 256-byte read response takes 17
@@ -123,6 +136,24 @@ mapping with 717,692 generic gates (8.8 GB for ABC and 5.3 GB for Yosys). The un
 were taken on each unit as it stood on its own line of work, before the last merges of this
 revision (error reports, registered replay store and completer intake), so each may differ
 slightly from the units on this branch.
+
+`make synth` writes cells per sub-module in the cells-per-instance section of
+`build/syn/acg_link_endpoint/summary.rpt`. The table below was taken the same way, by linking
+the unit netlists of `make synth` that had finished, so the other units are missing. A unit keeps its sub-modules apart in this flow, so logic is not optimized across
+their ports, and acg_dll has 82,084 cells here against 67,354 as one flat top.
+
+| Instance | Module | Cells | Area (µm²) |
+| --- | --- | --- | --- |
+| `u_core/u_dll` | acg_dll | 82,084 | 33,831 |
+| `u_core/u_dll/u_init` | acg_dll_init | 481 | 69 |
+| `u_core/u_dll/u_replay` | acg_dll_replay | 12,647 | 23,736 |
+| `u_core/u_dll/u_rx` | acg_dll_rx | 29,805 | 4,437 |
+| `u_core/u_dll/u_tx` | acg_dll_tx | 37,606 | 5,378 |
+| `u_core/u_lpm` | acg_lpm | 1,745 | 229 |
+| `u_core/u_lpm/u_predict` | acg_lpm_predict | 1,454 | 191 |
+| `u_core/u_txp` | acg_txp | 116,002 | 22,846 |
+| `u_core/u_txp/u_credit` | acg_txp_credit | 1,536 | 186 |
+| `u_core/u_txp/u_store` | acg_txp_store | 58,642 | 16,445 |
 
 ## Known issues
 
@@ -137,9 +168,10 @@ slightly from the units on this branch.
   allocation into the ready queue. The two paths found by the previous synthesis (the replay
   store address and the completer intake) were fixed and meet timing; the packer path came
   with the packer's RAM store and has not been worked on.
-- `make synth` does not finish on a 23 GB machine: the flat endpoint's ABC area mapping was
-  killed for lack of memory, and `make synth-hier` was stopped during the completer. The whole
-  endpoint has therefore not been timed, and its cell count is the sum of the units.
+- `make synth` has not been run to the end on this revision. On a machine shared with other
+  jobs (load average above 40 on 8 cores), the area mapping of acg_rob and acg_ibc had not
+  finished after about two hours, so neither build has been timed linked and the
+  cell count of the endpoint is still the sum of the units.
 - OpenSTA power of the whole endpoint has not been obtained. The one figure (acg_rob) was
   taken with activity from the design before the power manager's drain fix, and most of it
   is the fixed per-clock energy of the RAM macro models.
