@@ -124,7 +124,7 @@ left out before placement.
 | link at x1 or idle at 5% load, predictor on | at least 80% of the time | 96.8% | `make test` (`top/power`) |
 | largest wide-register enable share at 5% load | at most 10% of cycles | 8.7%, packer `slots_r` | `make test` (`top/power`) |
 | OpenSTA power from simulation activity | reported beside the power proxy | whole endpoint not obtained (`make synth` has not been run to the end, see known issues); acg_rob netlist alone with node A's activity over cycles 50,000 to 70,000 of `top/power`, on the design before the power manager's drain fix: 114.6 mW (internal 107.5, switching 0.44, leakage 6.61, of which 97.9 in the RAM macros, whose models charge a fixed energy on every clock edge), 99.9% of flop outputs annotated | `syn/power.sh` on the acg_rob netlist, before `make power` took the linked endpoint |
-| setup slack at 450 MHz, ASAP7 slow corner, before placement | no negative slack | each unit as its own top, with 30% input and output delay budgets: acg_txp -2,008 ps (register to register -1,475 ps, -48 ps after the flow's buffering and sizing); acg_ibc -86 ps with the speed mapping (-479 ps with the area mapping, +102 ps after repair); acg_rob -15 ps (area mapping, +14 ps after repair); acg_dll +271 ps, acg_ore +240 ps, acg_rxu +577 ps, acg_lpm +840 ps, acg_csr +977 ps. The linked endpoint is not timed yet (see known issues). Linked without acg_rob, acg_ibc, acg_ore, acg_csr and acg_rxu, the rest gives -1,812 ps at the same packer path (27 levels, `acg_txp_store` count to the body RAM read address) and +531 ps as the worst path between units (acg_lpm width to acg_dll receive, 36 levels) | `make synth-units`; the partial link by OpenSTA with `syn/timing.tcl` on the netlists of `make synth` |
+| setup slack at 450 MHz, ASAP7 slow corner, before placement | no negative slack | each unit as its own top, with 30% input and output delay budgets: acg_txp -2,008 ps (register to register -1,475 ps, -48 ps after the flow's buffering and sizing); acg_ibc -86 ps with the speed mapping (-479 ps with the area mapping, +102 ps after repair); acg_rob -15 ps (area mapping, +14 ps after repair); acg_dll +271 ps, acg_ore +240 ps, acg_rxu +577 ps, acg_lpm +840 ps, acg_csr +977 ps. The linked endpoint is not timed yet (see known issues). Linked without acg_rob, acg_ibc, acg_ore, acg_csr and acg_rxu, the rest gives -1,812 ps at the same packer path (27 levels, `acg_txp_store` count to the body RAM read address) and -1,611 ps as the worst path between units (acg_dll payload queue count into the same read address, 24 levels). acg_lpm `o_pay_hold` into that address gives -1,582 ps | `make synth-units`; the partial link by OpenSTA with `syn/timing.tcl` on the netlists of `make synth` |
 | cells | reported per unit | each unit as its own top: acg_ibc 351,830 (area mapping), acg_rob 333,628 (area mapping), acg_txp 115,398, acg_dll 67,354, acg_csr 55,226, acg_ore 50,326, acg_rxu 9,148, acg_lpm 1,425; about 980,000 in all. Per sub-module from `make synth`, see below | `make synth-units` |
 | completer-only variant: latency and bandwidth served to an endpoint | as for the endpoint | 9 and 10 cycles, 105.5 bytes per cycle | `make test` (`top_completer/latency`, `top_completer/bandwidth`) |
 
