@@ -5,7 +5,7 @@ TOP_TB := dv/top dv/top_completer
 LINT_TOPS := acg_link_endpoint acg_link_completer
 export TMPDIR := /tmp
 
-.PHONY: all ci lint test elab model synth synth-units synth-hier power mutants format clean
+.PHONY: all ci lint test elab model synth synth-units synth-hier power pnr gls gls-reset mutants format clean
 
 all: ci
 
@@ -52,6 +52,56 @@ synth-hier:
 # OpenSTA power of the synthesized endpoint from node A's activity in the power test
 power:
 	syn/power.sh
+
+# layout of each unit in turn; past 40,000 cells a unit is laid out as its sub-modules, with
+# the parameters of their instances after the colon
+PNR_UNITS ?= acg_lpm acg_rxu \
+  acg_dll_rx acg_dll_tx acg_dll_replay acg_dll_init \
+  acg_ore_front:IS_WRITE=0 acg_ore_front:IS_WRITE=1 acg_ore_wbuf acg_ore_limit \
+  acg_csr_count:COUNT=18 acg_csr_count:COUNT=64 acg_csr_log \
+  acg_txp_store acg_txp_credit \
+  acg_ibc_intake acg_ibc_hold acg_ibc_wbuf acg_ibc_sched acg_ibc_feeder acg_ibc_atomic \
+  acg_ibc_rsp \
+  acg_rob_intake acg_rob_tags acg_rob_rdrain acg_rob_bdrain:RELEASE_DEPTH=4 acg_rob_list \
+  acg_rob_bank acg_rob_ready_queue acg_rob_free_list:ENTRIES=512,WIDTH=12 \
+  acg_rob_free_list:ENTRIES=256,WIDTH=8
+pnr:
+	@fail=0; for unit in $(or $(UNITS),$(PNR_UNITS)); do \
+	  syn/pnr.sh $$unit || fail=1; \
+	done; exit $$fail
+
+# gate-level runs take the netlist files from GLS_NETLIST, which defaults to the linked endpoint
+GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GLS_TOP ?= acg_link_endpoint
+GLS_NETLIST ?= $(BUILD)/syn/acg_link_endpoint/results/asap7/acg_link_endpoint/base/1_synth.v
+GLS_RTL ?= dv/gls/packages.f
+GLS_RESET_TB = tb_gls_reset_$(patsubst acg_%,%,$(patsubst acg_link_%,%,$(GLS_TOP)))
+
+# top/smoke on the netlist in Verilator; GLS_RTL names RTL files kept beside a partial netlist
+gls:
+	@for file in $(GLS_NETLIST); do [ -f $$file ] || { echo "FAIL gls: no netlist $$file"; exit 1; }; done
+	@mkdir -p $(BUILD)/gls/top
+	@{ echo "-f $(GLS_RTL)"; \
+	  for file in $(abspath $(GLS_NETLIST)) dv/gls/acg_gls_macros.v $(GLS_CELLS); do echo $$file; done; \
+	  grep -v -e '^-f rtl/' -e 'acg_tb_power_probe' dv/top/sources.f | sed '/tb_top.sv/i $(BUILD)/gls/top/power_pkg.sv'; \
+	} > $(BUILD)/gls/top/sources.f
+	@grep '^smoke ' dv/top/tests.txt > $(BUILD)/gls/top/tests.txt
+	@sed -n '/^package acg_tb_power_pkg/,/^endpackage/p' dv/top/acg_tb_power_probe.sv > $(BUILD)/gls/top/power_pkg.sv
+	BUILD_DIR=$(BUILD)/gls VFLAGS="-Wno-PINNOTFOUND -Wno-ENUMVALUE" scripts/run_tests.sh $(BUILD)/gls/top
+
+# from X in Icarus, every control output must be known once reset ends
+gls-reset:
+	@for file in $(GLS_NETLIST); do [ -f $$file ] || { echo "FAIL gls-reset: no netlist $$file"; exit 1; }; done
+	@mkdir -p $(BUILD)/gls_reset
+	iverilog -g2012 -o $(BUILD)/gls_reset/$(GLS_TOP) -s $(GLS_RESET_TB) \
+	  -I dv/gls dv/gls/$(GLS_RESET_TB).sv dv/gls/acg_gls_macros.v \
+	  $(GLS_NETLIST) $(GLS_CELLS) \
+	  > $(BUILD)/gls_reset/build.log 2>&1 || { tail -20 $(BUILD)/gls_reset/build.log; \
+	  echo "FAIL gls-reset: build"; exit 1; }
+	@vvp -n $(BUILD)/gls_reset/$(GLS_TOP) | tee $(BUILD)/gls_reset/$(GLS_TOP).log
+	@grep -q "TEST PASSED" $(BUILD)/gls_reset/$(GLS_TOP).log && echo "PASS gls-reset $(GLS_TOP)" || \
+	  { echo "FAIL gls-reset $(GLS_TOP)"; exit 1; }
 
 mutants:
 	scripts/mutants.sh run

@@ -1,24 +1,38 @@
 #!/usr/bin/env bash
-# usage: syn/pnr.sh UNIT [FILELIST]
-# lays out one unit with the stock flow, from syn/config.mk and syn/constraints.sdc
+# usage: syn/pnr.sh UNIT[:PARAM=VALUE,...] [FILELIST]
 set -euo pipefail
-top=${1:?unit top}
+spec=${1:?unit top}
 filelist=${2:-rtl/endpoint.f}
+top=${spec%%:*}
+params=
+[ "$spec" != "$top" ] && params=$(tr ',=' '  ' <<< "${spec#*:}")
+name=$(tr ':,=' '___' <<< "$spec")
 root=$(cd "$(dirname "$0")/.." && pwd)
-work=$root/build/pnr/$top
+work=${ACG_PNR_WORK:-$root/build/pnr/$name}
 flow=${FLOW_HOME:?FLOW_HOME is not set}
 export TMPDIR=/tmp
 mkdir -p "$work"
 
-# the flat source list that synth.sh writes, without running synthesis there
-ACG_LIST_ONLY=1 "$root/syn/synth.sh" "$top" "$filelist" "pnr_$top" > /dev/null
-cp "$root/build/syn/pnr_$top/sources.f" "$work/sources.f"
-
 make_args=(-C "$flow" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work"
-  ACG_TOP="$top" ACG_FILELIST="$work/sources.f" NUM_CORES="${NUM_CORES:-2}")
-if ! make "${make_args[@]}" finish > "$work/make.log" 2>&1; then
-  tail -30 "$work/make.log"
-  echo "FAIL pnr $top: flow"
+  ACG_TOP="$top" ACG_FILELIST="$work/sources.f" NUM_CORES="${NUM_CORES:-2}"
+  VERILOG_TOP_PARAMS="$params")
+
+# ACG_REPORT_ONLY=1 reports an existing run again
+if [ "${ACG_REPORT_ONLY:-0}" != 1 ]; then
+  # the flat source list that synth.sh writes, without running synthesis there
+  ACG_LIST_ONLY=1 "$root/syn/synth.sh" "$top" "$filelist" "pnr_$name" > /dev/null
+  cp "$root/build/syn/pnr_$name/sources.f" "$work/sources.f"
+  if ! make "${make_args[@]}" finish > "$work/make.log" 2>&1; then
+    tail -30 "$work/make.log"
+    echo "FAIL pnr $spec: flow"
+    exit 1
+  fi
+fi
+
+if ! make "${make_args[@]}" run RUN_SCRIPT="$root/syn/pnr_corners.tcl" \
+  RUN_LOG_NAME_STEM=6_corners > "$work/corners.log" 2>&1; then
+  tail -30 "$work/corners.log"
+  echo "FAIL pnr $spec: corner report"
   exit 1
 fi
-"$root/syn/pnr_report.sh" "$work" "$top"
+"$root/syn/pnr_report.sh" "$work" "$top" "$spec"
