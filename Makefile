@@ -74,7 +74,7 @@ pnr:
 GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GLS_TOP ?= acg_link_endpoint
-GLS_NETLIST ?= $(BUILD)/syn/acg_link_endpoint/results/asap7/acg_link_endpoint/base/1_synth.v
+GLS_NETLIST ?= $(BUILD)/syn/acg_link_endpoint/results/asap7/acg_link_endpoint/base/1_2_yosys.v
 GLS_RTL ?= dv/gls/packages.f
 GLS_RESET_TB = tb_gls_reset_$(patsubst acg_%,%,$(patsubst acg_link_%,%,$(GLS_TOP)))
 

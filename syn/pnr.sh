@@ -13,9 +13,11 @@ flow=${FLOW_HOME:?FLOW_HOME is not set}
 export TMPDIR=/tmp
 mkdir -p "$work"
 
+# Hold is repaired with 20 ps to spare, because the routed parasitics move hold slack by a few
+# picoseconds after the repair (acg_lpm ended 0.4 ps short at BC without it).
 make_args=(-C "$flow" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work"
   ACG_TOP="$top" ACG_FILELIST="$work/sources.f" NUM_CORES="${NUM_CORES:-2}"
-  VERILOG_TOP_PARAMS="$params")
+  VERILOG_TOP_PARAMS="$params" HOLD_SLACK_MARGIN="${ACG_HOLD_MARGIN:-20}")
 
 # ACG_REPORT_ONLY=1 reports an existing run again
 if [ "${ACG_REPORT_ONLY:-0}" != 1 ]; then

@@ -22,23 +22,24 @@ puts $report "== routing"
 puts $report "unrouted nets $unrouted"
 puts $report "design routed [design_is_routed]"
 
+# each search frees the paths of the one before, so a slack is read before the next search
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
-    set worst [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1]
-    set failing [find_timing_paths -path_delay $delay -corner $corner -slack_max 0 \
+    set worst [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1]
+    set slack none
+    if { [llength $worst] > 0 } {
+      set slack [sta::format_time [[lindex $worst 0] slack] 1]
+    }
+    set failing [find_timing_paths -path_delay $delay -scenes $corner -slack_max 0 \
       -group_path_count 100000 -endpoint_path_count 1]
     puts $report "== $check $corner"
-    if { [llength $worst] > 0 } {
-      puts $report [format "worst slack %.1f" [get_property [lindex $worst 0] slack]]
-    } else {
-      puts $report "worst slack none"
-    }
+    puts $report "worst slack $slack"
     puts $report "failing endpoints [llength $failing]"
   }
 }
 close $report
 
 foreach corner $::env(CORNERS) {
-  report_checks -path_delay max -corner $corner -digits 1
-  report_checks -path_delay min -corner $corner -digits 1
+  report_checks -path_delay max -scenes $corner -digits 1
+  report_checks -path_delay min -scenes $corner -digits 1
 }
