@@ -6,14 +6,14 @@ top=${2:?unit top}
 name=${3:-$top}
 logs=$work/logs/asap7/$top/base
 corners=$work/reports/asap7/$top/base/6_corners.rpt
-route_log=$logs/5_2_route.log
+drc_report=$work/reports/asap7/$top/base/5_route_drc.rpt
 
 fail() {
   echo "FAIL pnr $name: $1"
   exit 1
 }
 
-# figure after a section heading: field NAME of the line that starts with TEXT
+# last word of the line that starts with TEXT, below the heading "== SECTION"
 field() {
   awk -v s="== $1" -v t="$2" '$0 == s { found = 1; next }
     /^==/ { found = 0 }
@@ -22,12 +22,11 @@ field() {
 
 number='^-?[0-9]+(\.[0-9]+)?$'
 [ -f "$corners" ] || fail "no corner report $corners"
-[ -f "$route_log" ] || fail "no router log $route_log"
+[ -f "$drc_report" ] || fail "no router DRC report $drc_report"
 
 unrouted=$(field routing "unrouted nets")
 [[ "$unrouted" =~ ^[0-9]+$ ]] || fail "no unrouted net count"
-drc=$(grep -o 'Number of violations = [0-9]*' "$route_log" | tail -1 | awk '{ print $NF }')
-[ -n "$drc" ] || fail "no violation count in $route_log"
+drc=$(grep -c 'violation type' "$drc_report" || true)
 
 status=PASS
 [ "$unrouted" -eq 0 ] || status=FAIL
