@@ -70,7 +70,7 @@ pnr:
 	  syn/pnr.sh $$unit || fail=1; \
 	done; exit $$fail
 
-# gate-level runs take the netlist files from GLS_NETLIST, which defaults to the linked endpoint
+# gate-level runs take the netlist files from GLS_NETLIST, by default the netlist of make synth
 GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GLS_TOP ?= acg_link_endpoint
@@ -80,6 +80,7 @@ GLS_RESET_TB = tb_gls_reset_$(patsubst acg_%,%,$(patsubst acg_link_%,%,$(GLS_TOP
 
 # top/smoke on the netlist in Verilator; GLS_RTL names RTL files kept beside a partial netlist
 gls:
+	@[ -n "$(strip $(GLS_NETLIST))" ] || { echo "FAIL gls: GLS_NETLIST is empty"; exit 1; }
 	@for file in $(GLS_NETLIST); do [ -f $$file ] || { echo "FAIL gls: no netlist $$file"; exit 1; }; done
 	@mkdir -p $(BUILD)/gls/top
 	@{ echo "-f $(GLS_RTL)"; \
@@ -92,6 +93,7 @@ gls:
 
 # from X in Icarus, every control output must be known once reset ends
 gls-reset:
+	@[ -n "$(strip $(GLS_NETLIST))" ] || { echo "FAIL gls-reset: GLS_NETLIST is empty"; exit 1; }
 	@for file in $(GLS_NETLIST); do [ -f $$file ] || { echo "FAIL gls-reset: no netlist $$file"; exit 1; }; done
 	@mkdir -p $(BUILD)/gls_reset
 	iverilog -g2012 -o $(BUILD)/gls_reset/$(GLS_TOP) -s $(GLS_RESET_TB) \
