@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# usage: mutants.sh draw UNIT COUNT TEST   add COUNT rows for rtl/UNIT
+# usage: mutants.sh draw UNIT COUNT TEST [CLASS]   add COUNT rows for rtl/UNIT, half of them
+#                                                  control, or all of CLASS
 #        mutants.sh run [ID...]            run the rows of enabled units
 # The table holds deliberate test bugs. Each row is applied to a copy of the tree, never to
 # the product, and run against the test named in the row; the test must fail.
@@ -12,11 +13,12 @@ equivalent=$root/dv/mutants/equivalent.tsv
 cd "$root"
 
 draw() {
-  local unit=$1 count=$2 test=$3
+  local unit=$1 count=$2 test=$3 class=${4:-}
   [ -f "$table" ] || printf 'id\tunit\tfile\tline\tclass\told\tnew\ttest\n' > "$table"
   local next half seed candidates
   next=$(($(tail -n +2 "$table" | cut -f1 | sort -n | tail -1) + 1))
   half=$(((count + 1) / 2))
+  case "$class" in control) half=$count ;; data) half=0 ;; esac
   # a later draw for a unit takes a new seed and only lines that have no row yet
   seed="acg-$unit"
   cut -f2 "$table" | grep -qx "$unit" && seed="acg-$unit-$next"
@@ -134,5 +136,5 @@ run() {
 case "${1:-}" in
   draw) shift; draw "$@" ;;
   run) shift; run "$@" ;;
-  *) echo "usage: $0 draw UNIT COUNT 'TESTBENCH_DIR TEST' | run [ID...]"; exit 2 ;;
+  *) echo "usage: $0 draw UNIT COUNT 'TESTBENCH_DIR TEST' [CLASS] | run [ID...]"; exit 2 ;;
 esac
