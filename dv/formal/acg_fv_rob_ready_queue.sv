@@ -1,5 +1,5 @@
 module acg_fv_rob_ready_queue #(
-    parameter  int unsigned DEPTH   = 4,
+    parameter  int unsigned DEPTH   = 8,
     parameter  int unsigned PORTS   = 4,
     parameter  int unsigned WIDTH   = 4,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
@@ -75,12 +75,18 @@ module acg_fv_rob_ready_queue #(
     end
   end
 
-  // stored entries in arrival order, for induction
+  // stored entries in arrival order, lane by lane, for induction
+  localparam int unsigned LANE_W = $clog2(PORTS);
+  logic [$clog2(DEPTH)-1:0] slot;
+
   always_comb begin
+    slot = '0;
     if (!first_r) begin
       for (int unsigned entry = 0; entry < DEPTH; entry++) begin
         if (entry < 32'(u_dut.count_r)) begin
-          assert (u_dut.store_r[$clog2(DEPTH)'(u_dut.rd_ptr_r+entry)] == left_r + WIDTH'(entry));
+          slot = $clog2(DEPTH)'(u_dut.rd_ptr_r + entry);
+          assert (u_dut.store_r[LANE_W'(slot)][slot[$clog2(DEPTH)-1:LANE_W]] ==
+                  left_r + WIDTH'(entry));
         end
       end
       assert (u_dut.wr_ptr_r == $clog2(DEPTH)'(u_dut.rd_ptr_r + u_dut.count_r));
