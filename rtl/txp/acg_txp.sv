@@ -408,6 +408,8 @@ module acg_txp
   a_current_fills_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       cur_valid_r |-> fill_r == FILL_W'(PAY_SLOTS));
+  a_current_has_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cur_valid_r |-> cur_left_r != '0);
   a_pay_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_reset || link_reset_r)
       o_pay_valid && !i_pay_ready |=> o_pay_valid &&
