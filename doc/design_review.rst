@@ -265,3 +265,19 @@ RV5 are the review of the revision, and LR1 to LR5 are findings on the landed de
        its ready outputs low in the raw pulse.
      - ``make synth-units`` (acg_txp); ``txprxu/link_reset_mid``, ``txprxu/random_paced`` with
        the store's cover points; ``top/reset``, ``top/reset_alone_a``
+   * - LR6
+     - A completing response of the completer compares its epoch with the current one in the
+       same cycle as the completion select, so the path from the epoch input into the select
+       (fan-out 33) misses 450 MHz by 86 ps.
+     - medium
+     - Each issued-request entry has a stale flag, set when the epoch moves, so the completion
+       stage reads only registers and ``i_rsp_ready``.
+     - ``make synth-units UNITS=acg_ibc``; ``ibc/epoch_reset``, ``top/peer_reset_init_loss``,
+       ``top/reset_alone_b``
+   * - LR7
+     - A piece that is done at allocation passes the per-ID list lookup and the four-port write
+       decode of the ready queue in one cycle, so the reorder unit misses 450 MHz by 15 ps.
+     - medium
+     - The done piece enters the ready queue a cycle after allocation, and the queue is split
+       into four lanes so that each entry has one write source.
+     - ``make synth-units UNITS=acg_rob``; ``rob/mixed``, ``top/decerr``

@@ -1038,17 +1038,10 @@ often. Sequence numbers keep their 12 bits.
    * - The ready queue hands out entries in arrival order, ports in order within a cycle,
        with none lost or repeated
      - ``acg_rob_ready_queue``
-     - 4 entries, 4 ports
+     - 8 entries in 4 lanes, 4 ports
      - smtbmc yices, k-induction
      - PASS, depth 2
-     - 14 s (2 s)
-   * - A response is picked only after it has arrived, only as the oldest listed tag of its
-       ID, and only once, and an ID whose oldest response has arrived is always queued
-     - ``acg_rob_list``
-     - 2 IDs, 2 tags
-     - abc pdr
-     - PASS
-     - 13 s (1 s)
+     - 16 s (7 s)
    * - A header-pool or issued-request entry on offer is never owned, and the used count
        equals the entries owned, for the flop store and for the RAM store
      - ``acg_ibc_freelist``
@@ -1103,10 +1096,6 @@ assertion in the RTL, checked in simulation.
    * - free lists
      - only an offered entry is taken and only an owned entry is returned
      - ``acg_rob_free_list.a_push_owned``, ``acg_ibc_freelist.a_release_owned``
-   * - reorder lists
-     - the drain retires the picked tag in the next cycle, and the tag table answers the
-       probe a cycle late, seeing that cycle's arrivals
-     - ``acg_rob_list.a_retire_after_pick``, ``a_retire_head``
    * - hazards
      - an entry is inserted only when free and removed only when held
      - ``acg_ibc_hazard.a_insert_free``, ``a_remove_held``
@@ -1123,13 +1112,17 @@ The proofs leave out the following.
   passes exactly when its CRC field is zero. The CRC is checked against zlib in simulation.
 * Link initialization and epochs (``acg_dll_init``), the nak timer and the replay read
   pipeline. The first two are covered by the Murphi models.
-* The tag table (``acg_rob_tags``). The property that each allocated tag completes exactly
-  once, by its response or by its timeout when the two race, is written in the harness
-  ``acg_fv_rob_tags`` (``dv/formal/rob_tags.sby``) and is not part of ``make formal``. At the
-  shipped size of 512 tags, with a timestamp that advances once in 256 cycles, a timeout is
-  reached only hundreds of cycles after reset, beyond the depth that a bounded proof reaches
-  in the time budget. The proof needs a tag-count parameter and a tick-width parameter on the
-  tag table, so that the scanner can meet a response within a few cycles.
+* The tag table (``acg_rob_tags``). That each allocated tag completes exactly once, by its
+  response or by its timeout when the two race, is not proved. At the shipped size of 512
+  tags, with a timestamp that advances once in 256 cycles, a timeout is reached only hundreds
+  of cycles after reset, beyond the depth that a bounded proof reaches in the time budget. The
+  proof needs a tag-count parameter and a tick-width parameter on the tag table, so that the
+  scanner can meet a response within a few cycles. The concurrent assertions of the tag table
+  check the property in simulation.
+* The reorder unit's per-ID lists (``acg_rob_list``). Their proof (a response is picked only
+  after it has arrived, only as the oldest tag of its ID and only once) was written for the
+  lists before they were rewritten to mark each tag at the head, and it was not carried over.
+  ``a_retire_oldest`` checks the order in simulation.
 * Posted-write order from one source to one block. Writes of one source leave the per-source
   queue in order and share one AXI ID, so local memory keeps their order. The per-source
   queues and the scheduler (``acg_ibc_intake``, ``acg_ibc_sched``) are not proved. Such a
