@@ -75,19 +75,26 @@ has every unit shown below. The completer-only variant (`acg_link_completer`,
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys reads each build and checks for latches, loops and driver faults |
 | `make test` | every unit testbench and the two-node top-level testbench, built once with two endpoints (`dv/top`) and once with node B as the completer-only variant (`dv/top_completer`) |
-| `make mutants` | the planted-fault table for the units that have joined it |
-| `make ci` | the four targets above; this is the test command that CI runs (32 minutes on 8 cores shared with other jobs and about 80 CPU-minutes for `.ci/run` on a clean clone, measured before the top-level tests became processes of their own; not timed on 2 cores) |
+| `make coverage` | every test of `make test`, built with Verilator line coverage of `rtl/`; fails as `make test` does, and also on a unit under 90% of lines or branches or on a cover point of the test plan that no test reached |
+| `make formal` | the SymbiYosys proofs of the test plan, two at a time; anything but PASS fails |
+| `make mutants` | the planted-fault table, each row applied to a copy and run against its test |
+| `make ci` | `make lint`, `make elab`, `make coverage` (which runs the tests in place of `make test`), `make formal` and `make mutants`; this is the test command that CI runs (@CITIME@) |
 | `make model` | the Murphi models of the link protocol (not in CI) |
-| `make synth` | ASAP7 synthesis and slow-corner timing of the whole endpoint (not in CI) |
-| `make synth-units` | the same for each unit as its own top, three at a time, with a table of cells, area and slack (not in CI) |
-| `make synth-hier` | the whole endpoint with the units kept as hierarchy, for cells per unit (not in CI) |
-| `make power` | OpenSTA power of a synthesized netlist with node A's activity from `top/power`, taken over 20,000 cycles as SAIF (not in CI; `syn/power.sh` takes a unit netlist) |
+| `make synth` | ASAP7 synthesis of every unit as its own netlist and of the glue above them, then slow-corner timing of both builds linked from those netlists, with cells per sub-module (not in CI) |
+| `make synth-units` | each unit in `UNITS` synthesized and timed as its own top, with the SDC's port budgets and again after the flow's repair (not in CI) |
+| `make power` | OpenSTA power of the linked endpoint with node A's activity from `top/power`, taken over 20,000 cycles as SAIF (not in CI) |
+| `make pnr` | layout of each entry of `UNITS` in turn with the stock OpenROAD flow, and one result line per run (not in CI) |
+| `make gls` | `top/smoke` on a synthesized netlist with the platform's cell models (not in CI) |
+| `make gls-reset` | a netlist started from X in Icarus, checked to leave reset with every control output known (not in CI) |
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, eqy, rumur and the OpenROAD
-flow; zlib's development package is needed for the CRC reference (`.ci/run` installs it). A
-test listed in `dv/known_failures.txt` is run and reported as KNOWN when it fails, without
-failing `make test`; each such line is also a known issue below. `scripts/power_probe.sh`
-regenerates the register list of `dv/top/acg_tb_power_probe.sv` after a design change.
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy, rumur, Icarus
+Verilog and the OpenROAD flow; zlib's development package is needed for the CRC reference
+(`.ci/run` installs it). A test listed in `dv/known_failures.txt` is run and reported as KNOWN
+when it fails, without failing `make test`; each such line is also a known issue below. The
+list is empty in this revision. Each top-level test is its own process in the testbench, so
+Verilator compiles the tests apart, and the generated C++ is split into small files.
+`scripts/power_probe.sh` regenerates the register list of `dv/top/acg_tb_power_probe.sv`
+after a design change.
 
 ## Documents
 
@@ -96,7 +103,7 @@ regenerates the register list of `dv/top/acg_tb_power_probe.sv` after a design c
 | `doc/interface.rst` | ports, flit and header layouts, ordering, errors, credits, reset |
 | `doc/link_layer.rst` | link-layer protocol and its model checking |
 | `doc/registers.rst` | register map |
-| `doc/verification.rst` | test plan |
+| `doc/verification.rst` | test plan, coverage and formal proofs |
 | `doc/design_review.rst` | review findings and the tests that cover them |
 
 ## Measured results
@@ -106,66 +113,82 @@ regenerates the register list of `dv/top/acg_tb_power_probe.sv` after a design c
 | AR accepted to first flit beat, idle x4 | at most 12 cycles | 9 cycles | `make test` (`top/latency`) |
 | response flit in to RVALID, idle x4 | at most 10 cycles | 10 cycles | `make test` (`top/latency`) |
 | 256-byte remote reads, 1 µs round trip, four memory channels | at least 90% of x4 payload capacity (100.8 bytes per cycle) | 105.5 bytes per cycle, 94.1% | `make test` (`top/bandwidth`) |
-| width change x4 to x1 under full traffic, 1,000-cycle PCS delay | at most 2,000 cycles | 1,244 cycles, no loss | `make test` (`top/width_change`) |
+| width change x4 to x1 under full traffic, 1,000-cycle PCS delay | at most 2,000 cycles | 1,243 cycles, no loss | `make test` (`top/width_change`) |
 | width change x1 to x4 under full traffic | at most 2,000 cycles | 1,267 cycles, no loss | `make test` (`top/width_change`) |
 | link at x1 or idle at 5% load, predictor on | at least 80% of the time | 96.8% | `make test` (`top/power`) |
 | largest wide-register enable share at 5% load | at most 10% of cycles | 8.7%, packer `slots_r` | `make test` (`top/power`) |
-| OpenSTA power from simulation activity | reported beside the power proxy | whole endpoint not obtained (its synthesis does not finish, see known issues); acg_rob netlist alone with node A's activity over cycles 50,000 to 70,000 of `top/power`, on the design before the power manager's drain fix: 114.6 mW (internal 107.5, switching 0.44, leakage 6.61, of which 97.9 in the RAM macros, whose models charge a fixed energy on every clock edge), 99.9% of flop outputs annotated | `syn/power.sh acg_rob_area acg_rob u_core/g_requester/u_rob` after `make synth-units` |
-| setup slack at 450 MHz, ASAP7 slow corner, before placement | no negative slack | each unit as its own top, with 30% input and output delay budgets: acg_txp +320 ps (register to register +847 ps, the same after the flow's buffering and sizing); acg_ibc -86 ps with the speed mapping (-479 ps with the area mapping, +102 ps after repair); acg_rob -15 ps (area mapping, +14 ps after repair); acg_dll +271 ps, acg_ore +240 ps, acg_rxu +577 ps, acg_lpm +840 ps, acg_csr +977 ps. The whole endpoint is not timed | `make synth-units` |
-| cells | reported per unit | each unit as its own top: acg_ibc 351,830 (area mapping), acg_rob 333,628 (area mapping), acg_txp 157,831, acg_dll 67,354, acg_csr 55,226, acg_ore 50,326, acg_rxu 9,148, acg_lpm 1,425; about 1,030,000 in all | `make synth-units` |
-| completer-only variant: latency and bandwidth served to an endpoint | as for the endpoint | 9 and 10 cycles, 105.5 bytes per cycle | `make test` (`top_completer/latency`, `top_completer/bandwidth`) |
+| OpenSTA power from simulation activity | reported beside the power proxy | not obtained for this revision (see known issues) | `make power` |
+| completer-only variant: latency and bandwidth served to an endpoint | as for the endpoint | @COMPLETER@ | `make test` (`top_completer/latency`, `top_completer/bandwidth`) |
+| line and branch coverage of `rtl/` | at least 90% each | @COVERAGE@ | `make coverage` |
+| planted faults | 30 rows, each killed or proved equivalent, at most two waived | @MUTANTS@ | `make mutants` |
 
 The bandwidth figure is the ceiling of the flit format. A 256-byte read response takes 17
 slots (its header and 16 data chunks), so 256-byte reads can fill at most 16/17 (94.1%) of
-the payload capacity. Every unit passes 40,000 cells except acg_rxu and acg_lpm, so a layout
-must run unit by unit. The whole endpoint's flat synthesis ran out of memory in ABC's area
-mapping with 717,692 generic gates (8.8 GB for ABC and 5.3 GB for Yosys). The unit figures
-were taken on each unit as it stood on its own line of work, before the last merges of this
-revision (error reports, registered replay store and completer intake), so each may differ
-slightly from the units on this branch.
+the payload capacity. The figures of `make test` above were taken on this revision.
+
+## Synthesis and timing
+
+The endpoint is too large for one synthesis run on a 24 GB machine, so `make synth` builds it
+in parts. Every unit is synthesized by the stock OpenROAD flow as its own top, with its direct
+sub-modules kept as hierarchy so that cells can be counted per sub-module. acg_rob and acg_ibc
+are mapped for area (`SYNTH_AREA_UNITS`), the others for speed. The glue above the units
+(`acg_core` and the top) is synthesized once per build with the units as black boxes. This run
+also elaborates every unit without overrides and fails if a unit instance gets other parameter
+values, because the unit netlists are built with the defaults. Both builds therefore use the
+same unit netlists. OpenSTA reads the netlists, links each top and times it at the slow corner
+with `syn/constraints.sdc`. `SYNTH_JOBS` units (two by default) are synthesized at a time. The
+report of each build is `build/syn/<top>/summary.rpt`. It gives cells and area per instance down
+to the units' sub-modules (the table of cells per sub-module), the worst setup slack and paths,
+the worst path that starts and ends inside each unit, and the worst path that leaves each unit
+through its ports. Reset paths are left out before placement. A missing section fails the run.
+
+@SYNTH@
+
+## Layout
+
+`make pnr` lays out each entry of `UNITS` in turn (by default every entry of `PNR_UNITS` in the
+Makefile) with the stock OpenROAD flow, from `syn/config.mk` and `syn/constraints.sdc`, at
+450 MHz. Every input and output port has its own minimum and maximum delay (5% and 30% of the
+period), and the reset is timed from placement on. A run passes when every net is routed, the
+detailed router reports no DRC violation, and neither setup nor hold slack is negative at the
+slow (WC) or the fast (BC) corner. The flow's final report gives only the worse of the two
+corners, so `syn/pnr_corners.tcl` reports each corner from the routed database and its
+extracted parasitics, and `syn/pnr_report.sh` prints one result line per run. A missing report
+or section fails the run. Hold is repaired with 20 ps of margin (`ACG_HOLD_MARGIN`).
+
+A unit of at most 40,000 cells is laid out whole. A larger unit is laid out as its sub-modules,
+each as its own top, with the parameters of its instance given after a colon
+(`acg_ore_front:IS_WRITE=1`). Every size in the design (tags, granules, header entries,
+windows, replay flits) is a package constant, not a parameter, so no unit runs at a reduced
+size. Logic in a unit's own top module, outside its sub-modules, is laid out only when the unit
+runs whole. The full-size design is synthesized and timed by `make synth`.
+
+| Unit | Layout runs |
+| --- | --- |
+| acg_lpm | `acg_lpm` |
+| acg_rxu | `acg_rxu` |
+| acg_dll | `acg_dll_rx`, `acg_dll_tx`, `acg_dll_replay`, `acg_dll_init` |
+| acg_ore | `acg_ore_front:IS_WRITE=0`, `acg_ore_front:IS_WRITE=1`, `acg_ore_wbuf`, `acg_ore_limit` |
+| acg_csr | `acg_csr_count:COUNT=18`, `acg_csr_count:COUNT=64`, `acg_csr_log` |
+| acg_txp | `acg_txp_store`, `acg_txp_credit` |
+| acg_ibc | `acg_ibc_intake`, `acg_ibc_hold`, `acg_ibc_wbuf`, `acg_ibc_sched`, `acg_ibc_feeder`, `acg_ibc_atomic`, `acg_ibc_rsp` |
+| acg_rob | `acg_rob_intake`, `acg_rob_tags`, `acg_rob_rdrain`, `acg_rob_bdrain:RELEASE_DEPTH=4`, `acg_rob_list`, `acg_rob_bank`, `acg_rob_ready_queue`, `acg_rob_free_list:ENTRIES=512,WIDTH=12`, `acg_rob_free_list:ENTRIES=256,WIDTH=8` |
+
+The parameter values are those of the instances in the design (`acg_csr_count` counts 18 events
+in `u_count` and 64 sources in `u_stall`; the B drain of the reorder unit keeps 4 releases; its
+two free lists hold 512 tags of 12 bits with the generation and 256 granules of 8 bits).
+
+| Run | Cells | Routed | Router DRC | Setup WC / BC | Hold WC / BC | Result | Make target |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| acg_lpm | 1,636 | every net | 0 | +762.9 / +1,175.8 ps | +26.2 / +17.3 ps | pass, 46 minutes, 1.3 GB | `make pnr UNITS=acg_lpm` |
+| acg_rxu | 11,351 | not reached | not reached | not reached | -62.3 ps after 2,745 hold buffers | fails in clock tree synthesis | `make pnr UNITS=acg_rxu` |
+| acg_dll_replay | 12,589 and 16 RAM macros | not reached | not reached | not reached | -451.3 ps after 3,826 hold buffers | fails in clock tree synthesis | `make pnr UNITS=acg_dll_replay` |
+
+No other run has been made. The gate-level reset check (`make gls-reset`) passed on the
+synthesized and on the routed netlist of acg_lpm in Icarus: 3,800 control bits over 200 cycles
+after reset, none unknown, and the same check fails when reset is never asserted. It has not
+run on the whole endpoint, and `make gls` (`top/smoke` on a netlist) has not run yet.
 
 ## Known issues
 
-- Timing is not met. Each unit synthesized as its own top fails in two places. The completer
-  (acg_ibc) fails by 86 ps from its epoch input through the response stage's epoch compare
-  into a select with a fan-out of 33 (`acg_ibc_rsp.sv`, `c1_keep` to `c0_go`), and the
-  reorder unit (acg_rob) by 15 ps on tag allocation into the ready queue. The paths found by
-  earlier syntheses (the replay store address, the completer intake and the packer's store
-  read) were fixed and meet timing.
-- `make synth` does not finish on a 23 GB machine: the flat endpoint's ABC area mapping was
-  killed for lack of memory, and `make synth-hier` was stopped during the completer. The whole
-  endpoint has therefore not been timed, and its cell count is the sum of the units.
-- OpenSTA power of the whole endpoint has not been obtained. The one figure (acg_rob) was
-  taken with activity from the design before the power manager's drain fix, and most of it
-  is the fixed per-clock energy of the RAM macro models.
-- The power proxy has little margin: the busiest wide registers (the packer's open beat and
-  the link layer's receive flit registers) load in 8.7% of cycles against 10%. The link layer
-  takes each packed beat at once, so beats are not held open at x1 to fill densely.
-- The reorder unit's tag state is still in flops, and acg_ibc, acg_rob and acg_txp are each
-  over 100,000 cells. The packer holds its eight waiting transaction bodies (18,432 bits) in
-  flops, which took it from 115,398 to 157,831 cells while its area fell from 22,700 to
-  20,580 um2, because the 36 register-file macros that it replaced used 8 of their 128 words.
-- A response whose data is held up between two flits (for example during a replay) stalls the
-  R channel for every ID until it completes, because R beat 0 leaves before the rest of the
-  response has arrived.
-- A full issued-request table (128 entries) or all eight atomic slots busy stalls issue for
-  every source. Strict isolation on the read path needs admission limits that sum to at most
-  128; the default limit of 128 per source does not.
-- A width change under link errors can take longer than 2,000 cycles: when a replayed flit is
-  lost at x1 while a nak is outstanding, recovery waits for the nak repeat timer (4,784 cycles
-  seen once in a run outside the suite). The 2,000-cycle target is measured on a clean link.
-- Two reports of one error class in the same cycle (a window miss and a completer DECERR, an
-  illegal-request SLVERR and an atomic past its retry limit, an address-channel violation and
-  a misplaced WLAST) log one report and pulse the event once, so `ERR_INFO.COUNT` falls short
-  of the reports made. `top/csr_decerr_same_cycle` checks the count and fails for this reason.
-- A peer reset sets `PEER_RESET` only, not `LINK_DOWN`, and is logged in the link-down log.
-  Writing a `GRANT_*` register while the link initializes can make the credit check disagree
-  with the grant the peer recorded, so grants are written only with `CTRL.LINK_EN` clear.
-- The register block's unit testbench was written with its RTL. The top-level register tests
-  were written from the documents only, and some log causes are reached only in unit tests
-  (see the test plan). The counter wrap test presets counters through internal names.
-- `top/width_last_ack` does not reach the path in which a duplicate is dropped and acked,
-  because later payload flits carry the cumulative ack. The path is covered by `dll/dup_ack`.
-- The planted-fault table holds 27 rows, short of 30, because rows whose lines were rewritten
-  have left it and later draws may only add units that have no rows.
-- Coverage and formal proofs are not run yet, and layout has not been run.
+@KNOWN@
