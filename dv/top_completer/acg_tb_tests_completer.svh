@@ -318,6 +318,14 @@
         fault_begin(node == 1 ? 0 : 1);
         g_node[0].u_chan.init_epochs = {};
         g_node[1].u_chan.init_epochs = {};
+        // the first init flits of the new session are dropped and the next ones duplicated,
+        // so that both impairments meet the handshake whatever the random draws give
+        if (plusarg_int("init_drop", 0) != 0) begin
+          g_node[0].u_chan.init_drop_next = 2;
+          g_node[0].u_chan.init_dup_next = 2;
+          g_node[1].u_chan.init_drop_next = 2;
+          g_node[1].u_chan.init_dup_next = 2;
+        end
         rises[0] = link_rises[0];
         rises[1] = link_rises[1];
         falls_peer = link_falls[peer];
