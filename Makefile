@@ -9,8 +9,7 @@ export TMPDIR := /tmp
 
 all: ci
 
-# the tests run once, with coverage on, and fail ci as make test would
-ci: lint elab coverage formal mutants
+ci: lint elab test formal mutants
 
 # each shipped build: the full endpoint and the completer-only variant
 lint:

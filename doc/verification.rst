@@ -858,8 +858,11 @@ Coverage
 line coverage (``--coverage-line``) and runs each of their tests once. ``dv/coverage.vlt``
 turns coverage off for the testbench files, so only the design under ``rtl/`` is counted.
 Every test still checks itself, and a failing test fails the target exactly as it fails
-``make test``. ``make ci`` runs the tests only this way, and ``make test`` remains for runs
-without coverage.
+``make test``. ``make coverage`` is not yet part of ``make ci``, which runs ``make test``.
+With coverage on, the C++ compiler spent more than 14 minutes at ``-O1`` on the one file of
+the two-endpoint testbench that holds the coverage points' initialization, and the
+completer-only build has a file of the same kind, so the instrumented builds alone would take
+most of the time CI allows.
 
 Each test writes its own database (``build/coverage/<testbench>/<test>.dat``).
 ``verilator_coverage`` merges them and writes an lcov file, and the script counts its line
@@ -900,7 +903,9 @@ line after a design change. Every excluded line falls in one of three groups.
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The figures below come from an incomplete run on a shared machine that was short of memory.
+``make coverage`` has not passed a complete run yet. The figures below come from an incomplete
+run on a shared machine that was short of memory, on the design before its last timing and
+area changes.
 Every test of the seven unit testbenches ran and passed, including ``ibc/atomic_write_error``
 and ``ibc/atomic_write_error_noexcl``, in which local memory refuses the write of an atomic
 after a good read. Of the completer-only testbench, 20 of 24 tests ran and
@@ -978,6 +983,14 @@ row's test there. A row passes only when its test fails. A build error or a wall
 time-out is not a kill, and a row that does not build is removed from the table. Rows that
 cannot be caught because the fault changes no behaviour are listed in
 ``dv/mutants/waivers.tsv`` with the reason; at most two are allowed.
+
+The table holds 30 rows, 15 in control logic and 15 in data. A later draw only adds rows.
+It takes a new seed, formed from the unit and the next row number, skips lines that already
+have a row, and may be limited to one class (``scripts/mutants.sh draw UNIT COUNT TEST
+CLASS``). The last draw added one control row and three data rows, on the units whose RTL had
+changed most (acg_txp, acg_rob and acg_ibc), after rows whose lines were rewritten had left
+the table. A line that has only moved is followed by its text, and its line number in the
+table is updated.
 
 Formal proofs
 -------------

@@ -75,10 +75,10 @@ has every unit shown below. The completer-only variant (`acg_link_completer`,
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys reads each build and checks for latches, loops and driver faults |
 | `make test` | every unit testbench and the two-node top-level testbench, built once with two endpoints (`dv/top`) and once with node B as the completer-only variant (`dv/top_completer`) |
-| `make coverage` | every test of `make test`, built with Verilator line coverage of `rtl/`; fails as `make test` does, and also on a unit under 90% of lines or branches or on a cover point of the test plan that no test reached |
+| `make coverage` | every test of `make test`, built with Verilator line coverage of `rtl/`; fails as `make test` does, and also on a unit under 90% of lines or branches or on a cover point of the test plan that no test reached (not in CI yet, see known issues) |
 | `make formal` | the SymbiYosys proofs of the test plan, two at a time; anything but PASS fails |
 | `make mutants` | the planted-fault table, each row applied to a copy and run against its test |
-| `make ci` | `make lint`, `make elab`, `make coverage` (which runs the tests in place of `make test`), `make formal` and `make mutants`; this is the test command that CI runs (@CITIME@) |
+| `make ci` | `make lint`, `make elab`, `make test`, `make formal` and `make mutants`; this is the test command that CI runs. It has not been timed on this revision (see known issues) |
 | `make model` | the Murphi models of the link protocol (not in CI) |
 | `make synth` | ASAP7 synthesis of every unit as its own netlist and of the glue above them, then slow-corner timing of both builds linked from those netlists, with cells per sub-module (not in CI) |
 | `make synth-units` | each unit in `UNITS` synthesized and timed as its own top, with the SDC's port budgets and again after the flow's repair (not in CI) |
@@ -118,8 +118,8 @@ after a design change.
 | link at x1 or idle at 5% load, predictor on | at least 80% of the time | 96.8% | `make test` (`top/power`) |
 | largest wide-register enable share at 5% load | at most 10% of cycles | 8.7%, packer `slots_r` | `make test` (`top/power`) |
 | OpenSTA power from simulation activity | reported beside the power proxy | not obtained for this revision (see known issues) | `make power` |
-| completer-only variant: latency and bandwidth served to an endpoint | as for the endpoint | @COMPLETER@ | `make test` (`top_completer/latency`, `top_completer/bandwidth`) |
-| line and branch coverage of `rtl/` | at least 90% each | @COVERAGE@ | `make coverage` |
+| completer-only variant: latency and bandwidth served to an endpoint | as for the endpoint | 9 and 10 cycles, 105.5 bytes per cycle | `make test` (`top_completer/latency`, `top_completer/bandwidth`) |
+| line and branch coverage of `rtl/` | at least 90% each | not measured on this revision; an incomplete run before the last timing and area changes (every unit test and 20 of 24 completer-only tests) reached 100% of lines and 97.7% of branches, see the test plan | `make coverage` |
 | planted faults | 30 rows, each killed or proved equivalent, at most two waived | @MUTANTS@ | `make mutants` |
 
 The bandwidth figure is the ceiling of the flit format. A 256-byte read response takes 17
@@ -142,7 +142,35 @@ to the units' sub-modules (the table of cells per sub-module), the worst setup s
 the worst path that starts and ends inside each unit, and the worst path that leaves each unit
 through its ports. Reset paths are left out before placement. A missing section fails the run.
 
-@SYNTH@
+The last run of `make synth` on this revision (three units at a time on an 8-core machine
+shared with a CI run) synthesized every unit, acg_rob in 18 minutes and acg_ibc in 20 minutes
+with area mapping, and timed the linked endpoint at 450 MHz before placement.
+
+| Figure | Endpoint, linked | Make target |
+| --- | --- | --- |
+| cells, area | 994,309 cells, 220,229 µm² (328 cells of glue) | `make synth` |
+| worst setup slack, total negative slack | -352.0 ps, -17,255 ps, 1,667 failing endpoints | `make synth` |
+| worst path between units | -352.0 ps, 53 levels, acg_ore write buffer head (`u_wbuf/head_r`) through the packer's empty-queue pass-through into its credit check (`u_credit/avail_r`) | `make synth` |
+| worst path from a port | -264.3 ps, 11 levels, `i_m_rid` through the read-return buffer's beat lookup to a RAM macro's write enable (acg_ibc) | `make synth` |
+| worst path inside acg_rob | -18.9 ps, 58 levels, intake claim tag into a list's ready queue (`u_queue.store_r`) | `make synth` |
+| worst path inside acg_ore | -15.9 ps, 44 levels, write buffer head into the AW front end (`u_aw/cur_r`) | `make synth` |
+| worst path inside the other units | acg_txp +355.9, acg_ibc +253.8, acg_dll +815.4, acg_rxu +1,178.3, acg_lpm +1,194.3, acg_csr +1,208.1 ps | `make synth` |
+
+Cells per unit and per sub-module, from the cells-per-instance section of
+`build/syn/acg_link_endpoint/summary.rpt` (`make synth`). The figures before this revision were
+taken with each unit as one flat top (`make synth-units`), so their logic was optimized across
+sub-module ports, which the kept hierarchy now prevents (acg_dll: 67,354 flat, 82,084 kept).
+
+| Unit | Before (flat) | Now | Sub-modules (cells) |
+| --- | --- | --- | --- |
+| acg_ibc | 351,830 | 322,766 | wbuf 49,054, sched 61,687, atomic 53,635, intake 53,078, rsp 45,604, feeder 35,038, hold 21,094, skids 1,458 |
+| acg_rob | 333,628 | 271,237 | tags 72,661, intake 41,241, lists 38,220 and 38,851, banks 27,305 and 25,618, rdrain 19,131, bdrain 5,601, free lists 493 and 393, return FIFOs 447 |
+| acg_txp | 115,398 | 164,907 | store 110,407, credit 1,463 |
+| acg_csr | 55,226 | 85,421 | event counters 3,303, stall counters 11,475, eleven logs 1,090 to 1,223 each |
+| acg_dll | 67,354 | 82,084 | tx 37,606, rx 29,805, replay 12,647, init 481 |
+| acg_ore | 50,326 | 55,356 | wbuf 24,648, limit 14,050, AR front 7,619, AW front 7,377, arbiter 17 |
+| acg_rxu | 9,148 | 10,465 | |
+| acg_lpm | 1,425 | 1,745 | predict 1,454 |
 
 ## Layout
 
@@ -191,4 +219,77 @@ run on the whole endpoint, and `make gls` (`top/smoke` on a netlist) has not run
 
 ## Known issues
 
-@KNOWN@
+- Timing is not met at 450 MHz. The linked endpoint fails by 352 ps (`make synth`, before
+  placement) in four places: the path from acg_ore's write buffer through the packer's
+  empty-queue pass-through into its credit check (-352.0 ps, 53 levels), `i_m_rid` through the
+  completer's read-return beat lookup to a RAM write enable (-264.3 ps), the reorder unit's
+  claim tag into a ready queue (-18.9 ps) and acg_ore's write buffer head into its AW front end
+  (-15.9 ps). The first needs a register between the request queue and the packer (one more
+  cycle of AR-to-flit latency, 9 of 12 today), the second a registered R-channel ID. These
+  are the misses after two rounds of timing work. This revision fixed the packer's store read
+  (-2,008 ps before), the completer's epoch compare (-86 ps) and the reorder unit's allocation
+  into the ready queue (-15 ps), and the per-unit paths of the previous round (replay store,
+  completer intake) stay fixed.
+- OpenSTA power of the whole endpoint has not been obtained, because the linked netlist was not
+  ready. `make power` reads it once `make synth` has finished. The RAM macro models charge a
+  fixed energy on every clock edge, which OpenSTA counts as internal power of the macros.
+- The endpoint has 994,309 cells. acg_ibc (322,766), acg_rob (271,237) and acg_txp (164,907)
+  are each over 100,000. acg_txp grew from 115,398 cells while its area fell from 22,700 to
+  21,458 µm², because its eight waiting bodies (18,432 bits) moved from 36 register-file macros,
+  of which 8 of 128 words were used, to flops behind `acg_flop_1r1w`. Both channels write a
+  whole 2,304-bit body in one cycle, so a macro organization that keeps that rate needs 36
+  macros however deep. Each flop's enable costs a multiplexer, because the flow maps no
+  clock-gating cells. acg_csr grew from 55,226 flat cells to 85,421 with its hierarchy kept,
+  and the cause has not been looked into.
+- Arrays of more than 4,096 bits that stay in flops: the packer's two body stores (9,216 bits
+  each, above) and the completer's atomic slot payload (8 entries of 864 bits), which the R beat,
+  the operand and the ALU write and the ALU, the completion, the W beat and the address channels
+  read in one cycle. The reorder unit's per-tag control fields (512 entries of one to three
+  bits) stay in flops for the same reason and are each below the limit.
+- Layout passes for acg_lpm only. acg_rxu and acg_dll_replay fail hold in clock tree synthesis
+  (-62 and -451 ps after the repair ran out of buffers) on paths from input ports straight into
+  registers. The minimum input delay is measured from the ideal clock edge while the capturing
+  registers sit behind the unit's own clock tree. The fix is in the constraints: time the ports
+  against a virtual clock whose source latency is the neighbouring units' insertion delay. The
+  other units have not been laid out, and `make gls` has not run. `make gls-reset` has run on
+  acg_lpm only.
+- The power proxy has little margin: the busiest wide registers (the packer's open beat and the
+  unpacker's slot register) load in 8.7% of cycles against 10%. The link layer takes each
+  packed beat at once, so beats are not held open at x1 to fill densely.
+- A response whose data is held up between two flits (for example during a replay) stalls the
+  R channel for every ID until it completes, because R beat 0 leaves before the rest of the
+  response has arrived.
+- A full issued-request table (128 entries) or all eight atomic slots busy stalls issue for
+  every source. Strict isolation on the read path needs admission limits that sum to at most
+  128; the default limit of 128 per source does not.
+- A width change under link errors can take longer than 2,000 cycles: when a replayed flit is
+  lost at x1 while a nak is outstanding, recovery waits for the nak repeat timer (4,784 cycles
+  seen once in a run outside the suite). The 2,000-cycle target is measured on a clean link.
+- With `RSP_GRANT_LIMIT` set to 0, every turn goes to a waiting request, so a steady stream of
+  requests starves the responses. The formal progress proof leaves that setting out.
+- A peer reset sets `PEER_RESET` only, not `LINK_DOWN`, and is logged in the link-down log.
+  Writing a `GRANT_*` register while the link initializes can make the credit check disagree
+  with the grant the peer recorded, so grants are written only with `CTRL.LINK_EN` clear.
+- The register block's unit testbench was written with its RTL. The top-level register tests
+  were written from the documents only, and some log causes are reached only in unit tests
+  (see the test plan). The counter wrap test presets counters through internal names.
+- `top/width_last_ack` does not reach the path in which a duplicate is dropped and acked,
+  because later payload flits carry the cumulative ack. The path is covered by `dll/dup_ack`.
+- Formal proofs do not cover the reorder unit's tag table (one response per tag, including a
+  response racing its timeout), its per-ID lists since their rewrite, or posted-write order at
+  the completer; the packer's progress bound is bounded at depth 40 (see the test plan).
+- `scripts/power_sites.py`, which lists the wide registers for the power probe, still parses
+  Verilator's JSON tree. Taking the list from Yosys after `proc` and `opt_dff` was tried and not
+  finished, because registers written entry by entry get no common enable there.
+- Coverage counts a branch where lcov's branch records put more than one Verilator coverage
+  point on a line, so a branch alone on its line counts only as a line. Branches that one
+  instance of a shared module cannot take (the read side of `acg_ore_front` never carries
+  atomics, FIFOs whose flush is tied low) are counted and stay open.
+- `make coverage` is not part of `make ci` and has not passed a complete run. Its instrumented
+  top-level builds each hold one initialization file that the C++ compiler took more than 14
+  minutes to compile at `-O1`, so CI would exceed its time. The figures of the test plan come
+  from an incomplete run on the design before its last changes.
+- `make ci` has not been run whole on this revision, and its time on two cores has not been
+  measured. Its parts were run separately on an 8-core machine shared with other jobs: lint,
+  elab, every unit test, every top-level test of both builds, the formal proofs (all pass), and
+  the mutant rows (see the results table).
