@@ -117,10 +117,10 @@ after a design change.
 | width change x1 to x4 under full traffic | at most 2,000 cycles | 1,267 cycles, no loss | `make test` (`top/width_change`) |
 | link at x1 or idle at 5% load, predictor on | at least 80% of the time | 96.8% | `make test` (`top/power`) |
 | largest wide-register enable share at 5% load | at most 10% of cycles | 8.7%, packer `slots_r` | `make test` (`top/power`) |
-| OpenSTA power from simulation activity | reported beside the power proxy | not obtained for this revision (see known issues) | `make power` |
+| OpenSTA power from simulation activity | reported beside the power proxy | 333.9 mW for node A's endpoint over cycles 50,000 to 70,000 of `top/power` at the slow corner, before placement: internal 312.2, switching 2.8, leakage 18.9 mW. The RAM macros take 271.0 mW, because their models charge a fixed energy on every clock edge whatever the activity; flops take 55.7 and other logic 7.4 mW. Every flop output was annotated from the SAIF, and 15% of all nets | `make power` |
 | completer-only variant: latency and bandwidth served to an endpoint | as for the endpoint | 9 and 10 cycles, 105.5 bytes per cycle | `make test` (`top_completer/latency`, `top_completer/bandwidth`) |
 | line and branch coverage of `rtl/` | at least 90% each | not measured on this revision; an incomplete run before the last timing and area changes (every unit test and 20 of 24 completer-only tests) reached 100% of lines and 97.7% of branches, see the test plan | `make coverage` |
-| planted faults | 30 rows, each killed or proved equivalent, at most two waived | @MUTANTS@ | `make mutants` |
+| planted faults | 30 rows, each killed or proved equivalent, at most two waived | 30 rows: 27 killed, 1 proved equivalent by eqy, 2 waived with their reasons (run on this revision in three groups, not in one `make mutants` run) | `make mutants` |
 
 The bandwidth figure is the ceiling of the flit format. A 256-byte read response takes 17
 slots (its header and 16 data chunks), so 256-byte reads can fill at most 16/17 (94.1%) of
@@ -142,9 +142,12 @@ to the units' sub-modules (the table of cells per sub-module), the worst setup s
 the worst path that starts and ends inside each unit, and the worst path that leaves each unit
 through its ports. Reset paths are left out before placement. A missing section fails the run.
 
-The last run of `make synth` on this revision (three units at a time on an 8-core machine
-shared with a CI run) synthesized every unit, acg_rob in 18 minutes and acg_ibc in 20 minutes
-with area mapping, and timed the linked endpoint at 450 MHz before placement.
+The last run of `make synth` on this revision (`SYNTH_JOBS=3` on an 8-core machine shared
+with other jobs) synthesized every unit, acg_rob in 18 minutes and acg_ibc in 20 minutes with
+area mapping, each in at most 2.1 GB, and timed the linked endpoint in 14 minutes and 4.0 GB.
+The endpoint's report was complete. The completer-only build's timing had reached its worst
+paths but not its per-unit sections when this revision was written, and the run's time on two
+cores has not been measured.
 
 | Figure | Endpoint, linked | Make target |
 | --- | --- | --- |
@@ -155,6 +158,7 @@ with area mapping, and timed the linked endpoint at 450 MHz before placement.
 | worst path inside acg_rob | -18.9 ps, 58 levels, intake claim tag into a list's ready queue (`u_queue.store_r`) | `make synth` |
 | worst path inside acg_ore | -15.9 ps, 44 levels, write buffer head into the AW front end (`u_aw/cur_r`) | `make synth` |
 | worst path inside the other units | acg_txp +355.9, acg_ibc +253.8, acg_dll +815.4, acg_rxu +1,178.3, acg_lpm +1,194.3, acg_csr +1,208.1 ps | `make synth` |
+| completer-only build, linked from the same unit netlists | 668,443 cells; worst slack -264.3 ps (the same `i_m_rid` path), 16 failing endpoints | `make synth` |
 
 Cells per unit and per sub-module, from the cells-per-instance section of
 `build/syn/acg_link_endpoint/summary.rpt` (`make synth`). The figures before this revision were
@@ -230,9 +234,9 @@ run on the whole endpoint, and `make gls` (`top/smoke` on a netlist) has not run
   (-2,008 ps before), the completer's epoch compare (-86 ps) and the reorder unit's allocation
   into the ready queue (-15 ps), and the per-unit paths of the previous round (replay store,
   completer intake) stay fixed.
-- OpenSTA power of the whole endpoint has not been obtained, because the linked netlist was not
-  ready. `make power` reads it once `make synth` has finished. The RAM macro models charge a
-  fixed energy on every clock edge, which OpenSTA counts as internal power of the macros.
+- The power figure is dominated by the RAM macro models, which charge a fixed energy on every
+  clock edge, so it says little about the design's activity. It is taken before placement,
+  with no clock tree and no wire load.
 - The endpoint has 994,309 cells. acg_ibc (322,766), acg_rob (271,237) and acg_txp (164,907)
   are each over 100,000. acg_txp grew from 115,398 cells while its area fell from 22,700 to
   21,458 µm², because its eight waiting bodies (18,432 bits) moved from 36 register-file macros,
