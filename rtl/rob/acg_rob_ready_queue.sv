@@ -85,15 +85,6 @@ module acg_rob_ready_queue #(
   end
 
 `ifndef SYNTHESIS
-  logic [LANES-1:0] lane_claims;
-
-  always_comb begin
-    lane_claims = '0;
-    for (int unsigned port = 0; port < PORTS; port++) begin
-      if (store_push[port]) lane_claims[LANE_W'(push_addr[port])] = 1'b1;
-    end
-  end
-
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(count_r) + 32'(pushes) - 32'(stored_pop) <= DEPTH);
@@ -101,7 +92,7 @@ module acg_rob_ready_queue #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_valid);
   a_lanes_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
-      lane_claims
+      lane_write
   ) == $countones(
       store_push
   ));
