@@ -38,3 +38,4 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 export POST_FLOORPLAN_TCL = $(ACG_ROOT)/syn/time_reset.tcl
+export PRE_CTS_TCL = $(ACG_ROOT)/syn/io_latency.tcl

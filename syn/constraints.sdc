@@ -2,14 +2,18 @@ set clk_period 2222
 set clk_port [get_ports i_clk]
 
 create_clock -name core_clock -period $clk_period $clk_port
-set_clock_uncertainty 50 [get_clocks core_clock]
 
-# neighbouring blocks launch and capture on the same clock
+# Ports are timed against the neighbouring units' registers, which sit behind clock trees of
+# their own. Their clock is the virtual io_clock, ideal until layout builds this unit's tree and
+# syn/io_latency.tcl gives it the neighbours' insertion delay.
+create_clock -name io_clock -period $clk_period
+set_clock_uncertainty 50 [get_clocks {core_clock io_clock}]
+
 set data_inputs [delete_from_list [all_inputs] $clk_port]
-set_input_delay -max [expr {0.30 * $clk_period}] -clock core_clock $data_inputs
-set_input_delay -min [expr {0.05 * $clk_period}] -clock core_clock $data_inputs
-set_output_delay -max [expr {0.30 * $clk_period}] -clock core_clock [all_outputs]
-set_output_delay -min [expr {0.05 * $clk_period}] -clock core_clock [all_outputs]
+set_input_delay -max [expr {0.30 * $clk_period}] -clock io_clock $data_inputs
+set_input_delay -min [expr {0.05 * $clk_period}] -clock io_clock $data_inputs
+set_output_delay -max [expr {0.30 * $clk_period}] -clock io_clock [all_outputs]
+set_output_delay -min [expr {0.05 * $clk_period}] -clock io_clock [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
