@@ -81,8 +81,12 @@ module acg_ore
   logic        [        SIDES-1:0] grant;
   logic                            grant_idx;
   logic                            grant_valid;
-  logic                            lock_r;
-  logic                            lock_write_r;
+  logic                            link_reset_r;
+  logic                            req_free;
+  logic                            req_push;
+  logic                            req_valid_r;
+  txn_t                            req_txn;
+  txn_t                            req_txn_r;
   // the W beat count is used by the write buffer only
   /* verilator lint_off UNUSEDSIGNAL */
   piece_t                          sel;
@@ -182,7 +186,6 @@ module acg_ore
       .i_release_tag  (i_release_tag),
       .i_release_dst  (i_release_dst),
       .i_release_write(i_release_write),
-      .i_offered      (o_req_valid),
       .o_req_open     (req_open),
       .o_write_open   (write_open)
   );
@@ -191,16 +194,7 @@ module acg_ore
   assign under_limit[SIDE_WRITE] = wr_piece.local_err ||
       (req_open[wr_piece.dst] && write_open[wr_piece.dst]);
   assign eligible = resources & under_limit;
-
-  // an offered push stays with its side until the queue takes it, even past a limit lowered
-  // by software in the meantime
-  always_comb begin
-    arb_req = eligible;
-    if (lock_r) begin
-      arb_req               = '0;
-      arb_req[lock_write_r] = 1'b1;
-    end
-  end
+  assign arb_req = eligible;
 
   acg_rr_arb #(
       .N(SIDES)
@@ -214,22 +208,20 @@ module acg_ore
       .o_grant_idx(grant_idx)
   );
 
+  // Remote pieces are held back in the link reset pulse and the cycle after it, when the packer
+  // takes nothing, so no tag is allocated for a request that the reset would drop.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) link_reset_r <= 1'b0;
+    else link_reset_r <= i_link_reset;
+  end
+
   assign sel_write     = grant_idx;
   assign sel           = sel_write ? wr_piece : rd_piece;
-  assign o_req_valid   = grant_valid && !sel.local_err;
-  assign o_alloc_valid = grant_valid && (sel.local_err || i_req_ready);
+  assign req_free      = (!req_valid_r || i_req_ready) && !i_link_reset && !link_reset_r;
+  assign o_alloc_valid = grant_valid && (sel.local_err || req_free);
+  assign req_push      = o_alloc_valid && !sel.local_err;
   assign rd_ready      = o_alloc_valid && grant[SIDE_READ];
   assign wr_pop        = o_alloc_valid && grant[SIDE_WRITE];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lock_r       <= 1'b0;
-      lock_write_r <= 1'b0;
-    end else begin
-      lock_r       <= o_req_valid && !i_req_ready;
-      lock_write_r <= sel_write;
-    end
-  end
 
   // allocation
   always_comb begin
@@ -249,24 +241,42 @@ module acg_ore
 
   // request transaction
   always_comb begin
-    o_req_txn                 = '0;
-    o_req_txn.hdr.vc          = VC_REQ;
-    o_req_txn.hdr.opcode      = sel.opcode;
-    o_req_txn.hdr.src         = i_node_id;
-    o_req_txn.hdr.dst         = sel.dst;
-    o_req_txn.hdr.tag         = i_tag;
-    o_req_txn.hdr.gen         = i_tag_gen;
-    o_req_txn.hdr.addr        = sel.addr;
-    o_req_txn.hdr.len_m1      = sel.len_m1;
-    o_req_txn.hdr.first_chunk = sel.first_ofs[BLOCK_OFS_W-1-:CHUNK_W];
-    o_req_txn.hdr.last_chunk  = sel.last_ofs[BLOCK_OFS_W-1-:CHUNK_W];
-    o_req_txn.hdr.has_data    = sel_write;
-    o_req_txn.hdr.has_mask    = sel_write && wr_has_mask && (sel.opcode == OP_WRITE);
-    o_req_txn.hdr.size        = sel.size;
-    o_req_txn.hdr.atop        = sel.atop;
-    o_req_txn.data            = wr_data;
-    o_req_txn.mask            = wr_strb;
+    req_txn                 = '0;
+    req_txn.hdr.vc          = VC_REQ;
+    req_txn.hdr.opcode      = sel.opcode;
+    req_txn.hdr.src         = i_node_id;
+    req_txn.hdr.dst         = sel.dst;
+    req_txn.hdr.tag         = i_tag;
+    req_txn.hdr.gen         = i_tag_gen;
+    req_txn.hdr.addr        = sel.addr;
+    req_txn.hdr.len_m1      = sel.len_m1;
+    req_txn.hdr.first_chunk = sel.first_ofs[BLOCK_OFS_W-1-:CHUNK_W];
+    req_txn.hdr.last_chunk  = sel.last_ofs[BLOCK_OFS_W-1-:CHUNK_W];
+    req_txn.hdr.has_data    = sel_write;
+    req_txn.hdr.has_mask    = sel_write && wr_has_mask && (sel.opcode == OP_WRITE);
+    req_txn.hdr.size        = sel.size;
+    req_txn.hdr.atop        = sel.atop;
+    req_txn.data            = wr_data;
+    req_txn.mask            = wr_strb;
   end
+
+  // request register toward the packer; a link reset drops the request, whose tag then fails
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_valid_r <= 1'b0;
+    end else if (i_link_reset) begin
+      req_valid_r <= 1'b0;
+    end else if (!req_valid_r || i_req_ready) begin
+      req_valid_r <= req_push;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (req_push) req_txn_r <= req_txn;
+  end
+
+  assign o_req_valid = req_valid_r;
+  assign o_req_txn   = req_txn_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) decerr_r <= 1'b0;
@@ -319,11 +329,8 @@ module acg_ore
       o_alloc_valid && o_alloc.needs_granule |-> i_granule_valid);
   a_one_alloc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({rd_ready, wr_pop}));
-  a_push_alloc :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_req_valid && i_req_ready) == (o_alloc_valid && !o_alloc.local_err));
   a_req_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_reset)
       o_req_valid && !i_req_ready |=>
       o_req_valid && $stable(
       o_req_txn.hdr
@@ -332,11 +339,11 @@ module acg_ore
   ) && $stable(
       o_req_txn.mask
   ))));
-  a_lock_eligible :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) lock_r |-> resources[lock_write_r]);
   a_alloc_under_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_alloc_valid && !lock_r |-> under_limit[sel_write]);
+      o_alloc_valid |-> under_limit[sel_write]);
+  a_reset_empties_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) link_reset_r |-> !o_req_valid);
 
   // manager side of the axi handshakes
   a_ar_hold :

@@ -85,9 +85,8 @@ module acg_ore_front
   logic    [     ADDR_W-1:0] cur_nxt;
   piece_t                    piece;
 
-  logic                      piece_valid_r;
+  logic                      piece_ready;
   logic                      piece_load;
-  piece_t                    piece_r;
 
   // port opens one cycle after reset
   always_ff @(posedge i_clk) begin
@@ -293,20 +292,22 @@ module acg_ore_front
     piece.last_piece = last;
   end
 
-  // piece register
-  assign piece_load = burst_valid_r && (!piece_valid_r || i_piece_ready);
+  // Pieces leave through a skid buffer, whose ready is a flop. Tag allocation decides the
+  // consumer's ready late in the cycle, and the splitter must not wait for it.
+  assign piece_load = burst_valid_r && piece_ready;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) piece_valid_r <= 1'b0;
-    else if (!piece_valid_r || i_piece_ready) piece_valid_r <= burst_valid_r;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (piece_load) piece_r <= piece;
-  end
-
-  assign o_piece_valid = piece_valid_r;
-  assign o_piece       = piece_r;
+  acg_skid #(
+      .WIDTH($bits(piece_t))
+  ) u_piece (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(burst_valid_r),
+      .o_ready(piece_ready),
+      .i_data (piece),
+      .o_valid(o_piece_valid),
+      .i_ready(i_piece_ready),
+      .o_data (o_piece)
+  );
 
 `ifndef SYNTHESIS
   // verible-verilog-format off

@@ -21,10 +21,6 @@ module acg_ore_limit
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic       [   NODE_W-1:0] i_release_dst,
     input  logic                       i_release_write,
-    // a piece offered to the request queue may complete after a limit write
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                       i_offered,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic       [NUM_NODES-1:0] o_req_open,
     output logic       [NUM_NODES-1:0] o_write_open
 );
@@ -121,8 +117,6 @@ module acg_ore_limit
   logic       [NUM_NODES-1:0]             write_lowered_r;
   logic       [NUM_NODES-1:0]             req_cut;
   logic       [NUM_NODES-1:0]             write_cut;
-  logic       [NUM_NODES-1:0]             held;
-  logic                                   offer_wait_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_link_reset) begin
@@ -151,29 +145,25 @@ module acg_ore_limit
   end
 
   // a count stands above its limit only after software lowered the limit, by the requests
-  // already in flight and by a piece that was offered before the write
+  // already in flight
   always_comb begin
     for (int unsigned node = 0; node < NUM_NODES; node++) begin
       req_cut[node]   = i_dst_limit[node].req < limit_prev_r[node].req;
       write_cut[node] = i_dst_limit[node].write < limit_prev_r[node].write;
-      held[node]      = i_offered && !i_alloc_valid && (i_alloc_dst == NODE_W'(node));
     end
   end
 
   always_ff @(posedge i_clk) begin
     limit_prev_r <= i_dst_limit;
     if (!i_rst_n) begin
-      offer_wait_r    <= 1'b0;
       req_lowered_r   <= '0;
       write_lowered_r <= '0;
     end else begin
-      offer_wait_r <= i_offered && !i_alloc_valid;
       for (int unsigned node = 0; node < NUM_NODES; node++) begin
         req_lowered_r[node] <= (req_lowered_r[node] || req_cut[node]) &&
-            ((!i_link_reset && (req_count_nxt[node] > i_dst_limit[node].req)) || held[node]);
+            !i_link_reset && (req_count_nxt[node] > i_dst_limit[node].req);
         write_lowered_r[node] <= (write_lowered_r[node] || write_cut[node]) &&
-            ((!i_link_reset && (write_count_nxt[node] > i_dst_limit[node].write)) ||
-             held[node]);
+            !i_link_reset && (write_count_nxt[node] > i_dst_limit[node].write);
       end
     end
   end
@@ -191,10 +181,10 @@ module acg_ore_limit
   for (genvar node = 0; node < NUM_NODES; node++) begin : g_check
     a_req_room :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        req_inc[node] && !offer_wait_r |-> req_count_r[node] < limit_prev_r[node].req);
+        req_inc[node] |-> req_count_r[node] < limit_prev_r[node].req);
     a_write_room :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        write_inc[node] && !offer_wait_r |-> write_count_r[node] < limit_prev_r[node].write);
+        write_inc[node] |-> write_count_r[node] < limit_prev_r[node].write);
     a_req_limit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         req_count_r[node] <= i_dst_limit[node].req || req_lowered_r[node] || req_cut[node]);

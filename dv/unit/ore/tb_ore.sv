@@ -40,6 +40,15 @@ module tb_ore;
     longint                 w_need;
   } exp_t;
 
+  // a request allocated and not yet taken by the packer
+  typedef struct {
+    txn_hdr_t               hdr;
+    logic [BLOCK_BITS-1:0]  data;
+    logic [BLOCK_BYTES-1:0] data_check;
+    logic [BLOCK_BYTES-1:0] mask;
+    int unsigned            burst_number;
+  } push_t;
+
   // a tag in use is answered at ready_at; a counted one is then released to the engine and
   // freed some cycles later, as the reorder unit does
   typedef struct {
@@ -121,6 +130,7 @@ module tb_ore;
   wbeat_t                          w_q               [        $];
   exp_t                            rd_exp            [        $];
   exp_t                            wr_exp            [        $];
+  push_t                           push_exp          [        $];
   tag_entry_t                      tag_free          [        $];
   tag_entry_t                      tag_busy          [        $];
   tag_entry_t                      gran_free         [        $];
@@ -152,6 +162,7 @@ module tb_ore;
   int                              w_beats;
   longint                          ar_fire_cycle;
   longint                          ar_push_cycle;
+  longint                          ar_alloc_cycle;
   bit                              in_reset_prev;
   int                              max_beats;
   int                              hits;
@@ -173,7 +184,6 @@ module tb_ore;
   int                              model_reqs        [NUM_NODES];
   int                              model_writes      [NUM_NODES];
   dst_limit_t  [    NUM_NODES-1:0] limit_prev;
-  bit                              offer_held;
   int                              limit_waits;
   int                              limit_meets;
   int                              limit_full_seen;
@@ -806,7 +816,6 @@ module tb_ore;
       model_reqs[node]   = 0;
       model_writes[node] = 0;
     end
-    offer_held = 1'b0;
   endtask
 
   // a counted tag is answered first and freed only after its release reached the engine;
@@ -839,23 +848,13 @@ module tb_ore;
 
   // monitor and checks at the clock edge
   task automatic check_alloc();
-    exp_t expected;
-    txn_hdr_t header;
+    exp_t   expected;
     alloc_t got;
-    bit pushed;
-    pushed = req_valid && req_ready;
-    if (!alloc_valid) begin
-      if (pushed) begin
-        $error("push without allocation at cycle %0d", cycle);
-        errors++;
-      end
-      return;
-    end
+    if (!alloc_valid) return;
     allocs++;
     got = alloc;
     if (int'(got.beats) > max_beats) max_beats = int'(got.beats);
     if (int'(got.beats) == BLOCK_BYTES) full_block_pieces++;
-    if (req_valid && req_txn.hdr.has_mask) hole_pieces++;
     if (!tag_valid || tag_free.size() == 0 || tag != tag_free[0].tag) begin
       $error("allocation without a tag at cycle %0d", cycle);
       errors++;
@@ -885,47 +884,18 @@ module tb_ore;
              expected.burst_number, cycle, got, expected.alloc);
       errors++;
     end
-    if (expected.alloc.local_err) begin
-      if (pushed || req_valid) begin
-        $error("local answer pushed to the queue at cycle %0d", cycle);
-        errors++;
-      end
-    end else if (!pushed) begin
-      $error("remote allocation without push at cycle %0d", cycle);
-      errors++;
-    end else begin
-      pushes++;
-      if (first_push_cycle < 0) first_push_cycle = cycle;
-      last_push_cycle = cycle;
-      if (ar_push_cycle < 0 && !got.on_b) ar_push_cycle = cycle;
-      header     = expected.hdr;
-      header.src = node_id;
-      header.tag = tag_free[0].tag;
-      header.gen = tag_free[0].gen;
-      if (req_txn.hdr !== header) begin
-        $error("header mismatch (burst %0d) at cycle %0d\n  got      %p\n  expected %p",
-               expected.burst_number, cycle, req_txn.hdr, header);
-        errors++;
-      end
-      if (header.has_data) begin
-        logic [BLOCK_BITS-1:0] flat_data;
-        flat_data = req_txn.data;
-        for (int block_byte = 0; block_byte < BLOCK_BYTES; block_byte++) begin
-          if (expected.data_check[block_byte] &&
-              flat_data[8*block_byte+:8] !== expected.data[8*block_byte+:8]) begin
-            $error("data byte %0d mismatch (burst %0d): got %h expected %h", block_byte,
-                   expected.burst_number, flat_data[8*block_byte+:8],
-                   expected.data[8*block_byte+:8]);
-            errors++;
-            break;
-          end
-        end
-      end
-      if (header.has_mask && req_txn.mask !== expected.mask) begin
-        $error("mask mismatch (burst %0d)\n  got      %h\n  expected %h", expected.burst_number,
-               req_txn.mask, expected.mask);
-        errors++;
-      end
+    if (!expected.alloc.local_err) begin
+      push_t item;
+      item.hdr          = expected.hdr;
+      item.hdr.src      = node_id;
+      item.hdr.tag      = tag_free[0].tag;
+      item.hdr.gen      = tag_free[0].gen;
+      item.data         = expected.data;
+      item.data_check   = expected.data_check;
+      item.mask         = expected.mask;
+      item.burst_number = expected.burst_number;
+      push_exp.push_back(item);
+      if (ar_alloc_cycle < 0 && !got.on_b) ar_alloc_cycle = cycle;
     end
     begin
       tag_entry_t used;
@@ -942,6 +912,46 @@ module tb_ore;
       used          = gran_free.pop_front();
       used.ready_at = cycle + urange(1, return_max);
       gran_busy.push_back(used);
+    end
+  endtask
+
+  // the packer side, in allocation order
+  task automatic check_push();
+    push_t expected;
+    if (!(req_valid && req_ready)) return;
+    if (push_exp.size() == 0) begin
+      $error("push without allocation at cycle %0d", cycle);
+      errors++;
+      return;
+    end
+    expected = push_exp.pop_front();
+    pushes++;
+    if (req_txn.hdr.has_mask) hole_pieces++;
+    if (first_push_cycle < 0) first_push_cycle = cycle;
+    last_push_cycle = cycle;
+    if (ar_push_cycle < 0 && !expected.hdr.has_data) ar_push_cycle = cycle;
+    if (req_txn.hdr !== expected.hdr) begin
+      $error("header mismatch (burst %0d) at cycle %0d\n  got      %p\n  expected %p",
+             expected.burst_number, cycle, req_txn.hdr, expected.hdr);
+      errors++;
+    end
+    if (expected.hdr.has_data) begin
+      logic [BLOCK_BITS-1:0] flat_data;
+      flat_data = req_txn.data;
+      for (int block_byte = 0; block_byte < BLOCK_BYTES; block_byte++) begin
+        if (expected.data_check[block_byte] &&
+            flat_data[8*block_byte+:8] !== expected.data[8*block_byte+:8]) begin
+          $error("data byte %0d mismatch (burst %0d): got %h expected %h", block_byte,
+                 expected.burst_number, flat_data[8*block_byte+:8], expected.data[8*block_byte+:8]);
+          errors++;
+          break;
+        end
+      end
+    end
+    if (expected.hdr.has_mask && req_txn.mask !== expected.mask) begin
+      $error("mask mismatch (burst %0d)\n  got      %h\n  expected %h", expected.burst_number,
+             req_txn.mask, expected.mask);
+      errors++;
     end
   endtask
 
@@ -1001,29 +1011,31 @@ module tb_ore;
         end
       end
       check_offer();
+      check_push();
       check_alloc();
+      // the request register is dropped by a link reset and its tag fails
+      if (link_reset) push_exp.delete();
       update_counts();
     end
   end
 
-  // a piece is offered only while its destination is under both of its limits, as they stood
-  // in the cycle before; an offer the queue has not yet taken stays offered
+  // a remote piece is allocated only while its destination is under both of its limits, as
+  // they stood in the cycle before
   task automatic check_offer();
     int node;
-    if (req_valid && !offer_held) begin
-      node = int'(req_txn.hdr.dst);
+    if (alloc_valid && !alloc.local_err) begin
+      node = int'(alloc.dst);
       if (model_reqs[node] >= int'(limit_prev[node].req)) begin
-        $error("request offered to node %0d with %0d in flight, limit %0d at cycle %0d", node,
+        $error("request allocated to node %0d with %0d in flight, limit %0d at cycle %0d", node,
                model_reqs[node], limit_prev[node].req, cycle);
         errors++;
       end
-      if (req_txn.hdr.has_data && model_writes[node] >= int'(limit_prev[node].write)) begin
-        $error("write offered to node %0d with %0d in flight, limit %0d at cycle %0d", node,
+      if (alloc.on_b && model_writes[node] >= int'(limit_prev[node].write)) begin
+        $error("write allocated to node %0d with %0d in flight, limit %0d at cycle %0d", node,
                model_writes[node], limit_prev[node].write, cycle);
         errors++;
       end
     end
-    offer_held = req_valid && !req_ready;
     if (u_dut.resources != '0 && (u_dut.resources & ~u_dut.under_limit) != '0) limit_waits++;
     limit_prev = dst_limit;
   endtask
@@ -1163,6 +1175,7 @@ module tb_ore;
   task automatic apply_reset(input int cycles);
     @(negedge clk);
     rst_n = 1'b0;
+    push_exp.delete();
     repeat (cycles) @(negedge clk);
     ar_q.delete();
     aw_q.delete();
@@ -1226,15 +1239,21 @@ module tb_ore;
     request.addr[11:8] = 4'h0;
     void'(lookup(request.addr, dst));
     repeat (10) @(negedge clk);
-    ar_fire_cycle = -1;
-    ar_push_cycle = -1;
+    ar_fire_cycle  = -1;
+    ar_alloc_cycle = -1;
+    ar_push_cycle  = -1;
     ar_q.push_back(request);
     model_burst(1'b0, request, w_q, dst);
     burst_count++;
     wait_drain();
-    $display("AR accepted to request push: %0d cycles", ar_push_cycle - ar_fire_cycle);
-    if (ar_push_cycle - ar_fire_cycle > 4 || ar_push_cycle < 0) begin
-      $error("AR to push latency %0d exceeds 4 cycles", ar_push_cycle - ar_fire_cycle);
+    $display("AR accepted to tag allocation: %0d cycles, to request push: %0d cycles",
+             ar_alloc_cycle - ar_fire_cycle, ar_push_cycle - ar_fire_cycle);
+    if (ar_alloc_cycle - ar_fire_cycle > 4 || ar_alloc_cycle < 0) begin
+      $error("AR to allocation latency %0d exceeds 4 cycles", ar_alloc_cycle - ar_fire_cycle);
+      errors++;
+    end
+    if (ar_push_cycle - ar_fire_cycle > 5 || ar_push_cycle < 0) begin
+      $error("AR to push latency %0d exceeds 5 cycles", ar_push_cycle - ar_fire_cycle);
       errors++;
     end
   endtask
@@ -1627,6 +1646,7 @@ module tb_ore;
     w_beats           = 0;
     ar_fire_cycle     = -1;
     ar_push_cycle     = -1;
+    ar_alloc_cycle    = -1;
     in_reset_prev     = 1'b0;
     max_beats         = 0;
     overlap_hits      = 0;
