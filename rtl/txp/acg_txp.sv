@@ -93,7 +93,9 @@ module acg_txp
     else link_reset_r <= i_link_reset;
   end
 
-  acg_txp_store u_store (
+  acg_txp_store #(
+      .DEPTH(QDEPTH)
+  ) u_store (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (link_reset_r),

@@ -20,15 +20,28 @@ module acg_txp_credit
   logic [POOLS-1:0][WIDTH-1:0] seen_r;
   logic [POOLS-1:0][WIDTH-1:0] grant_r;
   logic [POOLS-1:0]            nonzero_r;
+  logic [POOLS-1:0]            nonzero_nxt;
   logic [WIDTH-1:0]            returned;
+  logic [WIDTH-1:0]            kept;
+  logic [WIDTH-1:0]            kept_less;
 
-  // available = grant + returned - consumed, kept as one running count
+  // Available = grant + returned - consumed, kept as one running count. The take arrives late
+  // from the packer's placement, so both results are formed ahead and the take only selects.
   always_comb begin
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
-      returned        = i_update ? (i_cum[pool] - seen_r[pool]) : '0;
-      avail_nxt[pool] = avail_r[pool] + returned - WIDTH'(i_take[pool]);
-      if (i_init) avail_nxt[pool] = i_grant[pool];
-      if (i_clear) avail_nxt[pool] = '0;
+      returned          = i_update ? (i_cum[pool] - seen_r[pool]) : '0;
+      kept              = avail_r[pool] + returned;
+      kept_less         = kept - WIDTH'(1);
+      avail_nxt[pool]   = i_take[pool] ? kept_less : kept;
+      nonzero_nxt[pool] = i_take[pool] ? (kept_less != '0) : (kept != '0);
+      if (i_init) begin
+        avail_nxt[pool]   = i_grant[pool];
+        nonzero_nxt[pool] = (i_grant[pool] != '0);
+      end
+      if (i_clear) begin
+        avail_nxt[pool]   = '0;
+        nonzero_nxt[pool] = 1'b0;
+      end
     end
   end
 
@@ -39,10 +52,8 @@ module acg_txp_credit
       grant_r   <= '0;
       nonzero_r <= '0;
     end else begin
-      avail_r <= avail_nxt;
-      for (int unsigned pool = 0; pool < POOLS; pool++) begin
-        nonzero_r[pool] <= (avail_nxt[pool] != '0);
-      end
+      avail_r   <= avail_nxt;
+      nonzero_r <= nonzero_nxt;
       if (i_clear || i_init) begin
         seen_r <= '0;
       end else if (i_update) begin

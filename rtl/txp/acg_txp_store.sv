@@ -1,8 +1,8 @@
 module acg_txp_store
   import acg_pkg::*;
 #(
+    parameter  int unsigned DEPTH   = 4,
     localparam int unsigned NUM_VC  = 2,
-    localparam int unsigned DEPTH   = 4,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1),
     localparam int unsigned BODY_W  = (BLOCK_CHUNKS + MASK_SLOTS) * SLOT_W
 ) (
@@ -22,6 +22,10 @@ module acg_txp_store
 );
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
+
+  if (DEPTH < 2) begin : g_depth_check
+    $error("acg_txp_store needs a DEPTH of at least 2");
+  end
 
   typedef logic [BODY_W-1:0] body_t;
 
