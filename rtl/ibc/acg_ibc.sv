@@ -67,6 +67,8 @@ module acg_ibc
   localparam int unsigned AX_W = M_ID_W + ADDR_W + AXI_LEN_W + 1;
 
   // intake to scheduler
+  logic                                          credit_req_hdr;
+  logic                                          credit_req_data;
   logic                                          enq_valid;
   logic        [          SRC_W-1:0]             enq_src;
   logic        [      IBC_HDR_W-1:0]             enq_entry;
@@ -172,6 +174,13 @@ module acg_ibc
   logic        [           AX_W-1:0]             aw_in;
   logic        [           AX_W-1:0]             aw_out;
 
+  // local read return, registered
+  logic                                          m_r_valid_r;
+  logic        [         M_ID_W-1:0]             m_r_id_r;
+  logic        [     AXI_DATA_W-1:0]             m_r_data_r;
+  logic        [     AXI_RESP_W-1:0]             m_r_resp_r;
+  logic                                          m_r_last_r;
+
   acg_ibc_intake u_intake (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -250,7 +259,7 @@ module acg_ibc
       .o_hdr_release    (hdr_release),
       .o_hdr_release_idx(hdr_release_idx),
       .o_hdr_release_src(hdr_release_src),
-      .o_credit_req_hdr (o_credit_req_hdr),
+      .o_credit_req_hdr (credit_req_hdr),
       .i_epoch          (i_epoch),
       .i_admit_limit    (i_admit_limit),
       .i_done_valid     (done_valid),
@@ -362,7 +371,7 @@ module acg_ibc
       .i_read_data       (buf_read_data),
       .o_gran_release    (gran_release),
       .o_gran_release_idx(gran_release_idx),
-      .o_credit_req_data (o_credit_req_data),
+      .o_credit_req_data (credit_req_data),
       .i_epoch           (i_epoch),
       .o_opnd_valid      (opnd_valid),
       .o_opnd_slot       (opnd_slot),
@@ -395,8 +404,8 @@ module acg_ibc
       .i_ar_grant   (atomic_ar_grant),
       .i_r_valid    (atomic_r_valid),
       .i_r_slot     (atomic_r_slot),
-      .i_r_data     (i_m_rdata),
-      .i_r_resp     (i_m_rresp),
+      .i_r_data     (m_r_data_r),
+      .i_r_resp     (m_r_resp_r),
       .o_aw_req     (atomic_aw_req),
       .o_aw_slot    (atomic_aw_slot),
       .o_aw_addr    (atomic_aw_addr),
@@ -417,6 +426,22 @@ module acg_ibc
       .o_busy       (atomic_busy)
   );
 
+  // R beats are registered before the read-return buffer looks up their entry, because that
+  // lookup drives the RAM write enables. RREADY is high from the first cycle after reset.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) m_r_valid_r <= 1'b0;
+    else m_r_valid_r <= i_m_rvalid && o_m_rready;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_m_rvalid) begin
+      m_r_id_r   <= i_m_rid;
+      m_r_data_r <= i_m_rdata;
+      m_r_resp_r <= i_m_rresp;
+      m_r_last_r <= i_m_rlast;
+    end
+  end
+
   acg_ibc_rsp u_rsp (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -434,12 +459,12 @@ module acg_ibc
       .i_err_valid        (err_valid),
       .i_err_resp         (err_resp),
       .o_err_ready        (err_ready),
-      .i_m_rvalid         (i_m_rvalid),
       .o_m_rready         (o_m_rready),
-      .i_m_rid            (i_m_rid),
-      .i_m_rdata          (i_m_rdata),
-      .i_m_rresp          (i_m_rresp),
-      .i_m_rlast          (i_m_rlast),
+      .i_r_valid          (m_r_valid_r),
+      .i_r_id             (m_r_id_r),
+      .i_r_data           (m_r_data_r),
+      .i_r_resp           (m_r_resp_r),
+      .i_r_last           (m_r_last_r),
       .i_m_bvalid         (i_m_bvalid),
       .o_m_bready         (o_m_bready),
       .i_m_bid            (i_m_bid),
@@ -479,7 +504,7 @@ module acg_ibc
       atomic_mem_err_r <= '0;
     end else begin
       if (sched_atomic_valid) atomic_mem_err_r[sched_atomic_req.irt] <= 1'b0;
-      if (atomic_r_valid && i_m_rresp[1])
+      if (atomic_r_valid && m_r_resp_r[1])
         atomic_mem_err_r[atomic_slot_irt_r[atomic_r_slot]] <= 1'b1;
       if (atomic_b_valid && atomic_b_resp[1])
         atomic_mem_err_r[atomic_slot_irt_r[atomic_b_slot]] <= 1'b1;
@@ -488,10 +513,15 @@ module acg_ibc
 
   assign atomic_done_fail = (atomic_done_resp == RESP_SLVERR) && !atomic_mem_err_r[atomic_done_irt];
 
-  // the scheduler's report wins a cycle shared with an atomic past its retry limit
+  // both sources are registered reports, and the scheduler's wins a shared cycle
   assign o_slverr = sched_slverr || rsp_atomic_fail;
   assign o_err_slverr = sched_err_slverr.valid ? sched_err_slverr : rsp_err_atomic;
   assign o_err_slverr_second = sched_err_slverr.valid && rsp_err_atomic.valid;
+
+  // Credits leave a cycle after their release. One from an older epoch can meet the link
+  // reset that moves the epoch, so the reset cycle passes none.
+  assign o_credit_req_hdr = credit_req_hdr && !i_link_reset;
+  assign o_credit_req_data = credit_req_data && !i_link_reset;
 
   // old writes still own buffer space or a local-memory transaction
   assign o_store_busy = (hdr_used != '0) || (gran_used != '0) || (irt_used != '0) || atomic_busy ||
@@ -516,9 +546,13 @@ module acg_ibc
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_m_arvalid && !o_m_arlock |-> o_m_arid[M_ID_W-1:IRT_W] == MID_READ_BASE[M_ID_W-1:IRT_W]);
   a_credit_hdr_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_credit_req_hdr |-> hdr_used != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_credit_req_hdr |-> $past(
+      hdr_used
+  ) != '0);
   a_credit_data_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_credit_req_data |-> gran_used != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_credit_req_data |-> $past(
+      gran_used
+  ) != '0);
 `endif
 
 endmodule

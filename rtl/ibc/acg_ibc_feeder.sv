@@ -56,6 +56,7 @@ module acg_ibc_feeder
   logic                               step;
   logic                               step_last;
   logic     [                    1:0] read_banks;
+  logic                               credit_data_r;
 
   logic                               f1_valid_r;
   f1_kind_e                           f1_kind_r;
@@ -137,7 +138,12 @@ module acg_ibc_feeder
   // the granule is free once its last word has been read
   assign o_gran_release     = job_pop && (job.kind != JOB_ATOMIC);
   assign o_gran_release_idx = job.granule;
-  assign o_credit_req_data  = o_gran_release && job.credit && (job.epoch == i_epoch);
+  assign o_credit_req_data  = credit_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) credit_data_r <= 1'b0;
+    else credit_data_r <= o_gran_release && job.credit && (job.epoch == i_epoch);
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -18,12 +18,12 @@ module acg_ibc_rsp
     input  logic                          i_err_valid,
     input  logic        [ AXI_RESP_W-1:0] i_err_resp,
     output logic                          o_err_ready,
-    input  logic                          i_m_rvalid,
     output logic                          o_m_rready,
-    input  logic        [     M_ID_W-1:0] i_m_rid,
-    input  logic        [ AXI_DATA_W-1:0] i_m_rdata,
-    input  logic        [ AXI_RESP_W-1:0] i_m_rresp,
-    input  logic                          i_m_rlast,
+    input  logic                          i_r_valid,
+    input  logic        [     M_ID_W-1:0] i_r_id,
+    input  logic        [ AXI_DATA_W-1:0] i_r_data,
+    input  logic        [ AXI_RESP_W-1:0] i_r_resp,
+    input  logic                          i_r_last,
     input  logic                          i_m_bvalid,
     output logic                          o_m_bready,
     input  logic        [     M_ID_W-1:0] i_m_bid,
@@ -76,9 +76,12 @@ module acg_ibc_rsp
   logic                              c1_fail_r;
   txn_hdr_t                          req_hdr;
   err_report_t                       atomic_report_r;
+  logic                              atomic_fail;
   logic                              c1_keep;
   logic                              c1_stale_r;
   logic                              out_free;
+  logic                              out_advance;
+  logic                              spare_valid_r;
 
   // stale entries, so no epoch compare sits on the completion path
   logic        [        EPOCH_W-1:0] epoch_seen_r;
@@ -191,12 +194,12 @@ module acg_ibc_rsp
   logic                                  rb_pop;
   logic [           1:0][AXI_DATA_W-1:0] rb_data;
 
-  assign r_take           = i_m_rvalid && o_m_rready;
-  assign r_is_read        = i_m_rid[M_ID_W-1:IRT_W] == MID_READ_BASE[M_ID_W-1:IRT_W];
+  assign r_take           = i_r_valid;
+  assign r_is_read        = i_r_id[M_ID_W-1:IRT_W] == MID_READ_BASE[M_ID_W-1:IRT_W];
   assign r_read           = r_take && r_is_read;
   assign r_atomic         = r_take && !r_is_read;
   assign o_atomic_r_valid = r_atomic;
-  assign o_atomic_r_slot  = i_m_rid[SLOT_IDX_W-1:0];
+  assign o_atomic_r_slot  = i_r_id[SLOT_IDX_W-1:0];
 
   acg_ibc_rbuf u_rbuf (
       .i_clk       (i_clk),
@@ -206,10 +209,10 @@ module acg_ibc_rsp
       .i_open_len  (i_read_len),
       .o_m_rready  (o_m_rready),
       .i_r_valid   (r_read),
-      .i_r_idx     (i_m_rid[IRT_W-1:0]),
-      .i_r_data    (i_m_rdata),
-      .i_r_resp    (i_m_rresp),
-      .i_r_last    (i_m_rlast),
+      .i_r_idx     (i_r_id[IRT_W-1:0]),
+      .i_r_data    (i_r_data),
+      .i_r_resp    (i_r_resp),
+      .i_r_last    (i_r_last),
       .o_done_valid(rb_valid),
       .o_done_idx  (rb_idx),
       .o_done_resp (rb_resp),
@@ -270,7 +273,7 @@ module acg_ibc_rsp
   end
 
   // response build
-  assign out_free     = !o_rsp_valid || i_rsp_ready;
+  assign out_free     = !spare_valid_r;
   assign c1_keep      = !c1_stale_r;
   assign c1_finish    = c1_valid_r && (!c1_keep || out_free);
   assign c1_release   = c1_finish;
@@ -287,6 +290,8 @@ module acg_ibc_rsp
   logic                                    out_valid_r;
   txn_hdr_t                                out_hdr_r;
   logic     [BLOCK_CHUNKS-1:0][SLOT_W-1:0] out_data_r;
+  txn_hdr_t                                spare_hdr_r;
+  logic     [BLOCK_CHUNKS-1:0][SLOT_W-1:0] spare_data_r;
 
   always_comb begin
     logic is_atomic_op;
@@ -355,34 +360,57 @@ module acg_ibc_rsp
     req_hdr.atop        = ctx.atop;
   end
 
-  assign o_atomic_fail = out_load && c1_fail_r && !i_link_reset;
+  assign atomic_fail = out_load && c1_fail_r && !i_link_reset;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) atomic_report_r.valid <= 1'b0;
-    else atomic_report_r.valid <= o_atomic_fail;
+    else atomic_report_r.valid <= atomic_fail;
   end
 
   always_ff @(posedge i_clk) begin
-    if (o_atomic_fail) begin
+    if (atomic_fail) begin
       atomic_report_r.cause <= 4'd3;
       atomic_report_r.slot  <= '0;
       atomic_report_r.data  <= req_hdr;
     end
   end
 
-  assign o_err_atomic = atomic_report_r;
+  assign o_atomic_fail = atomic_report_r.valid;
+  assign o_err_atomic  = atomic_report_r;
+
+  // output word and spare
+  // A response is built only while the spare is empty, and the spare takes it when the output
+  // stalls. The packer's ready then reaches only these two words and not the completion path.
+  assign out_advance   = !out_valid_r || i_rsp_ready;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) out_valid_r <= 1'b0;
-    else if (i_link_reset) out_valid_r <= 1'b0;
-    else if (out_load) out_valid_r <= 1'b1;
-    else if (i_rsp_ready) out_valid_r <= 1'b0;
+    if (!i_rst_n) begin
+      out_valid_r   <= 1'b0;
+      spare_valid_r <= 1'b0;
+    end else if (i_link_reset) begin
+      out_valid_r   <= 1'b0;
+      spare_valid_r <= 1'b0;
+    end else if (out_advance) begin
+      out_valid_r   <= spare_valid_r || out_load;
+      spare_valid_r <= 1'b0;
+    end else if (out_load) begin
+      spare_valid_r <= 1'b1;
+    end
   end
 
-  // the output word loads only with a response, its data only when it carries data
+  // each word loads only with a response, its data only when it carries data
   always_ff @(posedge i_clk) begin
-    if (out_load) out_hdr_r <= rsp_hdr;
-    if (out_load && rsp_hdr.has_data) out_data_r <= rsp_data;
+    if (out_advance && spare_valid_r) begin
+      out_hdr_r <= spare_hdr_r;
+      if (spare_hdr_r.has_data) out_data_r <= spare_data_r;
+    end else if (out_advance && out_load) begin
+      out_hdr_r <= rsp_hdr;
+      if (rsp_hdr.has_data) out_data_r <= rsp_data;
+    end
+    if (!out_advance && out_load) begin
+      spare_hdr_r <= rsp_hdr;
+      if (rsp_hdr.has_data) spare_data_r <= rsp_data;
+    end
   end
 
   assign o_rsp_valid    = out_valid_r;
@@ -458,10 +486,10 @@ module acg_ibc_rsp
 `ifndef SYNTHESIS
   a_r_known_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_m_rvalid |-> r_is_read ||
-      (i_m_rid >= MID_ATOMIC_BASE && i_m_rid < MID_ATOMIC_BASE + M_ID_W'(ATOMIC_POOL)));
+      i_r_valid |-> r_is_read ||
+      (i_r_id >= MID_ATOMIC_BASE && i_r_id < MID_ATOMIC_BASE + M_ID_W'(ATOMIC_POOL)));
   a_r_atomic_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_atomic |-> i_m_rlast);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_atomic |-> i_r_last);
   a_b_known_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_m_bvalid |-> i_m_bid[M_ID_W-1-:2] == 2'b01 ||
@@ -485,6 +513,10 @@ module acg_ibc_rsp
   assert property (@(posedge i_clk) disable iff (!i_rst_n) c1_valid_r && !epoch_moved && !$past(
       epoch_moved
   ) |-> c1_stale_r == (ctx.epoch != i_epoch));
+  a_spare_behind_output :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) spare_valid_r |-> out_valid_r);
+  c_spare_used :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) spare_valid_r && !i_rsp_ready);
   c_discard_old_epoch :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) c1_finish && !c1_keep);
 `endif

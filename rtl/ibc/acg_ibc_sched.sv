@@ -1,57 +1,63 @@
 module acg_ibc_sched
   import acg_pkg::*;
   import acg_ibc_pkg::*;
-(
-    input  logic                                           i_clk,
-    input  logic                                           i_rst_n,
-    input  logic                                           i_enq_valid,
-    input  logic        [          SRC_W-1:0]              i_enq_src,
-    input  logic        [      IBC_HDR_W-1:0]              i_enq_entry,
-    input  logic                                           i_open_valid_nxt,
-    input  logic        [      IBC_HDR_W-1:0]              i_open_entry_nxt,
-    input  logic        [IBC_HDR_ENTRIES-1:0]              i_aborted,
-    output logic                                           o_hdr_ren,
-    output logic        [      IBC_HDR_W-1:0]              o_hdr_raddr,
-    input  entry_t                                         i_hdr_rdata,
-    output logic                                           o_hdr_release,
-    output logic        [      IBC_HDR_W-1:0]              o_hdr_release_idx,
-    output logic        [          SRC_W-1:0]              o_hdr_release_src,
-    output logic                                           o_credit_req_hdr,
-    input  logic        [        EPOCH_W-1:0]              i_epoch,
-    input  logic        [    NUM_SOURCES-1:0][ADMIT_W-1:0] i_admit_limit,
-    input  logic                                           i_done_valid,
-    input  logic        [          SRC_W-1:0]              i_done_src,
-    input  hz_kind_e                                       i_done_hz,
-    input  logic        [    BLOCK_TAG_W-1:0]              i_done_tag,
-    input  logic        [          IRT_W-1:0]              i_done_idx,
-    input  logic                                           i_irt_valid,
-    input  logic        [          IRT_W-1:0]              i_irt_idx,
-    output logic                                           o_irt_alloc,
-    output ctx_t                                           o_irt_ctx,
-    input  logic                                           i_ar_ok,
-    input  logic                                           i_aw_ok,
-    input  logic                                           i_atomic_ok,
-    input  logic                                           i_job_ok,
-    input  logic                                           i_err_ok,
-    output logic                                           o_ar_valid,
-    output logic        [         ADDR_W-1:0]              o_ar_addr,
-    output logic                                           o_ar_len,
-    output logic                                           o_aw_valid,
-    output logic        [         ADDR_W-1:0]              o_aw_addr,
-    output logic                                           o_aw_len,
-    output logic        [          SRC_W-1:0]              o_aw_src,
-    output logic                                           o_atomic_valid,
-    output atomic_req_t                                    o_atomic_req,
-    input  logic        [     SLOT_IDX_W-1:0]              i_atomic_slot,
-    output logic                                           o_job_valid,
-    output job_t                                           o_job,
-    output logic                                           o_err_valid,
-    output logic        [     AXI_RESP_W-1:0]              o_err_resp,
-    output logic                                           o_decerr,
-    output logic                                           o_slverr,
-    output err_report_t                                    o_err_decerr,
-    output err_report_t                                    o_err_slverr,
-    output logic        [    NUM_SOURCES-1:0]              o_admit_stall
+#(
+    parameter  int unsigned SOURCES  = NUM_SOURCES,
+    parameter  int unsigned ENTRIES  = IBC_HDR_ENTRIES,
+    parameter  int unsigned ISSUED   = IBC_IRT_ENTRIES,
+    localparam int unsigned ENTRY_W  = $clog2(ENTRIES),
+    localparam int unsigned ISSUED_W = $clog2(ISSUED)
+) (
+    input  logic                                       i_clk,
+    input  logic                                       i_rst_n,
+    input  logic                                       i_enq_valid,
+    input  logic        [      SRC_W-1:0]              i_enq_src,
+    input  logic        [    ENTRY_W-1:0]              i_enq_entry,
+    input  logic                                       i_open_valid_nxt,
+    input  logic        [    ENTRY_W-1:0]              i_open_entry_nxt,
+    input  logic        [    ENTRIES-1:0]              i_aborted,
+    output logic                                       o_hdr_ren,
+    output logic        [    ENTRY_W-1:0]              o_hdr_raddr,
+    input  entry_t                                     i_hdr_rdata,
+    output logic                                       o_hdr_release,
+    output logic        [    ENTRY_W-1:0]              o_hdr_release_idx,
+    output logic        [      SRC_W-1:0]              o_hdr_release_src,
+    output logic                                       o_credit_req_hdr,
+    input  logic        [    EPOCH_W-1:0]              i_epoch,
+    input  logic        [    SOURCES-1:0][ADMIT_W-1:0] i_admit_limit,
+    input  logic                                       i_done_valid,
+    input  logic        [      SRC_W-1:0]              i_done_src,
+    input  hz_kind_e                                   i_done_hz,
+    input  logic        [BLOCK_TAG_W-1:0]              i_done_tag,
+    input  logic        [   ISSUED_W-1:0]              i_done_idx,
+    input  logic                                       i_irt_valid,
+    input  logic        [   ISSUED_W-1:0]              i_irt_idx,
+    output logic                                       o_irt_alloc,
+    output ctx_t                                       o_irt_ctx,
+    input  logic                                       i_ar_ok,
+    input  logic                                       i_aw_ok,
+    input  logic                                       i_atomic_ok,
+    input  logic                                       i_job_ok,
+    input  logic                                       i_err_ok,
+    output logic                                       o_ar_valid,
+    output logic        [     ADDR_W-1:0]              o_ar_addr,
+    output logic                                       o_ar_len,
+    output logic                                       o_aw_valid,
+    output logic        [     ADDR_W-1:0]              o_aw_addr,
+    output logic                                       o_aw_len,
+    output logic        [      SRC_W-1:0]              o_aw_src,
+    output logic                                       o_atomic_valid,
+    output atomic_req_t                                o_atomic_req,
+    input  logic        [ SLOT_IDX_W-1:0]              i_atomic_slot,
+    output logic                                       o_job_valid,
+    output job_t                                       o_job,
+    output logic                                       o_err_valid,
+    output logic        [ AXI_RESP_W-1:0]              o_err_resp,
+    output logic                                       o_decerr,
+    output logic                                       o_slverr,
+    output err_report_t                                o_err_decerr,
+    output err_report_t                                o_err_slverr,
+    output logic        [    SOURCES-1:0]              o_admit_stall
 );
 
   // error log causes
@@ -59,8 +65,9 @@ module acg_ibc_sched
   localparam logic [ERR_CAUSE_W-1:0] SLV_CAUSE_ILLEGAL = 4'd1;
   localparam logic [ERR_CAUSE_W-1:0] SLV_CAUSE_CUT = 4'd2;
 
-  localparam int unsigned COUNT_W = $clog2(IBC_HDR_ENTRIES + 1);
+  localparam int unsigned COUNT_W = $clog2(ENTRIES + 1);
   localparam int unsigned INFL_W = ADMIT_W + 1;
+  localparam int unsigned PICK_W = $clog2(SOURCES);
 
   typedef enum logic [2:0] {
     K_READ   = 3'd0,
@@ -70,66 +77,69 @@ module acg_ibc_sched
   } kind_e;
 
   // source queues
-  logic [NUM_SOURCES-1:0][IBC_HDR_W-1:0] head_r;
-  logic [NUM_SOURCES-1:0][IBC_HDR_W-1:0] head_nxt;
-  logic [NUM_SOURCES-1:0][IBC_HDR_W-1:0] second_r;
-  logic [NUM_SOURCES-1:0][IBC_HDR_W-1:0] second_nxt;
-  logic [NUM_SOURCES-1:0][IBC_HDR_W-1:0] tail_r;
-  logic [NUM_SOURCES-1:0][COUNT_W-1:0] count_r;
-  logic [NUM_SOURCES-1:0][COUNT_W-1:0] count_nxt;
-  logic [NUM_SOURCES-1:0][INFL_W-1:0] infl_r;
-  logic [NUM_SOURCES-1:0][INFL_W-1:0] infl_nxt;
-  logic [NUM_SOURCES-1:0] wait_r;
-  logic [NUM_SOURCES-1:0] wait_nxt;
-  logic [NUM_SOURCES-1:0][WAKE_W-1:0] wait_tag_r;
-  logic [NUM_SOURCES-1:0][WAKE_W-1:0] wait_tag_nxt;
-  logic [NUM_SOURCES-1:0] elig_r;
-  logic [NUM_SOURCES-1:0] touched;
-  logic [NUM_SOURCES-1:0] elig_nxt;
+  logic [SOURCES-1:0][ENTRY_W-1:0] head_r;
+  logic [SOURCES-1:0][ENTRY_W-1:0] head_nxt;
+  logic [SOURCES-1:0][ENTRY_W-1:0] second_r;
+  logic [SOURCES-1:0][ENTRY_W-1:0] second_nxt;
+  logic [SOURCES-1:0][ENTRY_W-1:0] tail_r;
+  logic [SOURCES-1:0][COUNT_W-1:0] count_r;
+  logic [SOURCES-1:0][COUNT_W-1:0] count_nxt;
+  logic [SOURCES-1:0][INFL_W-1:0] infl_r;
+  logic [SOURCES-1:0][INFL_W-1:0] infl_nxt;
+  logic [SOURCES-1:0] wait_r;
+  logic [SOURCES-1:0] wait_nxt;
+  logic [SOURCES-1:0][WAKE_W-1:0] wait_tag_r;
+  logic [SOURCES-1:0][WAKE_W-1:0] wait_tag_nxt;
+  logic [SOURCES-1:0] elig_r;
+  logic [SOURCES-1:0] elig_nxt;
   logic enq_live;
 
   // queue links
   logic link_wen;
   logic link_ren;
-  logic [IBC_HDR_W-1:0] link_raddr;
-  logic [IBC_HDR_W-1:0] link_rdata;
+  logic [ENTRY_W-1:0] link_raddr;
+  logic [ENTRY_W-1:0] link_rdata;
   logic fetch_r;
   logic [SRC_W-1:0] fetch_src_r;
 
   // pick pipeline
   logic pick_en;
   logic pick_any;
-  logic [NUM_SOURCES-1:0] pick_grant;
-  logic [SRC_W-1:0] pick_src;
+  logic [SOURCES-1:0] pick_grant;
+  logic [PICK_W-1:0] pick_src;
   logic pk_valid_r;
   logic pk_fresh_r;
   logic [SRC_W-1:0] pk_src_r;
-  logic [IBC_HDR_W-1:0] pk_entry_r;
-  logic [IBC_HDR_W-1:0] pk_entry;
+  logic [ENTRY_W-1:0] pk_entry_r;
+  logic [ENTRY_W-1:0] pk_entry;
   logic pk_cancel;
   logic fresh_update;
 
   logic d1_valid_r;
   logic [SRC_W-1:0] d1_src_r;
-  logic [IBC_HDR_W-1:0] d1_entry_r;
+  logic [ENTRY_W-1:0] d1_entry_r;
   logic d1_cancel;
+  logic d1_aborted;
 
   logic d2_valid_r;
   logic [SRC_W-1:0] d2_src_r;
-  logic [IBC_HDR_W-1:0] d2_entry_r;
+  logic [ENTRY_W-1:0] d2_entry_r;
   kind_e d2_kind_r;
   ctx_t d2_ctx_r;
   job_t d2_job_r;
   logic d2_has_data_r;
-  logic d2_first_word_r;
-  logic d2_last_word_r;
   parse_err_e d2_err_r;
   logic d2_aborted_r;
   logic [NODE_W-1:0] d2_dst_r;
+  logic d2_first_word;
+  logic d2_last_word;
   txn_hdr_t err_hdr;
+  logic new_decerr;
+  logic new_slverr;
+  logic credit_hdr_r;
   err_report_t decerr_report_r;
   err_report_t slverr_report_r;
-  logic [NUM_SOURCES-1:0] admit_stall_r;
+  logic [SOURCES-1:0] admit_stall_r;
 
   kind_e d1_kind;
   parse_err_e d1_err;
@@ -152,7 +162,7 @@ module acg_ibc_sched
 
   // pick: round robin over eligible sources
   acg_rr_arb #(
-      .N(NUM_SOURCES)
+      .N(SOURCES)
   ) u_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -163,17 +173,21 @@ module acg_ibc_sched
       .o_grant_idx(pick_src)
   );
 
-  assign pick_en      = (!pk_valid_r || adv) && !squash;
+  assign pick_en       = (!pk_valid_r || adv) && !squash;
 
   // the source state moves in the first cycle of a pick
-  assign pk_entry     = pk_fresh_r ? head_r[pk_src_r] : pk_entry_r;
-  assign pk_cancel    = squash && pk_valid_r && (pk_src_r == d2_src_r);
-  assign fresh_update = pk_valid_r && pk_fresh_r && !pk_cancel;
-  assign d1_cancel    = squash && d1_valid_r && (d1_src_r == d2_src_r);
-  assign squash_extra = 2'(d1_cancel) + 2'(pk_cancel && !pk_fresh_r);
+  assign pk_entry      = pk_fresh_r ? head_r[pk_src_r] : pk_entry_r;
+  assign pk_cancel     = squash && pk_valid_r && (pk_src_r == d2_src_r);
+  assign fresh_update  = pk_valid_r && pk_fresh_r && !pk_cancel;
+  assign d1_cancel     = squash && d1_valid_r && (d1_src_r == d2_src_r);
+  assign squash_extra  = 2'(d1_cancel) + 2'(pk_cancel && !pk_fresh_r);
 
-  assign o_hdr_ren    = adv && pk_valid_r;
-  assign o_hdr_raddr  = pk_entry;
+  assign d1_aborted    = i_aborted[d1_entry_r];
+  assign d2_first_word = d2_ctx_r.first_chunk[CHUNK_W-1];
+  assign d2_last_word  = d2_ctx_r.last_chunk[CHUNK_W-1];
+
+  assign o_hdr_ren     = adv && pk_valid_r;
+  assign o_hdr_raddr   = pk_entry;
 
   // decode
   always_comb begin
@@ -182,7 +196,7 @@ module acg_ibc_sched
     entry  = i_hdr_rdata;
     stop   = entry.addr[BLOCK_OFS_W-1:0] + entry.len_m1;
     d1_err = entry.err;
-    if (i_aborted[d1_entry_r]) d1_err = ERR_SLV;
+    if (d1_aborted) d1_err = ERR_SLV;
     if (d1_err != ERR_NONE) d1_kind = K_ERROR;
     else if (entry.opcode == OP_READ) d1_kind = K_READ;
     else if (entry.opcode == OP_WRITE) d1_kind = K_WRITE;
@@ -219,7 +233,9 @@ module acg_ibc_sched
   end
 
   // hazard table
-  acg_ibc_hazard u_hazard (
+  acg_ibc_hazard #(
+      .ENTRIES(ISSUED)
+  ) u_hazard (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_lookup     (d2_ctx_r.block_tag),
@@ -266,13 +282,13 @@ module acg_ibc_sched
   assign o_hdr_release     = issue;
   assign o_hdr_release_idx = d2_entry_r;
   assign o_hdr_release_src = d2_src_r;
-  assign o_credit_req_hdr  = issue && (d2_ctx_r.epoch == i_epoch);
+  assign o_credit_req_hdr  = credit_hdr_r;
   assign o_irt_alloc       = issue;
   assign o_irt_ctx         = d2_ctx_r;
 
   assign o_ar_valid        = issue && (d2_kind_r == K_READ);
-  assign o_ar_addr         = {d2_ctx_r.addr[ADDR_W-1:BLOCK_OFS_W], d2_first_word_r, 7'd0};
-  assign o_ar_len          = d2_last_word_r && !d2_first_word_r;
+  assign o_ar_addr         = {d2_ctx_r.addr[ADDR_W-1:BLOCK_OFS_W], d2_first_word, 7'd0};
+  assign o_ar_len          = d2_last_word && !d2_first_word;
 
   assign o_aw_valid        = issue && (d2_kind_r == K_WRITE);
   assign o_aw_addr         = o_ar_addr;
@@ -280,7 +296,7 @@ module acg_ibc_sched
   assign o_aw_src          = d2_ctx_r.src;
 
   assign o_atomic_valid    = issue && (d2_kind_r == K_ATOMIC);
-  assign o_atomic_req.irt  = i_irt_idx;
+  assign o_atomic_req.irt  = IRT_W'(i_irt_idx);
   assign o_atomic_req.addr = d2_ctx_r.addr;
   assign o_atomic_req.size = d2_ctx_r.size;
   assign o_atomic_req.atop = d2_ctx_r.atop;
@@ -294,8 +310,8 @@ module acg_ibc_sched
   assign o_err_valid = issue && (d2_kind_r == K_ERROR);
   assign o_err_resp  = (d2_err_r == ERR_DEC) ? RESP_DECERR : RESP_SLVERR;
   // error events count only answers that go to the current link
-  assign o_decerr    = o_err_valid && (d2_err_r == ERR_DEC) && (d2_ctx_r.epoch == i_epoch);
-  assign o_slverr    = o_err_valid && (d2_err_r != ERR_DEC) && (d2_ctx_r.epoch == i_epoch);
+  assign new_decerr  = o_err_valid && (d2_err_r == ERR_DEC) && (d2_ctx_r.epoch == i_epoch);
+  assign new_slverr  = o_err_valid && (d2_err_r != ERR_DEC) && (d2_ctx_r.epoch == i_epoch);
 
   assign dec_wakes   = i_done_valid && (i_done_hz != HZ_NONE);
 
@@ -323,24 +339,26 @@ module acg_ibc_sched
       decerr_report_r.valid <= 1'b0;
       slverr_report_r.valid <= 1'b0;
     end else begin
-      decerr_report_r.valid <= o_decerr;
-      slverr_report_r.valid <= o_slverr;
+      decerr_report_r.valid <= new_decerr;
+      slverr_report_r.valid <= new_slverr;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (o_decerr) begin
+    if (new_decerr) begin
       decerr_report_r.cause <= DEC_CAUSE_NODE;
       decerr_report_r.slot  <= '0;
       decerr_report_r.data  <= err_hdr;
     end
-    if (o_slverr) begin
+    if (new_slverr) begin
       slverr_report_r.cause <= d2_aborted_r ? SLV_CAUSE_CUT : SLV_CAUSE_ILLEGAL;
       slverr_report_r.slot  <= '0;
       slverr_report_r.data  <= err_hdr;
     end
   end
 
+  assign o_decerr     = decerr_report_r.valid;
+  assign o_slverr     = slverr_report_r.valid;
   assign o_err_decerr = decerr_report_r;
   assign o_err_slverr = slverr_report_r;
 
@@ -349,7 +367,7 @@ module acg_ibc_sched
     if (!i_rst_n) begin
       admit_stall_r <= '0;
     end else begin
-      for (int unsigned src = 0; src < NUM_SOURCES; src++) begin
+      for (int unsigned src = 0; src < SOURCES; src++) begin
         admit_stall_r[src] <= (count_r[src] != '0) && (infl_r[src] >= INFL_W'(i_admit_limit[src]));
       end
     end
@@ -357,11 +375,17 @@ module acg_ibc_sched
 
   assign o_admit_stall = admit_stall_r;
 
+  // credit return, registered
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) credit_hdr_r <= 1'b0;
+    else credit_hdr_r <= issue && (d2_ctx_r.epoch == i_epoch);
+  end
+
   // source state
   // Each source works out its own next state from the events that name it, so no event
   // rewrites the whole array.
   always_comb begin
-    logic [IBC_HDR_W-1:0] refill;
+    logic [ENTRY_W-1:0] refill;
     logic [2:0] squash_add;
     logic wake_blocked;
     if (d1_cancel) refill = d1_entry_r;
@@ -369,15 +393,15 @@ module acg_ibc_sched
     squash_add   = 3'd1 + 3'(squash_extra);
     wake_blocked = dec_wakes && (i_done_tag == d2_ctx_r.block_tag);
 
-    for (int unsigned src = 0; src < NUM_SOURCES; src++) begin
+    for (int unsigned src = 0; src < SOURCES; src++) begin
       logic pick_here;
       logic fetch_here;
       logic enq_here;
       logic done_here;
       logic squash_here;
       logic [COUNT_W-1:0] left;
-      logic [IBC_HDR_W-1:0] head_after;
-      logic [IBC_HDR_W-1:0] second_after;
+      logic [ENTRY_W-1:0] head_after;
+      logic [ENTRY_W-1:0] second_after;
 
       pick_here    = fresh_update && (pk_src_r == SRC_W'(src));
       fetch_here   = fetch_r && (fetch_src_r == SRC_W'(src));
@@ -413,17 +437,7 @@ module acg_ibc_sched
   end
 
   always_comb begin
-    for (int unsigned src = 0; src < NUM_SOURCES; src++) begin
-      touched[src] = (fresh_update && pk_src_r == SRC_W'(src)) ||
-          (i_enq_valid && i_enq_src == SRC_W'(src)) ||
-          (i_done_valid && i_done_src == SRC_W'(src)) ||
-          (squash && d2_src_r == SRC_W'(src)) || (fetch_r && fetch_src_r == SRC_W'(src)) ||
-          (wait_r[src] != wait_nxt[src]);
-    end
-  end
-
-  always_comb begin
-    for (int unsigned src = 0; src < NUM_SOURCES; src++) begin
+    for (int unsigned src = 0; src < SOURCES; src++) begin
       elig_nxt[src] = !(pick_en && pick_grant[src]) && (count_nxt[src] != '0) && !wait_nxt[src] &&
           !(i_open_valid_nxt && (head_nxt[src] == i_open_entry_nxt)) &&
           (infl_nxt[src] < INFL_W'(i_admit_limit[src]));
@@ -444,18 +458,13 @@ module acg_ibc_sched
       wait_tag_r <= '0;
       elig_r     <= '0;
     end else begin
-      // a source's state loads only in a cycle that touches it
-      for (int unsigned src = 0; src < NUM_SOURCES; src++) begin
-        if (touched[src]) begin
-          head_r[src]     <= head_nxt[src];
-          second_r[src]   <= second_nxt[src];
-          count_r[src]    <= count_nxt[src];
-          infl_r[src]     <= infl_nxt[src];
-          wait_r[src]     <= wait_nxt[src];
-          wait_tag_r[src] <= wait_tag_nxt[src];
-        end
-      end
-      elig_r <= elig_nxt;
+      head_r     <= head_nxt;
+      second_r   <= second_nxt;
+      count_r    <= count_nxt;
+      infl_r     <= infl_nxt;
+      wait_r     <= wait_nxt;
+      wait_tag_r <= wait_tag_nxt;
+      elig_r     <= elig_nxt;
       if (i_enq_valid) tail_r[i_enq_src] <= i_enq_entry;
     end
   end
@@ -469,8 +478,8 @@ module acg_ibc_sched
   assign link_raddr = second_r[pk_src_r];
 
   acg_ram_1r1w #(
-      .DEPTH(IBC_HDR_ENTRIES),
-      .WIDTH(IBC_HDR_W)
+      .DEPTH(ENTRIES),
+      .WIDTH(ENTRY_W)
   ) u_links (
       .i_clk  (i_clk),
       .i_ren  (link_ren),
@@ -494,37 +503,35 @@ module acg_ibc_sched
   // pipeline registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pk_valid_r      <= 1'b0;
-      pk_fresh_r      <= 1'b0;
-      pk_src_r        <= '0;
-      pk_entry_r      <= '0;
-      d1_valid_r      <= 1'b0;
-      d1_src_r        <= '0;
-      d1_entry_r      <= '0;
-      d2_valid_r      <= 1'b0;
-      d2_src_r        <= '0;
-      d2_entry_r      <= '0;
-      d2_kind_r       <= K_ERROR;
-      d2_has_data_r   <= 1'b0;
-      d2_first_word_r <= 1'b0;
-      d2_last_word_r  <= 1'b0;
-      d2_err_r        <= ERR_NONE;
-      d2_aborted_r    <= 1'b0;
-      d2_dst_r        <= '0;
-      d2_ctx_r        <= '0;
-      d2_job_r        <= '0;
+      pk_valid_r    <= 1'b0;
+      pk_fresh_r    <= 1'b0;
+      pk_src_r      <= '0;
+      pk_entry_r    <= '0;
+      d1_valid_r    <= 1'b0;
+      d1_src_r      <= '0;
+      d1_entry_r    <= '0;
+      d2_valid_r    <= 1'b0;
+      d2_src_r      <= '0;
+      d2_entry_r    <= '0;
+      d2_kind_r     <= K_ERROR;
+      d2_has_data_r <= 1'b0;
+      d2_err_r      <= ERR_NONE;
+      d2_aborted_r  <= 1'b0;
+      d2_dst_r      <= '0;
+      d2_ctx_r      <= '0;
+      d2_job_r      <= '0;
     end else begin
       if (pick_en && pick_any) begin
         pk_valid_r <= 1'b1;
         pk_fresh_r <= 1'b1;
-        pk_src_r   <= pick_src;
+        pk_src_r   <= SRC_W'(pick_src);
       end else if (adv || pk_cancel) begin
         pk_valid_r <= 1'b0;
         pk_fresh_r <= 1'b0;
       end else begin
         pk_fresh_r <= 1'b0;
       end
-      if (pk_fresh_r) pk_entry_r <= head_r[pk_src_r];
+      pk_entry_r <= pk_entry;
 
       if (adv) begin
         d1_valid_r <= pk_valid_r && !pk_cancel;
@@ -532,17 +539,15 @@ module acg_ibc_sched
         d1_entry_r <= pk_entry;
         d2_valid_r <= d1_valid_r && !d1_cancel;
         if (d1_valid_r) begin
-          d2_src_r        <= d1_src_r;
-          d2_entry_r      <= d1_entry_r;
-          d2_kind_r       <= d1_kind;
-          d2_has_data_r   <= d1_has_data;
-          d2_first_word_r <= i_hdr_rdata.first_chunk[CHUNK_W-1];
-          d2_last_word_r  <= i_hdr_rdata.last_chunk[CHUNK_W-1];
-          d2_err_r        <= d1_err;
-          d2_aborted_r    <= i_aborted[d1_entry_r];
-          d2_dst_r        <= d1_dst;
-          d2_ctx_r        <= d1_ctx;
-          d2_job_r        <= d1_job;
+          d2_src_r      <= d1_src_r;
+          d2_entry_r    <= d1_entry_r;
+          d2_kind_r     <= d1_kind;
+          d2_has_data_r <= d1_has_data;
+          d2_err_r      <= d1_err;
+          d2_aborted_r  <= d1_aborted;
+          d2_dst_r      <= d1_dst;
+          d2_ctx_r      <= d1_ctx;
+          d2_job_r      <= d1_job;
         end
       end
     end

@@ -121,8 +121,6 @@ module tb_ibc;
   } report_t;
   report_t report_expect[$];
   int unsigned report_kind;
-  logic decerr_q = 1'b0;
-  logic slverr_q = 1'b0;
   int unsigned reports_seen[2];
   longint unsigned stall_cycles[NUM_SOURCES];
   logic [NUM_SOURCES-1:0][ADMIT_W-1:0] admit_limit_q;
@@ -1195,10 +1193,6 @@ module tb_ibc;
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      decerr_q = 1'b0;
-      slverr_q = 1'b0;
-    end
     if (rst_n) begin
       if (credit_hdr) begin
         hdr_credits++;
@@ -1215,11 +1209,9 @@ module tb_ibc;
       if (decerr) decerr_pulses++;
       if (hold_excess) excess_pulses++;
       if (slverr) slverr_pulses++;
-      // reports are registered a cycle after the event pulses
-      check_report(0, decerr_q, err_decerr);
-      check_report(1, slverr_q, err_slverr);
-      decerr_q = decerr;
-      slverr_q = slverr;
+      // every event pulse comes with its report
+      check_report(0, decerr, err_decerr);
+      check_report(1, slverr, err_slverr);
       check_admit_stall();
 
       // the consumer drops whatever it takes during a link reset
