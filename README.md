@@ -161,13 +161,14 @@ cores has not been measured.
 | completer-only build, linked from the same unit netlists | 668,443 cells; worst slack -264.3 ps (the same `i_m_rid` path), 16 failing endpoints | `make synth` |
 
 Cells per unit and per sub-module, from the cells-per-instance section of
-`build/syn/acg_link_endpoint/summary.rpt` (`make synth`). The figures before this revision were
+`build/syn/acg_link_endpoint/summary.rpt` (`make synth`). The acg_ibc row was taken with
+`make synth-units UNITS=acg_ibc`, which gives the same unit netlist. The figures before this revision were
 taken with each unit as one flat top (`make synth-units`), so their logic was optimized across
 sub-module ports, which the kept hierarchy now prevents (acg_dll: 67,354 flat, 82,084 kept).
 
 | Unit | Before (flat) | Now | Sub-modules (cells) |
 | --- | --- | --- | --- |
-| acg_ibc | 351,830 | 322,766 | wbuf 49,054, sched 61,687, atomic 53,635, intake 53,078, rsp 45,604, feeder 35,038, hold 21,094, skids 1,458 |
+| acg_ibc | 351,830 | 340,383 | wbuf 49,301, sched 61,668, atomic 54,036, intake 53,119, rsp 59,165, feeder 35,082, hold 21,094, skids 1,458 |
 | acg_rob | 333,628 | 271,237 | tags 72,661, intake 41,241, lists 38,220 and 38,851, banks 27,305 and 25,618, rdrain 19,131, bdrain 5,601, free lists 493 and 393, return FIFOs 447 |
 | acg_txp | 115,398 | 164,907 | store 110,407, credit 1,463 |
 | acg_csr | 55,226 | 85,421 | event counters 3,303, stall counters 11,475, eleven logs 1,090 to 1,223 each |
@@ -191,8 +192,10 @@ or section fails the run. Hold is repaired with 20 ps of margin (`ACG_HOLD_MARGI
 A unit of at most 40,000 cells is laid out whole. A larger unit is laid out as its sub-modules,
 each as its own top, with the parameters of its instance given after a colon
 (`acg_ore_front:IS_WRITE=1`). Every size in the design (tags, granules, header entries,
-windows, replay flits) is a package constant, not a parameter, so no unit runs at a reduced
-size. Logic in a unit's own top module, outside its sub-modules, is laid out only when the unit
+windows, replay flits) is a package constant. The one exception is `acg_ibc_sched`, whose
+sources (`SOURCES`), header entries (`ENTRIES`) and issued-request entries (`ISSUED`) are
+parameters that default to the package sizes. It is laid out with 32 sources and 64 issued
+entries, because at full size it has about 62,000 cells. Logic in a unit's own top module, outside its sub-modules, is laid out only when the unit
 runs whole. The full-size design is synthesized and timed by `make synth`.
 
 | Unit | Layout runs |
@@ -203,7 +206,7 @@ runs whole. The full-size design is synthesized and timed by `make synth`.
 | acg_ore | `acg_ore_front:IS_WRITE=0`, `acg_ore_front:IS_WRITE=1`, `acg_ore_wbuf`, `acg_ore_limit` |
 | acg_csr | `acg_csr_count:COUNT=18`, `acg_csr_count:COUNT=64`, `acg_csr_log` |
 | acg_txp | `acg_txp_store`, `acg_txp_credit` |
-| acg_ibc | `acg_ibc_intake`, `acg_ibc_hold`, `acg_ibc_wbuf`, `acg_ibc_sched`, `acg_ibc_feeder`, `acg_ibc_atomic`, `acg_ibc_rsp` |
+| acg_ibc | `acg_ibc_intake`, `acg_ibc_hold`, `acg_ibc_wbuf`, `acg_ibc_sched:SOURCES=32,ISSUED=64`, `acg_ibc_feeder`, `acg_ibc_atomic`, `acg_ibc_rsp` |
 | acg_rob | `acg_rob_intake`, `acg_rob_tags`, `acg_rob_rdrain`, `acg_rob_bdrain:RELEASE_DEPTH=4`, `acg_rob_list`, `acg_rob_bank`, `acg_rob_ready_queue`, `acg_rob_free_list:ENTRIES=512,WIDTH=12`, `acg_rob_free_list:ENTRIES=256,WIDTH=8` |
 
 The parameter values are those of the instances in the design (`acg_csr_count` counts 18 events
@@ -229,8 +232,11 @@ run on the whole endpoint, and `make gls` (`top/smoke` on a netlist) has not run
   completer's read-return beat lookup to a RAM write enable (-264.3 ps), the reorder unit's
   claim tag into a ready queue (-18.9 ps) and acg_ore's write buffer head into its AW front end
   (-15.9 ps). The first needs a register between the request queue and the packer (one more
-  cycle of AR-to-flit latency, 9 of 12 today), the second a registered R-channel ID. These
-  are the misses after two rounds of timing work. This revision fixed the packer's store read
+  cycle of AR-to-flit latency, 9 of 12 today). The second is fixed in the RTL since that run:
+  the completer registers the R channel before its beat lookup, and acg_ibc alone
+  (`make synth-units UNITS=acg_ibc`) now has +218.5 ps of worst slack with no failing
+  endpoint, but `make synth` has not been run again. These are the misses after two rounds of
+  timing work. This revision fixed the packer's store read
   (-2,008 ps before), the completer's epoch compare (-86 ps) and the reorder unit's allocation
   into the ready queue (-15 ps), and the per-unit paths of the previous round (replay store,
   completer intake) stay fixed.
