@@ -67,7 +67,6 @@ module acg_rob
   logic claim_write;
   logic claim_late;
   logic claim_on_r;
-  logic claim_on_b;
   logic data_end_valid;
   logic [TAG_W-1:0] data_end_tag;
   logic [WORDS-1:0][1:0] write_valid;
@@ -97,11 +96,10 @@ module acg_rob
   logic [LISTS-1:0] retire_valid;
   logic [LISTS-1:0][ID_W-1:0] retire_id;
   logic [LISTS-1:0][TAG_W-1:0] retire_tag;
-  logic [LISTS-1:0][TAG_W-1:0] next_tag;
+  logic [LISTS-1:0][TAG_W-1:0] check_tag;
   logic [LISTS-1:0] next_sendable;
 
   // r drain
-  logic [TAG_W-1:0] r_lookup_tag;
   logic [AXI_RESP_W-1:0] r_lookup_resp;
   logic r_lookup_done;
   logic [ROB_GRANULE_W-1:0] word_granule;
@@ -121,7 +119,6 @@ module acg_rob
   logic [GEN_W-1:0] r_release_gen;
 
   // b drain
-  logic [TAG_W-1:0] b_lookup_tag;
   logic [AXI_RESP_W-1:0] b_lookup_resp;
   logic b_release_free;
   logic [GEN_W-1:0] b_release_gen;
@@ -211,6 +208,7 @@ module acg_rob
       .i_alloc_granule    (o_granule),
       .i_alloc_dst        (i_alloc.dst),
       .i_alloc_write      (i_alloc.on_b),
+      .i_alloc_on_r       (i_alloc.on_r),
       .i_alloc_gen        (o_tag_gen),
       .i_rsp_hdr_valid    (i_rsp_hdr_valid),
       .i_rsp_hdr          (i_rsp_hdr),
@@ -221,6 +219,7 @@ module acg_rob
       .o_claim_id         (claim_id),
       .o_claim_dst        (claim_dst),
       .o_claim_write      (claim_write),
+      .o_claim_on_r       (claim_on_r),
       .o_claim_gen        (claim_gen),
       .o_claim_tag_gen    (claim_tag_gen),
       .o_claim_complete   (claim_complete),
@@ -260,8 +259,6 @@ module acg_rob
       .i_claim_resp       (claim_resp),
       .o_claim_accept     (claim_accept),
       .o_claim_late       (claim_late),
-      .o_claim_on_r       (claim_on_r),
-      .o_claim_on_b       (claim_on_b),
       .i_data_end_valid   (data_end_valid),
       .i_data_end_tag     (data_end_tag),
       .o_fail_valid       (fail_valid),
@@ -274,21 +271,19 @@ module acg_rob
       .o_timeout          (timeout),
       .o_reclaim_valid    (reclaim_valid),
       .o_reclaim          (reclaim),
-      .i_probe_tag        (next_tag),
+      .i_probe_tag        (check_tag),
       .o_probe_sendable   (next_sendable),
-      .i_r_lookup_tag     (r_lookup_tag),
+      .i_r_tag            (r_release_tag),
       .o_r_lookup_resp    (r_lookup_resp),
       .o_r_lookup_done    (r_lookup_done),
       .i_r_release_valid  (r_release_valid),
-      .i_r_release_tag    (r_release_tag),
       .i_r_release_tag_gen(r_release_tag_gen),
       .o_r_release_free   (r_release_free),
       .o_r_release_data   (r_release_data),
       .o_r_release_gen    (r_release_gen),
-      .i_b_lookup_tag     (b_lookup_tag),
+      .i_b_tag            (retire_tag[LIST_B]),
       .o_b_lookup_resp    (b_lookup_resp),
       .i_b_release_valid  (retire_valid[LIST_B]),
-      .i_b_release_tag    (retire_tag[LIST_B]),
       .i_b_release_tag_gen(b_retire_gen),
       .o_b_release_free   (b_release_free),
       .o_b_release_gen    (b_release_gen)
@@ -298,7 +293,7 @@ module acg_rob
   assign append_valid[LIST_R] = i_alloc_valid && i_alloc.on_r;
   assign append_valid[LIST_B] = i_alloc_valid && i_alloc.on_b;
   assign event_valid[LIST_R]  = {fail_valid && fail_on_r, claim_accept && claim_on_r};
-  assign event_valid[LIST_B]  = {fail_valid && fail_on_b, claim_accept && claim_on_b};
+  assign event_valid[LIST_B]  = {fail_valid && fail_on_b, claim_accept && claim_write};
 
   for (genvar list = 0; list < LISTS; list++) begin : g_list
     acg_rob_list u_list (
@@ -317,7 +312,7 @@ module acg_rob
         .i_retire_valid (retire_valid[list]),
         .i_retire_id    (retire_id[list]),
         .i_retire_tag   (retire_tag[list]),
-        .o_next_tag     (next_tag[list]),
+        .o_check_tag    (check_tag[list]),
         .i_next_sendable(next_sendable[list])
     );
   end
@@ -361,7 +356,6 @@ module acg_rob
       .o_retire_valid       (retire_valid[LIST_R]),
       .o_retire_id          (retire_id[LIST_R]),
       .o_retire_tag         (retire_tag[LIST_R]),
-      .o_lookup_tag         (r_lookup_tag),
       .i_lookup_resp        (r_lookup_resp),
       .i_lookup_done        (r_lookup_done),
       .i_banks_idle         (bank_busy == '0),
@@ -404,7 +398,6 @@ module acg_rob
       .o_retire_id       (retire_id[LIST_B]),
       .o_retire_tag      (retire_tag[LIST_B]),
       .o_retire_gen      (b_retire_gen),
-      .o_lookup_tag      (b_lookup_tag),
       .i_lookup_resp     (b_lookup_resp),
       .i_release_count   (b_return_count),
       .o_s_bvalid        (o_s_bvalid),

@@ -24,7 +24,6 @@ module acg_rob_bdrain
     output logic [           ID_W-1:0] o_retire_id,
     output logic [          TAG_W-1:0] o_retire_tag,
     output logic [          GEN_W-1:0] o_retire_gen,
-    output logic [          TAG_W-1:0] o_lookup_tag,
     input  logic [     AXI_RESP_W-1:0] i_lookup_resp,
     input  logic [RELEASE_COUNT_W-1:0] i_release_count,
     output logic                       o_s_bvalid,
@@ -73,7 +72,6 @@ module acg_rob_bdrain
   assign o_pick = i_ready_valid &&
       ((32'(out_count) + 32'(fetch_valid_r)) < OUT_DEPTH) &&
       ((32'(i_release_count) + 32'(fetch_valid_r)) < RELEASE_DEPTH);
-  assign o_lookup_tag = fetch_tag_r;
 
   assign alloc_piece = '{
           id: i_alloc_id,

@@ -16,6 +16,7 @@ module acg_rob_intake
     input  logic           [ROB_GRANULE_W-1:0]              i_alloc_granule,
     input  logic           [       NODE_W-1:0]              i_alloc_dst,
     input  logic                                            i_alloc_write,
+    input  logic                                            i_alloc_on_r,
     input  logic           [        GEN_W-1:0]              i_alloc_gen,
     input  logic                                            i_rsp_hdr_valid,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -28,6 +29,7 @@ module acg_rob_intake
     output logic           [ AXI_ID_MAX_W-1:0]              o_claim_id,
     output logic           [       NODE_W-1:0]              o_claim_dst,
     output logic                                            o_claim_write,
+    output logic                                            o_claim_on_r,
     output logic           [        GEN_W-1:0]              o_claim_gen,
     output logic           [        GEN_W-1:0]              o_claim_tag_gen,
     output logic                                            o_claim_complete,
@@ -84,6 +86,7 @@ module acg_rob_intake
     logic [GEN_W-1:0]         gen;
     logic [NODE_W-1:0]        dst;
     logic                     write;
+    logic                     on_r;
     logic [AXI_ID_MAX_W-1:0]  id;
     logic                     has_granule;
     logic [ROB_GRANULE_W-1:0] granule;
@@ -182,6 +185,7 @@ module acg_rob_intake
           gen: i_alloc_gen,
           dst: i_alloc_dst,
           write: i_alloc_write,
+          on_r: i_alloc_on_r,
           id: i_alloc_id,
           has_granule: i_alloc_has_granule,
           granule: i_alloc_granule
@@ -214,6 +218,7 @@ module acg_rob_intake
   assign o_claim_id = lookup.id;
   assign o_claim_dst = lookup.dst;
   assign o_claim_write = lookup.write;
+  assign o_claim_on_r = lookup.on_r;
   assign o_claim_tag_gen = lookup.gen;
   assign new_has_granule = lookup.has_granule;
   assign new_granule = lookup.granule;

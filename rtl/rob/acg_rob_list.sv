@@ -20,7 +20,7 @@ module acg_rob_list
     input  logic                         i_retire_valid,
     input  logic [  ID_W-1:0]            i_retire_id,
     input  logic [ TAG_W-1:0]            i_retire_tag,
-    output logic [ TAG_W-1:0]            o_next_tag,
+    output logic [ TAG_W-1:0]            o_check_tag,
     input  logic                         i_next_sendable
 );
 
@@ -40,6 +40,7 @@ module acg_rob_list
   logic retire_pending_r;
   logic [TAG_W-1:0] picked_tag_r;
   logic [TAG_W-1:0] next_known;
+  logic [TAG_W-1:0] next_tag;
   logic next_valid;
   logic check_valid_r;
   logic [ID_W-1:0] check_id_r;
@@ -59,7 +60,8 @@ module acg_rob_list
   assign retire_last   = (tail_r[i_retire_id] == i_retire_tag);
   assign same_id       = i_append_valid && i_retire_valid && (i_append_id == i_retire_id);
   assign next_valid    = i_retire_valid && (!retire_last || same_id);
-  assign o_next_tag    = retire_last ? i_append_tag : next_known;
+  assign next_tag      = retire_last ? i_append_tag : next_known;
+  assign o_check_tag   = check_tag_r;
 
   // ready checks
   always_comb begin
@@ -98,7 +100,7 @@ module acg_rob_list
   always_ff @(posedge i_clk) begin
     if (next_valid) begin
       check_id_r  <= i_retire_id;
-      check_tag_r <= o_next_tag;
+      check_tag_r <= next_tag;
     end
   end
 
@@ -133,7 +135,7 @@ module acg_rob_list
       at_head_r <= '0;
     end else begin
       if (i_retire_valid) at_head_r[i_retire_tag] <= 1'b0;
-      if (next_valid) at_head_r[o_next_tag] <= 1'b1;
+      if (next_valid) at_head_r[next_tag] <= 1'b1;
       if (i_append_valid && !nonempty_r[i_append_id]) at_head_r[i_append_tag] <= 1'b1;
     end
   end
@@ -187,7 +189,7 @@ module acg_rob_list
   logic [NUM_IDS-1:0][TAG_W-1:0] head_r;
 
   always_ff @(posedge i_clk) begin
-    if (i_retire_valid && next_valid) head_r[i_retire_id] <= o_next_tag;
+    if (i_retire_valid && next_valid) head_r[i_retire_id] <= next_tag;
     if (i_append_valid && !nonempty_r[i_append_id]) head_r[i_append_id] <= i_append_tag;
   end
 
@@ -252,7 +254,7 @@ module acg_rob_list
       i_retire_valid |-> !order_empty && (i_retire_tag == order_head));
   c_retire_meets_claim :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      next_valid && i_event_valid[PORT_CLAIM] && (i_event_tag[PORT_CLAIM] == o_next_tag));
+      next_valid && i_event_valid[PORT_CLAIM] && (i_event_tag[PORT_CLAIM] == next_tag));
   c_check_meets_claim :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       check_valid_r && i_event_valid[PORT_CLAIM] && (i_event_tag[PORT_CLAIM] == check_tag_r));

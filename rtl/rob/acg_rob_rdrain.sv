@@ -20,7 +20,6 @@ module acg_rob_rdrain
     output logic                                   o_retire_valid,
     output logic   [         ID_W-1:0]             o_retire_id,
     output logic   [        TAG_W-1:0]             o_retire_tag,
-    output logic   [        TAG_W-1:0]             o_lookup_tag,
     input  logic   [   AXI_RESP_W-1:0]             i_lookup_resp,
     input  logic                                   i_lookup_done,
     input  logic                                   i_banks_idle,
@@ -160,7 +159,6 @@ module acg_rob_rdrain
     end
   end
 
-  assign o_lookup_tag   = cur_tag;
   assign o_word_granule = cur_granule;
   assign cur_word       = cur_addr[BLOCK_OFS_W-1];
   assign cur_final      = (cur_left == BEATS_W'(1));

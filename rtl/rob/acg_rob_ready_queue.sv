@@ -25,8 +25,11 @@ module acg_rob_ready_queue #(
   logic [PTR_W-1:0] wr_ptr_r;
   logic [COUNT_W-1:0] count_r;
   logic [PORTS-1:0] store_push;
-  logic [PORTS-1:0][PTR_W-1:0] push_addr;
   logic [COUNT_W-1:0] pushes;
+  logic [LANES-1:0] offset_written;
+  logic [LANES-1:0][WIDTH-1:0] offset_data;
+  logic [LANES-1:0][LANE_W-1:0] lane_offset;
+  logic [LANES-1:0][PTR_W-1:0] lane_addr;
   logic [LANES-1:0] lane_write;
   logic [LANES-1:0][ROW_W-1:0] lane_row;
   logic [LANES-1:0][WIDTH-1:0] lane_data;
@@ -40,27 +43,40 @@ module acg_rob_ready_queue #(
       i_push_data[0];
   assign stored_pop = i_pop && (count_r != '0);
 
+  // the pushes of a cycle fill the entries after the write pointer in port order. the
+  // steering is by entry offset, so the late push bits meet only the final selects and the
+  // rows come from the pointer alone
   always_comb begin
     store_push = i_push;
     if (bypass && i_pop) store_push[0] = 1'b0;
-    pushes = '0;
+    pushes      = '0;
+    offset_data = '0;
     for (int unsigned port = 0; port < PORTS; port++) begin
-      push_addr[port] = wr_ptr_r + PTR_W'(pushes);
-      pushes          = pushes + COUNT_W'(store_push[port]);
+      for (int unsigned offset = 0; offset < LANES; offset++) begin
+        if (store_push[port] && (pushes == COUNT_W'(offset))) begin
+          offset_data[offset] = i_push_data[port];
+        end
+      end
+      pushes = pushes + COUNT_W'(store_push[port]);
+    end
+    for (int unsigned offset = 0; offset < LANES; offset++) begin
+      offset_written[offset] = (pushes > COUNT_W'(offset));
     end
   end
 
   // lane steering
   always_comb begin
     lane_write = '0;
-    lane_row   = '0;
-    lane_data  = '0;
-    for (int unsigned port = 0; port < PORTS; port++) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      lane_offset[lane] = LANE_W'(lane) - LANE_W'(wr_ptr_r);
+      lane_addr[lane]   = wr_ptr_r + PTR_W'(lane_offset[lane]);
+      lane_row[lane]    = lane_addr[lane][PTR_W-1:LANE_W];
+      lane_data[lane]   = offset_data[lane_offset[lane]];
+    end
+    for (int unsigned offset = 0; offset < LANES; offset++) begin
       for (int unsigned lane = 0; lane < LANES; lane++) begin
-        if (store_push[port] && (LANE_W'(push_addr[port]) == LANE_W'(lane))) begin
+        if (offset_written[offset] && (lane_offset[lane] == LANE_W'(offset))) begin
           lane_write[lane] = 1'b1;
-          lane_row[lane]   = push_addr[port][PTR_W-1:LANE_W];
-          lane_data[lane]  = i_push_data[port];
         end
       end
     end

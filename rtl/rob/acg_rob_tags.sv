@@ -2,63 +2,61 @@ module acg_rob_tags
   import acg_pkg::*;
   import acg_rob_pkg::*;
 #(
-    localparam int unsigned ID_W   = AXI_ID_MAX_W,
-    localparam int unsigned PROBES = 2
+    parameter  int unsigned TAGS    = NUM_TAGS,
+    parameter  int unsigned ID_W    = AXI_ID_MAX_W,
+    localparam int unsigned INDEX_W = $clog2(TAGS),
+    localparam int unsigned PROBES  = 2
 ) (
-    input  logic                                   i_clk,
-    input  logic                                   i_rst_n,
-    input  logic                                   i_link_reset,
-    input  logic       [   STAMP_W-1:0]            i_tag_timeout,
-    input  logic                                   i_fence,
-    input  logic                                   i_alloc_valid,
-    input  logic       [     TAG_W-1:0]            i_alloc_tag,
-    input  logic       [     GEN_W-1:0]            i_alloc_gen,
-    input  logic       [      ID_W-1:0]            i_alloc_id,
-    input  logic       [    NODE_W-1:0]            i_alloc_dst,
-    input  logic                                   i_alloc_on_r,
-    input  logic                                   i_alloc_on_b,
-    input  logic                                   i_alloc_done,
-    input  logic                                   i_claim_valid,
-    input  logic       [     TAG_W-1:0]            i_claim_tag,
-    input  logic       [     GEN_W-1:0]            i_claim_gen,
-    input  logic       [     GEN_W-1:0]            i_claim_tag_gen,
-    input  logic                                   i_claim_complete,
-    input  logic                                   i_claim_data,
-    input  logic       [AXI_RESP_W-1:0]            i_claim_resp,
-    output logic                                   o_claim_accept,
-    output logic                                   o_claim_late,
-    output logic                                   o_claim_on_r,
-    output logic                                   o_claim_on_b,
-    input  logic                                   i_data_end_valid,
-    input  logic       [     TAG_W-1:0]            i_data_end_tag,
-    output logic                                   o_fail_valid,
-    output logic       [     TAG_W-1:0]            o_fail_tag,
-    output logic       [      ID_W-1:0]            o_fail_id,
-    output logic       [    NODE_W-1:0]            o_fail_dst,
-    output logic       [     GEN_W-1:0]            o_fail_gen,
-    output logic                                   o_fail_on_r,
-    output logic                                   o_fail_on_b,
-    output logic                                   o_timeout,
-    output logic                                   o_reclaim_valid,
-    output tag_entry_t                             o_reclaim,
-    input  logic       [    PROBES-1:0][TAG_W-1:0] i_probe_tag,
-    output logic       [    PROBES-1:0]            o_probe_sendable,
-    input  logic       [     TAG_W-1:0]            i_r_lookup_tag,
-    output logic       [AXI_RESP_W-1:0]            o_r_lookup_resp,
-    output logic                                   o_r_lookup_done,
-    input  logic                                   i_r_release_valid,
-    input  logic       [     TAG_W-1:0]            i_r_release_tag,
-    input  logic       [     GEN_W-1:0]            i_r_release_tag_gen,
-    output logic                                   o_r_release_free,
-    output logic                                   o_r_release_data,
-    output logic       [     GEN_W-1:0]            o_r_release_gen,
-    input  logic       [     TAG_W-1:0]            i_b_lookup_tag,
-    output logic       [AXI_RESP_W-1:0]            o_b_lookup_resp,
-    input  logic                                   i_b_release_valid,
-    input  logic       [     TAG_W-1:0]            i_b_release_tag,
-    input  logic       [     GEN_W-1:0]            i_b_release_tag_gen,
-    output logic                                   o_b_release_free,
-    output logic       [     GEN_W-1:0]            o_b_release_gen
+    input  logic                                     i_clk,
+    input  logic                                     i_rst_n,
+    input  logic                                     i_link_reset,
+    input  logic       [   STAMP_W-1:0]              i_tag_timeout,
+    input  logic                                     i_fence,
+    input  logic                                     i_alloc_valid,
+    input  logic       [   INDEX_W-1:0]              i_alloc_tag,
+    input  logic       [     GEN_W-1:0]              i_alloc_gen,
+    input  logic       [      ID_W-1:0]              i_alloc_id,
+    input  logic       [    NODE_W-1:0]              i_alloc_dst,
+    input  logic                                     i_alloc_on_r,
+    input  logic                                     i_alloc_on_b,
+    input  logic                                     i_alloc_done,
+    input  logic                                     i_claim_valid,
+    input  logic       [   INDEX_W-1:0]              i_claim_tag,
+    input  logic       [     GEN_W-1:0]              i_claim_gen,
+    input  logic       [     GEN_W-1:0]              i_claim_tag_gen,
+    input  logic                                     i_claim_complete,
+    input  logic                                     i_claim_data,
+    input  logic       [AXI_RESP_W-1:0]              i_claim_resp,
+    output logic                                     o_claim_accept,
+    output logic                                     o_claim_late,
+    input  logic                                     i_data_end_valid,
+    input  logic       [   INDEX_W-1:0]              i_data_end_tag,
+    output logic                                     o_fail_valid,
+    output logic       [   INDEX_W-1:0]              o_fail_tag,
+    output logic       [      ID_W-1:0]              o_fail_id,
+    output logic       [    NODE_W-1:0]              o_fail_dst,
+    output logic       [     GEN_W-1:0]              o_fail_gen,
+    output logic                                     o_fail_on_r,
+    output logic                                     o_fail_on_b,
+    output logic                                     o_timeout,
+    output logic                                     o_reclaim_valid,
+    output tag_entry_t                               o_reclaim,
+    input  logic       [    PROBES-1:0][INDEX_W-1:0] i_probe_tag,
+    output logic       [    PROBES-1:0]              o_probe_sendable,
+    input  logic       [   INDEX_W-1:0]              i_r_tag,
+    output logic       [AXI_RESP_W-1:0]              o_r_lookup_resp,
+    output logic                                     o_r_lookup_done,
+    input  logic                                     i_r_release_valid,
+    input  logic       [     GEN_W-1:0]              i_r_release_tag_gen,
+    output logic                                     o_r_release_free,
+    output logic                                     o_r_release_data,
+    output logic       [     GEN_W-1:0]              o_r_release_gen,
+    input  logic       [   INDEX_W-1:0]              i_b_tag,
+    output logic       [AXI_RESP_W-1:0]              o_b_lookup_resp,
+    input  logic                                     i_b_release_valid,
+    input  logic       [     GEN_W-1:0]              i_b_release_tag_gen,
+    output logic                                     o_b_release_free,
+    output logic       [     GEN_W-1:0]              o_b_release_gen
 );
 
   // the id that a failed tag reports is kept with its stamp
@@ -69,28 +67,28 @@ module acg_rob_tags
     logic [STAMP_W-1:0] stamp;
   } scan_entry_t;
 
-  tag_state_e state_r[NUM_TAGS];
-  logic [NUM_TAGS-1:0] bump_r;
-  logic [NUM_TAGS-1:0][AXI_RESP_W-1:0] resp_r;
-  logic [NUM_TAGS-1:0] r_pending_r;
-  logic [NUM_TAGS-1:0] b_pending_r;
-  logic [NUM_TAGS-1:0] has_data_r;
-  logic [NUM_TAGS-1:0] sweep_r;
+  tag_state_e state_r[TAGS];
+  logic [TAGS-1:0] bump_r;
+  logic [TAGS-1:0][AXI_RESP_W-1:0] resp_r;
+  logic [TAGS-1:0] r_pending_r;
+  logic [TAGS-1:0] b_pending_r;
+  logic [TAGS-1:0] has_data_r;
+  logic [TAGS-1:0] sweep_r;
 
   logic [TICK_W-1:0] tick_r;
   logic [STAMP_W-1:0] now_r;
-  logic [TAG_W-1:0] scan_ptr_r;
+  logic [INDEX_W-1:0] scan_ptr_r;
   logic scan_valid_r;
-  logic [TAG_W-1:0] scan_tag_r;
+  logic [INDEX_W-1:0] scan_tag_r;
   logic scan_stale_r;
   scan_entry_t scan_rdata;
   scan_entry_t alloc_entry;
   logic stamp_write_r;
-  logic [TAG_W-1:0] stamp_tag_r;
+  logic [INDEX_W-1:0] stamp_tag_r;
   scan_entry_t stamp_entry_r;
   logic [STAMP_W-1:0] scan_age;
   logic check_valid_r;
-  logic [TAG_W-1:0] check_tag_r;
+  logic [INDEX_W-1:0] check_tag_r;
   logic [ID_W-1:0] check_id_r;
   logic [NODE_W-1:0] check_dst_r;
   logic [GEN_W-1:0] check_gen_r;
@@ -118,21 +116,21 @@ module acg_rob_tags
   logic b_owed;
   logic b_release_last;
   logic b_release_free;
-  logic [PROBES-1:0][TAG_W-1:0] probe_tag_r;
+  tag_state_e r_state;
+  logic r_bump;
+  logic b_bump;
 
   // claim resolution
   // a waiting tag takes its response, and a timed-out one drops its late response. the
   // generation compared is the one given at allocation, because a tag times out at most once
   // in each use
   assign claim_state = state_r[i_claim_tag];
-  assign o_claim_accept = i_claim_valid && (state_r[i_claim_tag] == TAG_WAITING) &&
+  assign o_claim_accept = i_claim_valid && (claim_state == TAG_WAITING) &&
       (i_claim_tag_gen == i_claim_gen) && !sweep_r[i_claim_tag];
   assign claim_late = i_claim_valid &&
       claim_state[STATE_OWED] &&
       (i_claim_tag_gen == i_claim_gen) && !sweep_r[i_claim_tag];
   assign o_claim_late = claim_late;
-  assign o_claim_on_r = r_pending_r[i_claim_tag];
-  assign o_claim_on_b = b_pending_r[i_claim_tag];
 
   // timeout scanner: read stamp, compare age, then check state
   // the scanner also settles a swept tag, failing it after a link reset or freeing it from
@@ -143,7 +141,7 @@ module acg_rob_tags
   assign check_swept = check_valid_r && sweep_r[check_tag_r] && !check_stale_r && !i_fence &&
       !i_link_reset;
   assign scan_expired = check_over_r && !check_stale_r && !sweep_r[check_tag_r] &&
-      (state_r[check_tag_r] == TAG_WAITING);
+      (check_state == TAG_WAITING);
   assign scan_doomed = check_swept &&
       ((check_state == TAG_WAITING) || (check_state == TAG_FILLING));
   assign scan_settle = check_swept && (check_state == TAG_EXPIRED);
@@ -214,7 +212,7 @@ module acg_rob_tags
   end
 
   acg_ram_1r1w #(
-      .DEPTH(NUM_TAGS),
+      .DEPTH(TAGS),
       .WIDTH($bits(scan_entry_t))
   ) u_stamp (
       .i_clk  (i_clk),
@@ -233,48 +231,43 @@ module acg_rob_tags
   end
 
   always_ff @(posedge i_clk) begin
-    if (scan_reclaim) reclaim_r <= '{gen: check_gen_r + 1'b1, tag: check_tag_r};
+    if (scan_reclaim) reclaim_r <= '{gen: check_gen_r + 1'b1, tag: TAG_W'(check_tag_r)};
   end
 
   assign o_reclaim_valid = reclaim_valid_r;
   assign o_reclaim       = reclaim_r;
 
-  // sendable probes answer a cycle later and see that cycle's updates
-  always_ff @(posedge i_clk) begin
-    probe_tag_r <= i_probe_tag;
-  end
-
+  // sendable probes see the updates of their own cycle
   always_comb begin
     for (int unsigned probe = 0; probe < PROBES; probe++) begin
-      o_probe_sendable[probe] = state_r[probe_tag_r[probe]][STATE_SEND] ||
-          (o_claim_accept && (i_claim_tag == probe_tag_r[probe])) ||
-          (fail_valid && (check_tag_r == probe_tag_r[probe])) ||
-          (i_alloc_valid && i_alloc_done && (i_alloc_tag == probe_tag_r[probe]));
+      o_probe_sendable[probe] = state_r[i_probe_tag[probe]][STATE_SEND] ||
+          (o_claim_accept && (i_claim_tag == i_probe_tag[probe])) ||
+          (fail_valid && (check_tag_r == i_probe_tag[probe])) ||
+          (i_alloc_valid && i_alloc_done && (i_alloc_tag == i_probe_tag[probe]));
     end
   end
 
   // drain lookups and release
   // a failed tag answers slverr, and a tag freed after a timeout goes back with its next
   // generation. a tag that still owes its late response is quarantined instead of freed
-  assign o_r_lookup_resp = bump_r[i_r_lookup_tag] ? RESP_SLVERR : resp_r[i_r_lookup_tag];
-  assign o_r_lookup_done = state_r[i_r_lookup_tag][STATE_SEND] &&
-      state_r[i_r_lookup_tag][STATE_DONE];
-  assign r_owed = state_r[i_r_release_tag][STATE_SEND] && state_r[i_r_release_tag][STATE_OWED] &&
-      !sweep_r[i_r_release_tag];
-  assign r_release_last = !b_pending_r[i_r_release_tag] ||
-      (i_b_release_valid && (i_b_release_tag == i_r_release_tag));
+  // the lookup and the release of a drain name the same tag
+  assign r_state = state_r[i_r_tag];
+  assign r_bump = bump_r[i_r_tag];
+  assign o_r_lookup_resp = r_bump ? RESP_SLVERR : resp_r[i_r_tag];
+  assign o_r_lookup_done = r_state[STATE_SEND] && r_state[STATE_DONE];
+  assign r_owed = r_state[STATE_SEND] && r_state[STATE_OWED] && !sweep_r[i_r_tag];
+  assign r_release_last = !b_pending_r[i_r_tag] || (i_b_release_valid && (i_b_tag == i_r_tag));
   assign r_release_free = r_release_last && !r_owed;
   assign o_r_release_free = r_release_free;
-  assign o_r_release_data = has_data_r[i_r_release_tag];
-  assign o_r_release_gen = i_r_release_tag_gen + GEN_W'(bump_r[i_r_release_tag]);
-  assign o_b_lookup_resp = bump_r[i_b_lookup_tag] ? RESP_SLVERR : resp_r[i_b_lookup_tag];
-  assign b_owed = state_r[i_b_release_tag][STATE_SEND] && state_r[i_b_release_tag][STATE_OWED] &&
-      !sweep_r[i_b_release_tag];
-  assign b_release_last = !r_pending_r[i_b_release_tag] &&
-      !(i_r_release_valid && (i_r_release_tag == i_b_release_tag));
+  assign o_r_release_data = has_data_r[i_r_tag];
+  assign o_r_release_gen = i_r_release_tag_gen + GEN_W'(r_bump);
+  assign b_bump = bump_r[i_b_tag];
+  assign o_b_lookup_resp = b_bump ? RESP_SLVERR : resp_r[i_b_tag];
+  assign b_owed = state_r[i_b_tag][STATE_SEND] && state_r[i_b_tag][STATE_OWED] && !sweep_r[i_b_tag];
+  assign b_release_last = !r_pending_r[i_b_tag] && !(i_r_release_valid && (i_r_tag == i_b_tag));
   assign b_release_free = b_release_last && !b_owed;
   assign o_b_release_free = b_release_free;
-  assign o_b_release_gen = i_b_release_tag_gen + GEN_W'(bump_r[i_b_release_tag]);
+  assign o_b_release_gen = i_b_release_tag_gen + GEN_W'(b_bump);
 
   // scanner and claim writes
   always_comb begin
@@ -290,13 +283,13 @@ module acg_rob_tags
   // where two writes reach one tag in a cycle, the later one below wins
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int unsigned tag = 0; tag < NUM_TAGS; tag++) state_r[tag] <= TAG_FREE;
+      for (int unsigned tag = 0; tag < TAGS; tag++) state_r[tag] <= TAG_FREE;
       r_pending_r <= '0;
       b_pending_r <= '0;
       sweep_r     <= '0;
     end else begin
       if (i_link_reset) begin
-        for (int unsigned tag = 0; tag < NUM_TAGS; tag++) begin
+        for (int unsigned tag = 0; tag < TAGS; tag++) begin
           sweep_r[tag] <= (state_r[tag] == TAG_WAITING) || (state_r[tag] == TAG_FILLING) ||
               (state_r[tag] == TAG_EXPIRED) || (state_r[tag] == TAG_QUARANTINE);
         end
@@ -307,12 +300,12 @@ module acg_rob_tags
       if (claim_late) sweep_r[i_claim_tag] <= 1'b1;
       if (i_data_end_valid) state_r[i_data_end_tag] <= TAG_DONE;
       if (i_r_release_valid) begin
-        r_pending_r[i_r_release_tag] <= 1'b0;
-        if (r_release_last) state_r[i_r_release_tag] <= r_owed ? TAG_QUARANTINE : TAG_FREE;
+        r_pending_r[i_r_tag] <= 1'b0;
+        if (r_release_last) state_r[i_r_tag] <= r_owed ? TAG_QUARANTINE : TAG_FREE;
       end
       if (i_b_release_valid) begin
-        b_pending_r[i_b_release_tag] <= 1'b0;
-        if (b_release_last) state_r[i_b_release_tag] <= b_owed ? TAG_QUARANTINE : TAG_FREE;
+        b_pending_r[i_b_tag] <= 1'b0;
+        if (b_release_last) state_r[i_b_tag] <= b_owed ? TAG_QUARANTINE : TAG_FREE;
       end
       if (i_alloc_valid) begin
         state_r[i_alloc_tag]     <= i_alloc_done ? TAG_DONE : TAG_WAITING;
@@ -363,13 +356,13 @@ module acg_rob_tags
       i_data_end_valid |-> !(fail_valid && (check_tag_r == i_data_end_tag)));
   a_r_release_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_r_release_valid |-> r_pending_r[i_r_release_tag] &&
-      ((state_r[i_r_release_tag] == TAG_DONE) || (state_r[i_r_release_tag] == TAG_EXPIRED)));
+      i_r_release_valid |-> r_pending_r[i_r_tag] &&
+      ((state_r[i_r_tag] == TAG_DONE) || (state_r[i_r_tag] == TAG_EXPIRED)));
   a_b_release_sent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_b_release_valid |-> b_pending_r[i_b_release_tag] &&
-      ((state_r[i_b_release_tag] == TAG_DONE) || (state_r[i_b_release_tag] == TAG_FILLING) ||
-       (state_r[i_b_release_tag] == TAG_EXPIRED)));
+      i_b_release_valid |-> b_pending_r[i_b_tag] &&
+      ((state_r[i_b_tag] == TAG_DONE) || (state_r[i_b_tag] == TAG_FILLING) ||
+       (state_r[i_b_tag] == TAG_EXPIRED)));
   a_one_claim_winner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_claim_accept && claim_late));
   a_quarantine_drained :

@@ -950,10 +950,10 @@ module tb_rob;
           u_dut.u_tags.o_claim_accept && (u_dut.u_tags.i_claim_tag == u_dut.u_tags.check_tag_r))
         race_meets++;
       if (u_dut.g_list[0].u_list.next_valid && u_dut.g_list[0].u_list.i_event_valid[0] &&
-          (u_dut.g_list[0].u_list.i_event_tag[0] == u_dut.g_list[0].u_list.o_next_tag))
+          (u_dut.g_list[0].u_list.i_event_tag[0] == u_dut.g_list[0].u_list.next_tag))
         dr5_meets++;
       if (u_dut.g_list[1].u_list.next_valid && u_dut.g_list[1].u_list.i_event_valid[0] &&
-          (u_dut.g_list[1].u_list.i_event_tag[0] == u_dut.g_list[1].u_list.o_next_tag))
+          (u_dut.g_list[1].u_list.i_event_tag[0] == u_dut.g_list[1].u_list.next_tag))
         dr5_meets++;
     end
   end
