@@ -281,3 +281,14 @@ RV5 are the review of the revision, and LR1 to LR5 are findings on the landed de
      - The done piece enters the ready queue a cycle after allocation, and the queue is split
        into four lanes so that each entry has one write source.
      - ``make synth-units UNITS=acg_rob``; ``rob/mixed``, ``top/decerr``
+   * - LR8
+     - A response's claim passes the tag state lookup, the per-ID head and queued bits, the
+       drain's pick and the ready queue's four-port write decode in one cycle, so the reorder
+       unit misses 450 MHz by 18.9 ps (58 levels).
+     - medium
+     - The ready queue steers its pushes by entry offset from the write pointer, so the push
+       bits meet only the final lane selects, and a bypassed entry is stored and passed over,
+       so the pop no longer reaches the writes. The claim takes its R or B list from the
+       intake's lookup instead of the tag table.
+     - ``make synth-units UNITS=acg_rob``; ``rob/mixed``, ``rob/dr5``, ``top/latency``;
+       the ready queue proof

@@ -24,7 +24,6 @@ module acg_rob_ready_queue #(
   logic [PTR_W-1:0] rd_ptr_r;
   logic [PTR_W-1:0] wr_ptr_r;
   logic [COUNT_W-1:0] count_r;
-  logic [PORTS-1:0] store_push;
   logic [COUNT_W-1:0] pushes;
   logic [LANES-1:0] offset_written;
   logic [LANES-1:0][WIDTH-1:0] offset_data;
@@ -33,31 +32,26 @@ module acg_rob_ready_queue #(
   logic [LANES-1:0] lane_write;
   logic [LANES-1:0][ROW_W-1:0] lane_row;
   logic [LANES-1:0][WIDTH-1:0] lane_data;
-  logic stored_pop;
-  logic bypass;
 
-  // port 0 passes straight to the output when the queue is empty
-  assign bypass = (count_r == '0) && i_push[0];
+  // port 0 passes straight to the output when the queue is empty. it is stored all the same,
+  // and a pop in that cycle moves the read pointer past it, so the pop stays out of the writes
   assign o_valid = (count_r != '0) || i_push[0];
-  assign o_data     = (count_r != '0) ? store_r[LANE_W'(rd_ptr_r)][rd_ptr_r[PTR_W-1:LANE_W]] :
+  assign o_data  = (count_r != '0) ? store_r[LANE_W'(rd_ptr_r)][rd_ptr_r[PTR_W-1:LANE_W]] :
       i_push_data[0];
-  assign stored_pop = i_pop && (count_r != '0);
 
   // the pushes of a cycle fill the entries after the write pointer in port order. the
   // steering is by entry offset, so the late push bits meet only the final selects and the
   // rows come from the pointer alone
   always_comb begin
-    store_push = i_push;
-    if (bypass && i_pop) store_push[0] = 1'b0;
     pushes      = '0;
     offset_data = '0;
     for (int unsigned port = 0; port < PORTS; port++) begin
       for (int unsigned offset = 0; offset < LANES; offset++) begin
-        if (store_push[port] && (pushes == COUNT_W'(offset))) begin
+        if (i_push[port] && (pushes == COUNT_W'(offset))) begin
           offset_data[offset] = i_push_data[port];
         end
       end
-      pushes = pushes + COUNT_W'(store_push[port]);
+      pushes = pushes + COUNT_W'(i_push[port]);
     end
     for (int unsigned offset = 0; offset < LANES; offset++) begin
       offset_written[offset] = (pushes > COUNT_W'(offset));
@@ -88,9 +82,9 @@ module acg_rob_ready_queue #(
       wr_ptr_r <= '0;
       count_r  <= '0;
     end else begin
-      if (stored_pop) rd_ptr_r <= rd_ptr_r + 1'b1;
+      if (i_pop) rd_ptr_r <= rd_ptr_r + 1'b1;
       wr_ptr_r <= wr_ptr_r + PTR_W'(pushes);
-      count_r  <= count_r + pushes - COUNT_W'(stored_pop);
+      count_r  <= count_r + pushes - COUNT_W'(i_pop);
     end
   end
 
@@ -103,14 +97,14 @@ module acg_rob_ready_queue #(
 `ifndef SYNTHESIS
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(count_r) + 32'(pushes) - 32'(stored_pop) <= DEPTH);
+      32'(count_r) + 32'(pushes) - 32'(i_pop) <= DEPTH);
   a_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_valid);
   a_lanes_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
       lane_write
   ) == $countones(
-      store_push
+      i_push
   ));
   a_shape :
   assert property (@(posedge i_clk) (DEPTH % LANES == 0) && (LANES == (1 << LANE_W)));
