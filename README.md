@@ -155,20 +155,31 @@ cores has not been measured.
 | worst setup slack, total negative slack | -352.0 ps, -17,255 ps, 1,667 failing endpoints | `make synth` |
 | worst path between units | -352.0 ps, 53 levels, acg_ore write buffer head (`u_wbuf/head_r`) through the packer's empty-queue pass-through into its credit check (`u_credit/avail_r`) | `make synth` |
 | worst path from a port | -264.3 ps, 11 levels, `i_m_rid` through the read-return buffer's beat lookup to a RAM macro's write enable (acg_ibc) | `make synth` |
-| worst path inside acg_rob | -18.9 ps, 58 levels, intake claim tag into a list's ready queue (`u_queue.store_r`) | `make synth` |
+| worst path inside acg_rob | +155.8 ps, 47 levels, R drain beat into the tag state (`u_tags/state_r`), taken as a unit after the claim path change below | `make synth-units UNITS=acg_rob` |
 | worst path inside acg_ore | -15.9 ps, 44 levels, write buffer head into the AW front end (`u_aw/cur_r`) | `make synth` |
 | worst path inside the other units | acg_txp +355.9, acg_ibc +253.8, acg_dll +815.4, acg_rxu +1,178.3, acg_lpm +1,194.3, acg_csr +1,208.1 ps | `make synth` |
 | completer-only build, linked from the same unit netlists | 668,443 cells; worst slack -264.3 ps (the same `i_m_rid` path), 16 failing endpoints | `make synth` |
+
+The linked run predates the change to the reorder unit's claim path (its worst internal path
+was then -18.9 ps, 58 levels, from the intake's claim tag into a list's ready queue). acg_rob
+was synthesized again as its own top with the same port budgets. No path fails, the worst
+reg2reg slack is +155.8 ps, and the worst path from a port is `i_link_reset` into a ready
+queue count (+144.5 ps, with the input arriving at 30% of the period). Every output is a
+register or a short function of registers (at most a four-entry queue read or a zero test of
+a counter), and the latest output (`o_s_rdata`) is valid 394 ps after the clock.
 
 Cells per unit and per sub-module, from the cells-per-instance section of
 `build/syn/acg_link_endpoint/summary.rpt` (`make synth`). The figures before this revision were
 taken with each unit as one flat top (`make synth-units`), so their logic was optimized across
 sub-module ports, which the kept hierarchy now prevents (acg_dll: 67,354 flat, 82,084 kept).
+The acg_rob row is taken from `make synth-units UNITS=acg_rob`, which builds the same unit
+netlist as `make synth`. Before the claim path change it gave the figures of the linked run
+(tags 72,661, intake 41,241, lists 38,220 and 38,851, 271,237 in all).
 
 | Unit | Before (flat) | Now | Sub-modules (cells) |
 | --- | --- | --- | --- |
 | acg_ibc | 351,830 | 322,766 | wbuf 49,054, sched 61,687, atomic 53,635, intake 53,078, rsp 45,604, feeder 35,038, hold 21,094, skids 1,458 |
-| acg_rob | 333,628 | 271,237 | tags 72,661, intake 41,241, lists 38,220 and 38,851, banks 27,305 and 25,618, rdrain 19,131, bdrain 5,601, free lists 493 and 393, return FIFOs 447 |
+| acg_rob | 333,628 | 259,369 | tags 62,066, intake 44,448, lists 36,447 and 36,130, banks 27,305 and 25,618, rdrain 19,122, bdrain 5,611, free lists 493 and 393, return FIFOs 447 |
 | acg_txp | 115,398 | 164,907 | store 110,407, credit 1,463 |
 | acg_csr | 55,226 | 85,421 | event counters 3,303, stall counters 11,475, eleven logs 1,090 to 1,223 each |
 | acg_dll | 67,354 | 82,084 | tx 37,606, rx 29,805, replay 12,647, init 481 |
@@ -191,8 +202,10 @@ or section fails the run. Hold is repaired with 20 ps of margin (`ACG_HOLD_MARGI
 A unit of at most 40,000 cells is laid out whole. A larger unit is laid out as its sub-modules,
 each as its own top, with the parameters of its instance given after a colon
 (`acg_ore_front:IS_WRITE=1`). Every size in the design (tags, granules, header entries,
-windows, replay flits) is a package constant, not a parameter, so no unit runs at a reduced
-size. Logic in a unit's own top module, outside its sub-modules, is laid out only when the unit
+windows, replay flits) is a package constant. The tag table (`acg_rob_tags`) alone also takes
+its number of tags (`TAGS`) and its ID width (`ID_W`) as parameters, which default to the
+package sizes. At 512 tags it has 62,066 cells, more than one layout run holds, so it is laid
+out at 256 tags (31,711 cells when synthesized alone for area). Logic in a unit's own top module, outside its sub-modules, is laid out only when the unit
 runs whole. The full-size design is synthesized and timed by `make synth`.
 
 | Unit | Layout runs |
@@ -204,11 +217,12 @@ runs whole. The full-size design is synthesized and timed by `make synth`.
 | acg_csr | `acg_csr_count:COUNT=18`, `acg_csr_count:COUNT=64`, `acg_csr_log` |
 | acg_txp | `acg_txp_store`, `acg_txp_credit` |
 | acg_ibc | `acg_ibc_intake`, `acg_ibc_hold`, `acg_ibc_wbuf`, `acg_ibc_sched`, `acg_ibc_feeder`, `acg_ibc_atomic`, `acg_ibc_rsp` |
-| acg_rob | `acg_rob_intake`, `acg_rob_tags`, `acg_rob_rdrain`, `acg_rob_bdrain:RELEASE_DEPTH=4`, `acg_rob_list`, `acg_rob_bank`, `acg_rob_ready_queue`, `acg_rob_free_list:ENTRIES=512,WIDTH=12`, `acg_rob_free_list:ENTRIES=256,WIDTH=8` |
+| acg_rob | `acg_rob_intake`, `acg_rob_tags:TAGS=256`, `acg_rob_rdrain`, `acg_rob_bdrain:RELEASE_DEPTH=4`, `acg_rob_list`, `acg_rob_bank`, `acg_rob_ready_queue`, `acg_rob_free_list:ENTRIES=512,WIDTH=12`, `acg_rob_free_list:ENTRIES=256,WIDTH=8` |
 
-The parameter values are those of the instances in the design (`acg_csr_count` counts 18 events
-in `u_count` and 64 sources in `u_stall`; the B drain of the reorder unit keeps 4 releases; its
-two free lists hold 512 tags of 12 bits with the generation and 256 granules of 8 bits).
+Apart from the tag table's `TAGS`, the parameter values are those of the instances in the
+design (`acg_csr_count` counts 18 events in `u_count` and 64 sources in `u_stall`; the B drain
+of the reorder unit keeps 4 releases; its two free lists hold 512 tags of 12 bits with the
+generation and 256 granules of 8 bits).
 
 | Run | Cells | Routed | Router DRC | Setup WC / BC | Hold WC / BC | Result | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -233,7 +247,8 @@ run on the whole endpoint, and `make gls` (`top/smoke` on a netlist) has not run
   are the misses after two rounds of timing work. This revision fixed the packer's store read
   (-2,008 ps before), the completer's epoch compare (-86 ps) and the reorder unit's allocation
   into the ready queue (-15 ps), and the per-unit paths of the previous round (replay store,
-  completer intake) stay fixed.
+  completer intake) stay fixed. The reorder unit's claim path has since been changed and passes in
+  `make synth-units UNITS=acg_rob`, but the linked run has not been repeated.
 - The power figure is dominated by the RAM macro models, which charge a fixed energy on every
   clock edge, so it says little about the design's activity. It is taken before placement,
   with no clock tree and no wire load.
