@@ -591,9 +591,9 @@ current link session: headers and data granules received and not yet returned. A
 takes one header credit of its channel, and a header with ``has_data`` set also takes one
 data credit. The counts are zero while the link is down. The grant that a count is checked
 against is the value of the ``GRANT_*`` register that this side advertised in its init flits,
-taken while the link was down. A grant written during link initialization can differ from the
-one the peer recorded, so these registers should be written only while ``CTRL.LINK_EN`` is
-clear. A credit return counts from the cycle after it is made, because the peer cannot have
+taken while the link was down. The registers refuse writes with ``PSLVERR`` while
+``CTRL.LINK_EN`` is set, so the grant that is checked is always the one the peer recorded. A
+credit return counts from the cycle after it is made, because the peer cannot have
 used it earlier.
 
 A header that would take a count past its grant is a link protocol error. Its beat delivers

@@ -14,6 +14,13 @@ writes. A write to a read-only register is ignored and completes without error. 
 to an address that is not listed below completes with ``PSLVERR`` set, a read returns zero
 and a write has no effect.
 
+The four ``GRANT_*`` registers can be written only while ``CTRL.LINK_EN`` is clear, because
+the peer keeps the grants that it received in this side's init flits. A write to one of them
+while ``CTRL.LINK_EN`` is set completes with ``PSLVERR`` set and leaves the register unchanged,
+whatever its data and ``PSTRB``. Reads of these registers are always allowed. The value of
+``CTRL.LINK_EN`` in the setup phase decides, so a grant write that directly follows the write
+that clears ``CTRL.LINK_EN`` takes effect.
+
 Register map
 ------------
 
@@ -73,25 +80,25 @@ its class, data words included, and touches no other log.
      - 11:0
      - RW
      - 512
-     - request header credits granted to the peer
+     - request header credits granted to the peer, writable only while ``CTRL.LINK_EN`` is clear
    * - 0x014
      - ``GRANT_REQ_DATA``
      - 11:0
      - RW
      - 128
-     - request data granules granted to the peer
+     - request data granules granted to the peer, writable only while ``CTRL.LINK_EN`` is clear
    * - 0x018
      - ``GRANT_RSP_HDR``
      - 11:0
      - RW
      - 512
-     - response header credits granted to the peer
+     - response header credits granted to the peer, writable only while ``CTRL.LINK_EN`` is clear
    * - 0x01C
      - ``GRANT_RSP_DATA``
      - 11:0
      - RW
      - 256
-     - response data granules granted to the peer
+     - response data granules granted to the peer, writable only while ``CTRL.LINK_EN`` is clear
    * - 0x020
      - ``TAG_TIMEOUT``
      - 15:0

@@ -39,6 +39,7 @@ module acg_csr
   // register offsets
   localparam logic [APB_ADDR_W-1:0] ADDR_ID = 12'h000;
   localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] ADDR_GRANT = 12'h010;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 12'h040;
   localparam logic [APB_ADDR_W-1:0] ADDR_ADMIT = 12'h100;
   localparam logic [APB_ADDR_W-1:0] ADDR_DST_LIMIT = 12'h200;
@@ -173,6 +174,9 @@ module acg_csr
   logic                                                               ready_r;
   logic                                                               setup;
   logic                                                               write_access;
+  logic                                                               in_grant;
+  logic                                                               grant_locked;
+  logic                                                               write_allowed;
   logic        [     APB_ADDR_W-1:0]                                  word_addr;
   logic        [                3:0]                                  page;
   logic                                                               in_admit;
@@ -244,6 +248,12 @@ module acg_csr
       (log_word <= LOG_WORD_W'(ERR_WORDS));
   assign in_count = (page == PAGE_COUNT) && (count_index < COUNT_INDEX_W'(NUM_COUNTERS));
 
+  // The four GRANT_* words refuse writes while CTRL.LINK_EN is set, because the peer keeps the
+  // grant it received at initialization and the credit check would no longer match it.
+  assign in_grant = (word_addr[APB_ADDR_W-1:4] == ADDR_GRANT[APB_ADDR_W-1:4]);
+  assign grant_locked = rw_r[R_CTRL][0] && in_grant;
+  assign write_allowed = write_access && !grant_locked;
+
   // read mux, sampled in the setup phase
   always_comb begin
     read_word = '0;
@@ -310,7 +320,7 @@ module acg_csr
       pslverr_r <= 1'b0;
     end else begin
       ready_r <= 1'b1;
-      if (setup) pslverr_r <= !read_hit;
+      if (setup) pslverr_r <= !read_hit || (i_apb_pwrite && grant_locked);
     end
   end
 
@@ -323,7 +333,7 @@ module acg_csr
   for (genvar index = 0; index < NUM_RW; index++) begin : g_rw
     localparam rw_desc_t DESC = rw_desc(rw_reg_e'(index));
 
-    assign rw_write[index] = write_access && (word_addr == DESC.addr);
+    assign rw_write[index] = write_allowed && (word_addr == DESC.addr);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -448,8 +458,7 @@ module acg_csr
 
   // window table
   for (genvar window = 0; window < NUM_WINDOWS; window++) begin : g_window
-    logic [3:0] word_write;
-    logic [3:0][APB_DATA_W-1:0] new_word;
+    logic [3:0][APB_STRB_W-1:0] byte_write;
 
     assign win_words[window][WIN_BASE_LO] = win_base_r[window][APB_DATA_W-1:0];
     assign win_words[window][WIN_BASE_HI] = {
@@ -463,10 +472,13 @@ module acg_csr
     assign win_words[window][WIN_MASK_HI] =
         APB_DATA_W'(win_mask_r[window][WIN_FIELD_W-1:APB_DATA_W]);
 
+    // byte enables straight from PSTRB, so no flop reads itself back through a merge
     for (genvar word = 0; word < 4; word++) begin : g_word
-      assign word_write[word] = write_access && in_window &&
-          (window_index == WINDOW_W'(window)) && (window_reg == win_reg_e'(word));
-      assign new_word[word] = merge(win_words[window][word], i_apb_pwdata, i_apb_pstrb);
+      logic word_write;
+
+      assign word_write = write_access && in_window && (window_index == WINDOW_W'(window)) &&
+          (window_reg == win_reg_e'(word));
+      assign byte_write[word] = word_write ? i_apb_pstrb : '0;
     end
 
     always_ff @(posedge i_clk) begin
@@ -476,15 +488,25 @@ module acg_csr
         win_dst_r[window]    <= '0;
         win_enable_r[window] <= 1'b0;
       end else begin
-        if (word_write[WIN_BASE_LO]) win_base_r[window][APB_DATA_W-1:0] <= new_word[WIN_BASE_LO];
-        if (word_write[WIN_BASE_HI]) begin
-          win_base_r[window][WIN_FIELD_W-1:APB_DATA_W] <= new_word[WIN_BASE_HI][WIN_HI_W-1:0];
-          win_dst_r[window] <= new_word[WIN_BASE_HI][WIN_DST_LSB+:NODE_W];
-          win_enable_r[window] <= new_word[WIN_BASE_HI][WIN_ENABLE_BIT];
+        for (int unsigned lane = 0; lane < APB_STRB_W; lane++) begin
+          if (byte_write[WIN_BASE_LO][lane]) begin
+            win_base_r[window][lane*8+:8] <= i_apb_pwdata[lane*8+:8];
+          end
+          if (byte_write[WIN_MASK_LO][lane]) begin
+            win_mask_r[window][lane*8+:8] <= i_apb_pwdata[lane*8+:8];
+          end
         end
-        if (word_write[WIN_MASK_LO]) win_mask_r[window][APB_DATA_W-1:0] <= new_word[WIN_MASK_LO];
-        if (word_write[WIN_MASK_HI]) begin
-          win_mask_r[window][WIN_FIELD_W-1:APB_DATA_W] <= new_word[WIN_MASK_HI][WIN_HI_W-1:0];
+        if (byte_write[WIN_BASE_HI][0]) begin
+          win_base_r[window][WIN_FIELD_W-1:APB_DATA_W] <= i_apb_pwdata[WIN_HI_W-1:0];
+        end
+        if (byte_write[WIN_BASE_HI][WIN_DST_LSB/8]) begin
+          win_dst_r[window] <= i_apb_pwdata[WIN_DST_LSB+:NODE_W];
+        end
+        if (byte_write[WIN_BASE_HI][WIN_ENABLE_BIT/8]) begin
+          win_enable_r[window] <= i_apb_pwdata[WIN_ENABLE_BIT];
+        end
+        if (byte_write[WIN_MASK_HI][0]) begin
+          win_mask_r[window][WIN_FIELD_W-1:APB_DATA_W] <= i_apb_pwdata[WIN_HI_W-1:0];
         end
       end
     end
@@ -503,19 +525,9 @@ module acg_csr
   for (genvar node = 0; node < NUM_NODES; node++) begin : g_limit
     logic dst_write;
     logic hold_write;
-    // verilator lint_off UNUSEDSIGNAL
-    logic [APB_DATA_W-1:0] dst_word;
-    logic [APB_DATA_W-1:0] hold_word;
-    // verilator lint_on UNUSEDSIGNAL
 
-    assign dst_write = write_access && in_dst_limit && (admit_index == NODE_W'(node));
+    assign dst_write  = write_access && in_dst_limit && (admit_index == NODE_W'(node));
     assign hold_write = write_access && in_hold_limit && (admit_index == NODE_W'(node));
-    assign dst_word = merge(
-        limit_word(dst_limit_r[node].req, dst_limit_r[node].write), i_apb_pwdata, i_apb_pstrb
-    );
-    assign hold_word = merge(
-        limit_word(hold_limit_r[node].hdr, hold_limit_r[node].granule), i_apb_pwdata, i_apb_pstrb
-    );
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -528,14 +540,17 @@ module acg_csr
             hdr: HOLD_HDR_W'(HOLD_HDR_LIMIT)
         };
       end else begin
-        if (dst_write) begin
-          dst_limit_r[node] <= '{write: dst_word[16+:WR_LIMIT_W], req: dst_word[0+:REQ_LIMIT_W]};
+        if (dst_write && i_apb_pstrb[0]) dst_limit_r[node].req[7:0] <= i_apb_pwdata[7:0];
+        if (dst_write && i_apb_pstrb[1]) begin
+          dst_limit_r[node].req[REQ_LIMIT_W-1:8] <= i_apb_pwdata[REQ_LIMIT_W-1:8];
         end
-        if (hold_write) begin
-          hold_limit_r[node] <= '{
-              granule: hold_word[16+:HOLD_GRANULE_W],
-              hdr: hold_word[0+:HOLD_HDR_W]
-          };
+        if (dst_write && i_apb_pstrb[2]) dst_limit_r[node].write <= i_apb_pwdata[16+:WR_LIMIT_W];
+        if (hold_write && i_apb_pstrb[0]) hold_limit_r[node].hdr[7:0] <= i_apb_pwdata[7:0];
+        if (hold_write && i_apb_pstrb[1]) begin
+          hold_limit_r[node].hdr[HOLD_HDR_W-1:8] <= i_apb_pwdata[HOLD_HDR_W-1:8];
+        end
+        if (hold_write && i_apb_pstrb[2]) begin
+          hold_limit_r[node].granule <= i_apb_pwdata[16+:HOLD_GRANULE_W];
         end
       end
     end
@@ -608,6 +623,10 @@ module acg_csr
   a_zero_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ready_q && i_apb_psel && i_apb_penable |-> o_apb_pready);
+  a_grant_locked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cfg.link_enable |=> $stable(
+      o_cfg.grant
+  ));
   a_irq_sticky :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !irq_clear_write |-> (irq_status_nxt & irq_status_r) == irq_status_r);

@@ -224,6 +224,11 @@ module tb_csr;
     foreach (regs[addr]) expected[addr] = regs[addr].reset;
   endfunction
 
+  // the credit grants refuse writes while the link is enabled
+  function automatic bit grant_locked(int unsigned word);
+    return expected['h004][0] && word >= 'h010 && word <= 'h01C;
+  endfunction
+
   function automatic logic [31:0] byte_mask(logic [3:0] strobe);
     logic [31:0] mask;
     for (int unsigned lane = 0; lane < 4; lane++) mask[lane*8+:8] = {8{strobe[lane]}};
@@ -411,11 +416,16 @@ module tb_csr;
     logic error;
     logic [31:0] at_setup;
     int unsigned word = int'(addr) & ~3;
+    bit refused = grant_locked(word);
     apb_transfer(1'b1, addr, data, strobe, rdata, error, at_setup);
     if (transfer_aborted) return;
     checks++;
     if (!regs.exists(word)) begin
       if (!error) fail($sformatf("write to unmapped 0x%03x without PSLVERR", addr));
+      return;
+    end
+    if (refused) begin
+      if (!error) fail($sformatf("write to %s with LINK_EN set without PSLVERR", regs[word].name));
       return;
     end
     if (error) fail($sformatf("write to %s answered PSLVERR", regs[word].name));
@@ -906,6 +916,45 @@ module tb_csr;
     check_all_registers();
   endtask
 
+  // grants refuse writes while LINK_EN is set and stay readable, other registers do not
+  task automatic test_grant_lock();
+    logic [31:0] held[4];
+    logic [31:0] rdata;
+    for (int unsigned g = 0; g < 4; g++) do_write(12'('h010 + 4 * g), $urandom);
+    check_all_registers();
+    do_write(12'h004, 32'h0000_1501);
+    for (int unsigned round = 0; round < 40; round++) begin
+      for (int unsigned g = 0; g < 4; g++) held[g] = expected['h010+4*g];
+      for (int unsigned g = 0; g < 4; g++) begin
+        do_write(12'('h010 + 4 * g + round % 4), $urandom, 4'($urandom));
+        do_read(12'('h010 + 4 * g), rdata);
+        if (rdata !== held[g]) fail($sformatf("grant %0d changed while LINK_EN was set", g));
+      end
+      check_outputs();
+      // neighbours of the grants are still written
+      do_write(12'h020, $urandom);
+      do_write(12'h004, ($urandom & 32'h0000_3F00) | 32'h0000_0001);
+      check_all_registers();
+    end
+    // a grant write right after LINK_EN clears takes effect, one right after it sets does not
+    repeat (20) begin
+      do_write(12'h004, 32'h0000_0000);
+      do_write(12'h018, $urandom);
+      do_write(12'h004, 32'h0000_0001);
+      do_write(12'h01C, $urandom);
+      check_read(12'h018);
+      check_read(12'h01C);
+      check_outputs();
+    end
+    // a CTRL write without byte 0 leaves the grants locked
+    do_write(12'h004, 32'h0000_0000, 4'hE);
+    do_write(12'h010, 32'h0000_0ABC);
+    do_write(12'h004, 32'h0000_0000);
+    do_write(12'h010, 32'h0000_0ABC);
+    if (expected['h010] !== 32'h0000_0ABC) fail("model missed the unlocked grant write");
+    check_all_registers();
+  endtask
+
   // width cycle counters follow STATUS.WIDTH while the link is up
   task automatic test_width_cycles();
     repeat (400) begin
@@ -1033,6 +1082,7 @@ module tb_csr;
       "counter_wrap": test_counter_wrap();
       "width_cycles": test_width_cycles();
       "admit_stall": test_admit_stall();
+      "grant_lock": test_grant_lock();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     idle(4);
