@@ -333,7 +333,9 @@ no change, ``PM_IDLE`` windows in a row have carried no beat in either direction
 layer has nothing to send, nothing unacknowledged, no acknowledge, nak or credit return owed
 and no backlog. It requests mask 0000, and the PCS acknowledges without the peer. The transmit
 half of lane 0 then sleeps, and the receive half stays on. Idle does not change the power
-fields, so entering it sends no flit.
+fields, so entering it sends no flit. The link layer reports that it has nothing to send
+from a register, one cycle late. Work that arrives in that cycle can meet an idle request, and
+the side then leaves idle as soon as the acknowledge has come, with nothing lost.
 
 A side leaves idle by requesting 0001 and waiting for the acknowledge, which again needs no
 peer, before it sends anything. It leaves as soon as the link layer has something to send

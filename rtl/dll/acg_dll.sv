@@ -79,6 +79,10 @@ module acg_dll
   logic                      accept;
   logic                      malformed;
   err_report_t               header_error_r;
+  err_report_t               error_nxt;
+  err_report_t               error_r;
+  csr_event_t                events_nxt;
+  csr_event_t                events_r;
   logic                      quiet_r;
   logic        [       15:0] quiet_timer_r;
   logic                      rx_open_r;
@@ -313,7 +317,23 @@ module acg_dll
     end
   end
 
-  assign o_error = i_rx_error.valid ? i_rx_error : header_error_r;
+  // reports and counter pulses leave through registers
+  assign error_nxt = i_rx_error.valid ? i_rx_error : header_error_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) error_r.valid <= 1'b0;
+    else error_r.valid <= error_nxt.valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (error_nxt.valid) begin
+      error_r.cause <= error_nxt.cause;
+      error_r.slot  <= error_nxt.slot;
+      error_r.data  <= error_nxt.data;
+    end
+  end
+
+  assign o_error = error_r;
 
   // peer ack and nak count as last received on the link
   always_ff @(posedge i_clk) begin
@@ -379,22 +399,29 @@ module acg_dll
 
   // counter pulses
   always_comb begin
-    o_events                 = '0;
-    o_events.flit_tx_payload = ev_payload;
-    o_events.flit_tx_control = ev_control;
-    o_events.flit_tx_init    = ev_init;
-    o_events.flit_rx_payload = hdr_valid && (hdr.kind == FLIT_PAYLOAD);
-    o_events.flit_rx_control = hdr_valid && (hdr.kind == FLIT_CONTROL);
-    o_events.flit_rx_init    = hdr_valid && (hdr.kind == FLIT_INIT);
-    o_events.crc_error       = crc_error;
-    o_events.nak_tx          = nak_event;
-    o_events.replay          = replay_event;
-    o_events.link_down       = link_down;
-    o_events.peer_reset      = peer_reset;
-    o_events.malformed       = o_error.valid;
-    o_events.nak_rx          = nak_rx_r;
-    o_events.replay_limit    = replay_down && link_up;
+    events_nxt                 = '0;
+    events_nxt.flit_tx_payload = ev_payload;
+    events_nxt.flit_tx_control = ev_control;
+    events_nxt.flit_tx_init    = ev_init;
+    events_nxt.flit_rx_payload = hdr_valid && (hdr.kind == FLIT_PAYLOAD);
+    events_nxt.flit_rx_control = hdr_valid && (hdr.kind == FLIT_CONTROL);
+    events_nxt.flit_rx_init    = hdr_valid && (hdr.kind == FLIT_INIT);
+    events_nxt.crc_error       = crc_error;
+    events_nxt.nak_tx          = nak_event;
+    events_nxt.replay          = replay_event;
+    events_nxt.link_down       = link_down;
+    events_nxt.peer_reset      = peer_reset;
+    events_nxt.malformed       = error_nxt.valid;
+    events_nxt.nak_rx          = nak_rx_r;
+    events_nxt.replay_limit    = replay_down && link_up;
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) events_r <= '0;
+    else events_r <= events_nxt;
+  end
+
+  assign o_events = events_r;
 
 `ifndef SYNTHESIS
   a_replay_down_leaves :

@@ -37,6 +37,7 @@ module acg_dll_init
   } link_state_e;
 
   link_state_e               state_r;
+  logic                      up_r;
   link_state_e               state_nxt;
   logic        [EPOCH_W-1:0] epoch_r;
   logic        [EPOCH_W-1:0] epoch_nxt;
@@ -112,6 +113,7 @@ module acg_dll_init
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r       <= LINK_QUIET;
+      up_r          <= 1'b0;
       epoch_r       <= '0;
       rec_r         <= '0;
       answer_r      <= 1'b0;
@@ -121,6 +123,7 @@ module acg_dll_init
       grant_r       <= '0;
     end else begin
       state_r       <= state_nxt;
+      up_r          <= (state_nxt == LINK_UP);
       epoch_r       <= epoch_nxt;
       rec_r         <= rec_nxt;
       answer_r      <= answer_nxt;
@@ -148,7 +151,7 @@ module acg_dll_init
   // grants are only true once old granules have drained
   assign o_init_req     = init_req_r && (state_r == LINK_INIT) && !i_store_busy;
   assign o_answer       = answer_r;
-  assign o_link_up      = (state_r == LINK_UP);
+  assign o_link_up      = up_r;
   assign o_link_reset   = link_reset_r;
   assign o_peer_reset   = peer_reset_r;
   assign o_leaving      = leaving;
@@ -158,6 +161,8 @@ module acg_dll_init
   assign o_credit_grant = grant_r;
 
 `ifndef SYNTHESIS
+  a_up_decoded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) up_r == (state_r == LINK_UP));
   a_up_has_epochs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_link_up |-> (epoch_r != '0) && (rec_r != '0));

@@ -146,6 +146,8 @@ module acg_dll_tx
   logic                     owe_late;
   logic                     owe_now;
   logic                     owed;
+  logic                     quiet;
+  logic                     quiet_r;
   logic                     control_due;
   logic                     repeat_due;
   logic                     handshake;
@@ -447,11 +449,20 @@ module acg_dll_tx
       !out_valid_r;
 
   assign o_init_sent = init_go;
-  assign o_tx_quiet = i_store_empty && !owed && !force_r && !i_replay_busy && !i_nak_wait &&
+  assign quiet = i_store_empty && !owed && !force_r && !i_replay_busy && !i_nak_wait &&
       (queued_count == '0) && !a_valid_r && !b_valid_r && !out_valid_r && !in_flit_r;
+
+  // Quiet is registered for the power manager, so it trails the pipeline by a cycle. A side
+  // that enters idle in that cycle wakes again at once, which costs time but loses nothing.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) quiet_r <= 1'b0;
+    else quiet_r <= quiet;
+  end
+
+  assign o_tx_quiet   = quiet_r;
   assign o_ev_payload = payload_stamp;
   assign o_ev_control = control_go;
-  assign o_ev_init = init_go;
+  assign o_ev_init    = init_go;
 
 `ifndef SYNTHESIS
   logic [BEAT_W:0] tx_word;

@@ -182,6 +182,8 @@ module tb_dll;
   logic                      tx_quiet        [SIDES];
   csr_cfg_t                  cfg             [SIDES];
   csr_event_t                events          [SIDES];
+  csr_event_t                events_reg      [SIDES];
+  err_report_t               error_reg       [SIDES];
 
   // models
   sent_t                     accepted        [SIDES]          [$];
@@ -263,14 +265,36 @@ module tb_dll;
         .i_store_busy      (store_busy[s]),
         .i_rx_error        (rx_error_in[s]),
         .i_credit_overflow (credit_over_in[s]),
-        .o_error           (error_out[s]),
+        .o_error           (error_reg[s]),
         .o_err_crc         (err_crc[s]),
         .o_err_nak         (err_nak[s]),
         .o_err_replay_limit(err_replay[s]),
         .o_err_link_down   (err_down[s]),
         .i_cfg             (cfg[s]),
-        .o_events          (events[s])
+        .o_events          (events_reg[s])
     );
+
+    // The report and the counter pulses leave through a register. The checks below follow
+    // them at their source, and the outputs must repeat that a cycle later.
+    csr_event_t  events_prev;
+    err_report_t error_prev;
+    logic        live_prev;
+
+    assign events[s]    = u_dll.events_nxt;
+    assign error_out[s] = u_dll.error_nxt;
+
+    always @(negedge clk) begin
+      if (live_prev && rst_n[s]) begin
+        if (events_reg[s] !== events_prev) fail($sformatf("side %0d o_events not registered", s));
+        if (error_reg[s].valid !== error_prev.valid ||
+            (error_prev.valid && error_reg[s] !== error_prev)) begin
+          fail($sformatf("side %0d o_error not registered", s));
+        end
+      end
+      events_prev = events[s];
+      error_prev  = error_out[s];
+      live_prev   = rst_n[s];
+    end
   end
 
   // link reset only when leaving link up, never from the block's own reset
