@@ -37,62 +37,69 @@ module acg_lpm
   localparam int unsigned PROBE_W = $clog2(PROBE_CYCLES + 1);
 
   // lane state
-  logic                 known_r;
-  logic                 known_nxt;
-  width_e               cur_r;
-  width_e               cur_nxt;
-  logic                 idle_r;
-  logic                 idle_nxt;
+  logic                     known_r;
+  logic                     known_nxt;
+  width_e                   cur_r;
+  width_e                   cur_nxt;
+  logic                     idle_r;
+  logic                     idle_nxt;
 
   // pcs request
-  logic                 req_r;
-  logic                 req_nxt;
-  logic                 release_r;
-  logic                 release_nxt;
-  width_e               req_width_r;
-  width_e               req_width_nxt;
-  logic   [  LANES-1:0] mask_r;
-  logic   [  LANES-1:0] mask_nxt;
-  logic                 raise;
-  width_e               raise_width;
-  logic                 take;
-  logic                 lane_change;
+  logic                     req_r;
+  logic                     req_nxt;
+  logic                     release_r;
+  logic                     release_nxt;
+  width_e                   req_width_r;
+  width_e                   req_width_nxt;
+  logic       [  LANES-1:0] mask_r;
+  logic       [  LANES-1:0] mask_nxt;
+  logic                     raise;
+  width_e                   raise_width;
+  logic                     take;
+  logic                     lane_change;
 
   // width handshake
-  width_e               target_r;
-  width_e               target_nxt;
-  logic                 hold_r;
-  logic                 hold_nxt;
-  logic                 quiesced_r;
-  logic                 quiesced_nxt;
-  logic   [        1:0] id_r;
-  logic   [        1:0] id_nxt;
-  logic                 peer_valid_r;
-  width_e               peer_target_r;
-  logic                 peer_change;
-  logic                 agree;
-  logic                 own_start;
+  width_e                   target_r;
+  width_e                   target_nxt;
+  logic                     hold_r;
+  logic                     hold_nxt;
+  logic                     quiesced_r;
+  logic                     quiesced_nxt;
+  logic       [        1:0] id_r;
+  logic       [        1:0] id_nxt;
+  logic                     peer_valid_r;
+  logic                     peer_valid_nxt;
+  width_e                   peer_target_r;
+  width_e                   peer_target_nxt;
+  logic                     peer_change;
+  logic                     agree;
+  logic                     own_start;
+
+  // outputs
+  pm_fields_t               pm_tx_r;
+  logic                     lanes_up_r;
+  width_e                   width_r;
 
   // after reset
-  logic                 learned_r;
-  width_e               learned_width_r;
-  logic                 live_r;
-  logic   [PROBE_W-1:0] probe_r;
-  logic                 probe_done;
+  logic                     learned_r;
+  width_e                   learned_width_r;
+  logic                     live_r;
+  logic       [PROBE_W-1:0] probe_r;
+  logic                     probe_done;
 
   // idle
-  logic                 wake_r;
-  logic                 wake;
-  logic                 idle_ok;
+  logic                     wake_r;
+  logic                     wake;
+  logic                     idle_ok;
 
   // predictor
-  logic                 wish_valid;
-  width_e               wish;
-  logic                 from_history;
-  logic                 dwell_done;
-  logic                 idle_ready;
-  logic                 waiting;
-  logic                 held;
+  logic                     wish_valid;
+  width_e                   wish;
+  logic                     from_history;
+  logic                     dwell_done;
+  logic                     idle_ready;
+  logic                     waiting;
+  logic                     held;
 
   function automatic logic [LANES-1:0] mask_of(input width_e width);
     case (width)
@@ -101,6 +108,21 @@ module acg_lpm
       WIDTH_X1: return 4'b0001;
       default:  return 4'b0000;
     endcase
+  endfunction
+
+  // power fields, unchanged by idle
+  function automatic pm_fields_t pm_fields(input logic known, input width_e cur,
+                                           input width_e target, input logic quiesced,
+                                           input logic [1:0] id, input logic peer_agrees);
+    pm_fields_t fields;
+    fields          = '0;
+    fields.target   = target;
+    fields.agree    = known && (target != cur) && peer_agrees;
+    fields.quiesced = quiesced;
+    fields.id       = id;
+    if (quiesced) fields.mask = mask_of(target);
+    else if (known) fields.mask = mask_of(cur);
+    return fields;
   endfunction
 
   // an unknown peer asks for x4
@@ -134,13 +156,25 @@ module acg_lpm
   );
 
   // peer power fields of the current link
+  always_comb begin
+    peer_valid_nxt  = peer_valid_r;
+    peer_target_nxt = peer_target_r;
+    if (!i_link_up) begin
+      peer_valid_nxt  = 1'b0;
+      peer_target_nxt = WIDTH_IDLE;
+    end else if (i_pm_rx_valid && !i_pm_rx_init) begin
+      peer_valid_nxt  = 1'b1;
+      peer_target_nxt = width_e'(i_pm_rx.target);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_link_up) begin
+    if (!i_rst_n) begin
       peer_valid_r  <= 1'b0;
       peer_target_r <= WIDTH_IDLE;
-    end else if (i_pm_rx_valid && !i_pm_rx_init) begin
-      peer_valid_r  <= 1'b1;
-      peer_target_r <= width_e'(i_pm_rx.target);
+    end else begin
+      peer_valid_r  <= peer_valid_nxt;
+      peer_target_r <= peer_target_nxt;
     end
   end
 
@@ -302,22 +336,33 @@ module acg_lpm
     end
   end
 
-  // power fields, unchanged by idle
-  always_comb begin
-    o_pm_tx          = '0;
-    o_pm_tx.target   = target_r;
-    o_pm_tx.agree    = known_r && (target_r != cur_r) && agree;
-    o_pm_tx.quiesced = quiesced_r;
-    o_pm_tx.id       = id_r;
-    if (quiesced_r) o_pm_tx.mask = mask_of(target_r);
-    else if (known_r) o_pm_tx.mask = mask_of(cur_r);
+  // The power fields, lanes up and width are registered from the next state, so each output
+  // equals its decode of the current state in every cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pm_tx_r    <= pm_fields(1'b0, WIDTH_X4, WIDTH_IDLE, 1'b0, '0, 1'b0);
+      lanes_up_r <= 1'b0;
+      width_r    <= WIDTH_IDLE;
+    end else begin
+      pm_tx_r <= pm_fields(
+          known_nxt,
+          cur_nxt,
+          target_nxt,
+          quiesced_nxt,
+          id_nxt,
+          peer_valid_nxt && (peer_target_nxt == target_nxt)
+      );
+      lanes_up_r <= known_nxt && !idle_nxt && !req_nxt && !hold_nxt;
+      width_r <= (known_nxt && !idle_nxt) ? cur_nxt : WIDTH_IDLE;
+    end
   end
 
+  assign o_pm_tx         = pm_tx_r;
   assign o_pcs_lane_mask = mask_r;
   assign o_pcs_req       = req_r;
   assign o_pay_hold      = hold_r;
-  assign o_lanes_up      = known_r && !idle_r && !req_r && !hold_r;
-  assign o_width         = (known_r && !idle_r) ? cur_r : WIDTH_IDLE;
+  assign o_lanes_up      = lanes_up_r;
+  assign o_width         = width_r;
 
 `ifndef SYNTHESIS
   logic             rst_n_q;
@@ -363,6 +408,13 @@ module acg_lpm
       (target_nxt != cur_r) && !peer_change && from_history |-> $past(
       dwell_done
   ));
+
+  // registered outputs match their decode of the state
+  a_outputs_decoded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pm_tx == pm_fields(
+      known_r, cur_r, target_r, quiesced_r, id_r, agree
+  ) && o_lanes_up == (known_r && !idle_r && !req_r && !hold_r) &&
+      o_width == ((known_r && !idle_r) ? cur_r : WIDTH_IDLE));
 
   // idle only from x1 with nothing to send
   a_idle_entry :
