@@ -472,7 +472,7 @@ module acg_csr
     assign win_words[window][WIN_MASK_HI] =
         APB_DATA_W'(win_mask_r[window][WIN_FIELD_W-1:APB_DATA_W]);
 
-    // byte enables straight from PSTRB, so no flop reads itself back through a merge
+    // byte enables from PSTRB
     for (genvar word = 0; word < 4; word++) begin : g_word
       logic word_write;
 
