@@ -594,6 +594,19 @@ BFMs and the reference model.
      - a grant of one request header, and a request header copied into an empty slot by the
        channel
      - ``CREDIT_OVERFLOW`` with cause 1 at slot 8, and a link-down log of cause 3
+   * - ``grant_write_running``
+     - random traffic in both directions; with requests open on both nodes, each ``GRANT_*``
+       register of node B is read, written with another value and read again, and one is
+       written with a single byte strobe. Once the traffic has drained, node B is reset alone,
+       one grant is written in the first cycle after the reset and the others after it, node B
+       is programmed, one grant is written again while the link initializes, and 300 more
+       random requests per node follow
+     - every grant write with ``CTRL.LINK_EN`` set answered with PSLVERR and the register
+       unchanged, a ``TAG_TIMEOUT`` write taken, every response correct and no error logged;
+       with ``CTRL.LINK_EN`` clear after the reset, every grant write taken and read back,
+       node B's init flits carrying the new grants, the link up once on each node,
+       ``PEER_RESET`` and a link-down log of cause 4 on node A, and the credits in use within
+       the new grants
    * - ``csr_isolation``
      - node B's local memory holds one address range for 30,000 cycles while node A keeps
        sending to it, ``DST_LIMIT`` 64 requests and 16 writes, ``TAG_TIMEOUT`` 4

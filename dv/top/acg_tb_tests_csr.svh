@@ -1426,6 +1426,136 @@
     end
   endtask
 
+  // credit grant registers, their reset values and the pool each one grants
+  localparam logic [11:0] REG_GRANT[NUM_CREDITS] = '{12'h010, 12'h014, 12'h018, 12'h01C};
+  localparam logic [31:0] GRANT_RESET[NUM_CREDITS] = '{32'd512, 32'd128, 32'd512, 32'd256};
+
+  task automatic grant_write(int node, int pool, logic [31:0] value, logic [3:0] strobe,
+                             bit refused, string what);
+    logic [31:0] unused;
+    bit error;
+    `ACG_TB_ON_NODE(node, u_apb.access(1'b1, REG_GRANT[pool], value, strobe, unused, error))
+    $display("[%0d] %s: node %0d GRANT pool %0d write %h strobe %b, PSLVERR %0d", cycle, what,
+             node, pool, value, strobe, error);
+    tb_check(error == refused,
+             $sformatf("%s: node %0d write of %h to GRANT pool %0d gave PSLVERR %0d, expected %0d",
+                       what, node, value, pool, error, refused));
+  endtask
+
+  task automatic grant_expect(int node, int pool, logic [31:0] expected, string what);
+    logic [31:0] value;
+    bit error;
+    apb_access(node, 1'b0, REG_GRANT[pool], '0, value, error);
+    tb_check(!error && value == expected,
+             $sformatf("%s: node %0d GRANT pool %0d read %h PSLVERR %0d, expected %h", what, node,
+                       pool, value, error, expected));
+  endtask
+
+  // every first-error log empty, except the classes in allowed
+  task automatic logs_clean(int node, logic [15:0] allowed, string what);
+    if (`ACG_TB_NODE_VALUE(node, u_mgr.decerr_count) != 0) allowed[ERR_DECERR] = 1'b1;
+    if (`ACG_TB_NODE_VALUE(node, u_mgr.illegal_atomics) != 0) allowed[ERR_AXI_PROTOCOL] = 1'b1;
+    for (int k = 0; k <= int'(ERR_AXI_PROTOCOL); k++)
+      if (!allowed[k]) log_must_be_empty(node, err_class_e'(k), what);
+  endtask
+
+  // grants written while the link runs are refused; after a reset, with CTRL.LINK_EN still
+  // clear, they are taken and advertised in the next init flits
+  task automatic test_grant_write_running();
+    int node;
+    int peer;
+    int unsigned rises[2];
+    logic [31:0] granted[NUM_CREDITS];
+    logic [31:0] value;
+    logic [15:0] peer_logs;
+    bit error;
+    node = plusarg_int("grant_node", 1);
+    peer = 1 - node;
+    granted = '{32'd64, 32'd16, 32'd64, 32'd32};
+
+    fork
+      traffic_both(plusarg_int("traffic", 400));
+      begin
+        while (outstanding_of(0) < 4 || outstanding_of(1) < 4) @(posedge clk);
+        $display("[%0d] grant writes on node %0d with %0d and %0d requests open", cycle, node,
+                 outstanding_of(0), outstanding_of(1));
+        // each value differs from the reset one, so a write that is taken shows on read-back,
+        // and lies above it, so that it can only loosen the credit check until the next reset
+        for (int pool = 0; pool < NUM_CREDITS; pool++) begin
+          grant_expect(node, pool, GRANT_RESET[pool], "running");
+          grant_write(node, pool, GRANT_RESET[pool] + 32'd64, 4'hF, 1'b1, "running");
+          grant_expect(node, pool, GRANT_RESET[pool], "running");
+        end
+        grant_write(node, 0, 32'h0000_00FF, 4'b0001, 1'b1, "running, one byte");
+        grant_expect(node, 0, GRANT_RESET[0], "running, one byte");
+
+        // the refusal covers the grants only
+        apb_access(node, 1'b1, REG_TAG_TIMEOUT, 32'd0, value, error);
+        tb_check(!error, "grant_write_running: TAG_TIMEOUT write refused while the link runs");
+        tb_check(outstanding_of(0) != 0 && outstanding_of(1) != 0,
+                 "grant_write_running: traffic ended before the grant writes did");
+      end
+    join
+    wait_idle(0, 60000);
+    wait_idle(1, 60000);
+    quiet(2000);
+    check_irq(0);
+    check_irq(1);
+    logs_clean(0, '0, "grant_write_running");
+    logs_clean(1, '0, "grant_write_running");
+
+    // a reset of the node alone takes the link down and leaves CTRL.LINK_EN clear
+    watch_links();
+    rises[0] = link_rises[0];
+    rises[1] = link_rises[1];
+    pause_poll(node);
+    model.clear_windows(node);
+    `ACG_TB_ON_NODE(node, u_mgr.reset_state())
+    hold_reset(node == 0, node == 1, 16);
+    // hold_reset returns on the releasing edge, so this setup phase is the first cycle
+    grant_write(node, 0, granted[0], 4'hF, 1'b0, "first cycle after reset");
+    resume_poll(node);
+    apb_access(node, 1'b0, REG_CTRL, '0, value, error);
+    tb_check(!error && !value[0], $sformatf("grant_write_running: CTRL %h after reset", value));
+    grant_expect(node, 0, granted[0], "link disabled");
+    for (int pool = 1; pool < NUM_CREDITS; pool++) begin
+      grant_expect(node, pool, GRANT_RESET[pool], "after reset");
+      grant_write(node, pool, granted[pool], 4'hF, 1'b0, "link disabled");
+      grant_expect(node, pool, granted[pool], "link disabled");
+    end
+
+    // refused again from the moment the link is enabled; the value is the one held, so a
+    // write that slips through changes nothing that the init flits carry
+    program_node(node);
+    grant_write(node, 0, granted[0], 4'hF, 1'b1, "initializing");
+    wait_relink(rises[0], rises[1], 40000, "grant_write_running");
+    for (int pool = 0; pool < NUM_CREDITS; pool++)
+      tb_check(`ACG_TB_NODE_VALUE(peer, u_mon_rx.grant[pool]) == CREDIT_W'(granted[pool]),
+               $sformatf("grant_write_running: node %0d advertised %0d for pool %0d, written %0d",
+                         node, `ACG_TB_NODE_VALUE(peer, u_mon_rx.grant[pool]), pool,
+                         granted[pool]));
+
+    // traffic under the new grants, which the credit check of tb_top follows
+    traffic_both(plusarg_int("traffic_after", 300));
+    wait_idle(0, 60000);
+    wait_idle(1, 60000);
+    stop_watching();
+    tb_check(link_rises[0] - rises[0] == 1 && link_rises[1] - rises[1] == 1,
+             $sformatf("grant_write_running: link came up %0d times on node A and %0d on node B",
+                       link_rises[0] - rises[0], link_rises[1] - rises[1]));
+    expect_irq(peer, irq_bit(IRQ_PEER_RESET), "grant_write_running");
+    check_log(peer, ERR_LINK_DOWN, 1, 0, CAUSE_DOWN_PEER_RESET, '0, '0, "grant_write_running");
+    // a flit that the reset cut reaches the peer as a CRC error, and the gap it leaves as a nak
+    peer_logs = '0;
+    if (`ACG_TB_NODE_VALUE(node, u_mon_tx.flits_cut) +
+        `ACG_TB_NODE_VALUE(peer, u_chan.flits_truncated) != 0) begin
+      peer_logs[ERR_CRC] = 1'b1;
+      peer_logs[ERR_NAK] = 1'b1;
+    end
+    logs_clean(peer, peer_logs, "grant_write_running");
+    logs_clean(node, '0, "grant_write_running");
+  endtask
+
 `ifndef ACG_TB_COMPLETER_B
   `ACG_TB_TEST(test_name == "csr_crc_nak", link_knobs(); test_csr_crc_nak();)
   `ACG_TB_TEST(test_name == "csr_counters", link_knobs(); test_csr_counters();)
@@ -1442,6 +1572,7 @@
   `ACG_TB_TEST(test_name == "csr_isolation", link_knobs(); test_csr_isolation();)
   `ACG_TB_TEST(test_name == "csr_credit_overflow", link_knobs(); test_csr_credit_overflow();)
   `ACG_TB_TEST(test_name == "csr_width_errors", link_knobs(); test_csr_width_errors();)
+  `ACG_TB_TEST(test_name == "grant_write_running", link_knobs(); test_grant_write_running();)
 `endif
 
   `undef ACG_TB_ON_NODE

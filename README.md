@@ -91,8 +91,8 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy, 
 Verilog and the OpenROAD flow; zlib's development package is needed for the CRC reference
 (`.ci/run` installs it). A test listed in `dv/known_failures.txt` is run and reported as KNOWN
 when it fails, without failing `make test`; each such line is also a known issue below. The
-list is empty in this revision. Each top-level test is its own process in the testbench, so
-Verilator compiles the tests apart, and the generated C++ is split into small files.
+list holds one test in this revision. Each top-level test is its own process in the testbench,
+so Verilator compiles the tests apart, and the generated C++ is split into small files.
 `scripts/power_probe.sh` regenerates the register list of `dv/top/acg_tb_power_probe.sv`
 after a design change.
 
@@ -274,6 +274,9 @@ run on the whole endpoint, and `make gls` (`top/smoke` on a netlist) has not run
 - A peer reset sets `PEER_RESET` only, not `LINK_DOWN`, and is logged in the link-down log.
   Writing a `GRANT_*` register while the link initializes can make the credit check disagree
   with the grant the peer recorded, so grants are written only with `CTRL.LINK_EN` clear.
+- A write to a `GRANT_*` register while `CTRL.LINK_EN` is set is taken without PSLVERR and
+  changes the register, where the registers must refuse it. `top/grant_write_running` fails on
+  these writes and is listed in `dv/known_failures.txt`.
 - The register block's unit testbench was written with its RTL. The top-level register tests
   were written from the documents only, and some log causes are reached only in unit tests
   (see the test plan). The counter wrap test presets counters through internal names.
