@@ -25,8 +25,9 @@ First review
      - high
      - At most one header per virtual channel starts in a beat. The reorder unit's write
        staging takes every word write of a beat ahead of reads.
-     - ``top/flood``; ``txprxu/short_flood_x4``, ``txprxu/short_flood_x1`` with the packer's
-       header-per-beat assertion; ``rob/short_flood`` with the staging overflow assertion
+     - ``top/flood``, ``top/flood_x1``; ``txprxu/short_flood_x4``, ``txprxu/short_flood_x1``
+       with the packer's header-per-beat assertion; ``rob/short_flood`` with the staging
+       overflow assertion
    * - DR2
      - The tag table's single update port carries allocation, response and release, 1.18
        updates per cycle at the 90% read rate.

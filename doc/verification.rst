@@ -311,6 +311,11 @@ and random initial state. A test passes when it ends with no error and prints
        outstanding, no backpressure, in both directions, at x4
      - a beat that starts both a request and a response header; one header per channel per
        beat is checked on every beat
+   * - ``flood_x1``
+     - as ``flood`` with 1,000 requests per node, after node A has been forced to x1 and node B
+       has followed
+     - both nodes stay at x1 through the flood, and a beat at x1 starts both a request and a
+       response header; one header per channel per beat is checked on every beat
    * - ``ooo``
      - per round, a write to a block, then same-ID reads of that block and of four other
        blocks, with local memory latency from 5 to 400 cycles

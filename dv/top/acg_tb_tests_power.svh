@@ -794,6 +794,44 @@
     traffic_both(60);
   endtask
 
+  function automatic longint unsigned cycles_off_x1(int node);
+    if (node == 0)
+      return g_node[0].u_pcs.lane_cycles[4] + g_node[0].u_pcs.lane_cycles[2] +
+          g_node[0].u_pcs.lane_cycles[0];
+    return g_node[1].u_pcs.lane_cycles[4] + g_node[1].u_pcs.lane_cycles[2] +
+        g_node[1].u_pcs.lane_cycles[0];
+  endfunction
+
+  // short-transaction flood with both nodes held at x1
+  task automatic test_flood_x1();
+    longint unsigned took;
+    longint unsigned other_lanes[2];
+    int unsigned both_headers;
+    bit reached;
+    set_pm(pm_ctrl(0, 0, 0, WIDTH_X4), pm_ctrl(0, 0, 0, WIDTH_X4));
+    repeat (1000) @(posedge clk);
+    width_change(0, WIDTH_X1, pm_ctrl(0, 0, 1, WIDTH_X1), 0, 3 * WIDTH_CHANGE_LIMIT, took);
+    wait_lanes(4'b0001, 2000, reached);
+    tb_check(reached, $sformatf("flood_x1: lanes %b %b before the flood", lanes_of(0),
+                                lanes_of(1)));
+    for (int n = 0; n < 2; n++) other_lanes[n] = cycles_off_x1(n);
+    both_headers = cover_hits["beat_with_request_and_response_header"];
+
+    traffic_both(plusarg_int("traffic", 1000));
+    wait_idle(0, 60000);
+    wait_idle(1, 60000);
+
+    for (int n = 0; n < 2; n++)
+      tb_check(cycles_off_x1(n) == other_lanes[n],
+               $sformatf("flood_x1: node %0d left x1 during the flood", n));
+    both_headers = cover_hits["beat_with_request_and_response_header"] - both_headers;
+    $display("FIGURE flood_x1 beats with a request and a response header %0d, most headers of one channel in a beat %0d",
+             both_headers, g_node[0].u_mon_tx.max_headers_per_beat >
+             g_node[1].u_mon_tx.max_headers_per_beat ? g_node[0].u_mon_tx.max_headers_per_beat :
+             g_node[1].u_mon_tx.max_headers_per_beat);
+    tb_check(both_headers != 0, "flood_x1: no beat at x1 started a request and a response");
+  endtask
+
 `ifndef ACG_TB_COMPLETER_B
   `ACG_TB_TEST(test_name == "width_change", test_width_change(); power_test_end();)
   `ACG_TB_TEST(test_name == "power", test_power(); power_test_end();)
@@ -804,6 +842,7 @@
   `ACG_TB_TEST(test_name == "width_replay", test_width_replay(); power_test_end();)
   `ACG_TB_TEST(test_name == "width_last_ack", test_width_last_ack(); power_test_end();)
   `ACG_TB_TEST(test_name == "width_peer_reset", test_width_peer_reset(); power_test_end();)
+  `ACG_TB_TEST(test_name == "flood_x1", test_flood_x1(); power_test_end();)
 `endif
 
   task automatic power_test_end();
