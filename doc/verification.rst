@@ -311,6 +311,11 @@ and random initial state. A test passes when it ends with no error and prints
        outstanding, no backpressure, in both directions, at x4
      - a beat that starts both a request and a response header; one header per channel per
        beat is checked on every beat
+   * - ``flood_x1``
+     - as ``flood`` with 1,000 requests per node, after node A has been forced to x1 and node B
+       has followed
+     - both nodes stay at x1 through the flood, and a beat at x1 starts both a request and a
+       response header; one header per channel per beat is checked on every beat
    * - ``ooo``
      - per round, a write to a block, then same-ID reads of that block and of four other
        blocks, with local memory latency from 5 to 400 cycles
@@ -594,6 +599,19 @@ BFMs and the reference model.
      - a grant of one request header, and a request header copied into an empty slot by the
        channel
      - ``CREDIT_OVERFLOW`` with cause 1 at slot 8, and a link-down log of cause 3
+   * - ``grant_write_running``
+     - random traffic in both directions; with requests open on both nodes, each ``GRANT_*``
+       register of node B is read, written with another value and read again, and one is
+       written with a single byte strobe. Once the traffic has drained, node B is reset alone,
+       one grant is written in the first cycle after the reset and the others after it, node B
+       is programmed, one grant is written again while the link initializes, and 300 more
+       random requests per node follow
+     - every grant write with ``CTRL.LINK_EN`` set answered with PSLVERR and the register
+       unchanged, a ``TAG_TIMEOUT`` write taken, every response correct and no error logged;
+       with ``CTRL.LINK_EN`` clear after the reset, every grant write taken and read back,
+       node B's init flits carrying the new grants, the link up once on each node,
+       ``PEER_RESET`` and a link-down log of cause 4 on node A, and the credits in use within
+       the new grants
    * - ``csr_isolation``
      - node B's local memory holds one address range for 30,000 cycles while node A keeps
        sending to it, ``DST_LIMIT`` 64 requests and 16 writes, ``TAG_TIMEOUT`` 4
