@@ -214,9 +214,17 @@ bind acg_dll acg_tb_power_probe_site #(
 );
 
 bind acg_dll acg_tb_power_probe_site #(
+    .LABEL("error_r[135:0]"),
+    .BITS ($bits(error_r) == 137 ? 136 : 0)
+) u_power_probe_21 (
+    .i_clk   (i_clk),
+    .i_enable(|(((((error_nxt >> 32'h88) &{1{1'b1}})))))
+);
+
+bind acg_dll acg_tb_power_probe_site #(
     .LABEL("header_error_r[135:0]"),
     .BITS ($bits(header_error_r) == 137 ? 136 : 0)
-) u_power_probe_21 (
+) u_power_probe_22 (
     .i_clk   (i_clk),
     .i_enable(|(((malformed))))
 );
@@ -224,7 +232,7 @@ bind acg_dll acg_tb_power_probe_site #(
 bind acg_dll acg_tb_power_probe_site #(
     .LABEL("replay_report_r[135:0]"),
     .BITS ($bits(replay_report_r) == 137 ? 136 : 0)
-) u_power_probe_22 (
+) u_power_probe_23 (
     .i_clk   (i_clk),
     .i_enable(|((((replay_down & link_up)))))
 );
@@ -232,7 +240,7 @@ bind acg_dll acg_tb_power_probe_site #(
 bind acg_ibc acg_tb_power_probe_site #(
     .LABEL("m_r_data_r"),
     .BITS ($bits(m_r_data_r) == 1024 ? 1024 : 0)
-) u_power_probe_23 (
+) u_power_probe_24 (
     .i_clk   (i_clk),
     .i_enable(|(((i_m_rvalid))))
 );
@@ -240,7 +248,7 @@ bind acg_ibc acg_tb_power_probe_site #(
 bind acg_ore_front acg_tb_power_probe_site #(
     .LABEL("s1_decode_r"),
     .BITS ($bits(s1_decode_r) == 131 ? 131 : 0)
-) u_power_probe_24 (
+) u_power_probe_25 (
     .i_clk   (i_clk),
     .i_enable(|((((skid_valid & s1_ready)))))
 );
@@ -248,7 +256,7 @@ bind acg_ore_front acg_tb_power_probe_site #(
 bind acg_ore_wbuf acg_tb_power_probe_site #(
     .LABEL("desc_r[136:0]"),
     .BITS ($bits(desc_r) == 274 ? 137 : 0)
-) u_power_probe_25 (
+) u_power_probe_26 (
     .i_clk   (i_clk),
     .i_enable(|((((load)) && (((((32'h89 * tail_r) >> 32'h0) &{9{1'b1}})) == 0))))
 );
@@ -256,7 +264,7 @@ bind acg_ore_wbuf acg_tb_power_probe_site #(
 bind acg_ore_wbuf acg_tb_power_probe_site #(
     .LABEL("desc_r[273:137]"),
     .BITS ($bits(desc_r) == 274 ? 137 : 0)
-) u_power_probe_26 (
+) u_power_probe_27 (
     .i_clk   (i_clk),
     .i_enable(|((((load)) && (((((32'h89 * tail_r) >> 32'h0) &{9{1'b1}})) == 137))))
 );
@@ -264,7 +272,7 @@ bind acg_ore_wbuf acg_tb_power_probe_site #(
 bind acg_ore_wbuf acg_tb_power_probe_site #(
     .LABEL("strb_r[127:0]"),
     .BITS ($bits(strb_r) == 512 ? 128 : 0)
-) u_power_probe_27 (
+) u_power_probe_28 (
     .i_clk(i_clk),
     .i_enable(|((((load & (tail_r == ((32'sd0 >> 32'h0) & {1{1'b1}}))))) || (((!((load & (tail_r == ((32'sd0 >> 32'h0) & {1{1'b1}}))))) && ((write_en & (fill_buf_r == ((32'sd0 >> 32'h0) & {1{1'b1}}))))) && ((((((32'sd0 << 32'h8) >> 32'h0) & {9{1'b1}}) + (((word << 32'h7) >> 32'h0) & {8{1'b1}}))) == 0)) || (((!((load & (tail_r == ((32'sd1 >> 32'h0) & {1{1'b1}}))))) && ((write_en & (fill_buf_r == ((32'sd1 >> 32'h0) & {1{1'b1}}))))) && ((((((32'sd1 << 32'h8) >> 32'h0) & {9{1'b1}}) + (((word << 32'h7) >> 32'h0) & {8{1'b1}}))) == 0))))
 );
@@ -272,7 +280,7 @@ bind acg_ore_wbuf acg_tb_power_probe_site #(
 bind acg_ore_wbuf acg_tb_power_probe_site #(
     .LABEL("strb_r[255:128]"),
     .BITS ($bits(strb_r) == 512 ? 128 : 0)
-) u_power_probe_28 (
+) u_power_probe_29 (
     .i_clk(i_clk),
     .i_enable(|((((load & (tail_r == ((32'sd0 >> 32'h0) & {1{1'b1}}))))) || (((!((load & (tail_r == ((32'sd0 >> 32'h0) & {1{1'b1}}))))) && ((write_en & (fill_buf_r == ((32'sd0 >> 32'h0) & {1{1'b1}}))))) && ((((((32'sd0 << 32'h8) >> 32'h0) & {9{1'b1}}) + (((word << 32'h7) >> 32'h0) & {8{1'b1}}))) == 128)) || (((!((load & (tail_r == ((32'sd1 >> 32'h0) & {1{1'b1}}))))) && ((write_en & (fill_buf_r == ((32'sd1 >> 32'h0) & {1{1'b1}}))))) && ((((((32'sd1 << 32'h8) >> 32'h0) & {9{1'b1}}) + (((word << 32'h7) >> 32'h0) & {8{1'b1}}))) == 128))))
 );
@@ -280,7 +288,7 @@ bind acg_ore_wbuf acg_tb_power_probe_site #(
 bind acg_ore_wbuf acg_tb_power_probe_site #(
     .LABEL("strb_r[383:256]"),
     .BITS ($bits(strb_r) == 512 ? 128 : 0)
-) u_power_probe_29 (
+) u_power_probe_30 (
     .i_clk(i_clk),
     .i_enable(|((((!((load & (tail_r == ((32'sd0 >> 32'h0) & {1{1'b1}}))))) && ((write_en & (fill_buf_r == ((32'sd0 >> 32'h0) & {1{1'b1}}))))) && ((((((32'sd0 << 32'h8) >> 32'h0) & {9{1'b1}}) + (((word << 32'h7) >> 32'h0) & {8{1'b1}}))) == 256)) || (((load & (tail_r == ((32'sd1 >> 32'h0) & {1{1'b1}}))))) || (((!((load & (tail_r == ((32'sd1 >> 32'h0) & {1{1'b1}}))))) && ((write_en & (fill_buf_r == ((32'sd1 >> 32'h0) & {1{1'b1}}))))) && ((((((32'sd1 << 32'h8) >> 32'h0) & {9{1'b1}}) + (((word << 32'h7) >> 32'h0) & {8{1'b1}}))) == 256))))
 );
@@ -288,7 +296,7 @@ bind acg_ore_wbuf acg_tb_power_probe_site #(
 bind acg_ore_wbuf acg_tb_power_probe_site #(
     .LABEL("strb_r[511:384]"),
     .BITS ($bits(strb_r) == 512 ? 128 : 0)
-) u_power_probe_30 (
+) u_power_probe_31 (
     .i_clk(i_clk),
     .i_enable(|((((!((load & (tail_r == ((32'sd0 >> 32'h0) & {1{1'b1}}))))) && ((write_en & (fill_buf_r == ((32'sd0 >> 32'h0) & {1{1'b1}}))))) && ((((((32'sd0 << 32'h8) >> 32'h0) & {9{1'b1}}) + (((word << 32'h7) >> 32'h0) & {8{1'b1}}))) == 384)) || (((load & (tail_r == ((32'sd1 >> 32'h0) & {1{1'b1}}))))) || (((!((load & (tail_r == ((32'sd1 >> 32'h0) & {1{1'b1}}))))) && ((write_en & (fill_buf_r == ((32'sd1 >> 32'h0) & {1{1'b1}}))))) && ((((((32'sd1 << 32'h8) >> 32'h0) & {9{1'b1}}) + (((word << 32'h7) >> 32'h0) & {8{1'b1}}))) == 384))))
 );
@@ -296,7 +304,7 @@ bind acg_ore_wbuf acg_tb_power_probe_site #(
 bind acg_ore_wbuf acg_tb_power_probe_site #(
     .LABEL("wlast_report_r[127:0]"),
     .BITS ($bits(wlast_report_r) == 137 ? 128 : 0)
-) u_power_probe_31 (
+) u_power_probe_32 (
     .i_clk   (i_clk),
     .i_enable(|(((wlast_bad))))
 );
@@ -304,7 +312,7 @@ bind acg_ore_wbuf acg_tb_power_probe_site #(
 bind acg_rob_bank acg_tb_power_probe_site #(
     .LABEL("stage_r[1039:0]"),
     .BITS ($bits(stage_r) == 3120 ? 1040 : 0)
-) u_power_probe_32 (
+) u_power_probe_33 (
     .i_clk(i_clk),
     .i_enable(|((((((push >> ((32'sd0 >> 32'h0) & {1{1'b1}})) & {1{1'b1}}))) && (((((push_addr >> (((32'sd0 << 32'h1) >> 32'h0) & {2{1'b1}})) & {2{1'b1}})) * 1040) == 0)) || (((((push >> ((32'sd1 >> 32'h0) & {1{1'b1}})) & {1{1'b1}}))) && (((((push_addr >> (((32'sd1 << 32'h1) >> 32'h0) & {2{1'b1}})) & {2{1'b1}})) * 1040) == 0))))
 );
@@ -312,7 +320,7 @@ bind acg_rob_bank acg_tb_power_probe_site #(
 bind acg_rob_bank acg_tb_power_probe_site #(
     .LABEL("stage_r[2079:1040]"),
     .BITS ($bits(stage_r) == 3120 ? 1040 : 0)
-) u_power_probe_33 (
+) u_power_probe_34 (
     .i_clk(i_clk),
     .i_enable(|((((((push >> ((32'sd0 >> 32'h0) & {1{1'b1}})) & {1{1'b1}}))) && (((((push_addr >> (((32'sd0 << 32'h1) >> 32'h0) & {2{1'b1}})) & {2{1'b1}})) * 1040) == 1040)) || (((((push >> ((32'sd1 >> 32'h0) & {1{1'b1}})) & {1{1'b1}}))) && (((((push_addr >> (((32'sd1 << 32'h1) >> 32'h0) & {2{1'b1}})) & {2{1'b1}})) * 1040) == 1040))))
 );
@@ -320,7 +328,7 @@ bind acg_rob_bank acg_tb_power_probe_site #(
 bind acg_rob_bank acg_tb_power_probe_site #(
     .LABEL("stage_r[3119:2080]"),
     .BITS ($bits(stage_r) == 3120 ? 1040 : 0)
-) u_power_probe_34 (
+) u_power_probe_35 (
     .i_clk(i_clk),
     .i_enable(|((((((push >> ((32'sd0 >> 32'h0) & {1{1'b1}})) & {1{1'b1}}))) && (((((push_addr >> (((32'sd0 << 32'h1) >> 32'h0) & {2{1'b1}})) & {2{1'b1}})) * 1040) == 2080)) || (((((push >> ((32'sd1 >> 32'h0) & {1{1'b1}})) & {1{1'b1}}))) && (((((push_addr >> (((32'sd1 << 32'h1) >> 32'h0) & {2{1'b1}})) & {2{1'b1}})) * 1040) == 2080))))
 );
@@ -328,7 +336,7 @@ bind acg_rob_bank acg_tb_power_probe_site #(
 bind acg_rob_intake acg_tb_power_probe_site #(
     .LABEL("merge_data_r"),
     .BITS ($bits(merge_data_r) == 1024 ? 1024 : 0)
-) u_power_probe_35 (
+) u_power_probe_36 (
     .i_clk   (i_clk),
     .i_enable(|((((merge_load & (8'h0 != merge_mask_nxt))))))
 );
@@ -336,7 +344,7 @@ bind acg_rob_intake acg_tb_power_probe_site #(
 bind acg_rob_intake acg_tb_power_probe_site #(
     .LABEL("slots_r"),
     .BITS ($bits(slots_r) == 896 ? 896 : 0)
-) u_power_probe_36 (
+) u_power_probe_37 (
     .i_clk   (i_clk),
     .i_enable(|((((2'h0 != any_in)))))
 );
@@ -344,7 +352,7 @@ bind acg_rob_intake acg_tb_power_probe_site #(
 bind acg_rob_rdrain acg_tb_power_probe_site #(
     .LABEL("out_queue_r[1034:0]"),
     .BITS ($bits(out_queue_r) == 3105 ? 1035 : 0)
-) u_power_probe_37 (
+) u_power_probe_38 (
     .i_clk   (i_clk),
     .i_enable(|((((out_valid_r)) && (((out_wr_ptr_r) * 1035) == 0))))
 );
@@ -352,7 +360,7 @@ bind acg_rob_rdrain acg_tb_power_probe_site #(
 bind acg_rob_rdrain acg_tb_power_probe_site #(
     .LABEL("out_queue_r[2069:1035]"),
     .BITS ($bits(out_queue_r) == 3105 ? 1035 : 0)
-) u_power_probe_38 (
+) u_power_probe_39 (
     .i_clk   (i_clk),
     .i_enable(|((((out_valid_r)) && (((out_wr_ptr_r) * 1035) == 1035))))
 );
@@ -360,7 +368,7 @@ bind acg_rob_rdrain acg_tb_power_probe_site #(
 bind acg_rob_rdrain acg_tb_power_probe_site #(
     .LABEL("out_queue_r[3104:2070]"),
     .BITS ($bits(out_queue_r) == 3105 ? 1035 : 0)
-) u_power_probe_39 (
+) u_power_probe_40 (
     .i_clk   (i_clk),
     .i_enable(|((((out_valid_r)) && (((out_wr_ptr_r) * 1035) == 2070))))
 );
@@ -368,7 +376,7 @@ bind acg_rob_rdrain acg_tb_power_probe_site #(
 bind acg_rob_tags acg_tb_power_probe_site #(
     .LABEL("has_data_r"),
     .BITS ($bits(has_data_r) == 512 ? 512 : 0)
-) u_power_probe_40 (
+) u_power_probe_41 (
     .i_clk   (i_clk),
     .i_enable(|(((i_link_reset))))
 );
@@ -376,7 +384,7 @@ bind acg_rob_tags acg_tb_power_probe_site #(
 bind acg_txp_store acg_tb_power_probe_site #(
     .LABEL("hdr_r[127:0]"),
     .BITS ($bits(hdr_r) == 1024 ? 128 : 0)
-) u_power_probe_41 (
+) u_power_probe_42 (
     .i_clk(i_clk),
     .i_enable(|((((((hdr_write >> 1'h0) & {1{1'b1}}))) && (((((((tail_r >> 2'h0) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}})) == 0)) || (((((hdr_write >> 1'h1) & {1{1'b1}}))) && (((10'h200 + (((((tail_r >> 2'h2) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}}))) == 0))))
 );
@@ -384,7 +392,7 @@ bind acg_txp_store acg_tb_power_probe_site #(
 bind acg_txp_store acg_tb_power_probe_site #(
     .LABEL("hdr_r[255:128]"),
     .BITS ($bits(hdr_r) == 1024 ? 128 : 0)
-) u_power_probe_42 (
+) u_power_probe_43 (
     .i_clk(i_clk),
     .i_enable(|((((((hdr_write >> 1'h0) & {1{1'b1}}))) && (((((((tail_r >> 2'h0) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}})) == 128)) || (((((hdr_write >> 1'h1) & {1{1'b1}}))) && (((10'h200 + (((((tail_r >> 2'h2) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}}))) == 128))))
 );
@@ -392,7 +400,7 @@ bind acg_txp_store acg_tb_power_probe_site #(
 bind acg_txp_store acg_tb_power_probe_site #(
     .LABEL("hdr_r[383:256]"),
     .BITS ($bits(hdr_r) == 1024 ? 128 : 0)
-) u_power_probe_43 (
+) u_power_probe_44 (
     .i_clk(i_clk),
     .i_enable(|((((((hdr_write >> 1'h0) & {1{1'b1}}))) && (((((((tail_r >> 2'h0) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}})) == 256)) || (((((hdr_write >> 1'h1) & {1{1'b1}}))) && (((10'h200 + (((((tail_r >> 2'h2) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}}))) == 256))))
 );
@@ -400,7 +408,7 @@ bind acg_txp_store acg_tb_power_probe_site #(
 bind acg_txp_store acg_tb_power_probe_site #(
     .LABEL("hdr_r[511:384]"),
     .BITS ($bits(hdr_r) == 1024 ? 128 : 0)
-) u_power_probe_44 (
+) u_power_probe_45 (
     .i_clk(i_clk),
     .i_enable(|((((((hdr_write >> 1'h0) & {1{1'b1}}))) && (((((((tail_r >> 2'h0) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}})) == 384)) || (((((hdr_write >> 1'h1) & {1{1'b1}}))) && (((10'h200 + (((((tail_r >> 2'h2) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}}))) == 384))))
 );
@@ -408,7 +416,7 @@ bind acg_txp_store acg_tb_power_probe_site #(
 bind acg_txp_store acg_tb_power_probe_site #(
     .LABEL("hdr_r[639:512]"),
     .BITS ($bits(hdr_r) == 1024 ? 128 : 0)
-) u_power_probe_45 (
+) u_power_probe_46 (
     .i_clk(i_clk),
     .i_enable(|((((((hdr_write >> 1'h0) & {1{1'b1}}))) && (((((((tail_r >> 2'h0) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}})) == 512)) || (((((hdr_write >> 1'h1) & {1{1'b1}}))) && (((10'h200 + (((((tail_r >> 2'h2) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}}))) == 512))))
 );
@@ -416,7 +424,7 @@ bind acg_txp_store acg_tb_power_probe_site #(
 bind acg_txp_store acg_tb_power_probe_site #(
     .LABEL("hdr_r[767:640]"),
     .BITS ($bits(hdr_r) == 1024 ? 128 : 0)
-) u_power_probe_46 (
+) u_power_probe_47 (
     .i_clk(i_clk),
     .i_enable(|((((((hdr_write >> 1'h0) & {1{1'b1}}))) && (((((((tail_r >> 2'h0) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}})) == 640)) || (((((hdr_write >> 1'h1) & {1{1'b1}}))) && (((10'h200 + (((((tail_r >> 2'h2) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}}))) == 640))))
 );
@@ -424,7 +432,7 @@ bind acg_txp_store acg_tb_power_probe_site #(
 bind acg_txp_store acg_tb_power_probe_site #(
     .LABEL("hdr_r[895:768]"),
     .BITS ($bits(hdr_r) == 1024 ? 128 : 0)
-) u_power_probe_47 (
+) u_power_probe_48 (
     .i_clk(i_clk),
     .i_enable(|((((((hdr_write >> 1'h0) & {1{1'b1}}))) && (((((((tail_r >> 2'h0) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}})) == 768)) || (((((hdr_write >> 1'h1) & {1{1'b1}}))) && (((10'h200 + (((((tail_r >> 2'h2) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}}))) == 768))))
 );
@@ -432,7 +440,7 @@ bind acg_txp_store acg_tb_power_probe_site #(
 bind acg_txp_store acg_tb_power_probe_site #(
     .LABEL("hdr_r[1023:896]"),
     .BITS ($bits(hdr_r) == 1024 ? 128 : 0)
-) u_power_probe_48 (
+) u_power_probe_49 (
     .i_clk(i_clk),
     .i_enable(|((((((hdr_write >> 1'h0) & {1{1'b1}}))) && (((((((tail_r >> 2'h0) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}})) == 896)) || (((((hdr_write >> 1'h1) & {1{1'b1}}))) && (((10'h200 + (((((tail_r >> 2'h2) & {2{1'b1}}) << 32'h7) >> 32'h0) & {9{1'b1}}))) == 896))))
 );
@@ -440,7 +448,7 @@ bind acg_txp_store acg_tb_power_probe_site #(
 bind acg_dll_replay acg_tb_power_probe_site #(
     .LABEL("ram_wdata_r"),
     .BITS ($bits(ram_wdata_r) == 910 ? 910 : 0)
-) u_power_probe_49 (
+) u_power_probe_50 (
     .i_clk   (i_clk),
     .i_enable(|((((i_write & (~write_blank))))))
 );
@@ -448,7 +456,7 @@ bind acg_dll_replay acg_tb_power_probe_site #(
 bind acg_dll_replay acg_tb_power_probe_site #(
     .LABEL("skid_r"),
     .BITS ($bits(skid_r) == 910 ? 910 : 0)
-) u_power_probe_50 (
+) u_power_probe_51 (
     .i_clk   (i_clk),
     .i_enable(|((((fetch_r & ram_valid_r)))))
 );
@@ -456,7 +464,7 @@ bind acg_dll_replay acg_tb_power_probe_site #(
 bind acg_dll_rx acg_tb_power_probe_site #(
     .LABEL("crc_report_r[127:0]"),
     .BITS ($bits(crc_report_r) == 137 ? 128 : 0)
-) u_power_probe_51 (
+) u_power_probe_52 (
     .i_clk   (i_clk),
     .i_enable(|((((check_r & (~good))) && (broken_r)) || (((check_r & (~good))) && (!(broken_r)))))
 );
@@ -464,7 +472,7 @@ bind acg_dll_rx acg_tb_power_probe_site #(
 bind acg_dll_rx acg_tb_power_probe_site #(
     .LABEL("hdr_r"),
     .BITS ($bits(hdr_r) == 128 ? 128 : 0)
-) u_power_probe_52 (
+) u_power_probe_53 (
     .i_clk   (i_clk),
     .i_enable(|(((good))))
 );
@@ -472,7 +480,7 @@ bind acg_dll_rx acg_tb_power_probe_site #(
 bind acg_dll_rx acg_tb_power_probe_site #(
     .LABEL("hold0_r"),
     .BITS ($bits(hold0_r) == 1024 ? 1024 : 0)
-) u_power_probe_53 (
+) u_power_probe_54 (
     .i_clk   (i_clk),
     .i_enable(|((((in_valid_r & (~in_last_r))))))
 );
@@ -480,7 +488,7 @@ bind acg_dll_rx acg_tb_power_probe_site #(
 bind acg_dll_rx acg_tb_power_probe_site #(
     .LABEL("hold1_r"),
     .BITS ($bits(hold1_r) == 1024 ? 1024 : 0)
-) u_power_probe_54 (
+) u_power_probe_55 (
     .i_clk   (i_clk),
     .i_enable(|((((in_valid_r & in_last_r)))))
 );
@@ -488,7 +496,7 @@ bind acg_dll_rx acg_tb_power_probe_site #(
 bind acg_dll_rx acg_tb_power_probe_site #(
     .LABEL("in_rest_r"),
     .BITS ($bits(in_rest_r) == 1024 ? 1024 : 0)
-) u_power_probe_55 (
+) u_power_probe_56 (
     .i_clk   (i_clk),
     .i_enable(|((((i_rx_valid & (1024'h0 != rx_rest))))))
 );
@@ -496,7 +504,7 @@ bind acg_dll_rx acg_tb_power_probe_site #(
 bind acg_dll_rx acg_tb_power_probe_site #(
     .LABEL("nak_report_r[127:0]"),
     .BITS ($bits(nak_report_r) == 137 ? 128 : 0)
-) u_power_probe_56 (
+) u_power_probe_57 (
     .i_clk   (i_clk),
     .i_enable(|(((nak_raise))))
 );
@@ -504,7 +512,7 @@ bind acg_dll_rx acg_tb_power_probe_site #(
 bind acg_dll_rx acg_tb_power_probe_site #(
     .LABEL("out_beat_r[895:0]"),
     .BITS ($bits(out_beat_r) == 910 ? 896 : 0)
-) u_power_probe_57 (
+) u_power_probe_58 (
     .i_clk   (i_clk),
     .i_enable(|(((out_load))))
 );
@@ -512,7 +520,7 @@ bind acg_dll_rx acg_tb_power_probe_site #(
 bind acg_dll_tx acg_tb_power_probe_site #(
     .LABEL("a_slots_r"),
     .BITS ($bits(a_slots_r) == 896 ? 896 : 0)
-) u_power_probe_58 (
+) u_power_probe_59 (
     .i_clk   (i_clk),
     .i_enable(|((((a_load & load_full)))))
 );
@@ -520,7 +528,7 @@ bind acg_dll_tx acg_tb_power_probe_site #(
 bind acg_dll_tx acg_tb_power_probe_site #(
     .LABEL("b_slots_r"),
     .BITS ($bits(b_slots_r) == 896 ? 896 : 0)
-) u_power_probe_59 (
+) u_power_probe_60 (
     .i_clk   (i_clk),
     .i_enable(|((((b_load & a_full_r)))))
 );
@@ -528,7 +536,7 @@ bind acg_dll_tx acg_tb_power_probe_site #(
 bind acg_dll_tx acg_tb_power_probe_site #(
     .LABEL("out_slots_r"),
     .BITS ($bits(out_slots_r) == 896 ? 896 : 0)
-) u_power_probe_60 (
+) u_power_probe_61 (
     .i_clk   (i_clk),
     .i_enable(|((((out_load & b_full_r)))))
 );
@@ -536,7 +544,7 @@ bind acg_dll_tx acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("opnd_r[255:0]"),
     .BITS ($bits(opnd_r) == 2048 ? 256 : 0)
-) u_power_probe_61 (
+) u_power_probe_62 (
     .i_clk   (i_clk),
     .i_enable(|((((i_opnd_valid)) && (((((i_opnd_slot << 32'h8) >> 32'h0) &{11{1'b1}})) == 0))))
 );
@@ -544,7 +552,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("opnd_r[511:256]"),
     .BITS ($bits(opnd_r) == 2048 ? 256 : 0)
-) u_power_probe_62 (
+) u_power_probe_63 (
     .i_clk   (i_clk),
     .i_enable(|((((i_opnd_valid)) && (((((i_opnd_slot << 32'h8) >> 32'h0) &{11{1'b1}})) == 256))))
 );
@@ -552,7 +560,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("opnd_r[767:512]"),
     .BITS ($bits(opnd_r) == 2048 ? 256 : 0)
-) u_power_probe_63 (
+) u_power_probe_64 (
     .i_clk   (i_clk),
     .i_enable(|((((i_opnd_valid)) && (((((i_opnd_slot << 32'h8) >> 32'h0) &{11{1'b1}})) == 512))))
 );
@@ -560,7 +568,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("opnd_r[1023:768]"),
     .BITS ($bits(opnd_r) == 2048 ? 256 : 0)
-) u_power_probe_64 (
+) u_power_probe_65 (
     .i_clk   (i_clk),
     .i_enable(|((((i_opnd_valid)) && (((((i_opnd_slot << 32'h8) >> 32'h0) &{11{1'b1}})) == 768))))
 );
@@ -568,7 +576,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("opnd_r[1279:1024]"),
     .BITS ($bits(opnd_r) == 2048 ? 256 : 0)
-) u_power_probe_65 (
+) u_power_probe_66 (
     .i_clk   (i_clk),
     .i_enable(|((((i_opnd_valid)) && (((((i_opnd_slot << 32'h8) >> 32'h0) &{11{1'b1}})) == 1024))))
 );
@@ -576,7 +584,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("opnd_r[1535:1280]"),
     .BITS ($bits(opnd_r) == 2048 ? 256 : 0)
-) u_power_probe_66 (
+) u_power_probe_67 (
     .i_clk   (i_clk),
     .i_enable(|((((i_opnd_valid)) && (((((i_opnd_slot << 32'h8) >> 32'h0) &{11{1'b1}})) == 1280))))
 );
@@ -584,7 +592,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("opnd_r[1791:1536]"),
     .BITS ($bits(opnd_r) == 2048 ? 256 : 0)
-) u_power_probe_67 (
+) u_power_probe_68 (
     .i_clk   (i_clk),
     .i_enable(|((((i_opnd_valid)) && (((((i_opnd_slot << 32'h8) >> 32'h0) &{11{1'b1}})) == 1536))))
 );
@@ -592,7 +600,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("opnd_r[2047:1792]"),
     .BITS ($bits(opnd_r) == 2048 ? 256 : 0)
-) u_power_probe_68 (
+) u_power_probe_69 (
     .i_clk   (i_clk),
     .i_enable(|((((i_opnd_valid)) && (((((i_opnd_slot << 32'h8) >> 32'h0) &{11{1'b1}})) == 1792))))
 );
@@ -600,7 +608,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("orig_r[255:0]"),
     .BITS ($bits(orig_r) == 2048 ? 256 : 0)
-) u_power_probe_69 (
+) u_power_probe_70 (
     .i_clk   (i_clk),
     .i_enable(|((((i_r_valid)) && (((((i_r_slot << 32'h8) >> 32'h0) &{11{1'b1}})) == 0))))
 );
@@ -608,7 +616,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("orig_r[511:256]"),
     .BITS ($bits(orig_r) == 2048 ? 256 : 0)
-) u_power_probe_70 (
+) u_power_probe_71 (
     .i_clk   (i_clk),
     .i_enable(|((((i_r_valid)) && (((((i_r_slot << 32'h8) >> 32'h0) &{11{1'b1}})) == 256))))
 );
@@ -616,7 +624,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("orig_r[767:512]"),
     .BITS ($bits(orig_r) == 2048 ? 256 : 0)
-) u_power_probe_71 (
+) u_power_probe_72 (
     .i_clk   (i_clk),
     .i_enable(|((((i_r_valid)) && (((((i_r_slot << 32'h8) >> 32'h0) &{11{1'b1}})) == 512))))
 );
@@ -624,7 +632,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("orig_r[1023:768]"),
     .BITS ($bits(orig_r) == 2048 ? 256 : 0)
-) u_power_probe_72 (
+) u_power_probe_73 (
     .i_clk   (i_clk),
     .i_enable(|((((i_r_valid)) && (((((i_r_slot << 32'h8) >> 32'h0) &{11{1'b1}})) == 768))))
 );
@@ -632,7 +640,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("orig_r[1279:1024]"),
     .BITS ($bits(orig_r) == 2048 ? 256 : 0)
-) u_power_probe_73 (
+) u_power_probe_74 (
     .i_clk   (i_clk),
     .i_enable(|((((i_r_valid)) && (((((i_r_slot << 32'h8) >> 32'h0) &{11{1'b1}})) == 1024))))
 );
@@ -640,7 +648,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("orig_r[1535:1280]"),
     .BITS ($bits(orig_r) == 2048 ? 256 : 0)
-) u_power_probe_74 (
+) u_power_probe_75 (
     .i_clk   (i_clk),
     .i_enable(|((((i_r_valid)) && (((((i_r_slot << 32'h8) >> 32'h0) &{11{1'b1}})) == 1280))))
 );
@@ -648,7 +656,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("orig_r[1791:1536]"),
     .BITS ($bits(orig_r) == 2048 ? 256 : 0)
-) u_power_probe_75 (
+) u_power_probe_76 (
     .i_clk   (i_clk),
     .i_enable(|((((i_r_valid)) && (((((i_r_slot << 32'h8) >> 32'h0) &{11{1'b1}})) == 1536))))
 );
@@ -656,7 +664,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("orig_r[2047:1792]"),
     .BITS ($bits(orig_r) == 2048 ? 256 : 0)
-) u_power_probe_76 (
+) u_power_probe_77 (
     .i_clk   (i_clk),
     .i_enable(|((((i_r_valid)) && (((((i_r_slot << 32'h8) >> 32'h0) &{11{1'b1}})) == 1792))))
 );
@@ -664,7 +672,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("result_r[255:0]"),
     .BITS ($bits(result_r) == 2048 ? 256 : 0)
-) u_power_probe_77 (
+) u_power_probe_78 (
     .i_clk   (i_clk),
     .i_enable(|((((alu_valid)) && (((((alu_out_slot << 32'h8) >> 32'h0) &{11{1'b1}})) == 0))))
 );
@@ -672,7 +680,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("result_r[511:256]"),
     .BITS ($bits(result_r) == 2048 ? 256 : 0)
-) u_power_probe_78 (
+) u_power_probe_79 (
     .i_clk   (i_clk),
     .i_enable(|((((alu_valid)) && (((((alu_out_slot << 32'h8) >> 32'h0) &{11{1'b1}})) == 256))))
 );
@@ -680,7 +688,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("result_r[767:512]"),
     .BITS ($bits(result_r) == 2048 ? 256 : 0)
-) u_power_probe_79 (
+) u_power_probe_80 (
     .i_clk   (i_clk),
     .i_enable(|((((alu_valid)) && (((((alu_out_slot << 32'h8) >> 32'h0) &{11{1'b1}})) == 512))))
 );
@@ -688,7 +696,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("result_r[1023:768]"),
     .BITS ($bits(result_r) == 2048 ? 256 : 0)
-) u_power_probe_80 (
+) u_power_probe_81 (
     .i_clk   (i_clk),
     .i_enable(|((((alu_valid)) && (((((alu_out_slot << 32'h8) >> 32'h0) &{11{1'b1}})) == 768))))
 );
@@ -696,7 +704,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("result_r[1279:1024]"),
     .BITS ($bits(result_r) == 2048 ? 256 : 0)
-) u_power_probe_81 (
+) u_power_probe_82 (
     .i_clk   (i_clk),
     .i_enable(|((((alu_valid)) && (((((alu_out_slot << 32'h8) >> 32'h0) &{11{1'b1}})) == 1024))))
 );
@@ -704,7 +712,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("result_r[1535:1280]"),
     .BITS ($bits(result_r) == 2048 ? 256 : 0)
-) u_power_probe_82 (
+) u_power_probe_83 (
     .i_clk   (i_clk),
     .i_enable(|((((alu_valid)) && (((((alu_out_slot << 32'h8) >> 32'h0) &{11{1'b1}})) == 1280))))
 );
@@ -712,7 +720,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("result_r[1791:1536]"),
     .BITS ($bits(result_r) == 2048 ? 256 : 0)
-) u_power_probe_83 (
+) u_power_probe_84 (
     .i_clk   (i_clk),
     .i_enable(|((((alu_valid)) && (((((alu_out_slot << 32'h8) >> 32'h0) &{11{1'b1}})) == 1536))))
 );
@@ -720,7 +728,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_atomic acg_tb_power_probe_site #(
     .LABEL("result_r[2047:1792]"),
     .BITS ($bits(result_r) == 2048 ? 256 : 0)
-) u_power_probe_84 (
+) u_power_probe_85 (
     .i_clk   (i_clk),
     .i_enable(|((((alu_valid)) && (((((alu_out_slot << 32'h8) >> 32'h0) &{11{1'b1}})) == 1792))))
 );
@@ -728,7 +736,7 @@ bind acg_ibc_atomic acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[127:0]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-) u_power_probe_85 (
+) u_power_probe_86 (
     .i_clk(i_clk),
     .i_enable(|((((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd0 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd0 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd0 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))))
 );
@@ -736,7 +744,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[255:128]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-) u_power_probe_86 (
+) u_power_probe_87 (
     .i_clk(i_clk),
     .i_enable(|((((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd1 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd1 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd1 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))))
 );
@@ -744,7 +752,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[383:256]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-) u_power_probe_87 (
+) u_power_probe_88 (
     .i_clk(i_clk),
     .i_enable(|((((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd2 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd2 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd2 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))))
 );
@@ -752,7 +760,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[511:384]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-) u_power_probe_88 (
+) u_power_probe_89 (
     .i_clk(i_clk),
     .i_enable(|((((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd3 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd3 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd3 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))))
 );
@@ -760,7 +768,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[639:512]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-) u_power_probe_89 (
+) u_power_probe_90 (
     .i_clk(i_clk),
     .i_enable(|((((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd4 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd4 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd4 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))))
 );
@@ -768,7 +776,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[767:640]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-) u_power_probe_90 (
+) u_power_probe_91 (
     .i_clk(i_clk),
     .i_enable(|((((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd5 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd5 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd5 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))))
 );
@@ -776,7 +784,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[895:768]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-) u_power_probe_91 (
+) u_power_probe_92 (
     .i_clk(i_clk),
     .i_enable(|((((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd6 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd6 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd6 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))))
 );
@@ -784,7 +792,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[1023:896]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-) u_power_probe_92 (
+) u_power_probe_93 (
     .i_clk(i_clk),
     .i_enable(|((((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd7 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd7 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd0 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd7 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))))
 );
@@ -792,7 +800,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[1151:1024]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-) u_power_probe_93 (
+) u_power_probe_94 (
     .i_clk(i_clk),
     .i_enable(|((((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd0 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd0 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd0 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))))
 );
@@ -800,7 +808,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[1279:1152]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-) u_power_probe_94 (
+) u_power_probe_95 (
     .i_clk(i_clk),
     .i_enable(|((((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd1 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd1 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd1 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))))
 );
@@ -808,7 +816,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[1407:1280]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-) u_power_probe_95 (
+) u_power_probe_96 (
     .i_clk(i_clk),
     .i_enable(|((((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd2 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd2 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd2 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))))
 );
@@ -816,7 +824,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[1535:1408]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-) u_power_probe_96 (
+) u_power_probe_97 (
     .i_clk(i_clk),
     .i_enable(|((((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd3 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd3 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd3 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))))
 );
@@ -824,7 +832,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[1663:1536]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-) u_power_probe_97 (
+) u_power_probe_98 (
     .i_clk(i_clk),
     .i_enable(|((((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd4 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd4 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd4 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))))
 );
@@ -832,7 +840,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[1791:1664]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-) u_power_probe_98 (
+) u_power_probe_99 (
     .i_clk(i_clk),
     .i_enable(|((((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd5 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd5 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd5 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))))
 );
@@ -840,7 +848,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[1919:1792]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-) u_power_probe_99 (
+) u_power_probe_100 (
     .i_clk(i_clk),
     .i_enable(|((((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd6 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd6 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd6 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))))
 );
@@ -848,7 +856,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_data_r[2047:1920]"),
     .BITS ($bits(asm_data_r) == 2048 ? 128 : 0)
-) u_power_probe_100 (
+) u_power_probe_101 (
     .i_clk(i_clk),
     .i_enable(|((((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd7 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) || ((!((old_continues & ((beat_lanes >> ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd7 >> 32'h0) & {3{1'b1}}))) & {1{1'b1}})))) && ((new_opens & ((beat_lanes >> (5'h10 + ((((32'sd1 << 32'h3) >> 32'h0) & {4{1'b1}}) + ((32'sd7 >> 32'h0) & {3{1'b1}})))) & {1{1'b1}}))))))
 );
@@ -856,7 +864,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_mask_r[127:0]"),
     .BITS ($bits(asm_mask_r) == 256 ? 128 : 0)
-) u_power_probe_101 (
+) u_power_probe_102 (
     .i_clk(i_clk),
     .i_enable(|((((old_continues & ((beat_mask_hit >> ((32'sd0 >> 32'h0) & {1{1'b1}})) & {1{1'b1}})))) || ((!((old_continues & ((beat_mask_hit >> ((32'sd0 >> 32'h0) & {1{1'b1}})) & {1{1'b1}})))) && ((new_opens & ((beat_mask_hit >> (2'h2 + ((32'sd0 >> 32'h0) & {1{1'b1}}))) & {1{1'b1}}))))))
 );
@@ -864,7 +872,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("asm_mask_r[255:128]"),
     .BITS ($bits(asm_mask_r) == 256 ? 128 : 0)
-) u_power_probe_102 (
+) u_power_probe_103 (
     .i_clk(i_clk),
     .i_enable(|((((old_continues & ((beat_mask_hit >> ((32'sd1 >> 32'h0) & {1{1'b1}})) & {1{1'b1}})))) || ((!((old_continues & ((beat_mask_hit >> ((32'sd1 >> 32'h0) & {1{1'b1}})) & {1{1'b1}})))) && ((new_opens & ((beat_mask_hit >> (2'h2 + ((32'sd1 >> 32'h0) & {1{1'b1}}))) & {1{1'b1}}))))))
 );
@@ -872,7 +880,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("req_hdr_r"),
     .BITS ($bits(req_hdr_r) == 128 ? 128 : 0)
-) u_power_probe_103 (
+) u_power_probe_104 (
     .i_clk   (i_clk),
     .i_enable(|(((i_req_hdr_valid))))
 );
@@ -880,7 +888,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("slots_r[127:0]"),
     .BITS ($bits(slots_r) == 896 ? 128 : 0)
-) u_power_probe_104 (
+) u_power_probe_105 (
     .i_clk(i_clk),
     .i_enable(|(((((i_req_info >> (32'h7 + (((32'sd0 << 32'h3) >> 32'h0) & {6{1'b1}}))) & {1{1'b1}})))))
 );
@@ -888,7 +896,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("slots_r[255:128]"),
     .BITS ($bits(slots_r) == 896 ? 128 : 0)
-) u_power_probe_105 (
+) u_power_probe_106 (
     .i_clk(i_clk),
     .i_enable(|(((((i_req_info >> (32'h7 + (((32'sd1 << 32'h3) >> 32'h0) & {6{1'b1}}))) & {1{1'b1}})))))
 );
@@ -896,7 +904,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("slots_r[383:256]"),
     .BITS ($bits(slots_r) == 896 ? 128 : 0)
-) u_power_probe_106 (
+) u_power_probe_107 (
     .i_clk(i_clk),
     .i_enable(|(((((i_req_info >> (32'h7 + (((32'sd2 << 32'h3) >> 32'h0) & {6{1'b1}}))) & {1{1'b1}})))))
 );
@@ -904,7 +912,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("slots_r[511:384]"),
     .BITS ($bits(slots_r) == 896 ? 128 : 0)
-) u_power_probe_107 (
+) u_power_probe_108 (
     .i_clk(i_clk),
     .i_enable(|(((((i_req_info >> (32'h7 + (((32'sd3 << 32'h3) >> 32'h0) & {6{1'b1}}))) & {1{1'b1}})))))
 );
@@ -912,7 +920,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("slots_r[639:512]"),
     .BITS ($bits(slots_r) == 896 ? 128 : 0)
-) u_power_probe_108 (
+) u_power_probe_109 (
     .i_clk(i_clk),
     .i_enable(|(((((i_req_info >> (32'h7 + (((32'sd4 << 32'h3) >> 32'h0) & {6{1'b1}}))) & {1{1'b1}})))))
 );
@@ -920,7 +928,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("slots_r[767:640]"),
     .BITS ($bits(slots_r) == 896 ? 128 : 0)
-) u_power_probe_109 (
+) u_power_probe_110 (
     .i_clk(i_clk),
     .i_enable(|(((((i_req_info >> (32'h7 + (((32'sd5 << 32'h3) >> 32'h0) & {6{1'b1}}))) & {1{1'b1}})))))
 );
@@ -928,7 +936,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_intake acg_tb_power_probe_site #(
     .LABEL("slots_r[895:768]"),
     .BITS ($bits(slots_r) == 896 ? 128 : 0)
-) u_power_probe_110 (
+) u_power_probe_111 (
     .i_clk(i_clk),
     .i_enable(|(((((i_req_info >> (32'h7 + (((32'sd6 << 32'h3) >> 32'h0) & {6{1'b1}}))) & {1{1'b1}})))))
 );
@@ -936,7 +944,7 @@ bind acg_ibc_intake acg_tb_power_probe_site #(
 bind acg_ibc_rsp acg_tb_power_probe_site #(
     .LABEL("atomic_report_r[135:0]"),
     .BITS ($bits(atomic_report_r) == 137 ? 136 : 0)
-) u_power_probe_111 (
+) u_power_probe_112 (
     .i_clk   (i_clk),
     .i_enable(|(((atomic_fail))))
 );
@@ -944,7 +952,7 @@ bind acg_ibc_rsp acg_tb_power_probe_site #(
 bind acg_ibc_rsp acg_tb_power_probe_site #(
     .LABEL("c1_chunk_r"),
     .BITS ($bits(c1_chunk_r) == 128 ? 128 : 0)
-) u_power_probe_112 (
+) u_power_probe_113 (
     .i_clk   (i_clk),
     .i_enable(|((((c0_go & ((c0_grant >> 2'h2) &{1{1'b1}}))))))
 );
@@ -952,7 +960,7 @@ bind acg_ibc_rsp acg_tb_power_probe_site #(
 bind acg_ibc_rsp acg_tb_power_probe_site #(
     .LABEL("out_data_r"),
     .BITS ($bits(out_data_r) == 2048 ? 2048 : 0)
-) u_power_probe_113 (
+) u_power_probe_114 (
     .i_clk(i_clk),
     .i_enable(|((((out_advance & spare_valid_r)) && (((spare_hdr_r >> 32'h5d) & {1{1'b1}}))) || ((!((out_advance & spare_valid_r))) && ((out_advance & out_load)) && (((rsp_hdr >> 32'h5d) & {1{1'b1}})))))
 );
@@ -960,7 +968,7 @@ bind acg_ibc_rsp acg_tb_power_probe_site #(
 bind acg_ibc_rsp acg_tb_power_probe_site #(
     .LABEL("out_hdr_r"),
     .BITS ($bits(out_hdr_r) == 128 ? 128 : 0)
-) u_power_probe_114 (
+) u_power_probe_115 (
     .i_clk(i_clk),
     .i_enable(|((((out_advance & spare_valid_r))) || ((!((out_advance & spare_valid_r))) && ((out_advance & out_load)))))
 );
@@ -968,7 +976,7 @@ bind acg_ibc_rsp acg_tb_power_probe_site #(
 bind acg_ibc_rsp acg_tb_power_probe_site #(
     .LABEL("spare_data_r"),
     .BITS ($bits(spare_data_r) == 2048 ? 2048 : 0)
-) u_power_probe_115 (
+) u_power_probe_116 (
     .i_clk   (i_clk),
     .i_enable(|(((((~out_advance) & out_load)) && (((rsp_hdr >> 32'h5d) &{1{1'b1}})))))
 );
@@ -976,7 +984,7 @@ bind acg_ibc_rsp acg_tb_power_probe_site #(
 bind acg_ibc_rsp acg_tb_power_probe_site #(
     .LABEL("spare_hdr_r"),
     .BITS ($bits(spare_hdr_r) == 128 ? 128 : 0)
-) u_power_probe_116 (
+) u_power_probe_117 (
     .i_clk   (i_clk),
     .i_enable(|(((((~out_advance) & out_load)))))
 );
@@ -984,7 +992,7 @@ bind acg_ibc_rsp acg_tb_power_probe_site #(
 bind acg_ibc_rsp acg_tb_power_probe_site #(
     .LABEL("stale_r"),
     .BITS ($bits(stale_r) == 128 ? 128 : 0)
-) u_power_probe_117 (
+) u_power_probe_118 (
     .i_clk   (i_clk),
     .i_enable(|(((i_rst_n) && (epoch_moved))))
 );
@@ -992,7 +1000,7 @@ bind acg_ibc_rsp acg_tb_power_probe_site #(
 bind acg_ibc_sched acg_tb_power_probe_site #(
     .LABEL("decerr_report_r[135:0]"),
     .BITS ($bits(decerr_report_r) == 137 ? 136 : 0)
-) u_power_probe_118 (
+) u_power_probe_119 (
     .i_clk   (i_clk),
     .i_enable(|(((new_decerr))))
 );
@@ -1000,7 +1008,7 @@ bind acg_ibc_sched acg_tb_power_probe_site #(
 bind acg_ibc_sched acg_tb_power_probe_site #(
     .LABEL("slverr_report_r[135:0]"),
     .BITS ($bits(slverr_report_r) == 137 ? 136 : 0)
-) u_power_probe_119 (
+) u_power_probe_120 (
     .i_clk   (i_clk),
     .i_enable(|(((new_slverr))))
 );
@@ -1008,7 +1016,7 @@ bind acg_ibc_sched acg_tb_power_probe_site #(
 bind acg_csr_log acg_tb_power_probe_site #(
     .LABEL("data_r"),
     .BITS ($bits(data_r) == 128 ? 128 : 0)
-) u_power_probe_120 (
+) u_power_probe_121 (
     .i_clk   (i_clk),
     .i_enable(|(((i_rst_n) && (capture)) || ((i_rst_n) && (!(capture)) && (i_clear))))
 );
@@ -1016,7 +1024,7 @@ bind acg_csr_log acg_tb_power_probe_site #(
 bind acg_ibc_alu acg_tb_power_probe_site #(
     .LABEL("s1_opnd_r"),
     .BITS ($bits(s1_opnd_r) == 256 ? 256 : 0)
-) u_power_probe_121 (
+) u_power_probe_122 (
     .i_clk   (i_clk),
     .i_enable(|(((i_valid))))
 );
@@ -1024,7 +1032,7 @@ bind acg_ibc_alu acg_tb_power_probe_site #(
 bind acg_ibc_alu acg_tb_power_probe_site #(
     .LABEL("s1_orig_r"),
     .BITS ($bits(s1_orig_r) == 256 ? 256 : 0)
-) u_power_probe_122 (
+) u_power_probe_123 (
     .i_clk   (i_clk),
     .i_enable(|(((i_valid))))
 );
@@ -1032,7 +1040,7 @@ bind acg_ibc_alu acg_tb_power_probe_site #(
 bind acg_ibc_alu acg_tb_power_probe_site #(
     .LABEL("s2_result_r"),
     .BITS ($bits(s2_result_r) == 256 ? 256 : 0)
-) u_power_probe_123 (
+) u_power_probe_124 (
     .i_clk   (i_clk),
     .i_enable(|(((s1_valid_r))))
 );
@@ -1040,7 +1048,7 @@ bind acg_ibc_alu acg_tb_power_probe_site #(
 bind acg_skid acg_tb_power_probe_site #(
     .LABEL("out_data_r"),
     .BITS ($bits(out_data_r) == 137 ? 137 : 0)
-) u_power_probe_124 (
+) u_power_probe_125 (
     .i_clk   (i_clk),
     .i_enable(|((((out_load & (skid_valid_r | i_valid))))))
 );
@@ -1048,7 +1056,7 @@ bind acg_skid acg_tb_power_probe_site #(
 bind acg_skid acg_tb_power_probe_site #(
     .LABEL("skid_data_r"),
     .BITS ($bits(skid_data_r) == 137 ? 137 : 0)
-) u_power_probe_125 (
+) u_power_probe_126 (
     .i_clk   (i_clk),
     .i_enable(|(((skid_load))))
 );
@@ -1056,7 +1064,7 @@ bind acg_skid acg_tb_power_probe_site #(
 bind acg_flop_1r1w acg_tb_power_probe_site #(
     .LABEL("mem_r[2303:0]"),
     .BITS ($bits(mem_r) == 9216 ? 2304 : 0)
-) u_power_probe_126 (
+) u_power_probe_127 (
     .i_clk   (i_clk),
     .i_enable(|((((i_wen & (2'h0 == i_waddr))))))
 );
@@ -1064,7 +1072,7 @@ bind acg_flop_1r1w acg_tb_power_probe_site #(
 bind acg_flop_1r1w acg_tb_power_probe_site #(
     .LABEL("mem_r[4607:2304]"),
     .BITS ($bits(mem_r) == 9216 ? 2304 : 0)
-) u_power_probe_127 (
+) u_power_probe_128 (
     .i_clk   (i_clk),
     .i_enable(|((((i_wen & (2'h1 == i_waddr))))))
 );
@@ -1072,7 +1080,7 @@ bind acg_flop_1r1w acg_tb_power_probe_site #(
 bind acg_flop_1r1w acg_tb_power_probe_site #(
     .LABEL("mem_r[6911:4608]"),
     .BITS ($bits(mem_r) == 9216 ? 2304 : 0)
-) u_power_probe_128 (
+) u_power_probe_129 (
     .i_clk   (i_clk),
     .i_enable(|((((i_wen & (2'h2 == i_waddr))))))
 );
@@ -1080,7 +1088,7 @@ bind acg_flop_1r1w acg_tb_power_probe_site #(
 bind acg_flop_1r1w acg_tb_power_probe_site #(
     .LABEL("mem_r[9215:6912]"),
     .BITS ($bits(mem_r) == 9216 ? 2304 : 0)
-) u_power_probe_129 (
+) u_power_probe_130 (
     .i_clk   (i_clk),
     .i_enable(|((((i_wen & (2'h3 == i_waddr))))))
 );
@@ -1088,7 +1096,7 @@ bind acg_flop_1r1w acg_tb_power_probe_site #(
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .LABEL("store_r[1167:0]"),
     .BITS ($bits(store_r) == 3504 ? 1168 : 0)
-) u_power_probe_130 (
+) u_power_probe_131 (
     .i_clk(i_clk),
     .i_enable(|((((((take_first >> ((32'sd0 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}) | ((take_second >> ((32'sd0 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}))))))
 );
@@ -1096,7 +1104,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .LABEL("store_r[2335:1168]"),
     .BITS ($bits(store_r) == 3504 ? 1168 : 0)
-) u_power_probe_131 (
+) u_power_probe_132 (
     .i_clk(i_clk),
     .i_enable(|((((((take_first >> ((32'sd1 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}) | ((take_second >> ((32'sd1 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}))))))
 );
@@ -1104,7 +1112,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .LABEL("store_r[3503:2336]"),
     .BITS ($bits(store_r) == 3504 ? 1168 : 0)
-) u_power_probe_132 (
+) u_power_probe_133 (
     .i_clk(i_clk),
     .i_enable(|((((((take_first >> ((32'sd2 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}) | ((take_second >> ((32'sd2 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}))))))
 );
@@ -1112,7 +1120,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .LABEL("store_r[1023:0]"),
     .BITS ($bits(store_r) == 4096 ? 1024 : 0)
-) u_power_probe_133 (
+) u_power_probe_134 (
     .i_clk(i_clk),
     .i_enable(|((((((take_first >> ((32'sd0 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}) | ((take_second >> ((32'sd0 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}))))))
 );
@@ -1120,7 +1128,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .LABEL("store_r[2047:1024]"),
     .BITS ($bits(store_r) == 4096 ? 1024 : 0)
-) u_power_probe_134 (
+) u_power_probe_135 (
     .i_clk(i_clk),
     .i_enable(|((((((take_first >> ((32'sd1 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}) | ((take_second >> ((32'sd1 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}))))))
 );
@@ -1128,7 +1136,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .LABEL("store_r[3071:2048]"),
     .BITS ($bits(store_r) == 4096 ? 1024 : 0)
-) u_power_probe_135 (
+) u_power_probe_136 (
     .i_clk(i_clk),
     .i_enable(|((((((take_first >> ((32'sd2 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}) | ((take_second >> ((32'sd2 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}))))))
 );
@@ -1136,7 +1144,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .LABEL("store_r[4095:3072]"),
     .BITS ($bits(store_r) == 4096 ? 1024 : 0)
-) u_power_probe_136 (
+) u_power_probe_137 (
     .i_clk(i_clk),
     .i_enable(|((((((take_first >> ((32'sd3 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}) | ((take_second >> ((32'sd3 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}))))))
 );
@@ -1144,7 +1152,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .LABEL("store_r[128:0]"),
     .BITS ($bits(store_r) == 516 ? 129 : 0)
-) u_power_probe_137 (
+) u_power_probe_138 (
     .i_clk(i_clk),
     .i_enable(|((((((take_first >> ((32'sd0 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}) | ((take_second >> ((32'sd0 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}))))))
 );
@@ -1152,7 +1160,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .LABEL("store_r[257:129]"),
     .BITS ($bits(store_r) == 516 ? 129 : 0)
-) u_power_probe_138 (
+) u_power_probe_139 (
     .i_clk(i_clk),
     .i_enable(|((((((take_first >> ((32'sd1 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}) | ((take_second >> ((32'sd1 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}))))))
 );
@@ -1160,7 +1168,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .LABEL("store_r[386:258]"),
     .BITS ($bits(store_r) == 516 ? 129 : 0)
-) u_power_probe_139 (
+) u_power_probe_140 (
     .i_clk(i_clk),
     .i_enable(|((((((take_first >> ((32'sd2 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}) | ((take_second >> ((32'sd2 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}))))))
 );
@@ -1168,7 +1176,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
 bind acg_ibc_fifo2 acg_tb_power_probe_site #(
     .LABEL("store_r[515:387]"),
     .BITS ($bits(store_r) == 516 ? 129 : 0)
-) u_power_probe_140 (
+) u_power_probe_141 (
     .i_clk(i_clk),
     .i_enable(|((((((take_first >> ((32'sd3 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}) | ((take_second >> ((32'sd3 >> 32'h0) & {2{1'b1}})) & {1{1'b1}}))))))
 );
@@ -1176,7 +1184,7 @@ bind acg_ibc_fifo2 acg_tb_power_probe_site #(
 bind acg_fifo acg_tb_power_probe_site #(
     .LABEL("store_r[910:0]"),
     .BITS ($bits(store_r) == 1822 ? 911 : 0)
-) u_power_probe_141 (
+) u_power_probe_142 (
     .i_clk   (i_clk),
     .i_enable(|((((push)) && (((((32'h38f * wr_ptr_r) >> 32'h0) &{11{1'b1}})) == 0))))
 );
@@ -1184,7 +1192,7 @@ bind acg_fifo acg_tb_power_probe_site #(
 bind acg_fifo acg_tb_power_probe_site #(
     .LABEL("store_r[1821:911]"),
     .BITS ($bits(store_r) == 1822 ? 911 : 0)
-) u_power_probe_142 (
+) u_power_probe_143 (
     .i_clk   (i_clk),
     .i_enable(|((((push)) && (((((32'h38f * wr_ptr_r) >> 32'h0) &{11{1'b1}})) == 911))))
 );

@@ -294,11 +294,6 @@ run on the whole endpoint, and `make gls` (`top/smoke` on a netlist) has not run
 - With `RSP_GRANT_LIMIT` set to 0, every turn goes to a waiting request, so a steady stream of
   requests starves the responses. The formal progress proof leaves that setting out.
 - A peer reset sets `PEER_RESET` only, not `LINK_DOWN`, and is logged in the link-down log.
-  Writing a `GRANT_*` register while the link initializes can make the credit check disagree
-  with the grant the peer recorded, so grants are written only with `CTRL.LINK_EN` clear.
-- A write to a `GRANT_*` register while `CTRL.LINK_EN` is set is taken without PSLVERR and
-  changes the register, where the registers must refuse it. `top/grant_write_running` fails on
-  these writes and is listed in `dv/known_failures.txt`.
 - The register block's unit testbench was written with its RTL. The top-level register tests
   were written from the documents only, and some log causes are reached only in unit tests
   (see the test plan). The counter wrap test presets counters through internal names.
