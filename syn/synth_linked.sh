@@ -50,19 +50,31 @@ netlist() {
   echo "$build/$1/results/asap7/$2/base/1_2_yosys.v"
 }
 
-# link each top and time it
+# link each top and time it, both at once when SYNTH_JOBS allows (about 4 GB each)
 libs="$(ls "$platform"/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*) \
 $platform/lib/NLDM/fakeram_256x128.lib $platform/lib/NLDM/fakeregfile_128x64.lib"
-for top in $tops; do
-  work=$build/$top
-  mkdir -p "$work"
+time_top() {
+  local top=$1 work=$build/$1 netlists unit
   netlists=$(netlist "${top}_glue" "$top")
   for unit in $(unit_list "$top"); do
     netlists="$netlists $(netlist "$unit" "$unit")"
   done
-  if ! ACG_LIBS=$libs ACG_NETLIST=$netlists ACG_TOP=$top ACG_SDC=$root/syn/constraints.sdc \
+  ACG_LIBS=$libs ACG_NETLIST=$netlists ACG_TOP=$top ACG_SDC=$root/syn/constraints.sdc \
     ACG_UNITS="$(unit_list "$top")" ACG_DEPTH=3 /usr/bin/time -o "$work/sta.usage" -f "%e %M" \
-    sta -no_splash -exit "$root/syn/timing.tcl" > "$work/timing.rpt" 2>&1 ||
+    sta -no_splash -exit "$root/syn/timing.tcl" > "$work/timing.rpt" 2>&1
+  echo $? > "$work/sta.status"
+}
+for top in $tops; do
+  mkdir -p "$build/$top"
+  rm -f "$build/$top/sta.status"
+  time_top "$top" &
+  [ "$jobs" -ge 2 ] || wait
+done
+wait
+
+for top in $tops; do
+  work=$build/$top
+  if [ "$(cat "$work/sta.status" 2>/dev/null)" != 0 ] ||
     grep -q -e '^Error' -e 'Creating black box' "$work/timing.rpt"; then
     grep -m5 'Creating black box' "$work/timing.rpt"
     grep -m5 '^Error' "$work/timing.rpt" || tail -30 "$work/timing.rpt"
@@ -96,12 +108,12 @@ for top in $tops; do
 
   for section in "== cells" "== area" "== cells per instance" "== worst setup slack" \
     "== worst paths" "== worst path inside each unit" "== worst path between units" \
-    "== run time and peak memory"; do
+    "== unit outputs below 200 ps" "== run time and peak memory"; do
     awk -v s="$section" '$0 == s { found = 1; next }
       found && NF { ok = ($0 !~ /^==/); exit } END { exit !ok }' "$report" ||
       { echo "missing section in $top: $section"; status=1; }
   done
-  for label in "worst slack" "reg2reg slack"; do
+  for label in "worst slack" "reg2reg slack" "unregistered unit outputs below 200 ps"; do
     grep -q -E "^$label (max )?-?[0-9]+(\.[0-9]+)?$" "$report" ||
       { echo "missing figure in $top: $label"; status=1; }
   done

@@ -217,3 +217,93 @@ if { $units != {} } {
     sta::report_path_ends [list $path]
   }
 }
+
+# A signal that leaves a unit for another unit must leave a register or keep port_margin of
+# setup slack. The worst path to each register outside the unit is searched through the unit's
+# outputs, once from anywhere and once from the unit's own registers, which the first search can
+# hide. A start counts as a register when at most one cell lies between it and the port.
+set port_margin 200
+
+# the leaf pin that drives each output pin of a unit, found through the ports of sub-modules
+proc port_drivers { unit } {
+  set drivers [dict create]
+  foreach port [get_pins -quiet $unit/* -filter "direction == output"] {
+    set driver $port
+    while { $driver != {} && [get_property $driver is_hierarchical] } {
+      set driver [lindex [get_pins -quiet -of_objects [get_nets -quiet [get_full_name $driver]] \
+        -filter "direction == output"] 0]
+    }
+    if { $driver != {} } {
+      dict set drivers [get_full_name $driver] [get_full_name $port]
+    }
+  }
+  return $drivers
+}
+
+# the port a path leaves its unit through, and the cells after the start up to that port
+proc port_crossing { path unit drivers } {
+  set points [get_property $path points]
+  set levels [expr { [get_property [get_property [lindex $points 0] pin] direction] == "output" ?
+    -1 : 0 }]
+  set last {}
+  foreach point $points {
+    set pin [get_property $point pin]
+    if { [string first "$unit/" [get_full_name $pin]] == 0 } {
+      set last $pin
+    } elseif { $last != {} } {
+      break
+    }
+    if { [get_property $pin direction] == "output" } {
+      incr levels
+    }
+  }
+  if { $last == {} } {
+    return [list none $levels]
+  }
+  if { [dict exists $drivers [get_full_name $last]] } {
+    return [list [dict get $drivers [get_full_name $last]] $levels]
+  }
+  return [list [get_full_name [get_nets -of_objects $last]] $levels]
+}
+
+if { $units != {} } {
+  puts "== unit outputs below $port_margin ps"
+  puts [format "%9s %6s  %-8s  %-44s %-50s %s" slack levels start port startpoint endpoint]
+  set rows [dict create]
+  foreach unit $units {
+    set drivers [port_drivers $unit]
+    set others {}
+    dict for {owner registers} $unit_registers {
+      if { $owner != $unit } {
+        lappend others {*}$registers
+      }
+    }
+    set outputs [get_pins $unit/* -filter "direction == output"]
+    foreach from [list {} [list -from [dict get $unit_registers $unit]]] {
+      foreach path [find_timing_paths -path_delay max {*}$from -through $outputs -to $others \
+          -slack_max $port_margin -group_path_count 1000000 -endpoint_path_count 1 \
+          -unique_paths_to_endpoint] {
+        lassign [port_crossing $path $unit $drivers] port levels
+        set start [get_full_name [get_property $path startpoint]]
+        set kind through
+        if { [string first "$unit/" $start] == 0 } {
+          set kind [expr { $levels <= 1 ? "register" : "logic" }]
+        }
+        set key "[bus_name $port] $kind"
+        set slack [get_property $path slack]
+        if { ![dict exists $rows $key] || $slack < [lindex [dict get $rows $key] 0] } {
+          dict set rows $key [list $slack $levels $kind [bus_name $port] [bus_name $start] \
+            [bus_name [get_full_name [get_property $path endpoint]]]]
+        }
+      }
+    }
+  }
+  set unregistered 0
+  foreach row [lsort -real -index 0 [dict values $rows]] {
+    puts [format "%9.1f %6d  %-8s  %-44s %-50s %s" {*}$row]
+    if { [lindex $row 2] != "register" } {
+      incr unregistered
+    }
+  }
+  puts "unregistered unit outputs below $port_margin ps $unregistered"
+}
