@@ -293,3 +293,30 @@ RV5 are the review of the revision, and LR1 to LR5 are findings on the landed de
        intake's lookup instead of the tag table.
      - ``make synth-units UNITS=acg_rob``; ``rob/mixed``, ``rob/dr5``, ``top/latency``;
        the ready queue proof
+   * - LR9
+     - acg_ore offers a request to the packer from its write buffer head through allocation,
+       and the packer passes it through its empty-queue bypass into the credit check, so the
+       linked endpoint misses 450 MHz by 352 ps (53 levels, between units).
+     - high
+     - acg_ore holds the request toward the packer in a register, and allocation waits only
+       while that register is full and not taken. The credit check selects between counts
+       computed ahead. AR to first flit beat becomes 10 cycles, against 12.
+     - ``make synth`` (no failing endpoint); ``ore/random``, ``txprxu/random_x4``,
+       ``top/latency``, ``top/bandwidth``
+   * - LR10
+     - ``i_m_rid`` from local memory reaches the read-return buffer's beat lookup and a RAM
+       write enable in its first cycle, so the completer misses 450 MHz by 264 ps from the
+       port.
+     - high
+     - The completer registers the R channel (valid, ID, data, response, last) before the
+       lookup. RREADY stays high. The response stage gets a spare word, so ``i_rsp_ready``
+       from the packer loads only the output and spare words.
+     - ``make synth`` (no failing endpoint); ``ibc/random_mix``, ``top/bandwidth``,
+       ``top_completer/bandwidth``
+   * - LR11
+     - acg_ore's splitter waits for the allocation decision through its piece register, so
+       the write buffer head reaches the AW front end's ``cur_r`` with 15.9 ps too little.
+     - medium
+     - The piece register is a skid buffer whose ready is a flop, so the splitter no longer
+       sees allocation in the same cycle.
+     - ``make synth`` (no failing endpoint); ``ore/random``, ``top/random``
