@@ -1,464 +1,212 @@
-# usage: power_sites.py TREE_JSON > binds.sv
-# Lists the registers of 128 bits or more in a Verilator JSON tree with their load conditions
-# and writes one bind of acg_tb_power_probe_site for each.
-import json, sys, re
+# usage: power_sites.py NETLIST_JSON TOP > binds.sv
+import collections
+import functools
+import json
+import sys
 
-tree = json.load(open(sys.argv[1]))
-addr = {}
+WIDE_BITS = 128
+MAX_ENABLE = 2000
+BINARY = {'$and': '&', '$or': '|', '$xor': '^', '$logic_and': '&&', '$logic_or': '||',
+          '$eq': '==', '$ne': '!=', '$lt': '<', '$le': '<=', '$gt': '>', '$ge': '>='}
+UNARY = {'$not': '~', '$logic_not': '!', '$reduce_and': '&', '$reduce_or': '|',
+         '$reduce_bool': '|', '$reduce_xor': '^'}
+BITWISE = ('$and', '$or', '$xor', '$not')
 
+top = sys.argv[2]
+module = json.load(open(sys.argv[1]))['modules'][top]
+cells = module['cells']
 
-def index(n):
-    if isinstance(n, dict):
-        if 'addr' in n:
-            addr[n['addr']] = n
-        for v in n.values():
-            if isinstance(v, list):
-                for c in v:
-                    index(c)
-
-
-index(tree)
-
-
-def width(d, depth=0):
-    if d is None or depth > 30:
-        return None
-    t = d['type']
-    if t == 'BASICDTYPE':
-        r = d.get('range')
-        if r is None:
-            return 1 if d.get('keyword') in ('logic', 'bit', 'reg') else None
-        a, b = r.split(':')
-        return abs(int(a) - int(b)) + 1
-    if t == 'REFDTYPE':
-        return width(addr.get(d.get('refDTypep')), depth + 1)
-    if t in ('TYPEDEF', 'MEMBERDTYPE'):
-        return width(addr.get(d.get('dtypep')), depth + 1)
-    if t == 'PACKARRAYDTYPE':
-        a, b = d['declRange'].strip('[]').split(':')
-        inner = width(addr.get(d.get('refDTypep')), depth + 1)
-        return None if inner is None else (abs(int(a) - int(b)) + 1) * inner
-    if t == 'UNPACKARRAYDTYPE':
-        a, b = d['declRange'].strip('[]').split(':')
-        inner = width(addr.get(d.get('refDTypep')), depth + 1)
-        if inner is None or isinstance(inner, tuple):
-            return None
-        return ('U', abs(int(a) - int(b)) + 1, inner)
-    if t in ('STRUCTDTYPE', 'UNIONDTYPE'):
-        ws = [width(addr.get(m['dtypep']), depth + 1) for m in d.get('membersp', [])]
-        if any(w is None or isinstance(w, tuple) for w in ws):
-            return None
-        return max(ws) if t == 'UNIONDTYPE' else sum(ws)
-    if t == 'ENUMDTYPE':
-        return width(addr.get(d.get('refDTypep')), depth + 1)
-    return None
+# every net bit by the public names it has: the shortest path for enable terms, and a
+# register's own name (ending in _r) for the labels
+names = {}
+registers = {}
+for name, net in sorted(module['netnames'].items(), key=lambda item: (item[0].count('.'), item[0])):
+    if net['hide_name']:
+        continue
+    width = len(net['bits'])
+    for position, bit in enumerate(net['bits']):
+        if isinstance(bit, str):
+            continue
+        index = net.get('offset', 0) + (width - 1 - position if net.get('upto') else position)
+        names.setdefault(bit, (name, index, width))
+        if name.endswith('_r'):
+            registers.setdefault(bit, (name, index, width))
+drivers = {}
+for cell in cells.values():
+    for port, direction in cell['port_directions'].items():
+        if direction == 'output':
+            for position, bit in enumerate(cell['connections'][port]):
+                drivers[bit] = (cell, position)
 
 
-def node_width(n):
-    w = width(addr.get(n.get('dtypep')))
-    if isinstance(w, tuple):
-        return w[1] * w[2]
-    return w
+def slices(bits, table):
+    runs = []
+    for bit in reversed(bits):
+        name, index, width = table.get(bit) or (operand_bit(bit), None, None)
+        last = runs[-1] if runs else None
+        if index is not None and last and last[0] == name and last[2] == index + 1:
+            last[2] = index
+        else:
+            runs.append([name, index, index, width])
+    text = []
+    for name, high, low, width in runs:
+        if high is None or (low == 0 and high + 1 == width):
+            text.append(name)
+        else:
+            text.append(f'{name}[{high}]' if high == low else f'{name}[{high}:{low}]')
+    return text
 
 
-def const_int(n):
-    if n['type'] != 'CONST':
-        return None
-    m = re.match(r"(\d+)'s?([hbd])([0-9a-fA-F_xXzZ]+)", n['name'])
-    if not m:
-        return None
-    base = {'h': 16, 'b': 2, 'd': 10}[m.group(2)]
-    try:
-        return int(m.group(3).replace('_', ''), base)
-    except ValueError:
-        return None
+def operand(bits):
+    text = slices(bits, names)
+    return text[0] if len(text) == 1 else '{' + ', '.join(text) + '}'
 
 
-class Unsupported(Exception):
-    pass
+def operand_bit(bit):
+    return "1'b" + bit if isinstance(bit, str) else expression(bit)
 
 
-BIN = {'AND': '&', 'OR': '|', 'XOR': '^', 'LOGAND': '&&', 'LOGOR': '||', 'EQ': '==',
-       'NEQ': '!=', 'LT': '<', 'LTE': '<=', 'GT': '>', 'GTE': '>=', 'LTS': '<', 'LTES': '<=',
-       'GTS': '>', 'GTES': '>=', 'ADD': '+', 'SUB': '-', 'MUL': '*', 'MULS': '*',
-       'SHIFTL': '<<', 'SHIFTR': '>>', 'EQWILD': '==?', 'NEQWILD': '!=?', 'EQCASE': '===',
-       'NEQCASE': '!=='}
-UN = {'NOT': '~', 'LOGNOT': '!', 'REDOR': '|', 'REDAND': '&', 'REDXOR': '^', 'NEGATE': '-'}
+@functools.lru_cache(maxsize=None)
+def expression(bit):
+    if isinstance(bit, str) or bit in names:
+        return operand([bit])
+    if bit not in drivers:
+        raise ValueError(f'undriven enable bit {bit}')
+    cell, position = drivers[bit]
+    kind, port = cell['type'], cell['connections']
+    if kind == '$mux':
+        select = operand(port['S'])
+        one, zero = expression(port['B'][position]), expression(port['A'][position])
+        return select if (one, zero) == ("1'b1", "1'b0") else f'({select} ? {one} : {zero})'
+    if kind == '$bmux':
+        array = [names.get(bit, (None, None, None)) for bit in port['A']]
+        if array[0][0] is None or array != [(array[0][0], index, len(array)) for index in range(len(array))]:
+            raise ValueError('$bmux over a part of a net')
+        return f'{array[0][0]}[{operand(port["S"])} * {len(port["Y"])} + {position}]'
+    if kind == '$demux':
+        width = len(port['A'])
+        data = expression(port['A'][position % width])
+        match = f'({operand(port["S"])} == {position // width})'
+        return match if data == "1'b1" else f'({match} && {data})'
+    if kind in BITWISE and len(port['A']) == len(port['Y']):
+        port = {name: [port[name][position]] for name in ('A', 'B') if name in port}
+    elif position != 0:
+        raise ValueError(f'no expression for bit {position} of {kind}')
+    operands = [operand(port[name]) for name in ('A', 'B') if name in port]
+    if cell['parameters'].get('A_SIGNED', '0').endswith('1'):
+        operands = [f'$signed({text})' for text in operands]
+    if kind in UNARY:
+        return f'{UNARY[kind]}({operands[0]})'
+    if kind in BINARY:
+        return f'({operands[0]} {BINARY[kind]} {operands[1]})'
+    raise ValueError(f'no expression for cell type {kind}')
 
 
-def one(n, key):
-    v = n.get(key) or []
-    return v[0] if v else None
-
-
-BINDINGS = {}
-LOOP_INIT = {}
-
-
-def render(n, scope):
-    t = n['type']
-    if t == 'VARREF':
-        if n['name'] in BINDINGS:
-            return "32'sd%d" % BINDINGS[n['name']]
-        if n['name'] not in scope:
-            raise Unsupported('local ' + n['name'])
-        return n['name']
-    if t == 'CONST':
-        return n['name']
-    if t in BIN:
-        return '(%s %s %s)' % (render(one(n, 'lhsp'), scope), BIN[t], render(one(n, 'rhsp'), scope))
-    if t in UN:
-        return '(%s%s)' % (UN[t], render(one(n, 'lhsp'), scope))
-    if t in ('EXTEND', 'EXTENDS'):
-        return render(one(n, 'lhsp'), scope)
-    if t == 'COND':
-        return '(%s ? %s : %s)' % (render(one(n, 'condp'), scope), render(one(n, 'thenp'), scope),
-                                   render(one(n, 'elsep'), scope))
-    if t == 'SEL':
-        w = n.get('widthConst')
-        if w is None:
-            raise Unsupported('select width')
-        # bit offsets are flat, so the select is taken by shift and mask
-        return '((%s >> %s) & {%d{1\'b1}})' % (render(one(n, 'fromp'), scope), render(one(n, 'lsbp'), scope), w)
-    if t == 'ARRAYSEL':
-        base = one(n, 'fromp')
-        if base['type'] not in ('VARREF', 'ARRAYSEL', 'SEL'):
-            raise Unsupported('index of an expression')
-        return '%s[%s]' % (render(base, scope), render(one(n, 'bitp'), scope))
-    if t == 'CONCAT':
-        return '{%s, %s}' % (render(one(n, 'lhsp'), scope), render(one(n, 'rhsp'), scope))
-    if t == 'REPLICATE':
-        return '{%s{%s}}' % (render(one(n, 'countp'), scope), render(one(n, 'srcp'), scope))
-    if t in ('ONEHOT', 'ONEHOT0'):
-        return '$%s(%s)' % (t.lower(), render(one(n, 'lhsp'), scope))
-    raise Unsupported(t)
-
-
-def const_eval(n):
-    t = n['type']
-    if t == 'CONST':
-        v = const_int(n)
-        if v is None:
-            raise Unsupported('const')
-        return v
-    if t == 'VARREF':
-        if n['name'] in BINDINGS:
-            return BINDINGS[n['name']]
-        raise Unsupported('var')
-    if t in ('EXTEND', 'EXTENDS'):
-        return const_eval(one(n, 'lhsp'))
-    ops = {'ADD': lambda a, b: a + b, 'SUB': lambda a, b: a - b, 'MUL': lambda a, b: a * b,
-           'MULS': lambda a, b: a * b, 'SHIFTL': lambda a, b: a << b, 'SHIFTR': lambda a, b: a >> b,
-           'AND': lambda a, b: a & b, 'OR': lambda a, b: a | b}
-    if t in ops:
-        return ops[t](const_eval(one(n, 'lhsp')), const_eval(one(n, 'rhsp')))
-    if t == 'SEL':
-        return (const_eval(one(n, 'fromp')) >> const_eval(one(n, 'lsbp'))) & ((1 << n['widthConst']) - 1)
-    raise Unsupported(t)
-
-
-def lhs_offset(lhs, scope):
-    # (constant bit offset or None, offset expression text)
-    if lhs['type'] == 'VARREF':
-        return 0, '0'
-    if lhs['type'] == 'SEL' and one(lhs, 'fromp')['type'] == 'VARREF':
-        l = one(lhs, 'lsbp')
-        try:
-            return const_eval(l), None
-        except Unsupported:
-            return None, render(l, scope)
-    if lhs['type'] == 'ARRAYSEL' and one(lhs, 'fromp')['type'] == 'VARREF':
-        w = node_width(lhs)
-        b = one(lhs, 'bitp')
-        try:
-            return const_eval(b) * w, None
-        except Unsupported:
-            return None, '(%s) * %d' % (render(b, scope), w)
-    raise Unsupported('lhs shape')
-
-
-def base_var(lhs):
-    while lhs['type'] in ('SEL', 'ARRAYSEL', 'STRUCTSEL'):
-        lhs = one(lhs, 'fromp')
-    if lhs['type'] != 'VARREF':
-        return None
-    return lhs['name']
-
-
-def conj(conds):
-    if not conds:
+@functools.lru_cache(maxsize=None)
+def load(bit, own):
+    # condition under which the multiplexers in front of a flop bit pass anything but its output
+    if bit == own:
+        return "1'b0"
+    if bit not in drivers or drivers[bit][0]['type'] not in ('$mux', '$bwmux', '$and', '$or'):
         return "1'b1"
-    return ' && '.join('(%s)' % c for c in conds)
+    cell, position = drivers[bit]
+    port = cell['connections']
+    if cell['type'] in ('$and', '$or'):
+        if own in (port['A'][position], port['B'][position]):
+            raise ValueError(f'{cell["type"]} on its own output')
+        return "1'b1"
+    zero, one = load(port['A'][position], own), load(port['B'][position], own)
+    if zero == one:
+        return zero
+    select = operand(port['S']) if cell['type'] == '$mux' else expression(port['S'][position])
+    if (zero, one) == ("1'b0", "1'b1"):
+        return select
+    if (zero, one) == ("1'b1", "1'b0"):
+        return f'!{select}'
+    text = f'({select} ? {one} : {zero})'
+    if len(text) > MAX_ENABLE:
+        raise ValueError('enable too long')
+    return text
 
 
-class Assign:
-    def __init__(self, target, written, whole, conds, rhs, order, problem):
-        self.target = target
-        self.written = written
-        self.whole = whole
-        self.conds = conds
-        self.rhs = rhs
-        self.order = order
-        self.problem = problem
-
-
-def walk_stmts(stmts, conds, scope, out, counter, problem=None):
-    for s in stmts:
-        t = s['type']
-        if t in ('ASSIGNDLY', 'ASSIGN', 'ASSIGNW'):
-            lhs = one(s, 'lhsp')
-            target = base_var(lhs)
-            if target is None:
-                continue
-            if t == 'ASSIGN' and one(s, 'rhsp')['type'] == 'CONST' and target not in scope:
-                LOOP_INIT[target] = const_int(one(s, 'rhsp'))
-            counter[0] += 1
-            try:
-                key = render(lhs, dict(scope, **{target: 1}))
-            except Unsupported:
-                key = target
-            a = Assign(target, node_width(lhs), lhs['type'] == 'VARREF', list(conds),
-                       one(s, 'rhsp'), counter[0], problem)
-            try:
-                a.offset, a.offset_expr = lhs_offset(lhs, scope)
-            except Unsupported as e:
-                a.offset, a.offset_expr = None, None
-                a.problem = a.problem or str(e)
-            a.key = key if lhs['type'] != 'VARREF' else target
-            out.append(a)
-        elif t == 'IF':
-            try:
-                c = render(one(s, 'condp'), scope)
-                p = problem
-            except Unsupported as e:
-                c, p = "1'b1", problem or str(e)
-            walk_stmts(s.get('thensp', []), conds + [c], scope, out, counter, p)
-            walk_stmts(s.get('elsesp', []), conds + ['!(%s)' % c], scope, out, counter, p)
-        elif t == 'CASE':
-            try:
-                sel = render(one(s, 'exprp'), scope)
-                p0 = problem
-            except Unsupported as e:
-                sel, p0 = "1'b0", problem or str(e)
-            seen = []
-            for item in s.get('itemsp', []):
-                items = item.get('condsp', [])
-                if items:
-                    try:
-                        c = ' || '.join('(%s == %s)' % (sel, render(i, scope)) for i in items)
-                        p = p0
-                    except Unsupported as e:
-                        c, p = "1'b1", p0 or str(e)
-                    seen.append(c)
-                    walk_stmts(item.get('stmtsp', []), conds + [c], scope, out, counter, p)
-                else:
-                    c = '!(%s)' % ' || '.join('(%s)' % x for x in seen) if seen else "1'b1"
-                    walk_stmts(item.get('stmtsp', []), conds + [c], scope, out, counter, p0)
-        elif t in ('BEGIN', 'GENBLOCK'):
-            walk_stmts(s.get('stmtsp', []), conds, scope, out, counter, problem)
-        elif t == 'LOOP':
-            body = s.get('stmtsp', [])
-            test = [x for x in body if x['type'] == 'LOOPTEST']
-            var = limit = None
-            if test:
-                c = one(test[0], 'condp')
-                if c['type'] in ('GT', 'GTS') and one(c, 'lhsp')['type'] == 'CONST' and \
-                        one(c, 'rhsp')['type'] == 'VARREF':
-                    var, limit = one(c, 'rhsp')['name'], const_int(one(c, 'lhsp'))
-                elif c['type'] in ('LT', 'LTS') and one(c, 'rhsp')['type'] == 'CONST' and \
-                        one(c, 'lhsp')['type'] == 'VARREF':
-                    var, limit = one(c, 'lhsp')['name'], const_int(one(c, 'rhsp'))
-            start = LOOP_INIT.get(var)
-            inner = [x for x in body if x['type'] != 'LOOPTEST' and not (
-                x['type'] == 'ASSIGN' and base_var(one(x, 'lhsp')) == var)]
-            if var is None or limit is None or start is None or limit - start > 64:
-                walk_stmts(inner, conds, scope, out, counter, problem or 'loop')
-            else:
-                for value in range(start, limit):
-                    BINDINGS[var] = value
-                    walk_stmts(inner, conds, scope, out, counter, problem)
-                del BINDINGS[var]
-        elif t == 'JUMPBLOCK':
-            walk_stmts(s.get('stmtsp', []), conds, scope, out, counter, problem or 'jump')
-        else:
-            for k, v in s.items():
-                if isinstance(v, list) and k.endswith('sp') and v and isinstance(v[0], dict) \
-                        and v[0].get('type') in ('IF', 'ASSIGN', 'ASSIGNDLY', 'BEGIN', 'CASE'):
-                    walk_stmts(v, conds, scope, out, counter, problem or t.lower())
-
-
-def clocked(always):
-    if always.get('keyword') == 'always_ff':
-        return True
-    for st in always.get('sentreep', []):
-        for it in st.get('sensesp', []):
-            if it.get('edgeType') in ('POS', 'NEG') or 'edge' in str(it.get('name', '')):
-                return True
-    return False
-
-
-def module_items(stmts):
-    for s in stmts:
-        if s['type'] == 'GENBLOCK':
-            yield from module_items(s.get('stmtsp', []) + s.get('itemsp', []))
-        else:
-            yield s
-
-
-def is_reset(a):
-    return any(c.replace(' ', '') in ('!(i_rst_n)', '(~i_rst_n)', '!((~i_rst_n))') or
-               c.replace(' ', '').startswith('!(i_rst_n)') for c in a.conds)
-
-
-def label_of(a, key):
-    m = re.match(r"\(\((\w+) >> (\d+)'s?[hd]([0-9a-f]+)\) & \{(\d+)\{1'b1\}\}\)$", key)
-    if m:
-        base = 16 if "'h" in key or "'sh" in key else 10
-        return '%s[%d +: %s]' % (m.group(1), int(m.group(3), base), m.group(4))
-    return key
-
-
-def analyse(m):
-    scope = {}
-    for s in module_items(m.get('stmtsp', [])):
-        if s['type'] == 'VAR':
-            scope[s['name']] = s
-    seq, comb = [], []
-    counter = [0]
-    for s in module_items(m.get('stmtsp', [])):
-        if s['type'] == 'ALWAYS':
-            LOOP_INIT.clear()
-            walk_stmts(s.get('stmtsp', []), [], scope, seq if clocked(s) else comb, counter)
-    sites, skipped = [], []
-    for name in sorted(set(a.target for a in seq)):
-        var = scope.get(name)
-        if var is None or name.startswith('_V'):
-            continue
-        w = width(addr.get(var['dtypep']))
-        total = w[1] * w[2] if isinstance(w, tuple) else w
-        if total is None or total < 128:
-            continue
-        loads = [a for a in seq if a.target == name and not is_reset(a)]
-        wide = [a for a in loads if (a.written or 0) >= 128]
-        if not wide:
-            skipped.append((name, total, 'loaded in entries narrower than 128 bits'))
-            continue
-        # every wide load covers a bit range, expanded per entry when its index is a signal
-        pieces = []
-        for a in wide:
-            problems = [a.problem] if a.problem else []
-            term = conj(a.conds)
-            rhs = a.rhs
-            if rhs['type'] == 'VARREF' and any(c.target == rhs['name'] for c in comb):
-                defs = [c for c in comb if c.target == rhs['name']]
-                holds = [c for c in defs if c.rhs['type'] == 'VARREF' and
-                         c.rhs['name'] == name and c.whole]
-                # a next value that is only ever built entry by entry, each entry keeping its
-                # own value unless written, is a set of narrow registers
-                if all((c.written or 0) < 128 for c in defs):
-                    pieces = None
-                    break
-                if holds:
-                    loads_n = [c for c in defs if c not in holds]
-                    if loads_n and all((c.written or 0) < 128 for c in loads_n):
-                        pieces = None
-                        break
-                    e = None
-                    for c in sorted(defs, key=lambda x: x.order):
-                        if c.problem:
-                            problems.append(c.problem)
-                        if c in holds:
-                            e = "1'b0" if e is None else '!(%s) && (%s)' % (conj(c.conds), e)
-                        else:
-                            e = conj(c.conds) if e is None else '(%s) || (%s)' % (conj(c.conds), e)
-                    term = '(%s) && (%s)' % (term, e)
-            wbits = a.written
-            if a.offset is not None:
-                pieces.append((a.offset, a.offset + wbits, term, problems))
-            elif a.offset_expr is not None:
-                for k in range(total // wbits):
-                    pieces.append((k * wbits, (k + 1) * wbits,
-                                   '(%s) && ((%s) == %d)' % (term, a.offset_expr, k * wbits),
-                                   problems))
-            else:
-                pieces.append((0, total, term, problems + ['lhs']))
-        if pieces is None:
-            skipped.append((name, total, 'next value built in entries narrower than 128 bits'))
-            continue
-        cuts = sorted(set([p[0] for p in pieces] + [p[1] for p in pieces]))
-        segments = []
-        for lo, hi in zip(cuts, cuts[1:]):
-            cover = tuple(i for i, p in enumerate(pieces) if p[0] <= lo and hi <= p[1])
-            if not cover:
-                continue
-            if segments and segments[-1][1] == lo and segments[-1][2] == cover:
-                segments[-1][1] = hi
-            else:
-                segments.append([lo, hi, cover])
-        for lo, hi, cover in segments:
-            if hi - lo < 128:
-                skipped.append(('%s[%d:%d]' % (name, hi - 1, lo), hi - lo, 'narrower than 128 bits'))
-                continue
-            enable = ' || '.join('(%s)' % pieces[i][2] for i in cover)
-            problems = sorted(set(x for i in cover for x in pieces[i][3]))
-            label = name if (lo, hi) == (0, total) else '%s[%d:%d]' % (name, hi - 1, lo)
-            sites.append((label, hi - lo, enable, problems))
-    return sites, skipped
-
-
-skip_modules = ('acg_ram_sp', 'acg_ram_1r1w')
-seen = set()
-binds = []
-notes = []
-for m in tree['modulesp']:
-    if m['type'] != 'MODULE':
+sites = collections.defaultdict(list)
+pieces = collections.defaultdict(list)
+notes = collections.Counter()
+for cell in cells.values():
+    port = cell['connections']
+    parameters = {name: int(value, 2) for name, value in cell['parameters'].items()
+                  if name in ('WIDTH', 'SIZE', 'OFFSET', 'WR_PORTS', 'ABITS')}
+    if cell['type'] == '$mem_v2':
+        memory = cell['parameters']['MEMID'].lstrip('\\')
+        width, address_width = parameters['WIDTH'], parameters['ABITS']
+        for word in range(parameters['OFFSET'], parameters['OFFSET'] + parameters['SIZE']):
+            terms = []
+            for write in range(parameters['WR_PORTS']):
+                enable = {expression(bit) for bit in port['WR_EN'][write * width:(write + 1) * width]}
+                if len(enable) != 1:
+                    sys.exit(f'{memory}: write port {write} has bit enables')
+                address = operand(port['WR_ADDR'][write * address_width:(write + 1) * address_width])
+                terms.append(f'({enable.pop()} && {address} == {word})')
+            sites[(f'{memory}[{word}]', ' || '.join(terms))].extend([None] * width)
         continue
-    orig = m.get('origName', m['name'])
-    if orig.startswith(skip_modules):
+    if 'Q' not in port:
         continue
-    scope = set(s['name'] for s in module_items(m.get('stmtsp', [])) if s['type'] == 'VAR')
-    sites, skipped = analyse(m)
-    for name, bits, why in skipped:
-        notes.append('%s.%s (%d bits): %s' % (orig, name, bits, why))
-    for label, bits, enable, problems in sites:
-        base = re.match(r'\w+', label).group(0)
-        var = [s for s in module_items(m.get('stmtsp', [])) if s['type'] == 'VAR' and s['name'] == base][0]
-        w = width(addr.get(var['dtypep']))
-        total = w[1] * w[2] if isinstance(w, tuple) else w
-        key = (orig, label, total, enable)
-        if key in seen:
-            continue
-        seen.add(key)
-        if problems or 'i_clk' not in scope:
-            notes.append('%s.%s: enable not derived (%s)' % (orig, label, ','.join(problems) or 'no i_clk'))
-            binds.append((orig, label, bits, total, base, "1'b1", True))
-        else:
-            binds.append((orig, label, bits, total, base, enable, False))
+    if 'EN' in port:
+        enable = (port['EN'][0], not cell['parameters'].get('EN_POLARITY', '1').endswith('1'))
+    else:
+        enable = ("1", False)
 
-for n in sorted(set(notes)):
-    print(n, file=sys.stderr)
-out = []
-for i, (orig, label, bits, total, base, enable, unknown) in enumerate(binds):
-    out.append('bind %s acg_tb_power_probe_site #(' % orig)
-    out.append('    .LABEL("%s%s"),' % (label, ' enable not derived' if unknown else ''))
-    out.append('    .BITS($bits(%s) == %d ? %d : 0)' % (base, total, bits))
-    out.append(') u_power_probe_%d (' % i)
-    out.append('    .i_clk   (i_clk),')
-    # the reduction keeps the enable self-determined, so a 1-bit ~ is not widened
-    out.append('    .i_enable(|(%s))' % enable)
-    out.append(');')
-    out.append('')
-out.append('`default_nettype wire')
-print('\n'.join(out))
-if len(sys.argv) > 2 and sys.argv[2] == 'debug':
-    mod, name = sys.argv[3], sys.argv[4]
-    m = [x for x in tree['modulesp'] if x['name'] == mod][0]
-    scope = {s['name']: s for s in module_items(m.get('stmtsp', [])) if s['type'] == 'VAR'}
-    seq, comb = [], []
-    for s in module_items(m.get('stmtsp', [])):
-        if s['type'] == 'ALWAYS':
-            LOOP_INIT.clear()
-            walk_stmts(s.get('stmtsp', []), [], scope, seq if clocked(s) else comb, [0])
-    for a in seq + comb:
-        if a.target == name or (a.rhs.get('type') == 'VARREF' and a.rhs['name'] == name):
-            print('SEQ' if a in seq else 'COMB', a.target, a.written, a.whole, a.key[:60], a.conds, a.rhs['type'], a.rhs.get('name'), a.problem)
+    # opt_dff leaves the enable of each entry of a register array in the data multiplexers
+    try:
+        conditions = [load(data, own) for data, own in zip(port['D'], port['Q'])]
+    except ValueError as error:
+        # a wide flop whose parts hold through multiplexers that cannot be printed is counted
+        # on its own enable, which covers every part; narrow parts and flops without an enable
+        # are left out
+        label = ' '.join(slices(port['Q'], registers))
+        if 'EN' not in port or len(port['Q']) < WIDE_BITS:
+            notes[f'{registers.get(port["Q"][0], names[port["Q"][0]])[0]}: left out, {error}'] += 1
+            continue
+        notes[f'{label}: counted on the flop enable, {error}'] += 1
+        conditions = ["1'b1"] * len(port['Q'])
+    for bit, condition in zip(port['Q'], conditions):
+        if condition != "1'b0":
+            pieces[((registers.get(bit) or names[bit])[0], enable, condition)].append(bit)
+
+# enables are written out only for registers that can reach the width
+widths = collections.Counter()
+for (name, _, _), bits in pieces.items():
+    widths[name] += len(bits)
+for (name, (bit, inverted), condition), bits in pieces.items():
+    if widths[name] < WIDE_BITS:
+        continue
+    try:
+        terms = [('!' if inverted else '') + expression(bit), condition]
+    except ValueError as error:
+        # a narrow part whose enable involves arithmetic is left out, a wide one is an error
+        if len(bits) >= WIDE_BITS:
+            sys.exit(f'{name}: {error}')
+        notes[f'{name}: parts left out, {error}'] += 1
+        continue
+    terms = [term for term in terms if term != "1'b1"] or ["1'b1"]
+    sites[(name, ' && '.join(terms))].extend(bits)
+
+number = 0
+for (name, enable), bits in sorted(sites.items()):
+    if len(bits) < WIDE_BITS:
+        continue
+    if None in bits:
+        label = name
+    else:
+        label = ', '.join(slices(sorted(bits, key=lambda bit: registers.get(bit, names[bit])[1]),
+                                 registers.get(bits[0]) and registers or names))
+    print(f'bind {top} acg_tb_power_probe_site #(\n'
+          f'    .LABEL("{label}"),\n'
+          f'    .BITS({len(bits)})\n'
+          f') u_power_probe_{number} (\n'
+          f'    .i_clk(i_clk),\n'
+          f'    .i_enable({enable})\n'
+          f');\n')
+    number += 1
+for note, parts in sorted(notes.items()):
+    print(f'{note} ({parts} parts)', file=sys.stderr)
