@@ -9,7 +9,8 @@ export TMPDIR := /tmp
 
 all: ci
 
-ci: lint elab test formal mutants
+# the tests run once, built with coverage, and coverage fails wherever test would
+ci: lint elab coverage formal mutants
 
 # each shipped build: the full endpoint and the completer-only variant
 lint:

@@ -101,9 +101,7 @@ prove() {
 
 run() {
   [ -f "$table" ] || { echo "no mutant table"; exit 1; }
-  local ids=" $* " rows=0
-  local out
-  out=$(mktemp -d /tmp/acg_mutants.XXXX)
+  local ids=" $* " rows=() row
   while IFS=$'\t' read -r id unit file line class old new test; do
     [ "$id" = id ] && continue
     grep -qx "$unit" "$enabled" || continue
@@ -112,17 +110,40 @@ run() {
       echo "WAIVED $id $unit $file:$line ($(awk -F'\t' -v id="$id" '$1 == id {print $2}' "$waivers"))"
       continue
     fi
-    rows=$((rows + 1))
+    rows+=("$id"$'\t'"$unit"$'\t'"$file"$'\t'"$line"$'\t'"$old"$'\t'"$new"$'\t'"$test")
+  done < "$table"
+
+  # the copies share compiled files through ccache, filled by one build of each testbench
+  if command -v ccache > /dev/null; then
+    export OBJCACHE=ccache CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache} CCACHE_BASEDIR=/tmp
+    export CCACHE_NOHASHDIR=1
+    local base testbench
+    base=$(mktemp -d /tmp/acg_mutant_base.XXXX)
+    cp -r rtl dv scripts "$base"/
+    for testbench in $(printf '%s\n' "${rows[@]}" | cut -f7 | cut -d' ' -f1 | sort -u); do
+      (cd "$base" && BUILD_DIR="$base/build" scripts/run_tests.sh "$testbench" -) || {
+        rm -rf "$base"
+        echo "FAIL mutants: $testbench does not build unchanged"
+        return 1
+      }
+    done
+    rm -rf "$base"
+  fi
+
+  local out
+  out=$(mktemp -d /tmp/acg_mutants.XXXX)
+  for row in "${rows[@]}"; do
+    IFS=$'\t' read -r id unit file line old new test <<< "$row"
     run_one "$id" "$unit" "$file" "$line" "$old" "$new" "$test" > "$out/$id" &
     while [ "$(jobs -rp | wc -l)" -ge "${JOBS:-2}" ]; do wait -n; done
-  done < "$table"
+  done
   wait
   cat "$out"/* 2>/dev/null
   local killed
   killed=$(cat "$out"/* 2>/dev/null | grep -c '^KILLED')
   local proved
   proved=$(cat "$out"/* 2>/dev/null | grep -c '^EQUIVALENT')
-  echo "mutants: $rows run, $killed killed, $proved proved equivalent, $((rows - killed - proved)) not killed"
+  echo "mutants: ${#rows[@]} run, $killed killed, $proved proved equivalent, $((${#rows[@]} - killed - proved)) not killed"
   rm -rf "$out"
   local waived
   waived=$(tail -n +2 "$waivers" | wc -l)
@@ -130,7 +151,7 @@ run() {
     echo "more than two waived mutants"
     return 1
   fi
-  [ "$rows" -gt 0 ] && [ $((killed + proved)) -eq "$rows" ]
+  [ "${#rows[@]}" -gt 0 ] && [ $((killed + proved)) -eq "${#rows[@]}" ]
 }
 
 case "${1:-}" in

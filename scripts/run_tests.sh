@@ -3,7 +3,7 @@
 # Builds TESTBENCH_DIR/sources.f with Verilator and runs each line of TESTBENCH_DIR/tests.txt
 # ("name +plusargs ..."). A test passes on exit code 0 with a "TEST PASSED" line.
 # VFLAGS is added to the Verilator command, RUN_ARGS to every test's command line, and
-# BUILD_DIR replaces the build folder.
+# BUILD_DIR replaces the build folder. With TEST_NAME "-" the testbench is only built.
 set -u
 dir=${1:?testbench dir}
 only=${2:-}
@@ -15,12 +15,14 @@ known=$root/dv/known_failures.txt
 mkdir -p "$build"
 cd "$root"
 start=$(date +%s)
-# small C++ files and functions, so that the compiler runs them in parallel
+# small C++ files and functions, so that the compiler runs them in parallel; the files are not
+# grouped, so that ccache (OBJCACHE=ccache) reuses every file that a one-line change leaves alone.
+# Initialization code runs once and is compiled at -O0, because the coverage tables make it large.
 verilator --binary --timing --assert -j "${JOBS:-2}" \
-  --output-split 20000 --output-split-cfuncs 20000 \
+  --output-split 20000 --output-split-cfuncs 20000 --output-groups 0 \
   -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique \
-  -CFLAGS "-O1" -LDFLAGS "-lz" \
+  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -LDFLAGS "-lz" \
   --Mdir "$build/obj" --top-module "$top" -o "$top" \
   -f "$dir/sources.f" ${VFLAGS:-} > "$build/build.log" 2>&1 || {
   tail -40 "$build/build.log"
@@ -28,6 +30,7 @@ verilator --binary --timing --assert -j "${JOBS:-2}" \
   exit 1
 }
 echo "BUILD $name $(($(date +%s) - start)) s"
+[ "$only" = - ] && exit 0
 run_one() {
   local test=$1 args=$2 log="$build/$1.log"
   # shellcheck disable=SC2086
