@@ -28,9 +28,9 @@ for name, net in sorted(module['netnames'].items(), key=lambda item: (item[0].co
         if isinstance(bit, str):
             continue
         index = net.get('offset', 0) + (width - 1 - position if net.get('upto') else position)
-        names.setdefault(bit, (name, index, width))
+        names.setdefault(bit, (name, index, width, position))
         if name.endswith('_r'):
-            registers.setdefault(bit, (name, index, width))
+            registers.setdefault(bit, (name, index, width, position))
 drivers = {}
 for cell in cells.values():
     for port, direction in cell['port_directions'].items():
@@ -39,21 +39,25 @@ for cell in cells.values():
                 drivers[bit] = (cell, position)
 
 
-def slices(bits, table):
+def slices(bits, table, label=False):
+    # a part of a net is taken by shift and size cast, because a bit select of a packed array
+    # of more than one dimension picks an element
     runs = []
     for bit in reversed(bits):
-        name, index, width = table.get(bit) or (operand_bit(bit), None, None)
+        name, index, width, position = table.get(bit) or (operand_bit(bit), None, None, None)
         last = runs[-1] if runs else None
         if index is not None and last and last[0] == name and last[2] == index + 1:
-            last[2] = index
+            last[2], last[4] = index, position
         else:
-            runs.append([name, index, index, width])
+            runs.append([name, index, index, width, position])
     text = []
-    for name, high, low, width in runs:
+    for name, high, low, width, position in runs:
         if high is None or (low == 0 and high + 1 == width):
             text.append(name)
-        else:
+        elif label:
             text.append(f'{name}[{high}]' if high == low else f'{name}[{high}:{low}]')
+        else:
+            text.append(f"{high - low + 1}'({name} >> {position})")
     return text
 
 
@@ -79,10 +83,10 @@ def expression(bit):
         one, zero = expression(port['B'][position]), expression(port['A'][position])
         return select if (one, zero) == ("1'b1", "1'b0") else f'({select} ? {one} : {zero})'
     if kind == '$bmux':
-        array = [names.get(bit, (None, None, None)) for bit in port['A']]
-        if array[0][0] is None or array != [(array[0][0], index, len(array)) for index in range(len(array))]:
+        array = {names.get(bit, (None,))[0] for bit in port['A']}
+        if None in array or len(array) != 1 or operand(port['A']) not in array:
             raise ValueError('$bmux over a part of a net')
-        return f'{array[0][0]}[{operand(port["S"])} * {len(port["Y"])} + {position}]'
+        return f"1'({array.pop()} >> ({operand(port['S'])} * {len(port['Y'])} + {position}))"
     if kind == '$demux':
         width = len(port['A'])
         data = expression(port['A'][position % width])
@@ -163,7 +167,7 @@ for cell in cells.values():
         # a wide flop whose parts hold through multiplexers that cannot be printed is counted
         # on its own enable, which covers every part; narrow parts and flops without an enable
         # are left out
-        label = ' '.join(slices(port['Q'], registers))
+        label = ' '.join(slices(port['Q'], registers, True))
         if 'EN' not in port or len(port['Q']) < WIDE_BITS:
             notes[f'{registers.get(port["Q"][0], names[port["Q"][0]])[0]}: left out, {error}'] += 1
             continue
@@ -199,7 +203,7 @@ for (name, enable), bits in sorted(sites.items()):
         label = name
     else:
         label = ', '.join(slices(sorted(bits, key=lambda bit: registers.get(bit, names[bit])[1]),
-                                 registers.get(bits[0]) and registers or names))
+                                 registers.get(bits[0]) and registers or names, True))
     print(f'bind {top} acg_tb_power_probe_site #(\n'
           f'    .LABEL("{label}"),\n'
           f'    .BITS({len(bits)})\n'

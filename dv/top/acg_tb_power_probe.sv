@@ -89,7 +89,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_5 (
     .i_clk(i_clk),
-    .i_enable(({(u_core.g_requester.u_ore.u_wbuf.write_en && u_core.g_requester.u_ore.u_wbuf.fill_buf_r), (u_core.g_requester.u_ore.u_wbuf.load && u_core.g_requester.u_ore.u_wbuf.tail_r)} != {1'b0, 1'b0}) && ((u_core.g_requester.u_ore.u_wbuf.load && u_core.g_requester.u_ore.u_wbuf.tail_r) ? 1'b1 : ((u_core.g_requester.u_ore.u_wbuf.write_en && u_core.g_requester.u_ore.u_wbuf.fill_buf_r) ? (u_core.g_requester.u_ore.u_wbuf.fill_ofs_r[7] == 0) : 1'b1)))
+    .i_enable(({(u_core.g_requester.u_ore.u_wbuf.write_en && u_core.g_requester.u_ore.u_wbuf.fill_buf_r), (u_core.g_requester.u_ore.u_wbuf.load && u_core.g_requester.u_ore.u_wbuf.tail_r)} != {1'b0, 1'b0}) && ((u_core.g_requester.u_ore.u_wbuf.load && u_core.g_requester.u_ore.u_wbuf.tail_r) ? 1'b1 : ((u_core.g_requester.u_ore.u_wbuf.write_en && u_core.g_requester.u_ore.u_wbuf.fill_buf_r) ? (1'(u_core.g_requester.u_ore.u_wbuf.fill_ofs_r >> 7) == 0) : 1'b1)))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -97,7 +97,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_6 (
     .i_clk(i_clk),
-    .i_enable(({(u_core.g_requester.u_ore.u_wbuf.write_en && u_core.g_requester.u_ore.u_wbuf.fill_buf_r), (u_core.g_requester.u_ore.u_wbuf.load && u_core.g_requester.u_ore.u_wbuf.tail_r)} != {1'b0, 1'b0}) && ((u_core.g_requester.u_ore.u_wbuf.load && u_core.g_requester.u_ore.u_wbuf.tail_r) ? 1'b1 : ((u_core.g_requester.u_ore.u_wbuf.write_en && u_core.g_requester.u_ore.u_wbuf.fill_buf_r) ? (u_core.g_requester.u_ore.u_wbuf.fill_ofs_r[7] == 1) : 1'b1)))
+    .i_enable(({(u_core.g_requester.u_ore.u_wbuf.write_en && u_core.g_requester.u_ore.u_wbuf.fill_buf_r), (u_core.g_requester.u_ore.u_wbuf.load && u_core.g_requester.u_ore.u_wbuf.tail_r)} != {1'b0, 1'b0}) && ((u_core.g_requester.u_ore.u_wbuf.load && u_core.g_requester.u_ore.u_wbuf.tail_r) ? 1'b1 : ((u_core.g_requester.u_ore.u_wbuf.write_en && u_core.g_requester.u_ore.u_wbuf.fill_buf_r) ? (1'(u_core.g_requester.u_ore.u_wbuf.fill_ofs_r >> 7) == 1) : 1'b1)))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -105,7 +105,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_7 (
     .i_clk(i_clk),
-    .i_enable(({(u_core.g_requester.u_ore.u_wbuf.write_en && ~(u_core.g_requester.u_ore.u_wbuf.fill_buf_r)), (u_core.g_requester.u_ore.u_wbuf.load && ~(u_core.g_requester.u_ore.u_wbuf.tail_r))} != {1'b0, 1'b0}) && ((u_core.g_requester.u_ore.u_wbuf.load && ~(u_core.g_requester.u_ore.u_wbuf.tail_r)) ? 1'b1 : ((u_core.g_requester.u_ore.u_wbuf.write_en && ~(u_core.g_requester.u_ore.u_wbuf.fill_buf_r)) ? (u_core.g_requester.u_ore.u_wbuf.fill_ofs_r[7] == 0) : 1'b1)))
+    .i_enable(({(u_core.g_requester.u_ore.u_wbuf.write_en && ~(u_core.g_requester.u_ore.u_wbuf.fill_buf_r)), (u_core.g_requester.u_ore.u_wbuf.load && ~(u_core.g_requester.u_ore.u_wbuf.tail_r))} != {1'b0, 1'b0}) && ((u_core.g_requester.u_ore.u_wbuf.load && ~(u_core.g_requester.u_ore.u_wbuf.tail_r)) ? 1'b1 : ((u_core.g_requester.u_ore.u_wbuf.write_en && ~(u_core.g_requester.u_ore.u_wbuf.fill_buf_r)) ? (1'(u_core.g_requester.u_ore.u_wbuf.fill_ofs_r >> 7) == 0) : 1'b1)))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -113,7 +113,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_8 (
     .i_clk(i_clk),
-    .i_enable(({(u_core.g_requester.u_ore.u_wbuf.write_en && ~(u_core.g_requester.u_ore.u_wbuf.fill_buf_r)), (u_core.g_requester.u_ore.u_wbuf.load && ~(u_core.g_requester.u_ore.u_wbuf.tail_r))} != {1'b0, 1'b0}) && ((u_core.g_requester.u_ore.u_wbuf.load && ~(u_core.g_requester.u_ore.u_wbuf.tail_r)) ? 1'b1 : ((u_core.g_requester.u_ore.u_wbuf.write_en && ~(u_core.g_requester.u_ore.u_wbuf.fill_buf_r)) ? (u_core.g_requester.u_ore.u_wbuf.fill_ofs_r[7] == 1) : 1'b1)))
+    .i_enable(({(u_core.g_requester.u_ore.u_wbuf.write_en && ~(u_core.g_requester.u_ore.u_wbuf.fill_buf_r)), (u_core.g_requester.u_ore.u_wbuf.load && ~(u_core.g_requester.u_ore.u_wbuf.tail_r))} != {1'b0, 1'b0}) && ((u_core.g_requester.u_ore.u_wbuf.load && ~(u_core.g_requester.u_ore.u_wbuf.tail_r)) ? 1'b1 : ((u_core.g_requester.u_ore.u_wbuf.write_en && ~(u_core.g_requester.u_ore.u_wbuf.fill_buf_r)) ? (1'(u_core.g_requester.u_ore.u_wbuf.fill_ofs_r >> 7) == 1) : 1'b1)))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -121,7 +121,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (1040)
 ) u_power_probe_9 (
     .i_clk(i_clk),
-    .i_enable((u_core.g_requester.u_rob.g_bank[0].u_bank.push[0] && u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr[1:0] == 0) || (u_core.g_requester.u_rob.g_bank[0].u_bank.push[1] && u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr[3:2] == 0))
+    .i_enable((1'(u_core.g_requester.u_rob.g_bank[0].u_bank.push >> 0) && 2'(u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr >> 0) == 0) || (1'(u_core.g_requester.u_rob.g_bank[0].u_bank.push >> 1) && 2'(u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr >> 2) == 0))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -129,7 +129,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (1040)
 ) u_power_probe_10 (
     .i_clk(i_clk),
-    .i_enable((u_core.g_requester.u_rob.g_bank[0].u_bank.push[0] && u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr[1:0] == 1) || (u_core.g_requester.u_rob.g_bank[0].u_bank.push[1] && u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr[3:2] == 1))
+    .i_enable((1'(u_core.g_requester.u_rob.g_bank[0].u_bank.push >> 0) && 2'(u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr >> 0) == 1) || (1'(u_core.g_requester.u_rob.g_bank[0].u_bank.push >> 1) && 2'(u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr >> 2) == 1))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -137,7 +137,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (1040)
 ) u_power_probe_11 (
     .i_clk(i_clk),
-    .i_enable((u_core.g_requester.u_rob.g_bank[0].u_bank.push[0] && u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr[1:0] == 2) || (u_core.g_requester.u_rob.g_bank[0].u_bank.push[1] && u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr[3:2] == 2))
+    .i_enable((1'(u_core.g_requester.u_rob.g_bank[0].u_bank.push >> 0) && 2'(u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr >> 0) == 2) || (1'(u_core.g_requester.u_rob.g_bank[0].u_bank.push >> 1) && 2'(u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr >> 2) == 2))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -145,7 +145,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (1040)
 ) u_power_probe_12 (
     .i_clk(i_clk),
-    .i_enable((u_core.g_requester.u_rob.g_bank[1].u_bank.push[0] && u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr[1:0] == 0) || (u_core.g_requester.u_rob.g_bank[1].u_bank.push[1] && u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr[3:2] == 0))
+    .i_enable((1'(u_core.g_requester.u_rob.g_bank[1].u_bank.push >> 0) && 2'(u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr >> 0) == 0) || (1'(u_core.g_requester.u_rob.g_bank[1].u_bank.push >> 1) && 2'(u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr >> 2) == 0))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -153,7 +153,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (1040)
 ) u_power_probe_13 (
     .i_clk(i_clk),
-    .i_enable((u_core.g_requester.u_rob.g_bank[1].u_bank.push[0] && u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr[1:0] == 1) || (u_core.g_requester.u_rob.g_bank[1].u_bank.push[1] && u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr[3:2] == 1))
+    .i_enable((1'(u_core.g_requester.u_rob.g_bank[1].u_bank.push >> 0) && 2'(u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr >> 0) == 1) || (1'(u_core.g_requester.u_rob.g_bank[1].u_bank.push >> 1) && 2'(u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr >> 2) == 1))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -161,7 +161,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (1040)
 ) u_power_probe_14 (
     .i_clk(i_clk),
-    .i_enable((u_core.g_requester.u_rob.g_bank[1].u_bank.push[0] && u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr[1:0] == 2) || (u_core.g_requester.u_rob.g_bank[1].u_bank.push[1] && u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr[3:2] == 2))
+    .i_enable((1'(u_core.g_requester.u_rob.g_bank[1].u_bank.push >> 0) && 2'(u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr >> 0) == 2) || (1'(u_core.g_requester.u_rob.g_bank[1].u_bank.push >> 1) && 2'(u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr >> 2) == 2))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -177,7 +177,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_16 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_rxu.hdr_valid_r[1])
+    .i_enable(1'(u_core.u_rxu.hdr_valid_r >> 1))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -489,7 +489,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (256)
 ) u_power_probe_55 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_ibc.atomic_r_valid && (i_m_rid[2:0] == 0))
+    .i_enable(u_core.u_ibc.atomic_r_valid && (3'(i_m_rid >> 0) == 0))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -497,7 +497,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (256)
 ) u_power_probe_56 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_ibc.atomic_r_valid && (i_m_rid[2:0] == 1))
+    .i_enable(u_core.u_ibc.atomic_r_valid && (3'(i_m_rid >> 0) == 1))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -505,7 +505,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (256)
 ) u_power_probe_57 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_ibc.atomic_r_valid && (i_m_rid[2:0] == 2))
+    .i_enable(u_core.u_ibc.atomic_r_valid && (3'(i_m_rid >> 0) == 2))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -513,7 +513,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (256)
 ) u_power_probe_58 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_ibc.atomic_r_valid && (i_m_rid[2:0] == 3))
+    .i_enable(u_core.u_ibc.atomic_r_valid && (3'(i_m_rid >> 0) == 3))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -521,7 +521,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (256)
 ) u_power_probe_59 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_ibc.atomic_r_valid && (i_m_rid[2:0] == 4))
+    .i_enable(u_core.u_ibc.atomic_r_valid && (3'(i_m_rid >> 0) == 4))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -529,7 +529,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (256)
 ) u_power_probe_60 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_ibc.atomic_r_valid && (i_m_rid[2:0] == 5))
+    .i_enable(u_core.u_ibc.atomic_r_valid && (3'(i_m_rid >> 0) == 5))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -537,7 +537,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (256)
 ) u_power_probe_61 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_ibc.atomic_r_valid && (i_m_rid[2:0] == 6))
+    .i_enable(u_core.u_ibc.atomic_r_valid && (3'(i_m_rid >> 0) == 6))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -545,7 +545,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (256)
 ) u_power_probe_62 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_ibc.atomic_r_valid && (i_m_rid[2:0] == 7))
+    .i_enable(u_core.u_ibc.atomic_r_valid && (3'(i_m_rid >> 0) == 7))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -641,7 +641,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (1024)
 ) u_power_probe_74 (
     .i_clk(i_clk),
-    .i_enable((u_core.u_ibc.u_feeder.u_wdata.take_first[0] || u_core.u_ibc.u_feeder.u_wdata.take_second[0]))
+    .i_enable((1'(u_core.u_ibc.u_feeder.u_wdata.take_first >> 0) || 1'(u_core.u_ibc.u_feeder.u_wdata.take_second >> 0)))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -649,7 +649,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (1024)
 ) u_power_probe_75 (
     .i_clk(i_clk),
-    .i_enable((u_core.u_ibc.u_feeder.u_wdata.take_first[1] || u_core.u_ibc.u_feeder.u_wdata.take_second[1]))
+    .i_enable((1'(u_core.u_ibc.u_feeder.u_wdata.take_first >> 1) || 1'(u_core.u_ibc.u_feeder.u_wdata.take_second >> 1)))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -657,7 +657,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (1024)
 ) u_power_probe_76 (
     .i_clk(i_clk),
-    .i_enable((u_core.u_ibc.u_feeder.u_wdata.take_first[2] || u_core.u_ibc.u_feeder.u_wdata.take_second[2]))
+    .i_enable((1'(u_core.u_ibc.u_feeder.u_wdata.take_first >> 2) || 1'(u_core.u_ibc.u_feeder.u_wdata.take_second >> 2)))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -665,7 +665,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (1024)
 ) u_power_probe_77 (
     .i_clk(i_clk),
-    .i_enable((u_core.u_ibc.u_feeder.u_wdata.take_first[3] || u_core.u_ibc.u_feeder.u_wdata.take_second[3]))
+    .i_enable((1'(u_core.u_ibc.u_feeder.u_wdata.take_first >> 3) || 1'(u_core.u_ibc.u_feeder.u_wdata.take_second >> 3)))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -673,7 +673,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (129)
 ) u_power_probe_78 (
     .i_clk(i_clk),
-    .i_enable((u_core.u_ibc.u_feeder.u_wtail.take_first[0] || u_core.u_ibc.u_feeder.u_wtail.take_second[0]))
+    .i_enable((1'(u_core.u_ibc.u_feeder.u_wtail.take_first >> 0) || 1'(u_core.u_ibc.u_feeder.u_wtail.take_second >> 0)))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -681,7 +681,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (129)
 ) u_power_probe_79 (
     .i_clk(i_clk),
-    .i_enable((u_core.u_ibc.u_feeder.u_wtail.take_first[1] || u_core.u_ibc.u_feeder.u_wtail.take_second[1]))
+    .i_enable((1'(u_core.u_ibc.u_feeder.u_wtail.take_first >> 1) || 1'(u_core.u_ibc.u_feeder.u_wtail.take_second >> 1)))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -689,7 +689,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (129)
 ) u_power_probe_80 (
     .i_clk(i_clk),
-    .i_enable((u_core.u_ibc.u_feeder.u_wtail.take_first[2] || u_core.u_ibc.u_feeder.u_wtail.take_second[2]))
+    .i_enable((1'(u_core.u_ibc.u_feeder.u_wtail.take_first >> 2) || 1'(u_core.u_ibc.u_feeder.u_wtail.take_second >> 2)))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -697,7 +697,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (129)
 ) u_power_probe_81 (
     .i_clk(i_clk),
-    .i_enable((u_core.u_ibc.u_feeder.u_wtail.take_first[3] || u_core.u_ibc.u_feeder.u_wtail.take_second[3]))
+    .i_enable((1'(u_core.u_ibc.u_feeder.u_wtail.take_first >> 3) || 1'(u_core.u_ibc.u_feeder.u_wtail.take_second >> 3)))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -705,7 +705,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_82 (
     .i_clk(i_clk),
-    .i_enable(({(u_core.u_ibc.u_intake.new_opens && u_core.u_ibc.u_intake.beat_lanes[16]), (u_core.u_ibc.u_intake.old_continues && u_core.u_ibc.u_intake.beat_lanes[0])} != {1'b0, 1'b0}))
+    .i_enable(({(u_core.u_ibc.u_intake.new_opens && 1'(u_core.u_ibc.u_intake.beat_lanes >> 16)), (u_core.u_ibc.u_intake.old_continues && 1'(u_core.u_ibc.u_intake.beat_lanes >> 0))} != {1'b0, 1'b0}))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -713,7 +713,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_83 (
     .i_clk(i_clk),
-    .i_enable(({(u_core.u_ibc.u_intake.new_opens && u_core.u_ibc.u_intake.beat_lanes[17]), (u_core.u_ibc.u_intake.old_continues && u_core.u_ibc.u_intake.beat_lanes[1])} != {1'b0, 1'b0}))
+    .i_enable(({(u_core.u_ibc.u_intake.new_opens && 1'(u_core.u_ibc.u_intake.beat_lanes >> 17)), (u_core.u_ibc.u_intake.old_continues && 1'(u_core.u_ibc.u_intake.beat_lanes >> 1))} != {1'b0, 1'b0}))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -721,7 +721,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_84 (
     .i_clk(i_clk),
-    .i_enable(({(u_core.u_ibc.u_intake.new_opens && u_core.u_ibc.u_intake.beat_lanes[18]), (u_core.u_ibc.u_intake.old_continues && u_core.u_ibc.u_intake.beat_lanes[2])} != {1'b0, 1'b0}))
+    .i_enable(({(u_core.u_ibc.u_intake.new_opens && 1'(u_core.u_ibc.u_intake.beat_lanes >> 18)), (u_core.u_ibc.u_intake.old_continues && 1'(u_core.u_ibc.u_intake.beat_lanes >> 2))} != {1'b0, 1'b0}))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -729,7 +729,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_85 (
     .i_clk(i_clk),
-    .i_enable(({(u_core.u_ibc.u_intake.new_opens && u_core.u_ibc.u_intake.beat_lanes[19]), (u_core.u_ibc.u_intake.old_continues && u_core.u_ibc.u_intake.beat_lanes[3])} != {1'b0, 1'b0}))
+    .i_enable(({(u_core.u_ibc.u_intake.new_opens && 1'(u_core.u_ibc.u_intake.beat_lanes >> 19)), (u_core.u_ibc.u_intake.old_continues && 1'(u_core.u_ibc.u_intake.beat_lanes >> 3))} != {1'b0, 1'b0}))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -737,7 +737,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_86 (
     .i_clk(i_clk),
-    .i_enable(({(u_core.u_ibc.u_intake.new_opens && u_core.u_ibc.u_intake.beat_lanes[20]), (u_core.u_ibc.u_intake.old_continues && u_core.u_ibc.u_intake.beat_lanes[4])} != {1'b0, 1'b0}))
+    .i_enable(({(u_core.u_ibc.u_intake.new_opens && 1'(u_core.u_ibc.u_intake.beat_lanes >> 20)), (u_core.u_ibc.u_intake.old_continues && 1'(u_core.u_ibc.u_intake.beat_lanes >> 4))} != {1'b0, 1'b0}))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -745,7 +745,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_87 (
     .i_clk(i_clk),
-    .i_enable(({(u_core.u_ibc.u_intake.new_opens && u_core.u_ibc.u_intake.beat_lanes[21]), (u_core.u_ibc.u_intake.old_continues && u_core.u_ibc.u_intake.beat_lanes[5])} != {1'b0, 1'b0}))
+    .i_enable(({(u_core.u_ibc.u_intake.new_opens && 1'(u_core.u_ibc.u_intake.beat_lanes >> 21)), (u_core.u_ibc.u_intake.old_continues && 1'(u_core.u_ibc.u_intake.beat_lanes >> 5))} != {1'b0, 1'b0}))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -753,7 +753,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_88 (
     .i_clk(i_clk),
-    .i_enable(({(u_core.u_ibc.u_intake.new_opens && u_core.u_ibc.u_intake.beat_lanes[22]), (u_core.u_ibc.u_intake.old_continues && u_core.u_ibc.u_intake.beat_lanes[6])} != {1'b0, 1'b0}))
+    .i_enable(({(u_core.u_ibc.u_intake.new_opens && 1'(u_core.u_ibc.u_intake.beat_lanes >> 22)), (u_core.u_ibc.u_intake.old_continues && 1'(u_core.u_ibc.u_intake.beat_lanes >> 6))} != {1'b0, 1'b0}))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -761,7 +761,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_89 (
     .i_clk(i_clk),
-    .i_enable(({(u_core.u_ibc.u_intake.new_opens && u_core.u_ibc.u_intake.beat_lanes[23]), (u_core.u_ibc.u_intake.old_continues && u_core.u_ibc.u_intake.beat_lanes[7])} != {1'b0, 1'b0}))
+    .i_enable(({(u_core.u_ibc.u_intake.new_opens && 1'(u_core.u_ibc.u_intake.beat_lanes >> 23)), (u_core.u_ibc.u_intake.old_continues && 1'(u_core.u_ibc.u_intake.beat_lanes >> 7))} != {1'b0, 1'b0}))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -769,7 +769,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_90 (
     .i_clk(i_clk),
-    .i_enable(({(u_core.u_ibc.u_intake.new_opens && u_core.u_ibc.u_intake.beat_lanes[24]), (u_core.u_ibc.u_intake.old_continues && u_core.u_ibc.u_intake.beat_lanes[8])} != {1'b0, 1'b0}))
+    .i_enable(({(u_core.u_ibc.u_intake.new_opens && 1'(u_core.u_ibc.u_intake.beat_lanes >> 24)), (u_core.u_ibc.u_intake.old_continues && 1'(u_core.u_ibc.u_intake.beat_lanes >> 8))} != {1'b0, 1'b0}))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -777,7 +777,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_91 (
     .i_clk(i_clk),
-    .i_enable(({(u_core.u_ibc.u_intake.new_opens && u_core.u_ibc.u_intake.beat_lanes[25]), (u_core.u_ibc.u_intake.old_continues && u_core.u_ibc.u_intake.beat_lanes[9])} != {1'b0, 1'b0}))
+    .i_enable(({(u_core.u_ibc.u_intake.new_opens && 1'(u_core.u_ibc.u_intake.beat_lanes >> 25)), (u_core.u_ibc.u_intake.old_continues && 1'(u_core.u_ibc.u_intake.beat_lanes >> 9))} != {1'b0, 1'b0}))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -785,7 +785,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_92 (
     .i_clk(i_clk),
-    .i_enable(({(u_core.u_ibc.u_intake.new_opens && u_core.u_ibc.u_intake.beat_lanes[26]), (u_core.u_ibc.u_intake.old_continues && u_core.u_ibc.u_intake.beat_lanes[10])} != {1'b0, 1'b0}))
+    .i_enable(({(u_core.u_ibc.u_intake.new_opens && 1'(u_core.u_ibc.u_intake.beat_lanes >> 26)), (u_core.u_ibc.u_intake.old_continues && 1'(u_core.u_ibc.u_intake.beat_lanes >> 10))} != {1'b0, 1'b0}))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -793,7 +793,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_93 (
     .i_clk(i_clk),
-    .i_enable(({(u_core.u_ibc.u_intake.new_opens && u_core.u_ibc.u_intake.beat_lanes[27]), (u_core.u_ibc.u_intake.old_continues && u_core.u_ibc.u_intake.beat_lanes[11])} != {1'b0, 1'b0}))
+    .i_enable(({(u_core.u_ibc.u_intake.new_opens && 1'(u_core.u_ibc.u_intake.beat_lanes >> 27)), (u_core.u_ibc.u_intake.old_continues && 1'(u_core.u_ibc.u_intake.beat_lanes >> 11))} != {1'b0, 1'b0}))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -801,7 +801,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_94 (
     .i_clk(i_clk),
-    .i_enable(({(u_core.u_ibc.u_intake.new_opens && u_core.u_ibc.u_intake.beat_lanes[28]), (u_core.u_ibc.u_intake.old_continues && u_core.u_ibc.u_intake.beat_lanes[12])} != {1'b0, 1'b0}))
+    .i_enable(({(u_core.u_ibc.u_intake.new_opens && 1'(u_core.u_ibc.u_intake.beat_lanes >> 28)), (u_core.u_ibc.u_intake.old_continues && 1'(u_core.u_ibc.u_intake.beat_lanes >> 12))} != {1'b0, 1'b0}))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -809,7 +809,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_95 (
     .i_clk(i_clk),
-    .i_enable(({(u_core.u_ibc.u_intake.new_opens && u_core.u_ibc.u_intake.beat_lanes[29]), (u_core.u_ibc.u_intake.old_continues && u_core.u_ibc.u_intake.beat_lanes[13])} != {1'b0, 1'b0}))
+    .i_enable(({(u_core.u_ibc.u_intake.new_opens && 1'(u_core.u_ibc.u_intake.beat_lanes >> 29)), (u_core.u_ibc.u_intake.old_continues && 1'(u_core.u_ibc.u_intake.beat_lanes >> 13))} != {1'b0, 1'b0}))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -817,7 +817,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_96 (
     .i_clk(i_clk),
-    .i_enable(({(u_core.u_ibc.u_intake.new_opens && u_core.u_ibc.u_intake.beat_lanes[30]), (u_core.u_ibc.u_intake.old_continues && u_core.u_ibc.u_intake.beat_lanes[14])} != {1'b0, 1'b0}))
+    .i_enable(({(u_core.u_ibc.u_intake.new_opens && 1'(u_core.u_ibc.u_intake.beat_lanes >> 30)), (u_core.u_ibc.u_intake.old_continues && 1'(u_core.u_ibc.u_intake.beat_lanes >> 14))} != {1'b0, 1'b0}))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -825,7 +825,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_97 (
     .i_clk(i_clk),
-    .i_enable(({(u_core.u_ibc.u_intake.new_opens && u_core.u_ibc.u_intake.beat_lanes[31]), (u_core.u_ibc.u_intake.old_continues && u_core.u_ibc.u_intake.beat_lanes[15])} != {1'b0, 1'b0}))
+    .i_enable(({(u_core.u_ibc.u_intake.new_opens && 1'(u_core.u_ibc.u_intake.beat_lanes >> 31)), (u_core.u_ibc.u_intake.old_continues && 1'(u_core.u_ibc.u_intake.beat_lanes >> 15))} != {1'b0, 1'b0}))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -833,7 +833,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_98 (
     .i_clk(i_clk),
-    .i_enable(({(u_core.u_ibc.u_intake.new_opens && u_core.u_ibc.u_intake.beat_mask_hit[2]), (u_core.u_ibc.u_intake.old_continues && u_core.u_ibc.u_intake.beat_mask_hit[0])} != {1'b0, 1'b0}))
+    .i_enable(({(u_core.u_ibc.u_intake.new_opens && 1'(u_core.u_ibc.u_intake.beat_mask_hit >> 2)), (u_core.u_ibc.u_intake.old_continues && 1'(u_core.u_ibc.u_intake.beat_mask_hit >> 0))} != {1'b0, 1'b0}))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -841,7 +841,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_99 (
     .i_clk(i_clk),
-    .i_enable(({(u_core.u_ibc.u_intake.new_opens && u_core.u_ibc.u_intake.beat_mask_hit[3]), (u_core.u_ibc.u_intake.old_continues && u_core.u_ibc.u_intake.beat_mask_hit[1])} != {1'b0, 1'b0}))
+    .i_enable(({(u_core.u_ibc.u_intake.new_opens && 1'(u_core.u_ibc.u_intake.beat_mask_hit >> 3)), (u_core.u_ibc.u_intake.old_continues && 1'(u_core.u_ibc.u_intake.beat_mask_hit >> 1))} != {1'b0, 1'b0}))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -849,7 +849,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_100 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_rxu.hdr_valid_r[0])
+    .i_enable(1'(u_core.u_rxu.hdr_valid_r >> 0))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -857,7 +857,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_101 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_rxu.info_r[15])
+    .i_enable(1'(u_core.u_rxu.info_r >> 15))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -865,7 +865,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_102 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_rxu.info_r[23])
+    .i_enable(1'(u_core.u_rxu.info_r >> 23))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -873,7 +873,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_103 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_rxu.info_r[31])
+    .i_enable(1'(u_core.u_rxu.info_r >> 31))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -881,7 +881,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_104 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_rxu.info_r[39])
+    .i_enable(1'(u_core.u_rxu.info_r >> 39))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -889,7 +889,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_105 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_rxu.info_r[47])
+    .i_enable(1'(u_core.u_rxu.info_r >> 47))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -897,7 +897,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_106 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_rxu.info_r[55])
+    .i_enable(1'(u_core.u_rxu.info_r >> 55))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -905,7 +905,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_107 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_rxu.info_r[7])
+    .i_enable(1'(u_core.u_rxu.info_r >> 7))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -913,7 +913,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_108 (
     .i_clk   (i_clk),
-    .i_enable((u_core.u_ibc.u_rsp.c0_go && u_core.u_ibc.u_rsp.c0_grant[2]))
+    .i_enable((u_core.u_ibc.u_rsp.c0_go && 1'(u_core.u_ibc.u_rsp.c0_grant >> 2)))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -921,7 +921,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (2048)
 ) u_power_probe_109 (
     .i_clk   (i_clk),
-    .i_enable((u_core.u_ibc.u_rsp.out_load && u_core.u_ibc.u_rsp.rsp_hdr[93]))
+    .i_enable((u_core.u_ibc.u_rsp.out_load && 1'(u_core.u_ibc.u_rsp.rsp_hdr >> 93)))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -929,7 +929,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (1168)
 ) u_power_probe_110 (
     .i_clk(i_clk),
-    .i_enable((u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first[0] || u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second[0]))
+    .i_enable((1'(u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first >> 0) || 1'(u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second >> 0)))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -937,7 +937,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (1168)
 ) u_power_probe_111 (
     .i_clk(i_clk),
-    .i_enable((u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first[1] || u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second[1]))
+    .i_enable((1'(u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first >> 1) || 1'(u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second >> 1)))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -945,7 +945,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (1168)
 ) u_power_probe_112 (
     .i_clk(i_clk),
-    .i_enable((u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first[2] || u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second[2]))
+    .i_enable((1'(u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first >> 2) || 1'(u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second >> 2)))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -953,7 +953,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (1168)
 ) u_power_probe_113 (
     .i_clk(i_clk),
-    .i_enable((u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first[0] || u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second[0]))
+    .i_enable((1'(u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first >> 0) || 1'(u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second >> 0)))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -961,7 +961,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (1168)
 ) u_power_probe_114 (
     .i_clk(i_clk),
-    .i_enable((u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first[1] || u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second[1]))
+    .i_enable((1'(u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first >> 1) || 1'(u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second >> 1)))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -969,7 +969,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (1168)
 ) u_power_probe_115 (
     .i_clk(i_clk),
-    .i_enable((u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first[2] || u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second[2]))
+    .i_enable((1'(u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first >> 2) || 1'(u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second >> 2)))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -993,7 +993,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_118 (
     .i_clk   (i_clk),
-    .i_enable((u_core.u_rxu.beat_ok && u_core.u_rxu.credit_take[0]))
+    .i_enable((u_core.u_rxu.beat_ok && 1'(u_core.u_rxu.credit_take >> 0)))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -1001,7 +1001,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_119 (
     .i_clk   (i_clk),
-    .i_enable((u_core.u_rxu.beat_ok && u_core.u_rxu.credit_take[2]))
+    .i_enable((u_core.u_rxu.beat_ok && 1'(u_core.u_rxu.credit_take >> 2)))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -1009,7 +1009,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (896)
 ) u_power_probe_120 (
     .i_clk   (i_clk),
-    .i_enable((u_core.u_rxu.beat_ok && |(u_core.rx_pay[909:896])))
+    .i_enable((u_core.u_rxu.beat_ok && |(14'(u_core.rx_pay >> 896))))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -1033,7 +1033,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_123 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_txp.slot_we[0])
+    .i_enable(1'(u_core.u_txp.slot_we >> 0))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -1041,7 +1041,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_124 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_txp.slot_we[1])
+    .i_enable(1'(u_core.u_txp.slot_we >> 1))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -1049,7 +1049,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_125 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_txp.slot_we[2])
+    .i_enable(1'(u_core.u_txp.slot_we >> 2))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -1057,7 +1057,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_126 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_txp.slot_we[3])
+    .i_enable(1'(u_core.u_txp.slot_we >> 3))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -1065,7 +1065,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_127 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_txp.slot_we[4])
+    .i_enable(1'(u_core.u_txp.slot_we >> 4))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -1073,7 +1073,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_128 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_txp.slot_we[5])
+    .i_enable(1'(u_core.u_txp.slot_we >> 5))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -1081,15 +1081,15 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_129 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_txp.slot_we[6])
+    .i_enable(1'(u_core.u_txp.slot_we >> 6))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.g_head[0].u_body.mem_r[2303:0]"),
     .BITS (2304)
 ) u_power_probe_130 (
-    .i_clk   (i_clk),
-    .i_enable((u_core.u_txp.u_store.g_head[0].u_body.i_wen && !(u_core.u_txp.u_store.tail_r[1:0])))
+    .i_clk(i_clk),
+    .i_enable((u_core.u_txp.u_store.g_head[0].u_body.i_wen && !(2'(u_core.u_txp.u_store.tail_r >> 0))))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -1097,7 +1097,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (2304)
 ) u_power_probe_131 (
     .i_clk(i_clk),
-    .i_enable((u_core.u_txp.u_store.g_head[0].u_body.i_wen && (u_core.u_txp.u_store.tail_r[1:0] == {1'b0, 1'b1})))
+    .i_enable((u_core.u_txp.u_store.g_head[0].u_body.i_wen && (2'(u_core.u_txp.u_store.tail_r >> 0) == {1'b0, 1'b1})))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -1105,7 +1105,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (2304)
 ) u_power_probe_132 (
     .i_clk(i_clk),
-    .i_enable((u_core.u_txp.u_store.g_head[0].u_body.i_wen && (u_core.u_txp.u_store.tail_r[1:0] == {1'b1, 1'b0})))
+    .i_enable((u_core.u_txp.u_store.g_head[0].u_body.i_wen && (2'(u_core.u_txp.u_store.tail_r >> 0) == {1'b1, 1'b0})))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -1113,15 +1113,15 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (2304)
 ) u_power_probe_133 (
     .i_clk(i_clk),
-    .i_enable((u_core.u_txp.u_store.g_head[0].u_body.i_wen && (u_core.u_txp.u_store.tail_r[1:0] == {1'b1, 1'b1})))
+    .i_enable((u_core.u_txp.u_store.g_head[0].u_body.i_wen && (2'(u_core.u_txp.u_store.tail_r >> 0) == {1'b1, 1'b1})))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.g_head[1].u_body.mem_r[2303:256]"),
     .BITS (2048)
 ) u_power_probe_134 (
-    .i_clk   (i_clk),
-    .i_enable((u_core.u_txp.u_store.g_head[1].u_body.i_wen && !(u_core.u_txp.u_store.tail_r[3:2])))
+    .i_clk(i_clk),
+    .i_enable((u_core.u_txp.u_store.g_head[1].u_body.i_wen && !(2'(u_core.u_txp.u_store.tail_r >> 2))))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -1129,7 +1129,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (2048)
 ) u_power_probe_135 (
     .i_clk(i_clk),
-    .i_enable((u_core.u_txp.u_store.g_head[1].u_body.i_wen && (u_core.u_txp.u_store.tail_r[3:2] == {1'b0, 1'b1})))
+    .i_enable((u_core.u_txp.u_store.g_head[1].u_body.i_wen && (2'(u_core.u_txp.u_store.tail_r >> 2) == {1'b0, 1'b1})))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -1137,7 +1137,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (2048)
 ) u_power_probe_136 (
     .i_clk(i_clk),
-    .i_enable((u_core.u_txp.u_store.g_head[1].u_body.i_wen && (u_core.u_txp.u_store.tail_r[3:2] == {1'b1, 1'b0})))
+    .i_enable((u_core.u_txp.u_store.g_head[1].u_body.i_wen && (2'(u_core.u_txp.u_store.tail_r >> 2) == {1'b1, 1'b0})))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
@@ -1145,70 +1145,70 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (2048)
 ) u_power_probe_137 (
     .i_clk(i_clk),
-    .i_enable((u_core.u_txp.u_store.g_head[1].u_body.i_wen && (u_core.u_txp.u_store.tail_r[3:2] == {1'b1, 1'b1})))
+    .i_enable((u_core.u_txp.u_store.g_head[1].u_body.i_wen && (2'(u_core.u_txp.u_store.tail_r >> 2) == {1'b1, 1'b1})))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.hdr_r[127:0]"),
     .BITS (128)
 ) u_power_probe_138 (
-    .i_clk   (i_clk),
-    .i_enable(u_core.u_txp.u_store.hdr_write[0] && (u_core.u_txp.u_store.tail_r[1:0] == 0))
+    .i_clk(i_clk),
+    .i_enable(1'(u_core.u_txp.u_store.hdr_write >> 0) && (2'(u_core.u_txp.u_store.tail_r >> 0) == 0))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.hdr_r[255:128]"),
     .BITS (128)
 ) u_power_probe_139 (
-    .i_clk   (i_clk),
-    .i_enable(u_core.u_txp.u_store.hdr_write[0] && (u_core.u_txp.u_store.tail_r[1:0] == 1))
+    .i_clk(i_clk),
+    .i_enable(1'(u_core.u_txp.u_store.hdr_write >> 0) && (2'(u_core.u_txp.u_store.tail_r >> 0) == 1))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.hdr_r[383:256]"),
     .BITS (128)
 ) u_power_probe_140 (
-    .i_clk   (i_clk),
-    .i_enable(u_core.u_txp.u_store.hdr_write[0] && (u_core.u_txp.u_store.tail_r[1:0] == 2))
+    .i_clk(i_clk),
+    .i_enable(1'(u_core.u_txp.u_store.hdr_write >> 0) && (2'(u_core.u_txp.u_store.tail_r >> 0) == 2))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.hdr_r[511:384]"),
     .BITS (128)
 ) u_power_probe_141 (
-    .i_clk   (i_clk),
-    .i_enable(u_core.u_txp.u_store.hdr_write[0] && (u_core.u_txp.u_store.tail_r[1:0] == 3))
+    .i_clk(i_clk),
+    .i_enable(1'(u_core.u_txp.u_store.hdr_write >> 0) && (2'(u_core.u_txp.u_store.tail_r >> 0) == 3))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.hdr_r[639:512]"),
     .BITS (128)
 ) u_power_probe_142 (
-    .i_clk   (i_clk),
-    .i_enable(u_core.u_txp.u_store.hdr_write[1] && (u_core.u_txp.u_store.tail_r[3:2] == 0))
+    .i_clk(i_clk),
+    .i_enable(1'(u_core.u_txp.u_store.hdr_write >> 1) && (2'(u_core.u_txp.u_store.tail_r >> 2) == 0))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.hdr_r[767:640]"),
     .BITS (128)
 ) u_power_probe_143 (
-    .i_clk   (i_clk),
-    .i_enable(u_core.u_txp.u_store.hdr_write[1] && (u_core.u_txp.u_store.tail_r[3:2] == 1))
+    .i_clk(i_clk),
+    .i_enable(1'(u_core.u_txp.u_store.hdr_write >> 1) && (2'(u_core.u_txp.u_store.tail_r >> 2) == 1))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.hdr_r[895:768]"),
     .BITS (128)
 ) u_power_probe_144 (
-    .i_clk   (i_clk),
-    .i_enable(u_core.u_txp.u_store.hdr_write[1] && (u_core.u_txp.u_store.tail_r[3:2] == 2))
+    .i_clk(i_clk),
+    .i_enable(1'(u_core.u_txp.u_store.hdr_write >> 1) && (2'(u_core.u_txp.u_store.tail_r >> 2) == 2))
 );
 
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.hdr_r[1023:896]"),
     .BITS (128)
 ) u_power_probe_145 (
-    .i_clk   (i_clk),
-    .i_enable(u_core.u_txp.u_store.hdr_write[1] && (u_core.u_txp.u_store.tail_r[3:2] == 3))
+    .i_clk(i_clk),
+    .i_enable(1'(u_core.u_txp.u_store.hdr_write >> 1) && (2'(u_core.u_txp.u_store.tail_r >> 2) == 3))
 );
 
