@@ -875,11 +875,14 @@ module tb_top;
       g_node[1].u_mem.race_addr = addr;
       g_node[1].u_mem.race_data = local_value;
       g_node[1].u_mem.race_bytes = 8;
-      g_node[1].u_mem.race_delay = 1 + round % 6;
+      // every fourth round writes locally long after the atomic read, so that the local write
+      // can also follow the atomic write
+      g_node[1].u_mem.race_delay = (round % 4 == 3) ? 200 : 1 + round % 6;
       g_node[1].u_mem.race_done = 0;
       g_node[1].u_mem.race_armed = 1;
       issue(0, atomic);
       wait_idle(0, 40000);
+      for (int i = 0; i < 400 && !g_node[1].u_mem.race_done; i++) @(posedge clk);
       g_node[1].u_mem.race_armed = 0;
       if (!g_node[1].u_mem.race_done || atomic.rdata.size() == 0) begin
         tb_error($sformatf("race round %0d: the local write did not happen", round));
