@@ -13,7 +13,7 @@ cd "$root"
 rm -rf "$work"
 mkdir -p "$work"
 
-# flops with their enable cones, the multiplexers in front of wide flops, and the write ports of
+# flops with their enable cones and the multiplexers in front of them, and the write ports of
 # wide arrays; the RAM macros are black boxes, as in synthesis
 yosys -q -l "$work/yosys.log" -p "
   read_slang -DSYNTHESIS -DACG_MACROS syn/macros_bb.v -f rtl/endpoint.f --top $top
@@ -31,11 +31,12 @@ yosys -q -l "$work/yosys.log" -p "
   select -add @arrays %ci1:+[WR_EN,WR_ADDR] %cie12
   write_json -selected $work/netlist.json
 "
-python3 scripts/power_sites.py "$work/netlist.json" $top > "$work/binds.sv" 2> "$work/notes.txt"
+python3 scripts/power_sites.py "$work/netlist.json" $top > "$work/binds.sv" 2> "$work/notes.txt" ||
+  { cat "$work/notes.txt"; exit 1; }
 cat "$work/notes.txt"
 
 grep -q "$marker" "$probe" || { echo "no generated section in $probe"; exit 1; }
-sed -i "/$(printf '%s' "$marker" | sed 's/[/.]/\\&/g')/q" "$probe"
+sed -i "\\|$marker|q" "$probe"
 cat "$work/binds.sv" >> "$probe"
 verible-verilog-format --flagfile=.verible_format_flags --inplace "$probe"
 echo "$(grep -c '^bind' "$probe") register sites"
