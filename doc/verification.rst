@@ -505,17 +505,20 @@ and random initial state. A test passes when it ends with no error and prints
 The power test measures the width share from the PCS lanes of each node, counting the cycles
 at mask 0001 or with the transmit half idle, and a lane-count change as the old width until its
 acknowledge. The register enables are counted by ``acg_tb_power_probe``, which binds a counter
-into the design modules for every register of 128 bits or more. Its list was taken from the
-elaborated design as it is synthesized (Verilator's JSON output with ``SYNTHESIS`` defined, so
-the registers of the checkers are left out), with each register's load condition as the
-design's clocked and next-value logic writes it. A register that is loaded only in entries
-narrower than 128 bits, such as the tag and list tables, or whose next value is only built
-entry by entry, such as the destination counters, is a set of narrow registers and is not
-counted. An array of wide entries written at an index gets one counter per entry, and a
-register loaded in parts gets one counter per part with its own condition. The RAMs behind the
-macro wrappers are left out, and every word of the flop register file (``acg_flop_1r1w``) is
-counted. The list must be taken again when a wide register is
-added or its load condition changes. The share is counted from the start of the traffic,
+into each endpoint for every register of 128 bits or more. ``scripts/power_probe.sh`` takes its
+list from the netlist that Yosys builds for synthesis (``read_slang`` with ``SYNTHESIS`` and
+``ACG_MACROS`` defined, then ``proc`` and ``opt_dff``), so the checkers are left out and the RAM
+macros are black boxes. A register is counted where 128 or more of its bits load under one
+condition. The condition is the flop enable that ``opt_dff`` finds, together with the selects
+of the multiplexers in front of the flop where an array is written at an index, so an array of
+wide entries gets one counter per entry. Every word of a register array that Yosys keeps as a
+memory, such as the reorder unit's staging words, gets a counter from its write enables and
+address. A register that is loaded only in parts narrower than 128 bits, such as the tag and
+list tables or the byte lanes of the outbound write buffer, is a set of narrow registers and is
+not counted. Where the condition of each part cannot be written from named signals, a wide flop
+is counted on its flop enable, which covers every part. The script lists what it leaves out or
+counts this way. The list must be taken again when a wide register is added or its load
+condition changes. The share is counted from the start of the traffic,
 including the time the predictor needs to leave x4 after link-up.
 
 
@@ -858,11 +861,11 @@ Coverage
 line coverage (``--coverage-line``) and runs each of their tests once. ``dv/coverage.vlt``
 turns coverage off for the testbench files, so only the design under ``rtl/`` is counted.
 Every test still checks itself, and a failing test fails the target exactly as it fails
-``make test``. ``make coverage`` is not yet part of ``make ci``, which runs ``make test``.
-With coverage on, the C++ compiler spent more than 14 minutes at ``-O1`` on the one file of
-the two-endpoint testbench that holds the coverage points' initialization, and the
-completer-only build has a file of the same kind, so the instrumented builds alone would take
-most of the time CI allows.
+``make test``. ``make ci`` therefore runs the tests only once, in ``make coverage``.
+The coverage points make the initialization code of each model large, so
+``scripts/run_tests.sh`` compiles Verilator's initialization files (``OPT_SLOW``) at ``-O0``
+and the others (``OPT_FAST``) at ``-O1``. At ``-O1`` throughout, one initialization file of
+the two-endpoint build took more than 14 minutes to compile.
 
 Each test writes its own database (``build/coverage/<testbench>/<test>.dat``).
 ``verilator_coverage`` merges them and writes an lcov file, and the script counts its line
@@ -903,17 +906,10 @@ line after a design change. Every excluded line falls in one of three groups.
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-``make coverage`` has not passed a complete run yet. The figures below come from an incomplete
-run on a shared machine that was short of memory, on the design before its last timing and
-area changes.
-Every test of the seven unit testbenches ran and passed, including ``ibc/atomic_write_error``
-and ``ibc/atomic_write_error_noexcl``, in which local memory refuses the write of an atomic
-after a good read. Of the completer-only testbench, 20 of 24 tests ran and
-passed, and ``link_errors``, ``soak``, ``latency`` and ``width_change_b`` were stopped by the
-900-second wall-clock limit of ``scripts/run_tests.sh`` while the machine was thrashing (each
-had used only seconds of processor time). The two-endpoint testbench (``dv/top``) did not run,
-because its instrumented build was stopped when the compiler ran out of memory. The target
-therefore still fails.
+The figures below come from one complete run of ``make ci`` on this revision (``.ci/run`` on
+a fresh clone with an empty home folder, on two cores of an 8-core machine shared with other
+jobs). Every one of the 253 tests of the seven unit testbenches and the two top-level
+testbenches passed.
 
 .. list-table::
    :header-rows: 1
@@ -922,55 +918,55 @@ therefore still fails.
      - Lines
      - Branches
    * - ``common``
-     - 53 of 53 (100%)
-     - 758 of 819 (92.6%)
+     - 58 of 58 (100%)
+     - 1,139 of 1,228 (92.8%)
    * - ``csr``
-     - 168 of 168 (100%)
-     - 436 of 448 (97.3%)
+     - 169 of 169 (100%)
+     - 660 of 675 (97.8%)
    * - ``dll``
-     - 484 of 484 (100%)
-     - 1,235 of 1,254 (98.5%)
+     - 491 of 491 (100%)
+     - 1,885 of 1,908 (98.8%)
    * - ``ibc``
-     - 885 of 885 (100%)
-     - 2,401 of 2,430 (98.8%)
+     - 923 of 923 (100%)
+     - 3,866 of 3,891 (99.4%)
    * - ``lpm``
      - 225 of 225 (100%)
-     - 530 of 538 (98.5%)
+     - 797 of 807 (98.8%)
    * - ``ore``
      - 332 of 332 (100%)
-     - 1,080 of 1,146 (94.2%)
+     - 1,636 of 1,719 (95.2%)
+   * - ``pkg``
+     - 4 of 4 (100%)
+     - none
    * - ``rob``
-     - 541 of 541 (100%)
-     - 1,507 of 1,512 (99.7%)
+     - 617 of 617 (100%)
+     - 2,607 of 2,613 (99.8%)
    * - ``rxu``
      - 140 of 140 (100%)
-     - 356 of 362 (98.3%)
+     - 538 of 543 (99.1%)
    * - ``top``
-     - 27 of 27 (100%)
-     - 59 of 60 (98.3%)
+     - 32 of 32 (100%)
+     - 104 of 105 (99.0%)
    * - ``txp``
-     - 218 of 218 (100%)
-     - 614 of 622 (98.7%)
+     - 189 of 189 (100%)
+     - 815 of 822 (99.1%)
    * - whole design
-     - 3,077 of 3,077 (100%)
-     - 8,976 of 9,191 (97.7%)
+     - 3,180 of 3,180 (100%)
+     - 14,047 of 14,311 (98.2%)
 
-Of the 70 cover points, 64 were reached. The six that were not (``atomic_illegal``,
-``memory_exclusive_unsupported``, ``race_atomic_after_local_write``,
-``race_local_write_after_atomic``, ``race_local_write_lost`` and ``same_id_out_of_order``)
-are reached only by tests of the two-endpoint testbench (``decerr``, ``atomics``,
-``atomics_noexcl``, ``compare_race`` and ``ooo``), which did not run.
+All 72 cover points were reached. ``race_local_write_after_atomic`` is reached because every
+fourth atomic race round of ``top/atomics`` and ``top/atomics_noexcl`` writes locally 200
+cycles after the atomic read. With the delays of 2 to 6 cycles of the other rounds, the local
+write always lands before the atomic write.
 
 Most missed branches belong to one parameter set of a shared module, such as the read
 instance of ``acg_ore_front``, whose atomic branches cannot be taken because its requests
 carry no atomic opcode, or FIFO instances whose flush input is tied low. They are left in the
 count because the exclusion file works on whole lines.
 
-Instrumented simulation took 1.49 times the processor time of the plain build over the 14
-register-block tests (11.85 s against 7.95 s) and 1.09 times over the first ten link-layer
-tests. The instrumented two-endpoint build spent 10.5 processor-minutes in Verilator before
-its C++ compile, and the plain build had spent more than 6 minutes when it was stopped, so the
-build slowdown was not measured.
+In that run the instrumented two-endpoint build took 352 s and its 59 tests 266 s, two at a
+time. The completer-only build took 128 s and its 24 tests 76 s, and the seven unit
+testbenches took 354 s with their builds.
 
 Planted faults
 --------------
@@ -983,6 +979,10 @@ row's test there. A row passes only when its test fails. A build error or a wall
 time-out is not a kill, and a row that does not build is removed from the table. Rows that
 cannot be caught because the fault changes no behaviour are listed in
 ``dv/mutants/waivers.tsv`` with the reason; at most two are allowed.
+
+The copies share compiled files through ccache. Each testbench that a row names is first built
+once from the unchanged tree, which must succeed, and a row then compiles only the files that
+its change touches.
 
 The table holds 30 rows, 15 in control logic and 15 in data. A later draw only adds rows.
 It takes a new seed, formed from the unit and the next row number, skips lines that already

@@ -75,10 +75,10 @@ has every unit shown below. The completer-only variant (`acg_link_completer`,
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys reads each build and checks for latches, loops and driver faults |
 | `make test` | every unit testbench and the two-node top-level testbench, built once with two endpoints (`dv/top`) and once with node B as the completer-only variant (`dv/top_completer`) |
-| `make coverage` | every test of `make test`, built with Verilator line coverage of `rtl/`; fails as `make test` does, and also on a unit under 90% of lines or branches or on a cover point of the test plan that no test reached (not in CI yet, see known issues) |
+| `make coverage` | every test of `make test`, built with Verilator line and branch coverage of `rtl/`; fails as `make test` does, and also on a unit under 90% of lines or branches or on a cover point of the test plan that no test reached |
 | `make formal` | the SymbiYosys proofs of the test plan, two at a time; anything but PASS fails |
 | `make mutants` | the planted-fault table, each row applied to a copy and run against its test |
-| `make ci` | `make lint`, `make elab`, `make test`, `make formal` and `make mutants`; this is the test command that CI runs. It has not been timed on this revision (see known issues) |
+| `make ci` | `make lint`, `make elab`, `make coverage`, `make formal` and `make mutants`; this is the test command that CI runs (`.ci/run`). The tests run once, in `make coverage` |
 | `make model` | the Murphi models of the link protocol (not in CI) |
 | `make synth` | ASAP7 synthesis of every unit as its own netlist and of the glue above them, then slow-corner timing of both builds linked from those netlists, with cells per sub-module (not in CI) |
 | `make synth-units` | each unit in `UNITS` synthesized and timed as its own top, with the SDC's port budgets and again after the flow's repair (not in CI) |
@@ -93,8 +93,13 @@ Verilog and the OpenROAD flow; zlib's development package is needed for the CRC 
 when it fails, without failing `make test`; each such line is also a known issue below. The
 list is empty in this revision. Each top-level test is its own process in the testbench, so
 Verilator compiles the tests apart, and the generated C++ is split into small files.
-`scripts/power_probe.sh` regenerates the register list of `dv/top/acg_tb_power_probe.sv`
-after a design change.
+`.ci/run` installs zlib's development package and ccache, which `make mutants` uses to share
+compiled files between its copies of the tree. On this revision `.ci/run` passed on a fresh
+clone with an empty home folder in 30 minutes (1,783 s) on two cores of an 8-core machine
+shared with other jobs: lint 53 s, elab 66 s, coverage 1,178 s (of which the two-endpoint
+testbench 618 s), formal 15 s and mutants 471 s. The packages were already installed.
+`scripts/power_probe.sh` regenerates the register list of `dv/top/acg_tb_power_probe.sv` from
+the Yosys netlist after a design change.
 
 ## Documents
 
@@ -119,8 +124,8 @@ after a design change.
 | largest wide-register enable share at 5% load | at most 10% of cycles | 8.7%, packer `slots_r` | `make test` (`top/power`) |
 | OpenSTA power from simulation activity | reported beside the power proxy | 333.9 mW for node A's endpoint over cycles 50,000 to 70,000 of `top/power` at the slow corner, before placement: internal 312.2, switching 2.8, leakage 18.9 mW. The RAM macros take 271.0 mW, because their models charge a fixed energy on every clock edge whatever the activity; flops take 55.7 and other logic 7.4 mW. Every flop output was annotated from the SAIF, and 15% of all nets | `make power` |
 | completer-only variant: latency and bandwidth served to an endpoint | as for the endpoint | 9 and 10 cycles, 105.5 bytes per cycle | `make test` (`top_completer/latency`, `top_completer/bandwidth`) |
-| line and branch coverage of `rtl/` | at least 90% each | not measured on this revision; an incomplete run before the last timing and area changes (every unit test and 20 of 24 completer-only tests) reached 100% of lines and 97.7% of branches, see the test plan | `make coverage` |
-| planted faults | 30 rows, each killed or proved equivalent, at most two waived | 30 rows: 27 killed, 1 proved equivalent by eqy, 2 waived with their reasons (run on this revision in three groups, not in one `make mutants` run) | `make mutants` |
+| line and branch coverage of `rtl/` | at least 90% each | 100% of lines (3,180) and 98.2% of branches (14,047 of 14,311), every unit at least 92.8% of branches; all 72 cover points reached | `make coverage` |
+| planted faults | 30 rows, each killed or proved equivalent, at most two waived | 30 rows: 27 killed, 1 proved equivalent by eqy, 2 waived with their reasons | `make mutants` |
 
 The bandwidth figure is the ceiling of the flit format. A 256-byte read response takes 17
 slots (its header and 16 data chunks), so 256-byte reads can fill at most 16/17 (94.1%) of
@@ -282,18 +287,10 @@ run on the whole endpoint, and `make gls` (`top/smoke` on a netlist) has not run
 - Formal proofs do not cover the reorder unit's tag table (one response per tag, including a
   response racing its timeout), its per-ID lists since their rewrite, or posted-write order at
   the completer; the packer's progress bound is bounded at depth 40 (see the test plan).
-- `scripts/power_sites.py`, which lists the wide registers for the power probe, still parses
-  Verilator's JSON tree. Taking the list from Yosys after `proc` and `opt_dff` was tried and not
-  finished, because registers written entry by entry get no common enable there.
+- The power probe counts the reorder unit's merge register (`u_intake.merge_data_r`) on its
+  flop enable, because the enables of its words cannot be written from named signals. The
+  count covers every word, so it can only be too high.
 - Coverage counts a branch where lcov's branch records put more than one Verilator coverage
   point on a line, so a branch alone on its line counts only as a line. Branches that one
   instance of a shared module cannot take (the read side of `acg_ore_front` never carries
   atomics, FIFOs whose flush is tied low) are counted and stay open.
-- `make coverage` is not part of `make ci` and has not passed a complete run. Its instrumented
-  top-level builds each hold one initialization file that the C++ compiler took more than 14
-  minutes to compile at `-O1`, so CI would exceed its time. The figures of the test plan come
-  from an incomplete run on the design before its last changes.
-- `make ci` has not been run whole on this revision, and its time on two cores has not been
-  measured. Its parts were run separately on an 8-core machine shared with other jobs: lint,
-  elab, every unit test, every top-level test of both builds, the formal proofs (all pass), and
-  the mutant rows (see the results table).
