@@ -115,7 +115,7 @@ the Yosys netlist after a design change.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| AR accepted to first flit beat, idle x4 | at most 12 cycles | 9 cycles | `make test` (`top/latency`) |
+| AR accepted to first flit beat, idle x4 | at most 12 cycles | 10 cycles | `make test` (`top/latency`) |
 | response flit in to RVALID, idle x4 | at most 10 cycles | 10 cycles | `make test` (`top/latency`) |
 | 256-byte remote reads, 1 µs round trip, four memory channels | at least 90% of x4 payload capacity (100.8 bytes per cycle) | 105.5 bytes per cycle, 94.1% | `make test` (`top/bandwidth`) |
 | width change x4 to x1 under full traffic, 1,000-cycle PCS delay | at most 2,000 cycles | 1,243 cycles, no loss | `make test` (`top/width_change`) |
@@ -123,7 +123,7 @@ the Yosys netlist after a design change.
 | link at x1 or idle at 5% load, predictor on | at least 80% of the time | 96.8% | `make test` (`top/power`) |
 | largest wide-register enable share at 5% load | at most 10% of cycles | 8.7%, packer `slots_r` | `make test` (`top/power`) |
 | OpenSTA power from simulation activity | reported beside the power proxy | 333.9 mW for node A's endpoint over cycles 50,000 to 70,000 of `top/power` at the slow corner, before placement: internal 312.2, switching 2.8, leakage 18.9 mW. The RAM macros take 271.0 mW, because their models charge a fixed energy on every clock edge whatever the activity; flops take 55.7 and other logic 7.4 mW. Every flop output was annotated from the SAIF, and 15% of all nets | `make power` |
-| completer-only variant: latency and bandwidth served to an endpoint | as for the endpoint | 9 and 10 cycles, 105.5 bytes per cycle | `make test` (`top_completer/latency`, `top_completer/bandwidth`) |
+| completer-only variant: latency and bandwidth served to an endpoint | as for the endpoint | 10 and 10 cycles, 105.5 bytes per cycle | `make test` (`top_completer/latency`, `top_completer/bandwidth`) |
 | line and branch coverage of `rtl/` | at least 90% each | 100% of lines (3,180) and 98.2% of branches (14,047 of 14,311), every unit at least 92.8% of branches; all 72 cover points reached | `make coverage` |
 | planted faults | 30 rows, each killed or proved equivalent, at most two waived | 30 rows: 27 killed, 1 proved equivalent by eqy, 2 waived with their reasons | `make mutants` |
 
@@ -147,51 +147,57 @@ to the units' sub-modules (the table of cells per sub-module), the worst setup s
 the worst path that starts and ends inside each unit, and the worst path that leaves each unit
 through its ports. Reset paths are left out before placement. A missing section fails the run.
 
-The last run of `make synth` on this revision (`SYNTH_JOBS=3` on an 8-core machine shared
-with other jobs) synthesized every unit, acg_rob in 18 minutes and acg_ibc in 20 minutes with
-area mapping, each in at most 2.1 GB, and timed the linked endpoint in 14 minutes and 4.0 GB.
-The endpoint's report was complete. The completer-only build's timing had reached its worst
-paths but not its per-unit sections when this revision was written, and the run's time on two
-cores has not been measured.
+The last run of `make synth` on this revision was pinned to two cores (`taskset -c 0,1`,
+`SYNTH_JOBS=2`) on an 8-core machine shared with other jobs. It took 34 minutes (2,054 s) and
+at most 4.2 GB in one process: acg_rob and acg_ibc took 13 minutes each with area mapping,
+and the timing of the linked endpoint 11 minutes. Both builds' reports were complete. Its
+report has one more section, the unit outputs below 200 ps: a signal that leaves a unit for
+another unit must leave a register or have at least 200 ps of setup slack, because each unit
+is laid out on its own and the routed units add wire and clock-tree delay that the run before
+placement does not see. The section lists every path through a unit's output port with less
+than 200 ps, and says whether it starts at a register next to the port.
 
 | Figure | Endpoint, linked | Make target |
 | --- | --- | --- |
-| cells, area | 994,309 cells, 220,229 µm² (328 cells of glue) | `make synth` |
-| worst setup slack, total negative slack | -352.0 ps, -17,255 ps, 1,667 failing endpoints | `make synth` |
-| worst path between units | -352.0 ps, 53 levels, acg_ore write buffer head (`u_wbuf/head_r`) through the packer's empty-queue pass-through into its credit check (`u_credit/avail_r`) | `make synth` |
-| worst path from a port | -264.3 ps, 11 levels, `i_m_rid` through the read-return buffer's beat lookup to a RAM macro's write enable (acg_ibc) | `make synth` |
-| worst path inside acg_rob | +155.8 ps, 47 levels, R drain beat into the tag state (`u_tags/state_r`), taken as a unit after the claim path change below | `make synth-units UNITS=acg_rob` |
-| worst path inside acg_ore | -15.9 ps, 44 levels, write buffer head into the AW front end (`u_aw/cur_r`) | `make synth` |
-| worst path inside the other units | acg_txp +355.9, acg_ibc +253.8, acg_dll +815.4, acg_rxu +1,178.3, acg_lpm +1,194.3, acg_csr +1,208.1 ps | `make synth` |
-| completer-only build, linked from the same unit netlists | 668,443 cells; worst slack -264.3 ps (the same `i_m_rid` path), 16 failing endpoints | `make synth` |
+| cells, area | 1,008,564 cells, 222,561 µm² (328 cells of glue) | `make synth` |
+| worst setup slack, total negative slack | +139.1 ps, 0 ps, no failing endpoint | `make synth` |
+| worst path | +139.1 ps, 47 levels, inside acg_rob: R drain beat (`u_rdrain/beat_valid_r`) into the tag state (`u_tags/state_r`) | `make synth` |
+| worst path between units | +169.2 ps, 40 levels, acg_ore write buffer head (`u_wbuf/head_r`) through allocation and `o_alloc` into a reorder list (`queued_r`) | `make synth` |
+| unit outputs below 200 ps | one: `o_alloc` of acg_ore (22 levels of allocation logic in acg_ore), +169.2 ps | `make synth` |
+| worst path inside each unit | acg_rob +139.1, acg_ore +201.7, acg_ibc +218.5, acg_txp +664.4, acg_dll +789.8, acg_rxu +1,178.3, acg_lpm +1,446.9, acg_csr +1,461.0 ps | `make synth` |
+| paths from input ports, to output ports | every path from an input port has more than +369 ps, every path to an output port at least +1,087 ps | `make synth` |
+| completer-only build, linked from the same unit netlists | 686,668 cells, 150,651 µm²; worst slack +218.5 ps (inside acg_ibc), no unit output below 200 ps | `make synth` |
 
-The linked run predates the change to the reorder unit's claim path (its worst internal path
-was then -18.9 ps, 58 levels, from the intake's claim tag into a list's ready queue). acg_rob
-was synthesized again as its own top with the same port budgets. No path fails, the worst
-reg2reg slack is +155.8 ps, and the worst path from a port is `i_link_reset` into a ready
-queue count (+144.5 ps, with the input arriving at 30% of the period). Every output is a
-register or a short function of registers (at most a four-entry queue read or a zero test of
-a counter), and the latest output (`o_s_rdata`) is valid 394 ps after the clock.
+The previous revision missed 450 MHz by 352.0 ps on the linked endpoint. Its four failing paths
+were fixed in the RTL (rows LR8 to LR11 of the design review): acg_ore now registers the
+request it offers to the packer, the completer registers the local R channel before its beat
+lookup, the reorder unit's claim no longer passes the drains' pick into its ready queue, and
+acg_ore's splitter no longer waits for allocation. The register toward the packer costs one
+cycle of AR-to-flit latency (10 of 12 cycles).
 
 Cells per unit and per sub-module, from the cells-per-instance section of
-`build/syn/acg_link_endpoint/summary.rpt` (`make synth`). The acg_ibc row was taken with
-`make synth-units UNITS=acg_ibc`, which gives the same unit netlist. The figures before this revision were
-taken with each unit as one flat top (`make synth-units`), so their logic was optimized across
-sub-module ports, which the kept hierarchy now prevents (acg_dll: 67,354 flat, 82,084 kept).
-The acg_rob row is taken from `make synth-units UNITS=acg_rob`, which builds the same unit
-netlist as `make synth`. Before the claim path change it gave the figures of the linked run
-(tags 72,661, intake 41,241, lists 38,220 and 38,851, 271,237 in all).
+`build/syn/acg_link_endpoint/summary.rpt` (`make synth`). The previous revision's figures come
+from the same run on that revision.
 
-| Unit | Before (flat) | Now | Sub-modules (cells) |
+| Unit | Previous | Now | Sub-modules (cells) |
 | --- | --- | --- | --- |
-| acg_ibc | 351,830 | 340,383 | wbuf 49,301, sched 61,668, atomic 54,036, intake 53,119, rsp 59,165, feeder 35,082, hold 21,094, skids 1,458 |
-| acg_rob | 333,628 | 259,369 | tags 62,066, intake 44,448, lists 36,447 and 36,130, banks 27,305 and 25,618, rdrain 19,122, bdrain 5,611, free lists 493 and 393, return FIFOs 447 |
-| acg_txp | 115,398 | 164,907 | store 110,407, credit 1,463 |
-| acg_csr | 55,226 | 85,421 | event counters 3,303, stall counters 11,475, eleven logs 1,090 to 1,223 each |
-| acg_dll | 67,354 | 82,084 | tx 37,606, rx 29,805, replay 12,647, init 481 |
-| acg_ore | 50,326 | 55,356 | wbuf 24,648, limit 14,050, AR front 7,619, AW front 7,377, arbiter 17 |
-| acg_rxu | 9,148 | 10,465 | |
-| acg_lpm | 1,425 | 1,745 | predict 1,454 |
+| acg_ibc | 322,766 | 340,383 | sched 61,668, rsp 59,165, atomic 54,036, intake 53,119, wbuf 49,301, feeder 35,082, hold 21,094, skids 1,458 |
+| acg_rob | 271,237 | 259,369 | tags 62,066, intake 44,448, lists 36,447 and 36,130, banks 27,305 and 25,618, rdrain 19,122, bdrain 5,611, free lists 493 and 393, return FIFOs 447 |
+| acg_txp | 164,907 | 164,871 | store 110,407, credit 1,427 |
+| acg_csr | 85,421 | 84,927 | stall counters 11,475, event counters 3,400, eleven logs 1,090 to 1,222 each |
+| acg_dll | 82,084 | 83,343 | tx 38,447, rx 29,849, replay 12,591, init 486 |
+| acg_ore | 55,356 | 63,255 | wbuf 23,671, limit 14,082, AW front 8,164, AR front 8,059, arbiter 17 |
+| acg_rxu | 10,465 | 10,465 | |
+| acg_lpm | 1,745 | 1,623 | predict 1,296 |
+
+acg_ibc grew by the completer's registered R channel and by a spare response word (13,600
+cells in `acg_ibc_rsp`), which keeps `i_rsp_ready` from the packer off the completion path at
+one response per cycle. acg_ore grew by the request register toward the packer (2,432 bits).
+The tag table shrank because each drain's lookup and release now share one port.
+acg_csr has 84,927 cells with its hierarchy kept and 80,465 when synthesized flat, so the kept
+hierarchy costs about 5,000 cells. Most of the rest is the register file itself: 8,142 flops
+(64 windows of 79 bits and the limit tables), each with reset and enable logic because the
+flow maps no clock-gating cells, and a 256-word read multiplexer.
 
 ## Layout
 
@@ -246,32 +252,21 @@ run on the whole endpoint, and `make gls` (`top/smoke` on a netlist) has not run
 
 ## Known issues
 
-- Timing is not met at 450 MHz. The linked endpoint fails by 352 ps (`make synth`, before
-  placement) in four places: the path from acg_ore's write buffer through the packer's
-  empty-queue pass-through into its credit check (-352.0 ps, 53 levels), `i_m_rid` through the
-  completer's read-return beat lookup to a RAM write enable (-264.3 ps), the reorder unit's
-  claim tag into a ready queue (-18.9 ps) and acg_ore's write buffer head into its AW front end
-  (-15.9 ps). The first needs a register between the request queue and the packer (one more
-  cycle of AR-to-flit latency, 9 of 12 today). The second is fixed in the RTL since that run:
-  the completer registers the R channel before its beat lookup, and acg_ibc alone
-  (`make synth-units UNITS=acg_ibc`) now has +218.5 ps of worst slack with no failing
-  endpoint, but `make synth` has not been run again. These are the misses after two rounds of
-  timing work. This revision fixed the packer's store read
-  (-2,008 ps before), the completer's epoch compare (-86 ps) and the reorder unit's allocation
-  into the ready queue (-15 ps), and the per-unit paths of the previous round (replay store,
-  completer intake) stay fixed. The reorder unit's claim path has since been changed and passes in
-  `make synth-units UNITS=acg_rob`, but the linked run has not been repeated.
+- One signal between units has less than the 200 ps of setup slack that the unit-by-unit
+  layout needs, although `make synth` meets 450 MHz with +139.1 ps: `o_alloc` from acg_ore to
+  acg_rob (+169.2 ps), which leaves 22 levels of allocation logic in acg_ore. Registering it
+  would make the reorder unit record a tag's allocation a cycle after acg_ore takes the tag
+  from the free list.
 - The power figure is dominated by the RAM macro models, which charge a fixed energy on every
   clock edge, so it says little about the design's activity. It is taken before placement,
   with no clock tree and no wire load.
-- The endpoint has 994,309 cells. acg_ibc (322,766), acg_rob (271,237) and acg_txp (164,907)
-  are each over 100,000. acg_txp grew from 115,398 cells while its area fell from 22,700 to
+- The endpoint has 1,008,564 cells. acg_ibc (340,383), acg_rob (259,369) and acg_txp
+  (164,871) are each over 100,000. acg_txp grew from 115,398 cells while its area fell from 22,700 to
   21,458 µm², because its eight waiting bodies (18,432 bits) moved from 36 register-file macros,
   of which 8 of 128 words were used, to flops behind `acg_flop_1r1w`. Both channels write a
   whole 2,304-bit body in one cycle, so a macro organization that keeps that rate needs 36
   macros however deep. Each flop's enable costs a multiplexer, because the flow maps no
-  clock-gating cells. acg_csr grew from 55,226 flat cells to 85,421 with its hierarchy kept,
-  and the cause has not been looked into.
+  clock-gating cells.
 - Arrays of more than 4,096 bits that stay in flops: the packer's two body stores (9,216 bits
   each, above) and the completer's atomic slot payload (8 entries of 864 bits), which the R beat,
   the operand and the ALU write and the ALU, the completion, the W beat and the address channels
