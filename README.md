@@ -136,18 +136,33 @@ are mapped for area (`SYNTH_AREA_UNITS`), the others for speed. The glue above t
 also elaborates every unit without overrides and fails if a unit instance gets other parameter
 values, because the unit netlists are built with the defaults. Both builds therefore use the
 same unit netlists. OpenSTA reads the netlists, links each top and times it at the slow corner
-with `syn/constraints.sdc`. `SYNTH_JOBS` units (two by default) are synthesized at a time. The
-report of each build is `build/syn/<top>/summary.rpt`. It gives cells and area per instance down
-to the units' sub-modules (the table of cells per sub-module), the worst setup slack and paths,
-the worst path that starts and ends inside each unit, and the worst path that leaves each unit
-through its ports. Reset paths are left out before placement. A missing section fails the run.
+with `syn/constraints.sdc`. `SYNTH_JOBS` units (two by default) are synthesized at a time, and
+with two or more jobs both builds are timed at the same time (about 4 GB each). The report of
+each build is `build/syn/<top>/summary.rpt`. It gives cells and area per instance down to the
+units' sub-modules (the table of cells per sub-module), the worst setup slack and paths, the
+worst path that starts and ends inside each unit, the worst path that leaves each unit through
+its ports, and the unit outputs below 200 ps. Reset paths are left out before placement. A
+missing section or figure fails the run.
+
+A signal that leaves a unit for another unit must leave a register, or its path must keep at
+least 200 ps of setup slack in `make synth`. The section on unit outputs lists every output port
+of a unit with a path below that slack into a register outside the unit, with the path's start
+and end and the number of cells between the start and the port. A port counts as registered
+when a register of the unit drives it through at most one cell. Paths are searched one per
+endpoint, once from any start and once from the unit's own registers. A port whose paths all end
+where another port of the same unit is worse therefore shows only after that port is fixed. The
+report closes with the number of unregistered ports below 200 ps. Every such port is an
+exception and is listed in this section with its slack.
 
 The last run of `make synth` on this revision (`SYNTH_JOBS=3` on an 8-core machine shared
 with other jobs) synthesized every unit, acg_rob in 18 minutes and acg_ibc in 20 minutes with
 area mapping, each in at most 2.1 GB, and timed the linked endpoint in 14 minutes and 4.0 GB.
 The endpoint's report was complete. The completer-only build's timing had reached its worst
-paths but not its per-unit sections when this revision was written, and the run's time on two
-cores has not been measured.
+paths but not its per-unit sections when that run was stopped, and the run's time on two cores
+has not been measured. The section on unit outputs and the parallel timing of the two builds
+were added after that run. They were tried on acg_ore and acg_lpm, linked with their
+sub-modules standing in for units, but have not run on the full design, so no exception is
+listed yet.
 
 | Figure | Endpoint, linked | Make target |
 | --- | --- | --- |
@@ -181,12 +196,15 @@ sub-module ports, which the kept hierarchy now prevents (acg_dll: 67,354 flat, 8
 `make pnr` lays out each entry of `UNITS` in turn (by default every entry of `PNR_UNITS` in the
 Makefile) with the stock OpenROAD flow, from `syn/config.mk` and `syn/constraints.sdc`, at
 450 MHz. Every input and output port has its own minimum and maximum delay (5% and 30% of the
-period), and the reset is timed from placement on. A run passes when every net is routed, the
-detailed router reports no DRC violation, and neither setup nor hold slack is negative at the
-slow (WC) or the fast (BC) corner. The flow's final report gives only the worse of the two
-corners, so `syn/pnr_corners.tcl` reports each corner from the routed database and its
-extracted parasitics, and `syn/pnr_report.sh` prints one result line per run. A missing report
-or section fails the run. Hold is repaired with 20 ps of margin (`ACG_HOLD_MARGIN`).
+period), and the reset is timed from placement on. The port delays are measured from a virtual
+clock (`io_clock`) that stands for the registers of the neighbouring units. It is ideal until
+clock tree synthesis, where `syn/io_latency.tcl` gives it a source latency of 150 ps
+(`ACG_IO_LATENCY`) as the insertion delay of a neighbour's tree. A run passes when every net is
+routed, the detailed router reports no DRC violation, and neither setup nor hold slack is
+negative at the slow (WC) or the fast (BC) corner. The flow's final report gives only the worse
+of the two corners, so `syn/pnr_corners.tcl` reports each corner from the routed database and
+its extracted parasitics, and `syn/pnr_report.sh` prints one result line per run. A missing
+report or section fails the run. Hold is repaired with 20 ps of margin (`ACG_HOLD_MARGIN`).
 
 A unit of at most 40,000 cells is laid out whole. A larger unit is laid out as its sub-modules,
 each as its own top, with the parameters of its instance given after a colon
@@ -213,13 +231,46 @@ two free lists hold 512 tags of 12 bits with the generation and 256 granules of 
 | Run | Cells | Routed | Router DRC | Setup WC / BC | Hold WC / BC | Result | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | acg_lpm | 1,636 | every net | 0 | +762.9 / +1,175.8 ps | +26.2 / +17.3 ps | pass, 46 minutes, 1.3 GB | `make pnr UNITS=acg_lpm` |
-| acg_rxu | 11,351 | not reached | not reached | not reached | -62.3 ps after 2,745 hold buffers | fails in clock tree synthesis | `make pnr UNITS=acg_rxu` |
-| acg_dll_replay | 12,589 and 16 RAM macros | not reached | not reached | not reached | -451.3 ps after 3,826 hold buffers | fails in clock tree synthesis | `make pnr UNITS=acg_dll_replay` |
+| acg_rxu | 11,351 | every net | 0 | +142.2 / +780.6 ps | +90.5 / +16.8 ps | pass, 53 minutes, 4.9 GB | `make pnr UNITS=acg_rxu` |
+| acg_dll_replay | 12,589 and 16 RAM macros | not reached | not reached | not reached | -301.9 ps after 3,823 hold buffers | fails in clock tree synthesis | `make pnr UNITS=acg_dll_replay` |
+| acg_dll_init | 475 | every net | 0 | +905.9 / +1,163.0 ps | +92.6 / +18.7 ps | pass, 4 minutes, 1.1 GB | `make pnr UNITS=acg_dll_init` |
+| acg_txp_credit | 1,571 | every net | 0 | +436.7 / +922.6 ps | +94.1 / +19.2 ps | pass, 6 minutes, 1.3 GB | `make pnr UNITS=acg_txp_credit` |
+| acg_csr_log | 1,225 | every net | 0 | +929.3 / +1,159.5 ps | +94.1 / +18.9 ps | pass, 18 minutes, 2.7 GB | `make pnr UNITS=acg_csr_log` |
+| acg_ore_limit | 14,156 | every net | 0 | +100.0 / +730.2 ps | +87.1 / +17.9 ps | pass, 41 minutes, 4.9 GB | `make pnr UNITS=acg_ore_limit` |
 
-No other run has been made. The gate-level reset check (`make gls-reset`) passed on the
-synthesized and on the routed netlist of acg_lpm in Icarus: 3,800 control bits over 200 cycles
-after reset, none unknown, and the same check fails when reset is never asserted. It has not
-run on the whole endpoint, and `make gls` (`top/smoke` on a netlist) has not run yet.
+Cells are counted after the flow's synthesis, before buffering and hold repair. acg_lpm was laid
+out before the virtual clock was introduced. The other runs use it. They were made on the RTL
+before the changes for the 200 ps rule of `make synth` and must be repeated after them. The
+detailed router of acg_rxu was stopped once when the machine ran out of memory, and the run was
+continued from its global route with the same settings. Its hold repair added 2,594 buffers (10%
+of the area), because 1,465 endpoints were within the 20 ps margin after clock tree synthesis.
+
+The insertion delay of each unit's own tree shows how close 150 ps comes to a real tree. It was
+read from the routed database with its extracted parasitics, and for acg_dll_replay after clock
+tree synthesis without the hold repair.
+
+| Run | Insertion delay, WC | Insertion delay, BC |
+| --- | --- | --- |
+| acg_dll_init | 83 to 94 ps | 42 to 47 ps |
+| acg_txp_credit | 77 to 85 ps | 40 to 44 ps |
+| acg_csr_log | 111 to 128 ps | 52 to 61 ps |
+| acg_ore_limit | 154 to 176 ps | 86 to 101 ps |
+| acg_rxu | 159 to 188 ps | 90 to 109 ps |
+| acg_dll_replay | 449 to 678 ps | 315 to 505 ps |
+
+For units of 10,000 to 15,000 cells, 150 ps is close to the slow corner's insertion delay and
+above the fast corner's. The smaller units have shorter trees, which makes their hold checks on
+inputs pessimistic. acg_dll_replay is far off. Its register tree is balanced against the clock
+pins of its 16 RAM macros and sits behind a long-wire buffer on `i_clk`, so its inputs into the
+RAM write-data register (`i_write_data` into `ram_wdata_r`, 3,431 endpoints) fail hold by up
+to 405 ps at WC, and the repair stops at its buffer limit.
+
+No other run has been made. The gate-level reset check (`make gls-reset`) passed in Icarus on
+the synthesized and on the routed netlists of acg_lpm and acg_rxu, with no unknown bit over 200
+cycles after reset: 3,800 control bits for acg_lpm, and 33,000 for acg_rxu (its header valids,
+slot info, cumulative credits and the valid bits of both error reports). The same check fails
+when reset is never asserted. It has not run on the whole endpoint, and `make gls` (`top/smoke`
+on a netlist) has not run yet.
 
 ## Known issues
 
@@ -250,13 +301,14 @@ run on the whole endpoint, and `make gls` (`top/smoke` on a netlist) has not run
   the operand and the ALU write and the ALU, the completion, the W beat and the address channels
   read in one cycle. The reorder unit's per-tag control fields (512 entries of one to three
   bits) stay in flops for the same reason and are each below the limit.
-- Layout passes for acg_lpm only. acg_rxu and acg_dll_replay fail hold in clock tree synthesis
-  (-62 and -451 ps after the repair ran out of buffers) on paths from input ports straight into
-  registers. The minimum input delay is measured from the ideal clock edge while the capturing
-  registers sit behind the unit's own clock tree. The fix is in the constraints: time the ports
-  against a virtual clock whose source latency is the neighbouring units' insertion delay. The
-  other units have not been laid out, and `make gls` has not run. `make gls-reset` has run on
-  acg_lpm only.
+- Layout passes for acg_lpm, acg_rxu, acg_dll_init, acg_txp_credit, acg_csr_log and
+  acg_ore_limit. acg_dll_replay fails hold in clock tree synthesis (-301.9 ps after 3,823 hold
+  buffers) on its inputs into the RAM write-data register, because its own clock tree is 449 to
+  678 ps deep at WC against the 150 ps taken for a neighbour. Either its tree must get shorter
+  (clock pin and macro placement) or the virtual clock must follow the unit's own insertion
+  delay, measured after clock tree synthesis and before the hold repair. The other layout runs
+  have not been made, and those made predate the changes for the 200 ps rule of `make synth`.
+  `make gls-reset` has run on acg_lpm and acg_rxu only, and `make gls` has not run.
 - The power proxy has little margin: the busiest wide registers (the packer's open beat and the
   unpacker's slot register) load in 8.7% of cycles against 10%. The link layer takes each
   packed beat at once, so beats are not held open at x1 to fill densely.
