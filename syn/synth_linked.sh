@@ -66,7 +66,7 @@ time_top() {
 }
 for top in $tops; do
   mkdir -p "$build/$top"
-  rm -f "$build/$top/sta.status"
+  rm -f "$build/$top/sta.status" "$build/$top/summary.rpt"
   time_top "$top" &
   [ "$jobs" -ge 2 ] || wait
 done
