@@ -237,6 +237,10 @@ two free lists hold 512 tags of 12 bits with the generation and 256 granules of 
 | acg_txp_credit | 1,571 | every net | 0 | +436.7 / +922.6 ps | +94.1 / +19.2 ps | pass, 6 minutes, 1.3 GB | `make pnr UNITS=acg_txp_credit` |
 | acg_csr_log | 1,225 | every net | 0 | +929.3 / +1,159.5 ps | +94.1 / +18.9 ps | pass, 18 minutes, 2.7 GB | `make pnr UNITS=acg_csr_log` |
 | acg_ore_limit | 14,156 | every net | 0 | +100.0 / +730.2 ps | +87.1 / +17.9 ps | pass, 41 minutes, 4.9 GB | `make pnr UNITS=acg_ore_limit` |
+| acg_csr_count:COUNT=18 | 3,315 | every net | 0 | +975.8 / +1,193.3 ps | +86.8 / +14.8 ps | pass, 10 minutes, 2.1 GB | `make pnr UNITS=acg_csr_count:COUNT=18` |
+| acg_rob_free_list:ENTRIES=256,WIDTH=8 | 354 and 2 register-file macros | every net | 0 | +952.1 / +1,157.3 ps | +91.7 / +18.4 ps | pass, 4 minutes, 1.3 GB | `make pnr UNITS=acg_rob_free_list:ENTRIES=256,WIDTH=8` |
+| acg_rob_free_list:ENTRIES=512,WIDTH=12 | 481 and 4 register-file macros | every net | 0 | +920.6 / +1,150.5 ps | +89.9 / +18.5 ps | pass, 5 minutes, 1.6 GB | `make pnr UNITS=acg_rob_free_list:ENTRIES=512,WIDTH=12` |
+| acg_dll_rx | 30,060 | not reached | not reached | not reached | +3.7 ps after 6,478 hold buffers, short of the 20 ps margin | fails in clock tree synthesis | `make pnr UNITS=acg_dll_rx` |
 
 Cells are counted after the flow's synthesis, before buffering and hold repair. acg_lpm was laid
 out before the virtual clock was introduced. The other runs use it. They were made on the RTL
@@ -246,8 +250,9 @@ continued from its global route with the same settings. Its hold repair added 2,
 of the area), because 1,465 endpoints were within the 20 ps margin after clock tree synthesis.
 
 The insertion delay of each unit's own tree shows how close 150 ps comes to a real tree. It was
-read from the routed database with its extracted parasitics, and for acg_dll_replay after clock
-tree synthesis without the hold repair.
+read from the routed database with its extracted parasitics, and for acg_dll_rx and
+acg_dll_replay after clock tree synthesis without the hold repair, with parasitics estimated from
+placement (for acg_rxu this estimate was 187 to 223 ps at WC, above the routed figure).
 
 | Run | Insertion delay, WC | Insertion delay, BC |
 | --- | --- | --- |
@@ -256,14 +261,19 @@ tree synthesis without the hold repair.
 | acg_csr_log | 111 to 128 ps | 52 to 61 ps |
 | acg_ore_limit | 154 to 176 ps | 86 to 101 ps |
 | acg_rxu | 159 to 188 ps | 90 to 109 ps |
+| acg_dll_rx | 267 to 309 ps | 178 to 210 ps |
 | acg_dll_replay | 449 to 678 ps | 315 to 505 ps |
 
 For units of 10,000 to 15,000 cells, 150 ps is close to the slow corner's insertion delay and
 above the fast corner's. The smaller units have shorter trees, which makes their hold checks on
-inputs pessimistic. acg_dll_replay is far off. Its register tree is balanced against the clock
-pins of its 16 RAM macros and sits behind a long-wire buffer on `i_clk`, so its inputs into the
-RAM write-data register (`i_write_data` into `ram_wdata_r`, 3,431 endpoints) fail hold by up
-to 405 ps at WC, and the repair stops at its buffer limit.
+inputs pessimistic. Larger units are deeper. In acg_dll_rx (4,422 clock sinks), inputs straight
+into registers miss hold by up to 39.8 ps at WC after clock tree synthesis (`i_accept` into
+`o_hdr_accept`, 4,357 endpoints below the margin). The repair brings every one of them above
+zero but reaches its limit of buffers before the 20 ps margin, so the flow stops. acg_dll_replay
+is far off. Its register tree is balanced against the clock pins of its 16 RAM macros and sits
+behind a long-wire buffer on `i_clk`, so its inputs into the RAM write-data register
+(`i_write_data` into `ram_wdata_r`, 3,431 endpoints) fail hold by up to 405 ps at WC, and the
+repair stops at its buffer limit.
 
 No other run has been made. The gate-level reset check (`make gls-reset`) passed in Icarus on
 the synthesized and on the routed netlists of acg_lpm and acg_rxu, with no unknown bit over 200
@@ -301,8 +311,10 @@ on a netlist) has not run yet.
   the operand and the ALU write and the ALU, the completion, the W beat and the address channels
   read in one cycle. The reorder unit's per-tag control fields (512 entries of one to three
   bits) stay in flops for the same reason and are each below the limit.
-- Layout passes for acg_lpm, acg_rxu, acg_dll_init, acg_txp_credit, acg_csr_log and
-  acg_ore_limit. acg_dll_replay fails hold in clock tree synthesis (-301.9 ps after 3,823 hold
+- Layout passes for acg_lpm, acg_rxu, acg_dll_init, acg_txp_credit, acg_csr_log, acg_ore_limit,
+  `acg_csr_count:COUNT=18` and both free lists of the reorder unit. acg_dll_rx fails in clock
+  tree synthesis because its hold repair runs out of buffers 16 ps short of the 20 ps margin,
+  with every hold slack positive. acg_dll_replay fails hold in clock tree synthesis (-301.9 ps after 3,823 hold
   buffers) on its inputs into the RAM write-data register, because its own clock tree is 449 to
   678 ps deep at WC against the 150 ps taken for a neighbour. The tree is also skewed by 229 ps
   between the macros' clock pins (449 ps) and the registers (up to 678 ps). With the virtual
