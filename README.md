@@ -314,19 +314,18 @@ on a netlist) has not run yet.
   bits) stay in flops for the same reason and are each below the limit.
 - Layout passes for acg_lpm, acg_rxu, acg_dll_init, acg_txp_credit, acg_csr_log, acg_ore_limit,
   `acg_csr_count:COUNT=18`, `acg_rob_bdrain:RELEASE_DEPTH=4` and both free lists of the reorder
-  unit. acg_dll_rx fails in clock
-  tree synthesis because its hold repair runs out of buffers 16 ps short of the 20 ps margin,
-  with every hold slack positive. acg_dll_replay fails hold in clock tree synthesis (-301.9 ps after 3,823 hold
-  buffers) on its inputs into the RAM write-data register, because its own clock tree is 449 to
-  678 ps deep at WC against the 150 ps taken for a neighbour. The tree is also skewed by 229 ps
-  between the macros' clock pins (449 ps) and the registers (up to 678 ps). With the virtual
-  clock at 560 ps instead (`ACG_IO_LATENCY=560`, clock tree synthesis only), the worst hold
-  failure moves inside the unit, from the write-data register to the macros' write-data pins
-  (-122.5 ps before the repair, 4,334 endpoints below the margin in all), and the repair again
-  stops at its buffer limit. The skew between the two trees must be fixed before the port
-  latency matters. The other layout runs have not been made, and those made predate the changes
-  for the 200 ps rule of `make synth`.
-  `make gls-reset` has run on acg_lpm and acg_rxu only, and `make gls` has not run.
+  unit. acg_dll_rx fails in clock tree synthesis because its hold repair runs out of buffers 16 ps
+  short of the 20 ps margin, with every hold slack positive. acg_dll_replay fails hold in clock
+  tree synthesis (-301.9 ps after 3,823 hold buffers) on its inputs into the RAM write-data
+  register, because its own clock tree is 449 to 678 ps deep at WC against the 150 ps taken for a
+  neighbour. The tree is also skewed by 229 ps between the macros' clock pins (449 ps) and the
+  registers (up to 678 ps). With the virtual clock at 560 ps instead (`ACG_IO_LATENCY=560`, clock
+  tree synthesis only), the worst hold failure moves inside the unit, from the write-data register
+  to the macros' write-data pins (-122.5 ps before the repair, 4,334 endpoints below the margin in
+  all), and the repair again stops at its buffer limit. The skew between the two trees must be
+  fixed before the port latency matters. The other layout runs have not been made, and those made
+  predate the changes for the 200 ps rule of `make synth`. `make gls-reset` has run on acg_lpm and
+  acg_rxu only, and `make gls` has not run.
 - The power proxy has little margin: the busiest wide registers (the packer's open beat and the
   unpacker's slot register) load in 8.7% of cycles against 10%. The link layer takes each
   packed beat at once, so beats are not held open at x1 to fill densely.
