@@ -241,6 +241,8 @@ two free lists hold 512 tags of 12 bits with the generation and 256 granules of 
 | acg_rob_free_list:ENTRIES=256,WIDTH=8 | 354 and 2 register-file macros | every net | 0 | +952.1 / +1,157.3 ps | +91.7 / +18.4 ps | pass, 4 minutes, 1.3 GB | `make pnr UNITS=acg_rob_free_list:ENTRIES=256,WIDTH=8` |
 | acg_rob_free_list:ENTRIES=512,WIDTH=12 | 481 and 4 register-file macros | every net | 0 | +920.6 / +1,150.5 ps | +89.9 / +18.5 ps | pass, 5 minutes, 1.6 GB | `make pnr UNITS=acg_rob_free_list:ENTRIES=512,WIDTH=12` |
 | acg_rob_bdrain:RELEASE_DEPTH=4 | 5,225 and 4 register-file macros | every net | 0 | +541.1 / +1,095.5 ps | +73.1 / +15.2 ps | pass, 23 minutes, 6.5 GB | `make pnr UNITS=acg_rob_bdrain:RELEASE_DEPTH=4` |
+| acg_ore_front:IS_WRITE=0 | 7,369 | not reached | not reached | not reached | not reached | fails in pin placement | `make pnr UNITS=acg_ore_front:IS_WRITE=0` |
+| acg_ore_front:IS_WRITE=1 | 7,402 | not reached | not reached | not reached | not reached | fails in pin placement | `make pnr UNITS=acg_ore_front:IS_WRITE=1` |
 | acg_dll_rx | 30,060 | not reached | not reached | not reached | +3.7 ps after 6,478 hold buffers, short of the 20 ps margin | fails in clock tree synthesis | `make pnr UNITS=acg_dll_rx` |
 
 Cells are counted after the flow's synthesis, before buffering and hold repair. acg_lpm was laid
@@ -275,6 +277,10 @@ is far off. Its register tree is balanced against the clock pins of its 16 RAM m
 behind a long-wire buffer on `i_clk`, so its inputs into the RAM write-data register
 (`i_write_data` into `ram_wdata_r`, 3,431 endpoints) fail hold by up to 405 ps at WC, and the
 repair stops at its buffer limit.
+
+Both AXI front ends of acg_ore have 5,274 ports, which do not fit on the die that 40% core
+utilization gives their 7,400 cells (222 µm of perimeter for 2,250 pin positions). The pin
+placer asks for 506 µm, so these runs need a larger die than `syn/config.mk` sets.
 
 No other run has been made. The gate-level reset check (`make gls-reset`) passed in Icarus on
 the synthesized and on the routed netlists of acg_lpm and acg_rxu, with no unknown bit over 200
@@ -315,17 +321,18 @@ on a netlist) has not run yet.
 - Layout passes for acg_lpm, acg_rxu, acg_dll_init, acg_txp_credit, acg_csr_log, acg_ore_limit,
   `acg_csr_count:COUNT=18`, `acg_rob_bdrain:RELEASE_DEPTH=4` and both free lists of the reorder
   unit. acg_dll_rx fails in clock tree synthesis because its hold repair runs out of buffers 16 ps
-  short of the 20 ps margin, with every hold slack positive. acg_dll_replay fails hold in clock
-  tree synthesis (-301.9 ps after 3,823 hold buffers) on its inputs into the RAM write-data
-  register, because its own clock tree is 449 to 678 ps deep at WC against the 150 ps taken for a
-  neighbour. The tree is also skewed by 229 ps between the macros' clock pins (449 ps) and the
-  registers (up to 678 ps). With the virtual clock at 560 ps instead (`ACG_IO_LATENCY=560`, clock
-  tree synthesis only), the worst hold failure moves inside the unit, from the write-data register
-  to the macros' write-data pins (-122.5 ps before the repair, 4,334 endpoints below the margin in
-  all), and the repair again stops at its buffer limit. The skew between the two trees must be
-  fixed before the port latency matters. The other layout runs have not been made, and those made
-  predate the changes for the 200 ps rule of `make synth`. `make gls-reset` has run on acg_lpm and
-  acg_rxu only, and `make gls` has not run.
+  short of the 20 ps margin, with every hold slack positive. Both runs of `acg_ore_front` fail in
+  pin placement, because their ports need a larger die. acg_dll_replay fails hold in clock tree
+  synthesis (-301.9 ps after 3,823 hold buffers) on its inputs into the RAM write-data register,
+  because its own clock tree is 449 to 678 ps deep at WC against the 150 ps taken for a neighbour.
+  The tree is also skewed by 229 ps between the macros' clock pins (449 ps) and the registers (up
+  to 678 ps). With the virtual clock at 560 ps instead (`ACG_IO_LATENCY=560`, clock tree synthesis
+  only), the worst hold failure moves inside the unit, from the write-data register to the macros'
+  write-data pins (-122.5 ps before the repair, 4,334 endpoints below the margin in all), and the
+  repair again stops at its buffer limit. The skew between the two trees must be fixed before the
+  port latency matters. The other layout runs have not been made, and those made predate the
+  changes for the 200 ps rule of `make synth`. `make gls-reset` has run on acg_lpm and acg_rxu
+  only, and `make gls` has not run.
 - The power proxy has little margin: the busiest wide registers (the packer's open beat and the
   unpacker's slot register) load in 8.7% of cycles against 10%. The link layer takes each
   packed beat at once, so beats are not held open at x1 to fill densely.
