@@ -141,21 +141,29 @@ are mapped for area (`SYNTH_AREA_UNITS`), the others for speed. The glue above t
 also elaborates every unit without overrides and fails if a unit instance gets other parameter
 values, because the unit netlists are built with the defaults. Both builds therefore use the
 same unit netlists. OpenSTA reads the netlists, links each top and times it at the slow corner
-with `syn/constraints.sdc`. `SYNTH_JOBS` units (two by default) are synthesized at a time. The
-report of each build is `build/syn/<top>/summary.rpt`. It gives cells and area per instance down
-to the units' sub-modules (the table of cells per sub-module), the worst setup slack and paths,
-the worst path that starts and ends inside each unit, and the worst path that leaves each unit
-through its ports. Reset paths are left out before placement. A missing section fails the run.
+with `syn/constraints.sdc`. `SYNTH_JOBS` units (two by default) are synthesized at a time, and
+with two or more jobs both builds are timed at the same time (about 4 GB each). The report of
+each build is `build/syn/<top>/summary.rpt`. It gives cells and area per instance down to the
+units' sub-modules (the table of cells per sub-module), the worst setup slack and paths, the
+worst path that starts and ends inside each unit, the worst path that leaves each unit through
+its ports, and the unit outputs below 200 ps. Reset paths are left out before placement. A
+missing section or figure fails the run.
+
+A signal that leaves a unit for another unit must leave a register, or its path must keep at
+least 200 ps of setup slack in `make synth`. The section on unit outputs lists every output port
+of a unit with a path below that slack into a register outside the unit, with the path's start
+and end and the number of cells between the start and the port. A port counts as registered
+when a register of the unit drives it through at most one cell. Paths are searched one per
+endpoint, once from any start and once from the unit's own registers. A port whose paths all end
+where another port of the same unit is worse therefore shows only after that port is fixed. The
+report closes with the number of unregistered ports below 200 ps. Every such port is an
+exception and is listed in this section with its slack.
 
 The last run of `make synth` on this revision was pinned to two cores (`taskset -c 0,1`,
 `SYNTH_JOBS=2`) on an 8-core machine shared with other jobs. It took 34 minutes (2,054 s) and
 at most 4.2 GB in one process: acg_rob and acg_ibc took 13 minutes each with area mapping,
-and the timing of the linked endpoint 11 minutes. Both builds' reports were complete. Its
-report has one more section, the unit outputs below 200 ps: a signal that leaves a unit for
-another unit must leave a register or have at least 200 ps of setup slack, because each unit
-is laid out on its own and the routed units add wire and clock-tree delay that the run before
-placement does not see. The section lists every path through a unit's output port with less
-than 200 ps, and says whether it starts at a register next to the port.
+and the timing of the two builds 11 and 12 minutes side by side. Both builds' reports were
+complete.
 
 | Figure | Endpoint, linked | Make target |
 | --- | --- | --- |
@@ -204,12 +212,15 @@ flow maps no clock-gating cells, and a 256-word read multiplexer.
 `make pnr` lays out each entry of `UNITS` in turn (by default every entry of `PNR_UNITS` in the
 Makefile) with the stock OpenROAD flow, from `syn/config.mk` and `syn/constraints.sdc`, at
 450 MHz. Every input and output port has its own minimum and maximum delay (5% and 30% of the
-period), and the reset is timed from placement on. A run passes when every net is routed, the
-detailed router reports no DRC violation, and neither setup nor hold slack is negative at the
-slow (WC) or the fast (BC) corner. The flow's final report gives only the worse of the two
-corners, so `syn/pnr_corners.tcl` reports each corner from the routed database and its
-extracted parasitics, and `syn/pnr_report.sh` prints one result line per run. A missing report
-or section fails the run. Hold is repaired with 20 ps of margin (`ACG_HOLD_MARGIN`).
+period), and the reset is timed from placement on. The port delays are measured from a virtual
+clock (`io_clock`) that stands for the registers of the neighbouring units. It is ideal until
+clock tree synthesis, where `syn/io_latency.tcl` gives it a source latency of 150 ps
+(`ACG_IO_LATENCY`) as the insertion delay of a neighbour's tree. A run passes when every net is
+routed, the detailed router reports no DRC violation, and neither setup nor hold slack is
+negative at the slow (WC) or the fast (BC) corner. The flow's final report gives only the worse
+of the two corners, so `syn/pnr_corners.tcl` reports each corner from the routed database and
+its extracted parasitics, and `syn/pnr_report.sh` prints one result line per run. A missing
+report or section fails the run. Hold is repaired with 20 ps of margin (`ACG_HOLD_MARGIN`).
 
 A unit of at most 40,000 cells is laid out whole. A larger unit is laid out as its sub-modules,
 each as its own top, with the parameters of its instance given after a colon
@@ -242,13 +253,63 @@ generation and 256 granules of 8 bits).
 | Run | Cells | Routed | Router DRC | Setup WC / BC | Hold WC / BC | Result | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | acg_lpm | 1,636 | every net | 0 | +762.9 / +1,175.8 ps | +26.2 / +17.3 ps | pass, 46 minutes, 1.3 GB | `make pnr UNITS=acg_lpm` |
-| acg_rxu | 11,351 | not reached | not reached | not reached | -62.3 ps after 2,745 hold buffers | fails in clock tree synthesis | `make pnr UNITS=acg_rxu` |
-| acg_dll_replay | 12,589 and 16 RAM macros | not reached | not reached | not reached | -451.3 ps after 3,826 hold buffers | fails in clock tree synthesis | `make pnr UNITS=acg_dll_replay` |
+| acg_rxu | 11,351 | every net | 0 | +142.2 / +780.6 ps | +90.5 / +16.8 ps | pass, 53 minutes, 4.9 GB | `make pnr UNITS=acg_rxu` |
+| acg_dll_replay | 12,589 and 16 RAM macros | not reached | not reached | not reached | -301.9 ps after 3,823 hold buffers | fails in clock tree synthesis | `make pnr UNITS=acg_dll_replay` |
+| acg_dll_init | 475 | every net | 0 | +905.9 / +1,163.0 ps | +92.6 / +18.7 ps | pass, 4 minutes, 1.1 GB | `make pnr UNITS=acg_dll_init` |
+| acg_txp_credit | 1,571 | every net | 0 | +436.7 / +922.6 ps | +94.1 / +19.2 ps | pass, 6 minutes, 1.3 GB | `make pnr UNITS=acg_txp_credit` |
+| acg_csr_log | 1,225 | every net | 0 | +929.3 / +1,159.5 ps | +94.1 / +18.9 ps | pass, 18 minutes, 2.7 GB | `make pnr UNITS=acg_csr_log` |
+| acg_ore_limit | 14,156 | every net | 0 | +100.0 / +730.2 ps | +87.1 / +17.9 ps | pass, 41 minutes, 4.9 GB | `make pnr UNITS=acg_ore_limit` |
+| acg_csr_count:COUNT=18 | 3,315 | every net | 0 | +975.8 / +1,193.3 ps | +86.8 / +14.8 ps | pass, 10 minutes, 2.1 GB | `make pnr UNITS=acg_csr_count:COUNT=18` |
+| acg_rob_free_list:ENTRIES=256,WIDTH=8 | 354 and 2 register-file macros | every net | 0 | +952.1 / +1,157.3 ps | +91.7 / +18.4 ps | pass, 4 minutes, 1.3 GB | `make pnr UNITS=acg_rob_free_list:ENTRIES=256,WIDTH=8` |
+| acg_rob_free_list:ENTRIES=512,WIDTH=12 | 481 and 4 register-file macros | every net | 0 | +920.6 / +1,150.5 ps | +89.9 / +18.5 ps | pass, 5 minutes, 1.6 GB | `make pnr UNITS=acg_rob_free_list:ENTRIES=512,WIDTH=12` |
+| acg_rob_bdrain:RELEASE_DEPTH=4 | 5,225 and 4 register-file macros | every net | 0 | +541.1 / +1,095.5 ps | +73.1 / +15.2 ps | pass, 23 minutes, 6.5 GB | `make pnr UNITS=acg_rob_bdrain:RELEASE_DEPTH=4` |
+| acg_ore_front:IS_WRITE=0 | 7,369 | not reached | not reached | not reached | not reached | fails in pin placement | `make pnr UNITS=acg_ore_front:IS_WRITE=0` |
+| acg_ore_front:IS_WRITE=1 | 7,402 | not reached | not reached | not reached | not reached | fails in pin placement | `make pnr UNITS=acg_ore_front:IS_WRITE=1` |
+| acg_dll_rx | 30,060 | not reached | not reached | not reached | +3.7 ps after 6,478 hold buffers, short of the 20 ps margin | fails in clock tree synthesis | `make pnr UNITS=acg_dll_rx` |
 
-No other run has been made. The gate-level reset check (`make gls-reset`) passed on the
-synthesized and on the routed netlist of acg_lpm in Icarus: 3,800 control bits over 200 cycles
-after reset, none unknown, and the same check fails when reset is never asserted. It has not
-run on the whole endpoint, and `make gls` (`top/smoke` on a netlist) has not run yet.
+Cells are counted after the flow's synthesis, before buffering and hold repair. acg_lpm was laid
+out before the virtual clock was introduced. The other runs use it. They were made on the RTL
+before the changes for the 200 ps rule of `make synth` and must be repeated after them. The
+detailed router of acg_rxu was stopped once when the machine ran out of memory, and the run was
+continued from its global route with the same settings. Its hold repair added 2,594 buffers (10%
+of the area), because 1,465 endpoints were within the 20 ps margin after clock tree synthesis.
+
+The insertion delay of each unit's own tree shows how close 150 ps comes to a real tree. It was
+read from the routed database with its extracted parasitics, and for acg_dll_rx and
+acg_dll_replay after clock tree synthesis without the hold repair, with parasitics estimated from
+placement (for acg_rxu this estimate was 187 to 223 ps at WC, above the routed figure).
+
+| Run | Insertion delay, WC | Insertion delay, BC |
+| --- | --- | --- |
+| acg_dll_init | 83 to 94 ps | 42 to 47 ps |
+| acg_txp_credit | 77 to 85 ps | 40 to 44 ps |
+| acg_csr_log | 111 to 128 ps | 52 to 61 ps |
+| acg_ore_limit | 154 to 176 ps | 86 to 101 ps |
+| acg_rxu | 159 to 188 ps | 90 to 109 ps |
+| acg_dll_rx | 267 to 309 ps | 178 to 210 ps |
+| acg_dll_replay | 449 to 678 ps | 315 to 505 ps |
+
+For units of 10,000 to 15,000 cells, 150 ps is close to the slow corner's insertion delay and
+above the fast corner's. The smaller units have shorter trees, which makes their hold checks on
+inputs pessimistic. Larger units are deeper. In acg_dll_rx (4,422 clock sinks), inputs straight
+into registers miss hold by up to 39.8 ps at WC after clock tree synthesis (`i_accept` into
+`o_hdr_accept`, 4,357 endpoints below the margin). The repair brings every one of them above
+zero but reaches its limit of buffers before the 20 ps margin, so the flow stops. acg_dll_replay
+is far off. Its register tree is balanced against the clock pins of its 16 RAM macros and sits
+behind a long-wire buffer on `i_clk`, so its inputs into the RAM write-data register
+(`i_write_data` into `ram_wdata_r`, 3,431 endpoints) fail hold by up to 405 ps at WC, and the
+repair stops at its buffer limit.
+
+Both AXI front ends of acg_ore have 5,274 ports, which do not fit on the die that 40% core
+utilization gives their 7,400 cells (222 µm of perimeter for 2,250 pin positions). The pin
+placer asks for 506 µm, so these runs need a larger die than `syn/config.mk` sets.
+
+No other run has been made. The gate-level reset check (`make gls-reset`) passed in Icarus on
+the synthesized and on the routed netlists of acg_lpm and acg_rxu, with no unknown bit over 200
+cycles after reset: 3,800 control bits for acg_lpm, and 33,000 for acg_rxu (its header valids,
+slot info, cumulative credits and the valid bits of both error reports). The same check fails
+when reset is never asserted. It has not run on the whole endpoint, and `make gls` (`top/smoke`
+on a netlist) has not run yet.
 
 ## Known issues
 
@@ -272,13 +333,21 @@ run on the whole endpoint, and `make gls` (`top/smoke` on a netlist) has not run
   the operand and the ALU write and the ALU, the completion, the W beat and the address channels
   read in one cycle. The reorder unit's per-tag control fields (512 entries of one to three
   bits) stay in flops for the same reason and are each below the limit.
-- Layout passes for acg_lpm only. acg_rxu and acg_dll_replay fail hold in clock tree synthesis
-  (-62 and -451 ps after the repair ran out of buffers) on paths from input ports straight into
-  registers. The minimum input delay is measured from the ideal clock edge while the capturing
-  registers sit behind the unit's own clock tree. The fix is in the constraints: time the ports
-  against a virtual clock whose source latency is the neighbouring units' insertion delay. The
-  other units have not been laid out, and `make gls` has not run. `make gls-reset` has run on
-  acg_lpm only.
+- Layout passes for acg_lpm, acg_rxu, acg_dll_init, acg_txp_credit, acg_csr_log, acg_ore_limit,
+  `acg_csr_count:COUNT=18`, `acg_rob_bdrain:RELEASE_DEPTH=4` and both free lists of the reorder
+  unit. acg_dll_rx fails in clock tree synthesis because its hold repair runs out of buffers 16 ps
+  short of the 20 ps margin, with every hold slack positive. Both runs of `acg_ore_front` fail in
+  pin placement, because their ports need a larger die. acg_dll_replay fails hold in clock tree
+  synthesis (-301.9 ps after 3,823 hold buffers) on its inputs into the RAM write-data register,
+  because its own clock tree is 449 to 678 ps deep at WC against the 150 ps taken for a neighbour.
+  The tree is also skewed by 229 ps between the macros' clock pins (449 ps) and the registers (up
+  to 678 ps). With the virtual clock at 560 ps instead (`ACG_IO_LATENCY=560`, clock tree synthesis
+  only), the worst hold failure moves inside the unit, from the write-data register to the macros'
+  write-data pins (-122.5 ps before the repair, 4,334 endpoints below the margin in all), and the
+  repair again stops at its buffer limit. The skew between the two trees must be fixed before the
+  port latency matters. The other layout runs have not been made, and those made predate the
+  changes for the 200 ps rule of `make synth`. `make gls-reset` has run on acg_lpm and acg_rxu
+  only, and `make gls` has not run.
 - The power proxy has little margin: the busiest wide registers (the packer's open beat and the
   unpacker's slot register) load in 8.7% of cycles against 10%. The link layer takes each
   packed beat at once, so beats are not held open at x1 to fill densely.
