@@ -1084,9 +1084,6 @@ module tb_ibc;
         aw = aw_queue.pop_front();
         mem_collect(aw);
       end
-      foreach (src_in_flight[s]) begin
-        if (src_in_flight[s] > src_max_in_flight[s]) src_max_in_flight[s] = src_in_flight[s];
-      end
 
       // b channel
       if (m_bvalid && m_bready) m_bvalid <= 0;
@@ -1300,17 +1297,26 @@ module tb_ibc;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // admission: local-memory requests of one source never exceed its limit
-  always @(posedge clk) begin
-    if (rst_n && admit_value != 0) begin
-      foreach (sources[i]) begin
-        if (src_in_flight[sources[i]] > admit_limit[sources[i]])
-          fail($sformatf(
-               "source %0d has %0d in flight over limit %0d",
-               sources[i],
-               src_in_flight[sources[i]],
-               admit_limit[sources[i]]
-               ));
+  // admission: local-memory requests of one source never exceed its limit. A request counts
+  // until its response is built, and the testbench counts it until the response is presented,
+  // so a response in the spare word, or in the output word before its first presentation is
+  // counted, may show one over. Checked between edges, after both counts have moved.
+  function automatic int unsigned built_unseen(int unsigned source);
+    built_unseen = 0;
+    if (dut.u_rsp.spare_valid_r && dut.u_rsp.spare_hdr_r.dst == source) built_unseen++;
+    if (rsp_valid && (!rsp_seen_valid || rsp_seen_taken) && rsp_txn.hdr.dst == source)
+      built_unseen++;
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      foreach (src_in_flight[s]) begin
+        int unsigned held;
+        held = src_in_flight[s] - built_unseen(s);
+        if (src_in_flight[s] < built_unseen(s)) held = 0;
+        if (held > src_max_in_flight[s]) src_max_in_flight[s] = held;
+        if (admit_value != 0 && held > admit_limit[s])
+          fail($sformatf("source %0d has %0d in flight over limit %0d", s, held, admit_limit[s]));
       end
     end
   end
