@@ -121,8 +121,8 @@ the Yosys netlist after a design change.
 | width change x4 to x1 under full traffic, 1,000-cycle PCS delay | at most 2,000 cycles | 1,243 cycles, no loss | `make test` (`top/width_change`) |
 | width change x1 to x4 under full traffic | at most 2,000 cycles | 1,267 cycles, no loss | `make test` (`top/width_change`) |
 | link at x1 or idle at 5% load, predictor on | at least 80% of the time | 96.8% | `make test` (`top/power`) |
-| largest wide-register enable share at 5% load | at most 10% of cycles | 8.7%, packer `slots_r` | `make test` (`top/power`) |
-| OpenSTA power from simulation activity | reported beside the power proxy | 333.9 mW for node A's endpoint over cycles 50,000 to 70,000 of `top/power` at the slow corner, before placement: internal 312.2, switching 2.8, leakage 18.9 mW. The RAM macros take 271.0 mW, because their models charge a fixed energy on every clock edge whatever the activity; flops take 55.7 and other logic 7.4 mW. Every flop output was annotated from the SAIF, and 15% of all nets | `make power` |
+| largest wide-register enable share at 5% load | at most 10% of cycles | 8.8%, packer `slots_r` | `make test` (`top/power`) |
+| OpenSTA power from simulation activity | reported beside the power proxy | 336.0 mW for node A's endpoint over cycles 50,000 to 70,000 of `top/power` at the slow corner, before placement: internal 314.3, switching 2.7, leakage 19.0 mW. The RAM macros take 271.0 mW, because their models charge a fixed energy on every clock edge whatever the activity; flops take 58.1 and other logic 7.3 mW. 134,526 of 134,562 flop outputs and 15.3% of all nets were annotated from the SAIF | `make power` |
 | completer-only variant: latency and bandwidth served to an endpoint | as for the endpoint | 10 and 10 cycles, 105.5 bytes per cycle | `make test` (`top_completer/latency`, `top_completer/bandwidth`) |
 | line and branch coverage of `rtl/` | at least 90% each | 100% of lines (3,180) and 98.2% of branches (14,047 of 14,311), every unit at least 92.8% of branches; all 72 cover points reached | `make coverage` |
 | planted faults | 30 rows, each killed or proved equivalent, at most two waived | 30 rows: 27 killed, 1 proved equivalent by eqy, 2 waived with their reasons | `make mutants` |
@@ -348,8 +348,8 @@ on a netlist) has not run yet.
   port latency matters. The other layout runs have not been made, and those made predate the
   changes for the 200 ps rule of `make synth`. `make gls-reset` has run on acg_lpm and acg_rxu
   only, and `make gls` has not run.
-- The power proxy has little margin: the busiest wide registers (the packer's open beat and the
-  unpacker's slot register) load in 8.7% of cycles against 10%. The link layer takes each
+- The power proxy has little margin: the busiest wide register (the packer's open beat) loads
+  in 8.8% of cycles against 10%, and the link layer's and unpacker's slot registers in 8.7%. The link layer takes each
   packed beat at once, so beats are not held open at x1 to fill densely.
 - A response whose data is held up between two flits (for example during a replay) stalls the
   R channel for every ID until it completes, because R beat 0 leaves before the rest of the
