@@ -1007,8 +1007,8 @@ It takes a new seed, formed from the unit and the next row number, skips lines t
 have a row, and may be limited to one class (``scripts/mutants.sh draw UNIT COUNT TEST
 CLASS``). The last draw added one control row and three data rows, on the units whose RTL had
 changed most (acg_txp, acg_rob and acg_ibc), after rows whose lines were rewritten had left
-the table. The row on the request hold register of acg_ore then left the table with that
-register, and one more control row was drawn for acg_ore. A line that has only moved is
+the table. The row on the offer lock of acg_ore then left the table with that
+logic, and one more control row was drawn for acg_ore. A line that has only moved is
 followed by its text, and its line number in the table is updated.
 
 Formal proofs
