@@ -225,14 +225,19 @@ report or section fails the run. Hold is repaired with 20 ps of margin (`ACG_HOL
 A unit of at most 40,000 cells is laid out whole. A larger unit is laid out as its sub-modules,
 each as its own top, with the parameters of its instance given after a colon
 (`acg_ore_front:IS_WRITE=1`). Every size in the design (tags, granules, header entries,
-windows, replay flits) is a package constant, except in two sub-modules whose sizes
-are parameters that default to the package sizes. `acg_ibc_sched` takes its sources
-(`SOURCES`), header entries (`ENTRIES`) and issued-request entries (`ISSUED`), and is laid
-out with 32 sources and 64 issued entries, because at full size it has about 62,000 cells.
-The tag table (`acg_rob_tags`) takes its number of tags (`TAGS`) and its ID width (`ID_W`).
-At 512 tags it has 62,066 cells, so it is laid out at 256 tags (31,711 cells when
-synthesized alone for area). Logic in a unit's own top module, outside its sub-modules, is laid out only when the unit
-runs whole. The full-size design is synthesized and timed by `make synth`.
+windows, replay flits) is a package constant, except in three sub-modules that are too large
+for one layout run at full size. Their sizes are parameters that default to the full sizes,
+and they are laid out reduced:
+
+| Sub-module | Parameters | Full size | Laid out at | Cells at full size | Cells reduced |
+| --- | --- | --- | --- | --- | --- |
+| `acg_txp_store` | `DEPTH` (waiting transactions per channel) | 4 | 2 | 110,407 | 54,171 |
+| `acg_rob_tags` | `TAGS`, `ID_W` | 512 tags | 256 tags | 62,066 | 31,711 (mapped for area) |
+| `acg_ibc_sched` | `SOURCES`, `ENTRIES`, `ISSUED` | 64 sources, 512 entries, 128 issued | 32 sources, 64 issued | 61,668 | 30,747 |
+
+The reduced counts come from synthesis of the sub-module alone (`syn/synth.sh` with
+`VERILOG_TOP_PARAMS`). Logic in a unit's own top module, outside its sub-modules, is laid out
+only when the unit runs whole. The full-size design is synthesized and timed by `make synth`.
 
 | Unit | Layout runs |
 | --- | --- |
@@ -241,11 +246,11 @@ runs whole. The full-size design is synthesized and timed by `make synth`.
 | acg_dll | `acg_dll_rx`, `acg_dll_tx`, `acg_dll_replay`, `acg_dll_init` |
 | acg_ore | `acg_ore_front:IS_WRITE=0`, `acg_ore_front:IS_WRITE=1`, `acg_ore_wbuf`, `acg_ore_limit` |
 | acg_csr | `acg_csr_count:COUNT=18`, `acg_csr_count:COUNT=64`, `acg_csr_log` |
-| acg_txp | `acg_txp_store`, `acg_txp_credit` |
+| acg_txp | `acg_txp_store:DEPTH=2`, `acg_txp_credit` |
 | acg_ibc | `acg_ibc_intake`, `acg_ibc_hold`, `acg_ibc_wbuf`, `acg_ibc_sched:SOURCES=32,ISSUED=64`, `acg_ibc_feeder`, `acg_ibc_atomic`, `acg_ibc_rsp` |
 | acg_rob | `acg_rob_intake`, `acg_rob_tags:TAGS=256`, `acg_rob_rdrain`, `acg_rob_bdrain:RELEASE_DEPTH=4`, `acg_rob_list`, `acg_rob_bank`, `acg_rob_ready_queue`, `acg_rob_free_list:ENTRIES=512,WIDTH=12`, `acg_rob_free_list:ENTRIES=256,WIDTH=8` |
 
-Apart from the tag table's `TAGS`, the parameter values are those of the instances in the
+Apart from the reduced sizes above, the parameter values are those of the instances in the
 design (`acg_csr_count` counts 18 events in `u_count` and 64 sources in `u_stall`; the B drain
 of the reorder unit keeps 4 releases; its two free lists hold 512 tags of 12 bits with the
 generation and 256 granules of 8 bits).
