@@ -267,6 +267,8 @@ generation and 256 granules of 8 bits).
 | acg_csr_count:COUNT=18 | 3,315 | every net | 0 | +975.8 / +1,193.3 ps | +86.8 / +14.8 ps | pass, 10 minutes, 2.1 GB | `make pnr UNITS=acg_csr_count:COUNT=18` |
 | acg_rob_free_list:ENTRIES=256,WIDTH=8 | 354 and 2 register-file macros | every net | 0 | +952.1 / +1,157.3 ps | +91.7 / +18.4 ps | pass, 4 minutes, 1.3 GB | `make pnr UNITS=acg_rob_free_list:ENTRIES=256,WIDTH=8` |
 | acg_rob_free_list:ENTRIES=512,WIDTH=12 | 481 and 4 register-file macros | every net | 0 | +920.6 / +1,150.5 ps | +89.9 / +18.5 ps | pass, 5 minutes, 1.6 GB | `make pnr UNITS=acg_rob_free_list:ENTRIES=512,WIDTH=12` |
+| acg_csr_count:COUNT=64 | 11,525 | every net | 0 | +813.9 / +1,094.4 ps | +86.0 / +16.4 ps | pass, 29 minutes, 4.6 GB | `make pnr UNITS=acg_csr_count:COUNT=64` |
+| acg_ibc_hold | 17,320 | every net | 0 | +383.1 / +872.6 ps | +87.0 / +16.5 ps | pass, 41 minutes, 5.6 GB | `make pnr UNITS=acg_ibc_hold` |
 | acg_rob_bdrain:RELEASE_DEPTH=4 | 5,225 and 4 register-file macros | every net | 0 | +541.1 / +1,095.5 ps | +73.1 / +15.2 ps | pass, 23 minutes, 6.5 GB | `make pnr UNITS=acg_rob_bdrain:RELEASE_DEPTH=4` |
 | acg_ore_front:IS_WRITE=0 | 7,369 | not reached | not reached | not reached | not reached | fails in pin placement | `make pnr UNITS=acg_ore_front:IS_WRITE=0` |
 | acg_ore_front:IS_WRITE=1 | 7,402 | not reached | not reached | not reached | not reached | fails in pin placement | `make pnr UNITS=acg_ore_front:IS_WRITE=1` |
@@ -339,8 +341,8 @@ on a netlist) has not run yet.
   read in one cycle. The reorder unit's per-tag control fields (512 entries of one to three
   bits) stay in flops for the same reason and are each below the limit.
 - Layout passes for acg_lpm, acg_rxu, acg_dll_init, acg_txp_credit, acg_csr_log, acg_ore_limit,
-  `acg_csr_count:COUNT=18`, `acg_rob_bdrain:RELEASE_DEPTH=4` and both free lists of the reorder
-  unit. acg_dll_rx fails in clock tree synthesis because its hold repair runs out of buffers 16 ps
+  acg_ibc_hold, both runs of `acg_csr_count`, `acg_rob_bdrain:RELEASE_DEPTH=4` and both free
+  lists of the reorder unit. acg_dll_rx fails in clock tree synthesis because its hold repair runs out of buffers 16 ps
   short of the 20 ps margin, with every hold slack positive. Both runs of `acg_ore_front` fail in
   pin placement, because their ports need a larger die. acg_dll_replay fails hold in clock tree
   synthesis (-301.9 ps after 3,823 hold buffers) on its inputs into the RAM write-data register,
