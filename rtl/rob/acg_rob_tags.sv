@@ -382,6 +382,128 @@ module acg_rob_tags
   a_scan_runs_while_swept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (sweep_r != '0) && !i_fence |-> scan_active);
+
+  // one use of each tag, from allocation to its return to the free list
+  logic [TAGS-1:0] held_r;
+  logic [TAGS-1:0][GEN_W-1:0] alloc_gen_r;
+  logic [TAGS-1:0] r_listed_r;
+  logic [TAGS-1:0] b_listed_r;
+  logic [TAGS-1:0] alloc_done_r;
+  logic [TAGS-1:0] answered_r;
+  logic [TAGS-1:0] failed_r;
+  logic [TAGS-1:0] open_r;
+  logic [TAGS-1:0] aborted_r;
+  logic [TAGS-1:0] owed_r;
+  logic [TAGS-1:0] quarantined_r;
+  logic [INDEX_W-1:0] reclaim_tag;
+  logic r_release_joint;
+  logic r_last;
+  logic b_last;
+
+  assign reclaim_tag     = INDEX_W'(reclaim_r.tag);
+  assign r_release_joint = i_r_release_valid && i_b_release_valid && (i_r_tag == i_b_tag);
+  assign r_last          = !b_listed_r[i_r_tag] || r_release_joint;
+  assign b_last          = !r_listed_r[i_b_tag] || r_release_joint;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r        <= '0;
+      r_listed_r    <= '0;
+      b_listed_r    <= '0;
+      alloc_done_r  <= '0;
+      answered_r    <= '0;
+      failed_r      <= '0;
+      open_r        <= '0;
+      aborted_r     <= '0;
+      owed_r        <= '0;
+      quarantined_r <= '0;
+    end else begin
+      if (o_claim_accept) begin
+        answered_r[i_claim_tag] <= 1'b1;
+        if (!i_claim_complete) open_r[i_claim_tag] <= 1'b1;
+      end
+      if (i_data_end_valid) open_r[i_data_end_tag] <= 1'b0;
+      if (i_link_reset) begin
+        aborted_r <= aborted_r | open_r;
+        if (o_claim_accept && !i_claim_complete) aborted_r[i_claim_tag] <= 1'b1;
+      end
+      if (fail_valid) begin
+        failed_r[check_tag_r] <= 1'b1;
+        if (o_timeout) owed_r[check_tag_r] <= 1'b1;
+      end
+      if (i_claim_valid && (i_claim_gen == i_claim_tag_gen)) owed_r[i_claim_tag] <= 1'b0;
+      if (i_link_reset) owed_r <= '0;
+      if (i_r_release_valid) begin
+        r_listed_r[i_r_tag] <= 1'b0;
+        if (r_last && owed_r[i_r_tag]) quarantined_r[i_r_tag] <= 1'b1;
+        if (r_release_free) held_r[i_r_tag] <= 1'b0;
+      end
+      if (i_b_release_valid) begin
+        b_listed_r[i_b_tag] <= 1'b0;
+        if (b_last && owed_r[i_b_tag]) quarantined_r[i_b_tag] <= 1'b1;
+        if (b_release_free) held_r[i_b_tag] <= 1'b0;
+      end
+      if (reclaim_valid_r) begin
+        held_r[reclaim_tag]        <= 1'b0;
+        quarantined_r[reclaim_tag] <= 1'b0;
+      end
+      if (i_alloc_valid) begin
+        held_r[i_alloc_tag]       <= 1'b1;
+        r_listed_r[i_alloc_tag]   <= i_alloc_on_r;
+        b_listed_r[i_alloc_tag]   <= i_alloc_on_b;
+        alloc_done_r[i_alloc_tag] <= i_alloc_done;
+        answered_r[i_alloc_tag]   <= 1'b0;
+        failed_r[i_alloc_tag]     <= 1'b0;
+        open_r[i_alloc_tag]       <= 1'b0;
+        aborted_r[i_alloc_tag]    <= 1'b0;
+        owed_r[i_alloc_tag]       <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_alloc_valid) alloc_gen_r[i_alloc_tag] <= i_alloc_gen;
+  end
+
+  a_alloc_returned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_alloc_valid |-> !held_r[i_alloc_tag] && (i_alloc_on_r || i_alloc_on_b));
+  a_claim_generation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_claim_valid && held_r[i_claim_tag] |-> i_claim_tag_gen == alloc_gen_r[i_claim_tag]);
+  a_one_update_winner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(o_claim_accept && fail_valid && (i_claim_tag == check_tag_r)));
+  a_response_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_claim_accept |-> held_r[i_claim_tag] && !alloc_done_r[i_claim_tag] &&
+      !answered_r[i_claim_tag] && !failed_r[i_claim_tag]);
+  a_failure_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fail_valid |-> held_r[check_tag_r] && !alloc_done_r[check_tag_r] &&
+      !failed_r[check_tag_r] && (!answered_r[check_tag_r] || aborted_r[check_tag_r]));
+  a_late_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) claim_late |-> owed_r[i_claim_tag]);
+  a_r_release_frees :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_r_release_valid |-> r_release_free == (r_last && !owed_r[i_r_tag]));
+  a_b_release_frees :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_b_release_valid |-> b_release_free ==
+      (!r_listed_r[i_b_tag] && !r_release_joint && !owed_r[i_b_tag]));
+  a_r_return_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_r_release_valid && r_release_free |-> held_r[i_r_tag] && !quarantined_r[i_r_tag] &&
+      (alloc_done_r[i_r_tag] || answered_r[i_r_tag] || failed_r[i_r_tag]));
+  a_b_return_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_b_release_valid && b_release_free |-> held_r[i_b_tag] && !quarantined_r[i_b_tag] &&
+      (alloc_done_r[i_b_tag] || answered_r[i_b_tag] || failed_r[i_b_tag]));
+  a_reclaim_quarantined :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      reclaim_valid_r |-> held_r[reclaim_tag] && quarantined_r[reclaim_tag] &&
+      !owed_r[reclaim_tag] && !r_listed_r[reclaim_tag] && !b_listed_r[reclaim_tag] &&
+      failed_r[reclaim_tag]);
 `endif
 
 endmodule
