@@ -1028,7 +1028,10 @@ time-out (240 seconds) fails ``make formal``.
 Sizes are cut down through parameters whose defaults are the shipped sizes. The replay buffer
 holds three flits, which keeps the wrap at a size that is not a power of two as at 144 flits.
 The credit counter is proved with two pools of 4-bit counters, so the cumulative returns wrap
-often. Sequence numbers keep their 12 bits.
+often. Sequence numbers keep their 12 bits. The tag table is proved with 4 tags and 1-bit IDs,
+and its time base (``now_r``) is cut free, so that any waiting tag can expire at any visit of
+the scanner instead of hundreds of cycles after its allocation. The free time base admits more
+traces than the design has, so a pass holds for the design as well.
 
 .. list-table::
    :header-rows: 1
@@ -1074,6 +1077,16 @@ often. Sequence numbers keep their 12 bits.
      - smtbmc yices, k-induction
      - PASS, depth 2
      - 16 s (7 s)
+   * - A response and a timeout that reach one tag in the same cycle have one winner. Each
+       allocation takes at most one response and at most one failure, and a failure follows
+       the response only when a link reset cut off its data. A tag goes back to the free list
+       once, after it completed and both drains released it, and not while its late response
+       is owed, so it is never allocated while in use
+     - ``acg_rob_tags``
+     - 4 tags, 1-bit IDs, time base free
+     - abc pdr
+     - PASS
+     - 2 s (1 s)
    * - A header-pool or issued-request entry on offer is never owned, and the used count
        equals the entries owned, for the flop store and for the RAM store
      - ``acg_ibc_freelist``
@@ -1131,6 +1144,18 @@ assertion in the RTL, checked in simulation.
    * - hazards
      - an entry is inserted only when free and removed only when held
      - ``acg_ibc_hazard.a_insert_free``, ``a_remove_held``
+   * - tag table
+     - only a returned tag is allocated, on the R list, the B list or both, and a response is
+       looked up with the generation given at its tag's allocation
+     - ``acg_rob_tags.a_alloc_returned``, ``a_claim_generation``
+   * - tag table
+     - the end of a response's data reaches only a filling tag that the scanner does not fail
+       in that cycle
+     - ``acg_rob_tags.a_data_end_filling``, ``a_data_end_alone``
+   * - tag table
+     - a drain releases only a tag on its own list, the R drain once the tag is done or
+       expired, the B drain also while it is filling
+     - ``acg_rob_tags.a_r_release_done``, ``a_b_release_sent``
 
 Two findings came out of the proofs. Two acks in consecutive cycles would each be measured
 against the same release point, so the replay buffer would free the newest flit twice. A good
@@ -1144,13 +1169,10 @@ The proofs leave out the following.
   passes exactly when its CRC field is zero. The CRC is checked against zlib in simulation.
 * Link initialization and epochs (``acg_dll_init``), the nak timer and the replay read
   pipeline. The first two are covered by the Murphi models.
-* The tag table (``acg_rob_tags``). That each allocated tag completes exactly once, by its
-  response or by its timeout when the two race, is not proved. At the shipped size of 512
-  tags, with a timestamp that advances once in 256 cycles, a timeout is reached only hundreds
-  of cycles after reset, beyond the depth that a bounded proof reaches in the time budget. The
-  proof needs a tag-count parameter and a tick-width parameter on the tag table, so that the
-  scanner can meet a response within a few cycles. The concurrent assertions of the tag table
-  check the property in simulation.
+* Progress of the tag table. That every allocated tag completes, and that a quarantined tag
+  goes back to the free list once its late response arrives, is not proved. In simulation the
+  reorder unit's testbench waits for every piece to be answered, and ``rob/quarantine`` checks
+  that each timed-out tag is used again after its late response.
 * The reorder unit's per-ID lists (``acg_rob_list``). Their proof (a response is picked only
   after it has arrived, only as the oldest tag of its ID and only once) was written for the
   lists before they were rewritten to mark each tag at the head, and it was not carried over.
