@@ -926,7 +926,7 @@ Measured figures
 
 The figures below come from one complete run of ``make ci`` on this revision (``.ci/run`` on
 a fresh clone with an empty home folder, on two cores of an 8-core machine shared with other
-jobs). Every one of the 253 tests of the seven unit testbenches and the two top-level
+jobs). Every one of the 256 tests of the seven unit testbenches and the two top-level
 testbenches passed.
 
 .. list-table::
@@ -937,28 +937,28 @@ testbenches passed.
      - Branches
    * - ``common``
      - 58 of 58 (100%)
-     - 1,139 of 1,228 (92.8%)
+     - 1,193 of 1,282 (93.1%)
    * - ``csr``
-     - 169 of 169 (100%)
-     - 660 of 675 (97.8%)
+     - 178 of 178 (100%)
+     - 727 of 744 (97.7%)
    * - ``dll``
-     - 491 of 491 (100%)
-     - 1,885 of 1,908 (98.8%)
+     - 507 of 507 (100%)
+     - 1,944 of 1,968 (98.8%)
    * - ``ibc``
-     - 923 of 923 (100%)
-     - 3,866 of 3,891 (99.4%)
+     - 942 of 942 (100%)
+     - 3,930 of 3,957 (99.3%)
    * - ``lpm``
-     - 225 of 225 (100%)
-     - 797 of 807 (98.8%)
+     - 250 of 250 (100%)
+     - 881 of 891 (98.9%)
    * - ``ore``
-     - 332 of 332 (100%)
-     - 1,636 of 1,719 (95.2%)
+     - 326 of 326 (100%)
+     - 1,594 of 1,677 (95.1%)
    * - ``pkg``
      - 4 of 4 (100%)
      - none
    * - ``rob``
-     - 617 of 617 (100%)
-     - 2,607 of 2,613 (99.8%)
+     - 619 of 619 (100%)
+     - 2,622 of 2,628 (99.8%)
    * - ``rxu``
      - 140 of 140 (100%)
      - 538 of 543 (99.1%)
@@ -966,11 +966,11 @@ testbenches passed.
      - 32 of 32 (100%)
      - 104 of 105 (99.0%)
    * - ``txp``
-     - 189 of 189 (100%)
-     - 815 of 822 (99.1%)
+     - 195 of 195 (100%)
+     - 842 of 849 (99.2%)
    * - whole design
-     - 3,180 of 3,180 (100%)
-     - 14,047 of 14,311 (98.2%)
+     - 3,251 of 3,251 (100%)
+     - 14,375 of 14,644 (98.2%)
 
 All 72 cover points were reached. ``race_local_write_after_atomic`` is reached because every
 fourth atomic race round of ``top/atomics`` and ``top/atomics_noexcl`` writes locally 200
@@ -982,9 +982,9 @@ instance of ``acg_ore_front``, whose atomic branches cannot be taken because its
 carry no atomic opcode, or FIFO instances whose flush input is tied low. They are left in the
 count because the exclusion file works on whole lines.
 
-In that run the instrumented two-endpoint build took 352 s and its 59 tests 266 s, two at a
-time. The completer-only build took 128 s and its 24 tests 76 s, and the seven unit
-testbenches took 354 s with their builds.
+In that run the instrumented two-endpoint build took 358 s and its 61 tests 213 s, two at a
+time. The completer-only build took 152 s and its 24 tests 71 s, and the seven unit
+testbenches took 302 s with their builds.
 
 Planted faults
 --------------

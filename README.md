@@ -94,10 +94,11 @@ when it fails, without failing `make test`; each such line is also a known issue
 list is empty in this revision. Each top-level test is its own process in the testbench, so
 Verilator compiles the tests apart, and the generated C++ is split into small files.
 `.ci/run` installs zlib's development package and ccache, which `make mutants` uses to share
-compiled files between its copies of the tree. On this revision `.ci/run` passed on a fresh
-clone with an empty home folder in 30 minutes (1,783 s) on two cores of an 8-core machine
-shared with other jobs: lint 53 s, elab 66 s, coverage 1,178 s (of which the two-endpoint
-testbench 618 s), formal 15 s and mutants 471 s. The packages were already installed.
+compiled files between its copies of the tree. On this revision, before its last formal
+proofs were added (a few seconds of `make formal`), `.ci/run` passed on a fresh clone with an empty home folder in 27 minutes (1,639 s), pinned to two cores of an 8-core
+machine shared with other jobs: lint 46 s, elab 55 s, coverage 1,099 s (of which the
+two-endpoint testbench 571 s), formal 15 s and mutants 424 s. The packages were already
+installed, so apt's download and install time is not in that figure.
 `scripts/power_probe.sh` regenerates the register list of `dv/top/acg_tb_power_probe.sv` from
 the Yosys netlist after a design change.
 
@@ -124,7 +125,7 @@ the Yosys netlist after a design change.
 | largest wide-register enable share at 5% load | at most 10% of cycles | 8.8%, packer `slots_r` | `make test` (`top/power`) |
 | OpenSTA power from simulation activity | reported beside the power proxy | 336.0 mW for node A's endpoint over cycles 50,000 to 70,000 of `top/power` at the slow corner, before placement: internal 314.3, switching 2.7, leakage 19.0 mW. The RAM macros take 271.0 mW, because their models charge a fixed energy on every clock edge whatever the activity; flops take 58.1 and other logic 7.3 mW. 134,526 of 134,562 flop outputs and 15.3% of all nets were annotated from the SAIF | `make power` |
 | completer-only variant: latency and bandwidth served to an endpoint | as for the endpoint | 10 and 10 cycles, 105.5 bytes per cycle | `make test` (`top_completer/latency`, `top_completer/bandwidth`) |
-| line and branch coverage of `rtl/` | at least 90% each | 100% of lines (3,180) and 98.2% of branches (14,047 of 14,311), every unit at least 92.8% of branches; all 72 cover points reached | `make coverage` |
+| line and branch coverage of `rtl/` | at least 90% each | 100% of lines (3,251) and 98.2% of branches (14,375 of 14,644), every unit at least 93.1% of branches; all 72 cover points reached | `make coverage` |
 | planted faults | 30 rows, each killed or proved equivalent, at most two waived | 30 rows: 27 killed, 1 proved equivalent by eqy, 2 waived with their reasons | `make mutants` |
 
 The bandwidth figure is the ceiling of the flit format. A 256-byte read response takes 17
