@@ -90,17 +90,17 @@ has every unit shown below. The completer-only variant (`acg_link_completer`,
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy, rumur, Icarus
 Verilog and the OpenROAD flow; zlib's development package is needed for the CRC reference
 (`.ci/run` installs it). A test listed in `dv/known_failures.txt` is run and reported as KNOWN
-when it fails, without failing `make test`; each such line is also a known issue below. The
-list is empty in this revision. Each top-level test is its own process in the testbench, so
-Verilator compiles the tests apart, and the generated C++ is split into small files.
-`.ci/run` installs zlib's development package and ccache, which `make mutants` uses to share
-compiled files between its copies of the tree. On this revision, before its last formal
-proofs were added (a few seconds of `make formal`), `.ci/run` passed on a fresh clone with an empty home folder in 27 minutes (1,639 s), pinned to two cores of an 8-core
-machine shared with other jobs: lint 46 s, elab 55 s, coverage 1,099 s (of which the
-two-endpoint testbench 571 s), formal 15 s and mutants 424 s. The packages were already
-installed, so apt's download and install time is not in that figure.
-`scripts/power_probe.sh` regenerates the register list of `dv/top/acg_tb_power_probe.sv` from
-the Yosys netlist after a design change.
+when it fails, without failing `make test`; each such line is also a known issue below. The list
+is empty in this revision. Each top-level test is its own process in the testbench, so Verilator
+compiles the tests apart, and the generated C++ is split into small files. `.ci/run` installs
+zlib's development package and ccache, which `make mutants` uses to share compiled files between
+its copies of the tree. On this revision, before its last formal proofs were added (a few
+seconds of `make formal`), `.ci/run` passed on a fresh clone with an empty home folder in 27
+minutes (1,639 s), pinned to two cores of an 8-core machine shared with other jobs: lint 46 s,
+elab 55 s, coverage 1,099 s (of which the two-endpoint testbench 571 s), formal 15 s and mutants
+424 s. The packages were already installed, so apt's download and install time is not in that
+figure. `scripts/power_probe.sh` regenerates the register list of `dv/top/acg_tb_power_probe.sv`
+from the Yosys netlist after a design change.
 
 ## Documents
 
