@@ -272,6 +272,7 @@ generation and 256 granules of 8 bits).
 | acg_ibc_hold | 17,320 | every net | 0 | +383.1 / +872.6 ps | +87.0 / +16.5 ps | pass, 41 minutes, 5.6 GB | `make pnr UNITS=acg_ibc_hold` |
 | acg_rob_bdrain:RELEASE_DEPTH=4 | 5,225 and 4 register-file macros | every net | 0 | +541.1 / +1,095.5 ps | +73.1 / +15.2 ps | pass, 23 minutes, 6.5 GB | `make pnr UNITS=acg_rob_bdrain:RELEASE_DEPTH=4` |
 | acg_ore_front:IS_WRITE=0 | 7,369 | not reached | not reached | not reached | not reached | fails in pin placement | `make pnr UNITS=acg_ore_front:IS_WRITE=0` |
+| acg_ore_front:IS_WRITE=0, second run at 7% core utilization | about 7,400 | not reached | not reached | not reached | -6.5 ps after 3,115 hold buffers (-167.8 ps before) | fails in clock tree synthesis | `CORE_UTILIZATION=7 make pnr UNITS=acg_ore_front:IS_WRITE=0` |
 | acg_ore_front:IS_WRITE=1 | 7,402 | not reached | not reached | not reached | not reached | fails in pin placement | `make pnr UNITS=acg_ore_front:IS_WRITE=1` |
 | acg_dll_rx | 30,060 | not reached | not reached | not reached | +3.7 ps after 6,478 hold buffers, short of the 20 ps margin | fails in clock tree synthesis | `make pnr UNITS=acg_dll_rx` |
 
@@ -310,7 +311,10 @@ repair stops at its buffer limit.
 
 Both AXI front ends of acg_ore have 5,274 ports, which do not fit on the die that 40% core
 utilization gives their 7,400 cells (222 µm of perimeter for 2,250 pin positions). The pin
-placer asks for 506 µm, so these runs need a larger die than `syn/config.mk` sets.
+placer asks for 506 µm, so these runs need a larger die than `syn/config.mk` sets. A second run of the read side on the RTL of this revision, at 7% core utilization so that
+its ports fit, placed them, but the clock tree of the larger die puts its inputs 168 ps short of
+hold, and the repair stops at its buffer limit 6.5 ps short. The front end is better laid out
+together with the rest of acg_ore, whose ports are far fewer.
 
 No other run has been made. The gate-level reset check (`make gls-reset`) passed in Icarus on
 the synthesized and on the routed netlists of acg_lpm and acg_rxu, and on the synthesized
@@ -347,7 +351,8 @@ fails when reset is never asserted.
   acg_ibc_hold, both runs of `acg_csr_count`, `acg_rob_bdrain:RELEASE_DEPTH=4` and both free
   lists of the reorder unit. acg_dll_rx fails in clock tree synthesis because its hold repair runs out of buffers 16 ps
   short of the 20 ps margin, with every hold slack positive. Both runs of `acg_ore_front` fail in
-  pin placement, because their ports need a larger die. acg_dll_replay fails hold in clock tree
+  pin placement, because their ports need a larger die, and the read side on a die sized for its
+  ports fails hold in clock tree synthesis (-6.5 ps after the repair). acg_dll_replay fails hold in clock tree
   synthesis (-301.9 ps after 3,823 hold buffers) on its inputs into the RAM write-data register,
   because its own clock tree is 449 to 678 ps deep at WC against the 150 ps taken for a neighbour.
   The tree is also skewed by 229 ps between the macros' clock pins (449 ps) and the registers (up
