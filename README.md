@@ -313,8 +313,7 @@ Both AXI front ends of acg_ore have 5,274 ports, which do not fit on the die tha
 utilization gives their 7,400 cells (222 µm of perimeter for 2,250 pin positions). The pin
 placer asks for 506 µm, so these runs need a larger die than `syn/config.mk` sets. A second run of the read side on the RTL of this revision, at 7% core utilization so that
 its ports fit, placed them, but the clock tree of the larger die puts its inputs 168 ps short of
-hold, and the repair stops at its buffer limit 6.5 ps short. The front end is better laid out
-together with the rest of acg_ore, whose ports are far fewer.
+hold, and the repair stops at its buffer limit 6.5 ps short.
 
 No other run has been made. The gate-level reset check (`make gls-reset`) passed in Icarus on
 the synthesized and on the routed netlists of acg_lpm and acg_rxu, and on the synthesized
