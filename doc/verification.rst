@@ -1028,7 +1028,11 @@ time-out (240 seconds) fails ``make formal``.
 Sizes are cut down through parameters whose defaults are the shipped sizes. The replay buffer
 holds three flits, which keeps the wrap at a size that is not a power of two as at 144 flits.
 The credit counter is proved with two pools of 4-bit counters, so the cumulative returns wrap
-often. Sequence numbers keep their 12 bits.
+often. Sequence numbers keep their 12 bits. The scheduler is proved with two sources, four
+header entries and two issued-request entries, so a queue of three or more requests walks the
+link store. Each request carries its arrival number within its source in the tag field of its
+header, and the harness compares it at issue with the number of requests of that source
+issued before it.
 
 .. list-table::
    :header-rows: 1
@@ -1088,6 +1092,15 @@ often. Sequence numbers keep their 12 bits.
      - smtbmc yices, k-induction
      - PASS, depth 2
      - 120 s (0 s)
+   * - Every request of a source, posted writes included, is issued at most once and in
+       the order the scheduler accepted it, with its own header and source, and is counted
+       by its source until then, whatever the other source, the hazards and the admission
+       limits do
+     - ``acg_ibc_sched``
+     - 2 sources, 4 entries, 2 issued
+     - smtbmc yices, k-induction
+     - PASS, depth 3
+     - 174 s (171 s)
    * - A response at the head of the packer's queue is started within 32 cycles, with
        response credits available, the PCS taking a beat at least once in four cycles (x1)
        and ``RSP_GRANT_LIMIT`` from 1 to 255
@@ -1101,7 +1114,8 @@ Run times are wall-clock times on a shared machine with a load average of 35 to 
 cores, with the process time reported by sby in parentheses. One complete ``make formal`` took
 4 minutes 16 seconds there. Under that load the receive proof once ran past its 240-second
 limit, because abc pdr gives up on a frame by wall-clock time, and the run failed as it
-should. Its time in the table comes from a run alone.
+should. Its time in the table comes from a run alone. The order proof was timed under a load
+average of about 8.
 
 The harnesses assume the following of the environment. Each assumption is also a concurrent
 assertion in the RTL, checked in simulation.
@@ -1131,6 +1145,14 @@ assertion in the RTL, checked in simulation.
    * - hazards
      - an entry is inserted only when free and removed only when held
      - ``acg_ibc_hazard.a_insert_free``, ``a_remove_held``
+   * - order
+     - an arriving request takes a header entry that no request holds
+     - ``acg_ibc_sched.a_enq_free``
+   * - order
+     - an issued-request entry is offered only when free, and a completion names an entry
+       in flight with the source, kind and block it was issued with
+     - ``acg_ibc_freelist.a_release_owned``, with the context read back from the
+       issued-request table
 
 Two findings came out of the proofs. Two acks in consecutive cycles would each be measured
 against the same release point, so the replay buffer would free the newest flit twice. A good
@@ -1155,12 +1177,14 @@ The proofs leave out the following.
   after it has arrived, only as the oldest tag of its ID and only once) was written for the
   lists before they were rewritten to mark each tag at the head, and it was not carried over.
   ``a_retire_oldest`` checks the order in simulation.
-* Posted-write order from one source to one block. Writes of one source leave the per-source
-  queue in order and share one AXI ID, so local memory keeps their order. The per-source
-  queues and the scheduler (``acg_ibc_intake``, ``acg_ibc_sched``) are not proved. Such a
-  proof needs a harness around the scheduler with the number of sources and entries as
-  parameters and local memory modelled as one ordered write channel.
+* The path from the scheduler to local memory. The order proof ends at the scheduler's issue.
+  Writes then share the AXI ID of their source and pass through the AW skid buffer, which
+  keeps their order, and local memory keeps the order of one ID. The intake's header buffer
+  is modelled in the order harness by the same register-file wrapper, and header fields that
+  the scheduler does not decode are held at zero.
 * The packer's progress bound is shown only for traces of 40 cycles from reset, so a
   response that arrives in the first 8 cycles is checked against the full bound.
+* Progress of the scheduler. The order proof shows that a request accepted and not yet issued
+  is still counted by its source, but not that it is issued within a bound.
 * Data integrity beyond the slot map on the receive path, and every size above those in the
   table.

@@ -592,6 +592,63 @@ module acg_ibc_sched
   c_fetch_with_squash :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) fetch_r && squash &&
       (fetch_src_r == d2_src_r));
+
+  // arrival numbers per source
+  localparam int unsigned ARRIVAL_W = ENTRY_W + 1;
+  logic [SOURCES-1:0][ARRIVAL_W-1:0] accepted_r;
+  logic [SOURCES-1:0][ARRIVAL_W-1:0] released_r;
+  logic [ENTRIES-1:0] held_r;
+  logic [SRC_W-1:0] held_src_r[ENTRIES];
+  logic [ARRIVAL_W-1:0] arrival_r[ENTRIES];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      accepted_r <= '0;
+      released_r <= '0;
+      held_r     <= '0;
+    end else begin
+      if (i_enq_valid) begin
+        accepted_r[i_enq_src]   <= accepted_r[i_enq_src] + 1'b1;
+        held_r[i_enq_entry]     <= 1'b1;
+        held_src_r[i_enq_entry] <= i_enq_src;
+        arrival_r[i_enq_entry]  <= accepted_r[i_enq_src];
+      end
+      if (o_hdr_release) begin
+        released_r[o_hdr_release_src] <= released_r[o_hdr_release_src] + 1'b1;
+        held_r[o_hdr_release_idx]     <= 1'b0;
+      end
+    end
+  end
+
+  a_enq_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_enq_valid |-> !held_r[i_enq_entry]);
+  a_issue_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_hdr_release |-> held_r[o_hdr_release_idx] &&
+      (held_src_r[o_hdr_release_idx] == o_hdr_release_src));
+  a_issue_in_arrival_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_hdr_release |-> arrival_r[o_hdr_release_idx] == released_r[o_hdr_release_src]);
+  // requests of each source in the queue or the pick pipeline
+  logic [SOURCES-1:0][ARRIVAL_W-1:0] pending;
+
+  always_comb begin
+    for (int unsigned src = 0; src < SOURCES; src++) begin
+      pending[src] = ARRIVAL_W'(count_r[src]) +
+          ARRIVAL_W'(pk_valid_r && !pk_fresh_r && (pk_src_r == SRC_W'(src))) +
+          ARRIVAL_W'(d1_valid_r && (d1_src_r == SRC_W'(src))) +
+          ARRIVAL_W'(d2_valid_r && (d2_src_r == SRC_W'(src)));
+    end
+  end
+
+  for (genvar src = 0; src < SOURCES; src++) begin : g_counted
+    a_source_counted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        pending[src] == accepted_r[src] - released_r[src]);
+  end
+  a_write_own_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_aw_valid |-> o_hdr_release && (o_aw_src == o_hdr_release_src));
 `endif
 
 endmodule
