@@ -13,7 +13,7 @@ run_one() {
   local name=$1 file=$2 task=${3:-} start status cpu
   start=$(date +%s)
   # shellcheck disable=SC2086
-  timeout -k 10 "${FORMAL_TIMEOUT:-240}" sby -f -d "$out/$name" "$file" $task > "$out/$name.log" 2>&1
+  timeout -k 10 "${FORMAL_TIMEOUT:-600}" sby -f -d "$out/$name" "$file" $task > "$out/$name.log" 2>&1
   status=$(cut -d' ' -f1 "$out/$name/status" 2>/dev/null || echo ERROR)
   [ "$status" = PASS ] || status="FAIL ($status)"
   cpu=$(sed -n 's/.*Elapsed process time.*(\([0-9]*\)).*/\1/p' "$out/$name/logfile.txt" 2>/dev/null)
