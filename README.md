@@ -381,12 +381,13 @@ fails when reset is never asserted.
   (see the test plan). The counter wrap test presets counters through internal names.
 - `top/width_last_ack` does not reach the path in which a duplicate is dropped and acked,
   because later payload flits carry the cumulative ack. The path is covered by `dll/dup_ack`.
-- Formal proofs do not cover the reorder unit's per-ID lists since their rewrite, or
-  posted-write order at the completer. The tag table's proof covers safety at 4 tags (one
-  winner when a response races its timeout, at most one completion per allocation, and return
-  to the free list only when released with no late response owed). That every tag eventually
-  completes is checked in simulation only. The packer's progress bound is bounded at depth 40
-  (see the test plan).
+- Formal proofs do not cover the reorder unit's per-ID lists since their rewrite. The tag
+  table's proof covers safety at 4 tags (one winner when a response races its timeout, at most
+  one completion per allocation, and return to the free list only when released with no late
+  response owed), and that every tag eventually completes is checked in simulation only.
+  Posted-write order at the completer is proved up to the scheduler's issue (2 sources, 4
+  entries), not through the AW skid buffer to local memory, and the scheduler's progress is
+  not proved. The packer's progress bound holds to depth 40 only (see the test plan).
 - The power probe counts the reorder unit's merge register (`u_intake.merge_data_r`) on its
   flop enable, because the enables of its words cannot be written from named signals. The
   count covers every word, so it can only be too high.
