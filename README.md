@@ -322,7 +322,10 @@ minutes and 10.6 GB), with no unknown bit over 200 cycles after reset: 3,800 con
 acg_lpm, 33,000 for acg_rxu (its header valids, slot info, cumulative credits and the valid bits
 of both error reports) and 3,600 for the endpoint (every valid and ready of both AXI sides and
 the flit interface, the PCS lane mask and request, PREADY and the interrupt). The same check
-fails when reset is never asserted.
+fails when reset is never asserted. `make gls` (`top/smoke` on a netlist) was started on the whole endpoint's netlist from
+`make synth`, which the two-node testbench instantiates twice (about two million cells). Verilator
+was still elaborating it after 90 minutes at 12.5 GB, before any C++ was compiled, and the run was
+stopped there, so `make gls` has no result yet.
 
 ## Known issues
 
@@ -360,7 +363,8 @@ fails when reset is never asserted.
   write-data pins (-122.5 ps before the repair, 4,334 endpoints below the margin in all), and the
   repair again stops at its buffer limit. The skew between the two trees must be fixed before the
   port latency matters. The other layout runs have not been made, and those made predate the
-  changes for the 200 ps rule of `make synth`.
+  changes for the 200 ps rule of `make synth`. `make gls` has no result on the whole endpoint
+  (Verilator did not finish elaborating the two netlist instances within 90 minutes).
 - The power proxy has little margin: the busiest wide register (the packer's open beat) loads
   in 8.8% of cycles against 10%, and the link layer's and unpacker's slot registers in 8.7%. The link layer takes each
   packed beat at once, so beats are not held open at x1 to fill densely.
