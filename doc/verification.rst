@@ -924,9 +924,10 @@ line after a design change. Every excluded line falls in one of three groups.
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The figures below come from one complete run of ``make ci`` on this revision (``.ci/run`` on
-a fresh clone with an empty home folder, on two cores of an 8-core machine shared with other
-jobs). Every one of the 256 tests of the seven unit testbenches and the two top-level
+The figures below come from one complete run of ``make ci`` on this revision, on a fresh clone
+with an empty home folder and six jobs on an 8-core machine shared with other jobs. The run
+times at the end of this section come from ``.ci/run`` pinned to two cores, on the revision
+before the last two proofs and their assertions were added. Every one of the 256 tests of the seven unit testbenches and the two top-level
 testbenches passed.
 
 .. list-table::
@@ -945,8 +946,8 @@ testbenches passed.
      - 507 of 507 (100%)
      - 1,944 of 1,968 (98.8%)
    * - ``ibc``
-     - 942 of 942 (100%)
-     - 3,930 of 3,957 (99.3%)
+     - 962 of 962 (100%)
+     - 4,002 of 4,029 (99.3%)
    * - ``lpm``
      - 250 of 250 (100%)
      - 881 of 891 (98.9%)
@@ -957,8 +958,8 @@ testbenches passed.
      - 4 of 4 (100%)
      - none
    * - ``rob``
-     - 619 of 619 (100%)
-     - 2,622 of 2,628 (99.8%)
+     - 667 of 667 (100%)
+     - 2,820 of 2,829 (99.7%)
    * - ``rxu``
      - 140 of 140 (100%)
      - 538 of 543 (99.1%)
@@ -969,8 +970,8 @@ testbenches passed.
      - 195 of 195 (100%)
      - 842 of 849 (99.2%)
    * - whole design
-     - 3,251 of 3,251 (100%)
-     - 14,375 of 14,644 (98.2%)
+     - 3,319 of 3,319 (100%)
+     - 14,645 of 14,917 (98.2%)
 
 All 72 cover points were reached. ``race_local_write_after_atomic`` is reached because every
 fourth atomic race round of ``top/atomics`` and ``top/atomics_noexcl`` writes locally 200

@@ -125,7 +125,7 @@ from the Yosys netlist after a design change.
 | largest wide-register enable share at 5% load | at most 10% of cycles | 8.8%, packer `slots_r` | `make test` (`top/power`) |
 | OpenSTA power from simulation activity | reported beside the power proxy | 336.0 mW for node A's endpoint over cycles 50,000 to 70,000 of `top/power` at the slow corner, before placement: internal 314.3, switching 2.7, leakage 19.0 mW. The RAM macros take 271.0 mW, because their models charge a fixed energy on every clock edge whatever the activity; flops take 58.1 and other logic 7.3 mW. 134,526 of 134,562 flop outputs and 15.3% of all nets were annotated from the SAIF | `make power` |
 | completer-only variant: latency and bandwidth served to an endpoint | as for the endpoint | 10 and 10 cycles, 105.5 bytes per cycle | `make test` (`top_completer/latency`, `top_completer/bandwidth`) |
-| line and branch coverage of `rtl/` | at least 90% each | 100% of lines (3,251) and 98.2% of branches (14,375 of 14,644), every unit at least 93.1% of branches; all 72 cover points reached | `make coverage` |
+| line and branch coverage of `rtl/` | at least 90% each | 100% of lines (3,319) and 98.2% of branches (14,645 of 14,917), every unit at least 93.1% of branches; all 72 cover points reached | `make coverage` |
 | planted faults | 30 rows, each killed or proved equivalent, at most two waived | 30 rows: 27 killed, 1 proved equivalent by eqy, 2 waived with their reasons | `make mutants` |
 
 The bandwidth figure is the ceiling of the flit format. A 256-byte read response takes 17
