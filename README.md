@@ -366,8 +366,9 @@ stopped there, so `make gls` has no result yet.
   changes for the 200 ps rule of `make synth`. `make gls` has no result on the whole endpoint
   (Verilator did not finish elaborating the two netlist instances within 90 minutes).
 - The power proxy has little margin: the busiest wide register (the packer's open beat) loads
-  in 8.8% of cycles against 10%, and the link layer's and unpacker's slot registers in 8.7%. The link layer takes each
-  packed beat at once, so beats are not held open at x1 to fill densely.
+  in 8.8% of cycles against 10%, and the link layer's and unpacker's slot registers in 8.7%.
+  The link layer takes each packed beat at once, so beats are not held open at x1 to fill
+  densely.
 - A response whose data is held up between two flits (for example during a replay) stalls the
   R channel for every ID until it completes, because R beat 0 leaves before the rest of the
   response has arrived.
