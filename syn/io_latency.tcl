@@ -5,3 +5,12 @@ if { [info exists ::env(ACG_IO_LATENCY)] } {
   set io_latency $::env(ACG_IO_LATENCY)
 }
 set_clock_latency -source $io_latency [get_clocks io_clock]
+
+# The hold repair of clock tree synthesis stops at 20% of the instance count by default.
+# ACG_HOLD_BUFFER_PERCENT raises that limit for units whose inputs need more hold buffers.
+if { [info exists ::env(ACG_HOLD_BUFFER_PERCENT)] } {
+  rename repair_timing_helper acg_flow_repair_timing
+  proc repair_timing_helper { args } {
+    acg_flow_repair_timing {*}$args -max_buffer_percent $::env(ACG_HOLD_BUFFER_PERCENT)
+  }
+}
