@@ -1021,10 +1021,12 @@ Each proof reads one RTL module, with its sub-modules, into a small harness unde
 assumptions, and keeps the shadow state that a property needs. Yosys reads the design with
 ``SYNTHESIS`` and ``FORMAL`` defined, so the concurrent assertions of the RTL are left out and
 only one-expression assertions are proved. These are placed in the harness, or at the end of
-the module under ``ifdef FORMAL``. Every proved property is also written as a concurrent
-assertion at the end of its RTL module, where the unit and top-level testbenches check it in
-Verilator. A proof passes only when sby reports PASS. A failure, an undecided result or a
-time-out (600 seconds) fails ``make formal``.
+the module under ``ifdef FORMAL``. The tag table keeps its shadow state in the RTL instead,
+under a guard that holds for simulation and for the proof but not for synthesis, so that both
+forms of each of its properties read the same registers. Every proved property is also
+written as a concurrent assertion at the end of its RTL module, where the unit and top-level
+testbenches check it in Verilator. A proof passes only when sby reports PASS. A failure, an
+undecided result or a time-out (600 seconds) fails ``make formal``.
 
 Sizes are cut down through parameters whose defaults are the shipped sizes. The replay buffer
 holds three flits, which keeps the wrap at a size that is not a power of two as at 144 flits.

@@ -16,12 +16,14 @@ SKIP = re.compile(r"^\s*(//|logic\b|localparam\b|parameter\b|input\b|output\b|ty
 CONTROL = re.compile(r"valid|ready|state|count|ptr|credit|full|empty|grant|busy|pending|"
                      r"\bif\b|case|enable|load|push|pop|stall|hold")
 NBA = re.compile(r"(^\s*|\)\s*|\belse\s+)[\w\[\]\.:'+-]+\s*<=")
+# checks for simulation and the proofs, and their shadow state
+CHECKS = re.compile(r"^\s*`(ifndef SYNTHESIS|ifdef FORMAL|ifdef \w+_SHADOW)\b")
 
 
 def lines_of(path):
     in_assert = 0
     for number, text in enumerate(Path(path).read_text().split("\n"), 1):
-        if "`ifndef SYNTHESIS" in text:
+        if CHECKS.match(text):
             in_assert += 1
         if in_assert:
             if "`endif" in text:

@@ -116,38 +116,19 @@ module acg_fv_rob_tags
       .o_b_release_gen    (b_release_gen)
   );
 
-  // one use of each tag, from allocation to its return to the free list
-  logic                          first_r = 1'b1;
-  logic [   TAGS-1:0]            owned_r;
-  logic [   TAGS-1:0][GEN_W-1:0] gen_r;
-  logic [   TAGS-1:0]            r_listed_r;
-  logic [   TAGS-1:0]            b_listed_r;
-  logic [   TAGS-1:0]            done_r;
-  logic [   TAGS-1:0]            answered_r;
-  logic [   TAGS-1:0]            failed_r;
-  logic [   TAGS-1:0]            open_r;
-  logic [   TAGS-1:0]            aborted_r;
-  logic [   TAGS-1:0]            owed_r;
-  logic [   TAGS-1:0]            quarantined_r;
-  logic [INDEX_W-1:0]            reclaim_tag;
-  logic                          joint;
-  logic                          r_last;
-  logic                          r_free;
-  logic                          b_free;
+  logic first_r = 1'b1;
 
-  assign reclaim_tag = INDEX_W'(reclaim.tag);
-  assign joint       = r_release_valid && b_release_valid && (r_tag == b_tag);
-  assign r_last      = !b_listed_r[r_tag] || joint;
-  assign r_free      = r_release_valid && r_release_free;
-  assign b_free      = b_release_valid && b_release_free;
+  always_ff @(posedge i_clk) first_r <= 1'b0;
 
   // environment
   // the free list offers only returned tags, and the piece store gives the allocation's
   // generation. data end and drain releases follow the tag state as the intake and drains do
   always_comb begin
     if (first_r) assume (!rst_n);
-    if (alloc_valid) assume (!owned_r[alloc_tag] && (alloc_on_r || alloc_on_b));
-    if (claim_valid && owned_r[claim_tag]) assume (claim_tag_gen == gen_r[claim_tag]);
+    if (alloc_valid) assume (!u_dut.held_r[alloc_tag] && (alloc_on_r || alloc_on_b));
+    if (claim_valid && u_dut.held_r[claim_tag]) begin
+      assume (claim_tag_gen == u_dut.alloc_gen_r[claim_tag]);
+    end
     if (data_end_valid) begin
       assume (u_dut.state_r[data_end_tag] == TAG_FILLING);
       assume (!(fail_valid && (fail_tag == data_end_tag)));
@@ -160,113 +141,6 @@ module acg_fv_rob_tags
       assume (u_dut.b_pending_r[b_tag]);
       assume ((u_dut.state_r[b_tag] == TAG_DONE) || (u_dut.state_r[b_tag] == TAG_FILLING) ||
               (u_dut.state_r[b_tag] == TAG_EXPIRED));
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    first_r <= 1'b0;
-    if (!rst_n) begin
-      owned_r       <= '0;
-      r_listed_r    <= '0;
-      b_listed_r    <= '0;
-      done_r        <= '0;
-      answered_r    <= '0;
-      failed_r      <= '0;
-      open_r        <= '0;
-      aborted_r     <= '0;
-      owed_r        <= '0;
-      quarantined_r <= '0;
-    end else begin
-      if (claim_accept) begin
-        answered_r[claim_tag] <= 1'b1;
-        if (!claim_complete) open_r[claim_tag] <= 1'b1;
-      end
-      if (data_end_valid) open_r[data_end_tag] <= 1'b0;
-      if (link_reset) begin
-        aborted_r <= aborted_r | open_r;
-        if (claim_accept && !claim_complete) aborted_r[claim_tag] <= 1'b1;
-      end
-      if (fail_valid) begin
-        failed_r[fail_tag] <= 1'b1;
-        if (timeout) owed_r[fail_tag] <= 1'b1;
-      end
-      if (claim_valid && (claim_gen == claim_tag_gen)) owed_r[claim_tag] <= 1'b0;
-      if (link_reset) owed_r <= '0;
-      if (r_release_valid) begin
-        r_listed_r[r_tag] <= 1'b0;
-        if (r_last && owed_r[r_tag]) quarantined_r[r_tag] <= 1'b1;
-        if (r_release_free) owned_r[r_tag] <= 1'b0;
-      end
-      if (b_release_valid) begin
-        b_listed_r[b_tag] <= 1'b0;
-        if ((!r_listed_r[b_tag] || joint) && owed_r[b_tag]) quarantined_r[b_tag] <= 1'b1;
-        if (b_release_free) owned_r[b_tag] <= 1'b0;
-      end
-      if (reclaim_valid) begin
-        owned_r[reclaim_tag]       <= 1'b0;
-        quarantined_r[reclaim_tag] <= 1'b0;
-      end
-      if (alloc_valid) begin
-        owned_r[alloc_tag]    <= 1'b1;
-        gen_r[alloc_tag]      <= alloc_gen;
-        r_listed_r[alloc_tag] <= alloc_on_r;
-        b_listed_r[alloc_tag] <= alloc_on_b;
-        done_r[alloc_tag]     <= alloc_done;
-        answered_r[alloc_tag] <= 1'b0;
-        failed_r[alloc_tag]   <= 1'b0;
-        open_r[alloc_tag]     <= 1'b0;
-        aborted_r[alloc_tag]  <= 1'b0;
-        owed_r[alloc_tag]     <= 1'b0;
-      end
-    end
-  end
-
-  // one winner on the update port
-  always_comb begin
-    if (!first_r && rst_n) begin
-      assert (!(claim_accept && fail_valid && (claim_tag == fail_tag)));
-      assert (!(claim_accept && claim_late));
-    end
-  end
-
-  // one completion per use
-  // a failure may follow a response only when a link reset cut off its data
-  always_comb begin
-    if (!first_r && rst_n) begin
-      if (claim_accept) begin
-        assert (owned_r[claim_tag] && !done_r[claim_tag] && !answered_r[claim_tag] &&
-                !failed_r[claim_tag]);
-      end
-      if (fail_valid) begin
-        assert (owned_r[fail_tag] && !done_r[fail_tag] && !failed_r[fail_tag] &&
-                (!answered_r[fail_tag] || aborted_r[fail_tag]));
-      end
-      if (claim_late) assert (owed_r[claim_tag]);
-    end
-  end
-
-  // return to the free list
-  // a tag goes back once, when both drains have released it and its late response is no
-  // longer owed, and never while the free list could offer it
-  always_comb begin
-    if (!first_r && rst_n) begin
-      if (alloc_valid) assert (u_dut.state_r[alloc_tag] == TAG_FREE);
-      if (r_release_valid) assert (r_release_free == (r_last && !owed_r[r_tag]));
-      if (b_release_valid) begin
-        assert (b_release_free == (!r_listed_r[b_tag] && !joint && !owed_r[b_tag]));
-      end
-      if (r_free) begin
-        assert (owned_r[r_tag] && !quarantined_r[r_tag] &&
-                (done_r[r_tag] || answered_r[r_tag] || failed_r[r_tag]));
-      end
-      if (b_free) begin
-        assert (owned_r[b_tag] && !quarantined_r[b_tag] &&
-                (done_r[b_tag] || answered_r[b_tag] || failed_r[b_tag]));
-      end
-      if (reclaim_valid) begin
-        assert (owned_r[reclaim_tag] && quarantined_r[reclaim_tag] && !owed_r[reclaim_tag] &&
-                !r_listed_r[reclaim_tag] && !b_listed_r[reclaim_tag] && failed_r[reclaim_tag]);
-      end
     end
   end
 

@@ -339,9 +339,6 @@ module acg_rob_tags
   end
 
 `ifndef SYNTHESIS
-  a_alloc_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_alloc_valid |-> state_r[i_alloc_tag] == TAG_FREE);
   a_one_response :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_claim_accept |-> state_r[i_claim_tag] == TAG_WAITING);
@@ -363,8 +360,6 @@ module acg_rob_tags
       i_b_release_valid |-> b_pending_r[i_b_tag] &&
       ((state_r[i_b_tag] == TAG_DONE) || (state_r[i_b_tag] == TAG_FILLING) ||
        (state_r[i_b_tag] == TAG_EXPIRED)));
-  a_one_claim_winner :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_claim_accept && claim_late));
   a_quarantine_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       scan_reclaim |-> !r_pending_r[check_tag_r] && !b_pending_r[check_tag_r]);
@@ -382,7 +377,17 @@ module acg_rob_tags
   a_scan_runs_while_swept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (sweep_r != '0) && !i_fence |-> scan_active);
+`endif
 
+  // shadow state for simulation and the proof
+  // synthesis reads the file with SYNTHESIS defined and FORMAL undefined, and sees none of it
+`ifndef SYNTHESIS
+  `define ACG_ROB_TAGS_SHADOW
+`elsif FORMAL
+  `define ACG_ROB_TAGS_SHADOW
+`endif
+
+`ifdef ACG_ROB_TAGS_SHADOW
   // one use of each tag, from allocation to its return to the free list
   logic [TAGS-1:0] held_r;
   logic [TAGS-1:0][GEN_W-1:0] alloc_gen_r;
@@ -396,11 +401,13 @@ module acg_rob_tags
   logic [TAGS-1:0] owed_r;
   logic [TAGS-1:0] quarantined_r;
   logic [INDEX_W-1:0] reclaim_tag;
+  tag_state_e alloc_state;
   logic r_release_joint;
   logic r_last;
   logic b_last;
 
   assign reclaim_tag     = INDEX_W'(reclaim_r.tag);
+  assign alloc_state     = state_r[i_alloc_tag];
   assign r_release_joint = i_r_release_valid && i_b_release_valid && (i_r_tag == i_b_tag);
   assign r_last          = !b_listed_r[i_r_tag] || r_release_joint;
   assign b_last          = !r_listed_r[i_b_tag] || r_release_joint;
@@ -464,16 +471,27 @@ module acg_rob_tags
   always_ff @(posedge i_clk) begin
     if (i_alloc_valid) alloc_gen_r[i_alloc_tag] <= i_alloc_gen;
   end
+`endif
+  `undef ACG_ROB_TAGS_SHADOW
 
+`ifndef SYNTHESIS
+  // inputs, assumed by the proof
   a_alloc_returned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_alloc_valid |-> !held_r[i_alloc_tag] && (i_alloc_on_r || i_alloc_on_b));
   a_claim_generation :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_claim_valid && held_r[i_claim_tag] |-> i_claim_tag_gen == alloc_gen_r[i_claim_tag]);
+
+  // one winner on the update port
   a_one_update_winner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(o_claim_accept && fail_valid && (i_claim_tag == check_tag_r)));
+  a_one_claim_winner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_claim_accept && claim_late));
+
+  // one completion per use
+  // a failure may follow a response only when a link reset cut off its data
   a_response_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_claim_accept |-> held_r[i_claim_tag] && !alloc_done_r[i_claim_tag] &&
@@ -484,6 +502,13 @@ module acg_rob_tags
       !failed_r[check_tag_r] && (!answered_r[check_tag_r] || aborted_r[check_tag_r]));
   a_late_owed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) claim_late |-> owed_r[i_claim_tag]);
+
+  // return to the free list
+  // a tag goes back once, when both drains have released it and its late response is no longer
+  // owed, and never while the free list could offer it
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_alloc_valid |-> alloc_state == TAG_FREE);
   a_r_release_frees :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_r_release_valid |-> r_release_free == (r_last && !owed_r[i_r_tag]));
@@ -504,6 +529,47 @@ module acg_rob_tags
       reclaim_valid_r |-> held_r[reclaim_tag] && quarantined_r[reclaim_tag] &&
       !owed_r[reclaim_tag] && !r_listed_r[reclaim_tag] && !b_listed_r[reclaim_tag] &&
       failed_r[reclaim_tag]);
+`endif
+
+`ifdef FORMAL
+  f_one_update_winner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(o_claim_accept && fail_valid && (i_claim_tag == check_tag_r)));
+  f_one_claim_winner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_claim_accept && claim_late));
+  f_response_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !o_claim_accept || (held_r[i_claim_tag] && !alloc_done_r[i_claim_tag] &&
+      !answered_r[i_claim_tag] && !failed_r[i_claim_tag]));
+  f_failure_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !fail_valid || (held_r[check_tag_r] && !alloc_done_r[check_tag_r] &&
+      !failed_r[check_tag_r] && (!answered_r[check_tag_r] || aborted_r[check_tag_r])));
+  f_late_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !claim_late || owed_r[i_claim_tag]);
+  f_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_alloc_valid || (alloc_state == TAG_FREE));
+  f_r_release_frees :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_r_release_valid || (r_release_free == (r_last && !owed_r[i_r_tag])));
+  f_b_release_frees :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_b_release_valid || (b_release_free ==
+      (!r_listed_r[i_b_tag] && !r_release_joint && !owed_r[i_b_tag])));
+  f_r_return_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_r_release_valid && r_release_free) || (held_r[i_r_tag] && !quarantined_r[i_r_tag] &&
+      (alloc_done_r[i_r_tag] || answered_r[i_r_tag] || failed_r[i_r_tag])));
+  f_b_return_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_b_release_valid && b_release_free) || (held_r[i_b_tag] && !quarantined_r[i_b_tag] &&
+      (alloc_done_r[i_b_tag] || answered_r[i_b_tag] || failed_r[i_b_tag])));
+  f_reclaim_quarantined :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !reclaim_valid_r || (held_r[reclaim_tag] && quarantined_r[reclaim_tag] &&
+      !owed_r[reclaim_tag] && !r_listed_r[reclaim_tag] && !b_listed_r[reclaim_tag] &&
+      failed_r[reclaim_tag]));
 `endif
 
 endmodule
