@@ -1016,15 +1016,19 @@ Formal proofs
 -------------
 
 ``make formal`` runs the SymbiYosys proofs listed in ``dv/formal/proofs.txt``, two at a time.
-Each proof reads one RTL module, with its sub-modules, into a small harness under
-``dv/formal``. The harness drives every input freely, states the module's environment as
-assumptions, and keeps the shadow state that a property needs. Yosys reads the design with
-``SYNTHESIS`` and ``FORMAL`` defined, so the concurrent assertions of the RTL are left out and
-only one-expression assertions are proved. These are placed in the harness, or at the end of
-the module under ``ifdef FORMAL``. Every proved property is also written as a concurrent
-assertion at the end of its RTL module, where the unit and top-level testbenches check it in
-Verilator. A proof passes only when sby reports PASS. A failure, an undecided result or a
-time-out (600 seconds) fails ``make formal``.
+Each proof reads one RTL module, with its sub-modules, into a small harness under ``dv/formal``.
+The harness drives every input freely and states the module's environment as assumptions. Yosys
+reads the design with ``SYNTHESIS`` and ``FORMAL`` defined, so the concurrent assertions of the
+RTL are left out and only one-expression assertions are proved. These are placed in the harness,
+or at the end of the module under ``ifdef FORMAL``. Every proved property is also written as a
+concurrent assertion at the end of its RTL module, where the unit and top-level testbenches
+check it in Verilator. The completer's scheduler and AW stage keep the shadow state of their
+properties (arrival numbers, counts of requests taken and issued, the words taken) once, at the
+end of the module. It is compiled when ``SYNTHESIS`` is not defined or ``FORMAL`` is, so
+simulation and the proof read the same shadow and synthesis never sees it. Their harnesses hold
+only input drivers, assumptions and the instance. The other harnesses keep their own shadow
+state. A proof passes only when sby reports PASS. A failure, an undecided result or a time-out
+(600 seconds) fails ``make formal``.
 
 Sizes are cut down through parameters whose defaults are the shipped sizes. The replay buffer
 holds three flits, which keeps the wrap at a size that is not a power of two as at 144 flits.
@@ -1032,11 +1036,15 @@ The credit counter is proved with two pools of 4-bit counters, so the cumulative
 often. Sequence numbers keep their 12 bits. The tag table is proved with 4 tags and 1-bit IDs,
 and its time base (``now_r``) is cut free, so that any waiting tag can expire at any visit of
 the scanner instead of hundreds of cycles after its allocation. The free time base admits more
-traces than the design has, so a pass holds for the design as well. The scheduler is proved with two sources, four
-header entries and two issued-request entries, so a queue of three or more requests walks the
-link store. Each request carries its arrival number within its source in the tag field of its
-header, and the harness compares it at issue with the number of requests of that source
-issued before it.
+traces than the design has, so a pass holds for the design as well. The scheduler is proved with
+two sources, four header entries and two issued-request entries, so a queue of three or more
+requests walks the link store. Its shadow numbers the requests of each source as they arrive,
+and at issue the entry's number must equal the count of that source's requests issued before it.
+The harness answers each header read with the source that the shadow recorded for the entry and
+with free values in every other field, so a request that is squashed and read again may come
+back as another kind. The AW stage (``acg_ibc_aw``) is proved at the shipped widths. Its shadow
+keeps the words that the stage has taken, oldest first, and every AW handshake must carry the
+oldest of them.
 
 .. list-table::
    :header-rows: 1
@@ -1107,14 +1115,23 @@ issued before it.
      - PASS, depth 2
      - 120 s (0 s)
    * - Every request of a source, posted writes included, is issued at most once and in
-       the order the scheduler accepted it, with its own header and source, and is counted
-       by its source until then, whatever the other source, the hazards and the admission
-       limits do
+       the order the scheduler accepted it, with the header read from its own entry and its
+       own source, and is counted by its source until then, whatever the other source, the
+       hazards and the admission limits do. A write leaves only at its own issue, with its
+       source, and only while ``i_aw_ok`` is high
      - ``acg_ibc_sched``
      - 2 sources, 4 entries, 2 issued
      - smtbmc yices, k-induction
      - PASS, depth 3
-     - 174 s (171 s)
+     - 93 s (86 s)
+   * - Every word that the AW stage takes leaves on the AW channel exactly once, unchanged
+       and in the order taken, a write with the ID of its source and an atomic with the ID
+       of its slot, and no word is taken without room
+     - ``acg_ibc_aw``
+     - shipped
+     - smtbmc yices, k-induction
+     - PASS, depth 4
+     - 1 s (0 s)
    * - A response at the head of the packer's queue is started within 32 cycles, with
        response credits available, the PCS taking a beat at least once in four cycles (x1)
        and ``RSP_GRANT_LIMIT`` from 1 to 255
@@ -1128,9 +1145,8 @@ Run times are wall-clock times on a shared machine with a load average of 35 to 
 cores, with the process time reported by sby in parentheses. One complete ``make formal`` took
 4 minutes 16 seconds there. Under that load the receive proof once ran past its 240-second
 limit, because abc pdr gives up on a frame by wall-clock time, and the run failed as it
-should. Its time in the table comes from a run alone. The order proof was timed under a load
-average of about 8. Its k-induction takes about three minutes of process time, so the limit
-was raised from 240 to 600 seconds when it was added.
+should. Its time in the table comes from a run alone. The two completer proofs were timed
+under a load average of about 14.
 
 The harnesses assume the following of the environment. Each assumption is also a concurrent
 assertion in the RTL, checked in simulation.
@@ -1176,10 +1192,32 @@ assertion in the RTL, checked in simulation.
      - an arriving request takes a header entry that no request holds
      - ``acg_ibc_sched.a_enq_free``
    * - order
+     - the header read back for an entry names the source that the entry was taken for
+     - ``acg_ibc_sched.a_issue_own_header``
+   * - order
      - an issued-request entry is offered only when free, and a completion names an entry
        in flight with the source, kind and block it was issued with
      - ``acg_ibc_freelist.a_release_owned``, with the context read back from the
        issued-request table
+   * - AW stage
+     - a scheduler write arrives only while ``o_sched_ready`` is high
+     - ``acg_ibc_aw.a_sched_when_ready``, and ``f_write_when_ok`` of the order proof
+
+Posted-write order at the completer is shown by two proofs that compose. The order proof
+shows that the scheduler issues the requests of one source in the order it accepted them
+(``f_issue_in_arrival_order``), that a write leaves the scheduler only in its own issue cycle
+and with its source (``f_write_own_source``), and only while ``i_aw_ok`` is high
+(``f_write_when_ok``). Its harness drives ``i_aw_ok`` freely, so this holds whatever drives
+it. In ``acg_ibc``, ``i_aw_ok`` is the AW stage's ``o_sched_ready``, and the scheduler's write
+outputs are the stage's scheduler inputs. Both connections are plain wires. The AW stage
+proof assumes only that a scheduler write arrives while ``o_sched_ready`` is high, which is
+what the order proof shows. It shows that the stage passes every word it takes to the AW
+handshake exactly once and in order, a write with the ID of its source. Together the two
+show that the writes of one source reach the AW handshake in the order the scheduler
+accepted them, all under one AWID, and local memory must keep the order of writes with one
+AWID. The wiring between the proofs is checked in simulation only
+(``acg_ibc_aw.a_sched_when_ready``). Requests are numbered at the scheduler's input, so the
+order in which the intake hands them over is outside both proofs.
 
 Two findings came out of the proofs. Two acks in consecutive cycles would each be measured
 against the same release point, so the replay buffer would free the newest flit twice. A good
@@ -1201,11 +1239,13 @@ The proofs leave out the following.
   after it has arrived, only as the oldest tag of its ID and only once) was written for the
   lists before they were rewritten to mark each tag at the head, and it was not carried over.
   ``a_retire_oldest`` checks the order in simulation.
-* The path from the scheduler to local memory. The order proof ends at the scheduler's issue.
-  Writes then share the AXI ID of their source and pass through the AW skid buffer, which
-  keeps their order, and local memory keeps the order of one ID. The intake's header buffer
-  is modelled in the order harness by the same register-file wrapper, and header fields that
-  the scheduler does not decode are held at zero.
+* The wiring between the two completer proofs (see above), and local memory after the AW
+  port. The intake's header buffer is not part of the order proof either, and the harness
+  answers its reads as described above.
+* Write data. A write's job enters the feeder in the cycle of its issue, because ``i_aw_ok``
+  includes the feeder's room, and the feeder sends W beats in job order. Neither is proved.
+  The completer testbench compares the final contents of local memory with its reference
+  model at the end of each test, leaving out blocks whose write a reset cut off.
 * The packer's progress bound is shown only for traces of 40 cycles from reset, so a
   response that arrives in the first 8 cycles is checked against the full bound.
 * Progress of the scheduler. The order proof shows that a request accepted and not yet issued

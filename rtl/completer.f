@@ -16,6 +16,7 @@ rtl/dll/acg_dll_init.sv
 rtl/dll/acg_dll_replay.sv
 rtl/dll/acg_dll_rx.sv
 rtl/dll/acg_dll_tx.sv
+rtl/ibc/acg_ibc_aw.sv
 rtl/ibc/acg_ibc.sv
 rtl/ibc/acg_ibc_alu.sv
 rtl/ibc/acg_ibc_atomic.sv

@@ -44,4 +44,12 @@ module acg_rr_arb #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(prio_r));
 `endif
 
+`ifdef FORMAL
+  always_comb begin
+    if (i_rst_n) begin
+      f_prio_onehot : assert ((prio_r != '0) && ((prio_r & (prio_r - 1'b1)) == '0));
+    end
+  end
+`endif
+
 endmodule

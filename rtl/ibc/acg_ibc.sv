@@ -165,14 +165,12 @@ module acg_ibc
 
   // channel sharing
   logic                                          ar_ready;
-  logic                                          aw_ready;
+  logic                                          aw_sched_ready;
   logic                                          job_ready;
   logic                                          job_valid;
   job_t                                          job;
   logic        [           AX_W-1:0]             ar_in;
   logic        [           AX_W-1:0]             ar_out;
-  logic        [           AX_W-1:0]             aw_in;
-  logic        [           AX_W-1:0]             aw_out;
 
   // local read return, registered
   logic                                          m_r_valid_r;
@@ -272,7 +270,7 @@ module acg_ibc
       .o_irt_alloc      (irt_alloc),
       .o_irt_ctx        (irt_ctx),
       .i_ar_ok          (ar_ready && !atomic_ar_req),
-      .i_aw_ok          (aw_ready && job_ready && !atomic_aw_req),
+      .i_aw_ok          (aw_sched_ready),
       .i_atomic_ok      (atomic_ready && job_ready && !atomic_aw_req),
       .i_job_ok         (job_ready && !atomic_aw_req),
       .i_err_ok         (err_ready),
@@ -299,7 +297,6 @@ module acg_ibc
 
   // atomics own the address channels over new requests
   assign atomic_ar_grant = atomic_ar_req && ar_ready;
-  assign atomic_aw_grant = atomic_aw_req && aw_ready && job_ready;
 
   assign ar_in = atomic_ar_req ?
       {MID_ATOMIC_BASE + M_ID_W'(atomic_ar_slot), atomic_ar_addr, AXI_LEN_W'(0), 1'b1} :
@@ -320,33 +317,37 @@ module acg_ibc
 
   assign {o_m_arid, o_m_araddr, o_m_arlen, o_m_arlock} = ar_out;
 
-  assign o_m_arsize = AXI_SIZE_W'(7);
-  assign o_m_arburst = BURST_INCR;
-  assign o_m_arcache = 4'b0011;
-  assign o_m_arprot = '0;
+  assign o_m_arsize                                    = AXI_SIZE_W'(7);
+  assign o_m_arburst                                   = BURST_INCR;
+  assign o_m_arcache                                   = 4'b0011;
+  assign o_m_arprot                                    = '0;
 
-  assign aw_in = atomic_aw_req ?
-      {MID_ATOMIC_BASE + M_ID_W'(atomic_aw_slot), atomic_aw_addr, AXI_LEN_W'(0), atomic_aw_lock} :
-      {MID_WRITE_BASE + M_ID_W'(sched_aw_src), sched_aw_addr, AXI_LEN_W'(sched_aw_len), 1'b0};
-
-  acg_skid #(
-      .WIDTH(AX_W)
-  ) u_aw_skid (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(atomic_aw_grant || sched_aw_valid),
-      .o_ready(aw_ready),
-      .i_data (aw_in),
-      .o_valid(o_m_awvalid),
-      .i_ready(i_m_awready),
-      .o_data (aw_out)
+  acg_ibc_aw u_aw (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_job_ready   (job_ready),
+      .i_sched_valid (sched_aw_valid),
+      .o_sched_ready (aw_sched_ready),
+      .i_sched_src   (sched_aw_src),
+      .i_sched_addr  (sched_aw_addr),
+      .i_sched_len   (sched_aw_len),
+      .i_atomic_req  (atomic_aw_req),
+      .o_atomic_grant(atomic_aw_grant),
+      .i_atomic_slot (atomic_aw_slot),
+      .i_atomic_addr (atomic_aw_addr),
+      .i_atomic_lock (atomic_aw_lock),
+      .o_m_awvalid   (o_m_awvalid),
+      .i_m_awready   (i_m_awready),
+      .o_m_awid      (o_m_awid),
+      .o_m_awaddr    (o_m_awaddr),
+      .o_m_awlen     (o_m_awlen),
+      .o_m_awlock    (o_m_awlock)
   );
 
-  assign {o_m_awid, o_m_awaddr, o_m_awlen, o_m_awlock} = aw_out;
-  assign o_m_awsize                                    = AXI_SIZE_W'(7);
-  assign o_m_awburst                                   = BURST_INCR;
-  assign o_m_awcache                                   = 4'b0011;
-  assign o_m_awprot                                    = '0;
+  assign o_m_awsize  = AXI_SIZE_W'(7);
+  assign o_m_awburst = BURST_INCR;
+  assign o_m_awcache = 4'b0011;
+  assign o_m_awprot  = '0;
 
   // w jobs follow aw order
   always_comb begin
@@ -532,11 +533,6 @@ module acg_ibc
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_m_arvalid && !i_m_arready |=> o_m_arvalid && $stable(
       ar_out
-  ));
-  a_aw_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_m_awvalid && !i_m_awready |=> o_m_awvalid && $stable(
-      aw_out
   ));
   a_one_ar_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(atomic_ar_grant && sched_ar_valid));

@@ -593,13 +593,23 @@ module acg_ibc_sched
   cover property (@(posedge i_clk) disable iff (!i_rst_n) fetch_r && squash &&
       (fetch_src_r == d2_src_r));
 
+`endif
+
+`ifndef SYNTHESIS
+  `define ACG_SHADOW
+`elsif FORMAL
+  `define ACG_SHADOW
+`endif
+
+`ifdef ACG_SHADOW
   // arrival numbers per source
   localparam int unsigned ARRIVAL_W = ENTRY_W + 1;
   logic [SOURCES-1:0][ARRIVAL_W-1:0] accepted_r;
   logic [SOURCES-1:0][ARRIVAL_W-1:0] released_r;
   logic [ENTRIES-1:0] held_r;
-  logic [SRC_W-1:0] held_src_r[ENTRIES];
-  logic [ARRIVAL_W-1:0] arrival_r[ENTRIES];
+  logic [ENTRIES-1:0][SRC_W-1:0] held_src_r;
+  logic [ENTRIES-1:0][ARRIVAL_W-1:0] arrival_r;
+  logic [ENTRY_W-1:0] read_entry_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -620,15 +630,11 @@ module acg_ibc_sched
     end
   end
 
-  a_enq_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_enq_valid |-> !held_r[i_enq_entry]);
-  a_issue_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_hdr_release |-> held_r[o_hdr_release_idx] &&
-      (held_src_r[o_hdr_release_idx] == o_hdr_release_src));
-  a_issue_in_arrival_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_hdr_release |-> arrival_r[o_hdr_release_idx] == released_r[o_hdr_release_src]);
+  // entry whose header the read port returns
+  always_ff @(posedge i_clk) begin
+    if (o_hdr_ren) read_entry_r <= o_hdr_raddr;
+  end
+
   // requests of each source in the queue or the pick pipeline
   logic [SOURCES-1:0][ARRIVAL_W-1:0] pending;
 
@@ -641,6 +647,21 @@ module acg_ibc_sched
     end
   end
 
+`ifndef SYNTHESIS
+  a_enq_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_enq_valid |-> !held_r[i_enq_entry]);
+  a_issue_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_hdr_release |-> held_r[o_hdr_release_idx] &&
+      (held_src_r[o_hdr_release_idx] == o_hdr_release_src));
+  a_issue_in_arrival_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_hdr_release |-> arrival_r[o_hdr_release_idx] == released_r[o_hdr_release_src]);
+  a_issue_own_header :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_hdr_release |-> o_irt_ctx.src == o_hdr_release_src);
+  a_header_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) d1_valid_r |-> d1_entry_r == read_entry_r);
   for (genvar src = 0; src < SOURCES; src++) begin : g_counted
     a_source_counted :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -649,6 +670,133 @@ module acg_ibc_sched
   a_write_own_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_aw_valid |-> o_hdr_release && (o_aw_src == o_hdr_release_src));
+  a_write_when_ok :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_aw_valid |-> i_aw_ok);
+`endif
+
+`ifdef FORMAL
+  // issue order
+  always_comb begin
+    if (i_rst_n) begin
+      if (o_hdr_release) begin
+        f_issue_held :
+        assert (held_r[o_hdr_release_idx] && (held_src_r[o_hdr_release_idx] == o_hdr_release_src));
+        f_issue_source : assert (32'(o_hdr_release_src) < SOURCES);
+        f_issue_in_arrival_order :
+        assert (arrival_r[o_hdr_release_idx] == released_r[o_hdr_release_src]);
+        f_issue_own_header : assert (o_irt_ctx.src == o_hdr_release_src);
+      end
+      f_write_own_source :
+      assert (!o_aw_valid || (o_hdr_release && (o_aw_src == o_hdr_release_src)));
+      f_write_when_ok : assert (!o_aw_valid || i_aw_ok);
+    end
+  end
+
+  for (genvar src = 0; src < SOURCES; src++) begin : g_formal_counted
+    always_comb begin
+      if (i_rst_n) begin
+        f_source_counted : assert (pending[src] == ARRIVAL_W'(accepted_r[src] - released_r[src]));
+      end
+    end
+  end
+
+  // queue shape, for induction
+  // The requests of a source, oldest first, sit in the pick pipeline (d2, d1, then a pick that
+  // has left the source state), at the head, behind it (or on its way from the link store), and
+  // then along the links. Consecutive held entries of a source are linked.
+  logic [SOURCES-1:0][ARRIVAL_W-1:0] held_count;
+
+  always_comb begin
+    held_count = '0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      if (held_r[entry]) held_count[held_src_r[entry]] += 1'b1;
+    end
+  end
+
+  always_comb begin
+    logic [ARRIVAL_W-1:0] front;
+    logic in_d2;
+    logic in_d1;
+    logic in_pick;
+    logic fetching;
+    if (i_rst_n) begin
+      if (pk_fresh_r) begin
+        assert (pk_valid_r && (count_r[pk_src_r] != '0));
+        assert (!elig_r[pk_src_r]);
+      end
+      if (pk_valid_r) assert (32'(pk_src_r) < SOURCES);
+      if (d1_valid_r) begin
+        assert (32'(d1_src_r) < SOURCES);
+        assert (d1_entry_r == read_entry_r);
+      end
+      if (d2_valid_r) begin
+        assert (32'(d2_src_r) < SOURCES);
+        assert (d2_ctx_r.src == d2_src_r);
+      end
+      if (fetch_r) begin
+        assert (32'(fetch_src_r) < SOURCES);
+        assert (count_r[fetch_src_r] > COUNT_W'(1));
+        assert (!(pk_fresh_r && (pk_src_r == fetch_src_r)));
+      end
+
+      for (int unsigned src = 0; src < SOURCES; src++) begin
+        assert (held_count[src] == ARRIVAL_W'(accepted_r[src] - released_r[src]));
+        assert (!elig_r[src] || (count_r[src] != '0));
+        in_d2    = d2_valid_r && (d2_src_r == SRC_W'(src));
+        in_d1    = d1_valid_r && (d1_src_r == SRC_W'(src));
+        in_pick  = pk_valid_r && !pk_fresh_r && (pk_src_r == SRC_W'(src));
+        fetching = fetch_r && (fetch_src_r == SRC_W'(src));
+        front    = released_r[src] + ARRIVAL_W'(in_d2) + ARRIVAL_W'(in_d1) + ARRIVAL_W'(in_pick);
+        if (in_d2) begin
+          assert (held_r[d2_entry_r] && (held_src_r[d2_entry_r] == SRC_W'(src)));
+          assert (arrival_r[d2_entry_r] == released_r[src]);
+        end
+        if (in_d1) begin
+          assert (held_r[d1_entry_r] && (held_src_r[d1_entry_r] == SRC_W'(src)));
+          assert (arrival_r[d1_entry_r] == released_r[src] + ARRIVAL_W'(in_d2));
+        end
+        if (in_pick) begin
+          assert (held_r[pk_entry_r] && (held_src_r[pk_entry_r] == SRC_W'(src)));
+          assert (arrival_r[pk_entry_r] == released_r[src] + ARRIVAL_W'(in_d2) + ARRIVAL_W'(in_d1));
+        end
+        if (count_r[src] != '0) begin
+          assert (held_r[head_r[src]] && (held_src_r[head_r[src]] == SRC_W'(src)));
+          assert (arrival_r[head_r[src]] == front);
+        end
+        if ((count_r[src] > COUNT_W'(1)) && fetching) begin
+          assert (held_r[u_links.rdata_r] && (held_src_r[u_links.rdata_r] == SRC_W'(src)));
+          assert (arrival_r[u_links.rdata_r] == front + 1'b1);
+        end
+        if ((count_r[src] > COUNT_W'(1)) && !fetching) begin
+          assert (held_r[second_r[src]] && (held_src_r[second_r[src]] == SRC_W'(src)));
+          assert (arrival_r[second_r[src]] == front + 1'b1);
+        end
+        if (accepted_r[src] != released_r[src]) begin
+          assert (held_r[tail_r[src]] && (held_src_r[tail_r[src]] == SRC_W'(src)));
+          assert (arrival_r[tail_r[src]] == accepted_r[src] - 1'b1);
+        end
+      end
+
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        if (held_r[entry]) begin
+          assert (32'(held_src_r[entry]) < SOURCES);
+          assert (ARRIVAL_W'(arrival_r[entry] - released_r[held_src_r[entry]]) <
+                  ARRIVAL_W'(accepted_r[held_src_r[entry]] - released_r[held_src_r[entry]]));
+          for (int unsigned other = 0; other < ENTRIES; other++) begin
+            if ((other != entry) && held_r[other] && (held_src_r[other] == held_src_r[entry])) begin
+              assert (arrival_r[other] != arrival_r[entry]);
+              if (arrival_r[other] == arrival_r[entry] + 1'b1) begin
+                assert (u_links.mem_r[entry] == ENTRY_W'(other));
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+`endif
+
+  `undef ACG_SHADOW
 `endif
 
 endmodule

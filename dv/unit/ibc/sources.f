@@ -17,5 +17,6 @@ rtl/ibc/acg_ibc_alu.sv
 rtl/ibc/acg_ibc_atomic.sv
 rtl/ibc/acg_ibc_rbuf.sv
 rtl/ibc/acg_ibc_rsp.sv
+rtl/ibc/acg_ibc_aw.sv
 rtl/ibc/acg_ibc.sv
 dv/unit/ibc/tb_ibc.sv

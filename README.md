@@ -390,9 +390,11 @@ stopped there, so `make gls` has no result yet.
   table's proof covers safety at 4 tags (one winner when a response races its timeout, at most
   one completion per allocation, and return to the free list only when released with no late
   response owed), and that every tag eventually completes is checked in simulation only.
-  Posted-write order at the completer is proved up to the scheduler's issue (2 sources, 4
-  entries), not through the AW skid buffer to local memory, and the scheduler's progress is
-  not proved. The packer's progress bound holds to depth 40 only (see the test plan).
+  Posted-write order at the completer is proved from the scheduler's input to the AW
+  handshake by two proofs (the scheduler at 2 sources and 4 entries, the AW stage at shipped
+  widths), whose connecting wires are checked in simulation only. The order of write data
+  and the scheduler's progress are not proved. The packer's progress bound holds to depth 40
+  only (see the test plan).
 - The power probe counts the reorder unit's merge register (`u_intake.merge_data_r`) on its
   flop enable, because the enables of its words cannot be written from named signals. The
   count covers every word, so it can only be too high.
