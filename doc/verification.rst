@@ -1021,10 +1021,12 @@ Each proof reads one RTL module, with its sub-modules, into a small harness unde
 assumptions, and keeps the shadow state that a property needs. Yosys reads the design with
 ``SYNTHESIS`` and ``FORMAL`` defined, so the concurrent assertions of the RTL are left out and
 only one-expression assertions are proved. These are placed in the harness, or at the end of
-the module under ``ifdef FORMAL``. Every proved property is also written as a concurrent
-assertion at the end of its RTL module, where the unit and top-level testbenches check it in
-Verilator. A proof passes only when sby reports PASS. A failure, an undecided result or a
-time-out (600 seconds) fails ``make formal``.
+the module under ``ifdef FORMAL``. Where the simulation checks need the same shadow state as a
+proof, the state is written once in the module and built both without ``SYNTHESIS`` and with
+``FORMAL``, and the harness reads it by hierarchical name. Every proved property is also
+written as a concurrent assertion at the end of its RTL module, where the unit and top-level
+testbenches check it in Verilator. A proof passes only when sby reports PASS. A failure, an
+undecided result or a time-out (600 seconds) fails ``make formal``.
 
 Sizes are cut down through parameters whose defaults are the shipped sizes. The replay buffer
 holds three flits, which keeps the wrap at a size that is not a power of two as at 144 flits.
@@ -1037,6 +1039,14 @@ header entries and two issued-request entries, so a queue of three or more reque
 link store. Each request carries its arrival number within its source in the tag field of its
 header, and the harness compares it at issue with the number of requests of that source
 issued before it.
+
+The per-ID lists are proved with 4 tags and 3-bit IDs, so one ID can hold every tag and the
+ready queue has 8 entries in 4 lanes. Each append gives its tag the next rank of its ID, and
+each retire moves the ID's retired count on by one, so the oldest listed tag of an ID is the
+one whose rank equals that count. The proof closes by k-induction at depth 1, because the
+harness also asserts how the link RAM, the tail registers, the head marks, the queued flags,
+the pick and check registers and the ready queue's entries follow from the ranks. These
+assertions are proved with the rest.
 
 .. list-table::
    :header-rows: 1
@@ -1092,6 +1102,15 @@ issued before it.
      - abc pdr
      - PASS
      - 2 s (1 s)
+   * - A tag is offered at the ready output only as the oldest listed tag of its ID and only
+       after its response, its failure or an allocation done at once, and no tag of an ID is
+       offered while the ID's last pick retires, so the responses of one ID leave in
+       allocation order and each once
+     - ``acg_rob_list``
+     - 4 tags, 3-bit IDs
+     - smtbmc bitwuzla, k-induction
+     - PASS, depth 1
+     - 48 s (46 s)
    * - A header-pool or issued-request entry on offer is never owned, and the used count
        equals the entries owned, for the flop store and for the RAM store
      - ``acg_ibc_freelist``
@@ -1125,12 +1144,14 @@ issued before it.
      - 85 s (12 s)
 
 Run times are wall-clock times on a shared machine with a load average of 35 to 50 on eight
-cores, with the process time reported by sby in parentheses. One complete ``make formal`` took
-4 minutes 16 seconds there. Under that load the receive proof once ran past its 240-second
-limit, because abc pdr gives up on a frame by wall-clock time, and the run failed as it
-should. Its time in the table comes from a run alone. The order proof was timed under a load
-average of about 8. Its k-induction takes about three minutes of process time, so the limit
-was raised from 240 to 600 seconds when it was added.
+cores, with the process time reported by sby in parentheses. One complete ``make formal``,
+before the list proof was added, took 4 minutes 16 seconds there. Under that load the receive
+proof once ran past its 240-second limit, because abc pdr gives up on a frame by wall-clock
+time, and the run failed as it should. Its time in the table comes from a run alone. The order
+proof was timed under a load average of about 8. Its k-induction takes about three minutes of
+process time, so the limit was raised from 240 to 600 seconds when it was added. The list proof
+was timed under a load average of about 15. It uses bitwuzla, because yices had not finished
+the same induction step after four minutes.
 
 The harnesses assume the following of the environment. Each assumption is also a concurrent
 assertion in the RTL, checked in simulation.
@@ -1172,6 +1193,18 @@ assertion in the RTL, checked in simulation.
      - a drain releases only a tag on its own list, the R drain once the tag is done or
        expired, the B drain also while it is filling
      - ``acg_rob_tags.a_r_release_done``, ``a_b_release_sent``
+   * - lists
+     - a tag is appended only while it is not on the list, and a response or failure carries
+       the ID its tag was appended with, never both for one tag in a cycle
+     - ``acg_rob_list.a_append_unlisted``, ``a_event_owner``, ``a_events_distinct``
+   * - lists
+     - only an offered tag is picked, and it is retired in the next cycle with its ID
+     - ``acg_rob_ready_queue.a_pop_valid``, ``acg_rob_list.a_retire_after_pick``,
+       ``a_retire_picked``
+   * - lists
+     - the probe shows a tag sendable only after its response, its failure or an allocation
+       done at once
+     - ``acg_rob_list.a_sendable_arrived``
    * - order
      - an arriving request takes a header entry that no request holds
      - ``acg_ibc_sched.a_enq_free``
@@ -1197,10 +1230,8 @@ The proofs leave out the following.
   goes back to the free list once its late response arrives, is not proved. In simulation the
   reorder unit's testbench waits for every piece to be answered, and ``rob/quarantine`` checks
   that each timed-out tag is used again after its late response.
-* The reorder unit's per-ID lists (``acg_rob_list``). Their proof (a response is picked only
-  after it has arrived, only as the oldest tag of its ID and only once) was written for the
-  lists before they were rewritten to mark each tag at the head, and it was not carried over.
-  ``a_retire_oldest`` checks the order in simulation.
+* Progress of the per-ID lists. The list proof shows that tags leave in order, but not that
+  the head of a list reaches the ready output once its response has arrived.
 * The path from the scheduler to local memory. The order proof ends at the scheduler's issue.
   Writes then share the AXI ID of their source and pass through the AW skid buffer, which
   keeps their order, and local memory keeps the order of one ID. The intake's header buffer

@@ -2,26 +2,29 @@ module acg_rob_list
   import acg_pkg::*;
   import acg_rob_pkg::*;
 #(
-    localparam int unsigned EVENTS = 2,
-    localparam int unsigned ID_W   = AXI_ID_MAX_W
+    parameter  int unsigned TAGS    = NUM_TAGS,
+    parameter  int unsigned ID_W    = AXI_ID_MAX_W,
+    localparam int unsigned INDEX_W = $clog2(TAGS),
+    localparam int unsigned IDS     = 1 << ID_W,
+    localparam int unsigned EVENTS  = 2
 ) (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  logic                         i_append_valid,
-    input  logic [  ID_W-1:0]            i_append_id,
-    input  logic [ TAG_W-1:0]            i_append_tag,
-    input  logic                         i_append_done,
-    input  logic [EVENTS-1:0]            i_event_valid,
-    input  logic [EVENTS-1:0][ ID_W-1:0] i_event_id,
-    input  logic [EVENTS-1:0][TAG_W-1:0] i_event_tag,
-    output logic                         o_ready_valid,
-    output logic [ TAG_W-1:0]            o_ready_tag,
-    input  logic                         i_pick,
-    input  logic                         i_retire_valid,
-    input  logic [  ID_W-1:0]            i_retire_id,
-    input  logic [ TAG_W-1:0]            i_retire_tag,
-    output logic [ TAG_W-1:0]            o_check_tag,
-    input  logic                         i_next_sendable
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_append_valid,
+    input  logic [   ID_W-1:0]              i_append_id,
+    input  logic [INDEX_W-1:0]              i_append_tag,
+    input  logic                            i_append_done,
+    input  logic [ EVENTS-1:0]              i_event_valid,
+    input  logic [ EVENTS-1:0][   ID_W-1:0] i_event_id,
+    input  logic [ EVENTS-1:0][INDEX_W-1:0] i_event_tag,
+    output logic                            o_ready_valid,
+    output logic [INDEX_W-1:0]              o_ready_tag,
+    input  logic                            i_pick,
+    input  logic                            i_retire_valid,
+    input  logic [   ID_W-1:0]              i_retire_id,
+    input  logic [INDEX_W-1:0]              i_retire_tag,
+    output logic [INDEX_W-1:0]              o_check_tag,
+    input  logic                            i_next_sendable
 );
 
   localparam int unsigned PORT_CLAIM = 0;
@@ -30,29 +33,29 @@ module acg_rob_list
   localparam int unsigned PORT_RETIRE = 3;
   localparam int unsigned PORTS = 4;
 
-  logic [NUM_IDS-1:0][TAG_W-1:0] tail_r;
-  logic [NUM_TAGS-1:0] at_head_r;
-  logic [NUM_IDS-1:0] nonempty_r;
-  logic [NUM_IDS-1:0] queued_r;
-  logic [TAG_W-1:0] next_rdata;
+  logic [IDS-1:0][INDEX_W-1:0] tail_r;
+  logic [TAGS-1:0] at_head_r;
+  logic [IDS-1:0] nonempty_r;
+  logic [IDS-1:0] queued_r;
+  logic [INDEX_W-1:0] next_rdata;
   logic forward_valid_r;
-  logic [TAG_W-1:0] forward_tag_r;
+  logic [INDEX_W-1:0] forward_tag_r;
   logic retire_pending_r;
-  logic [TAG_W-1:0] picked_tag_r;
-  logic [TAG_W-1:0] next_known;
-  logic [TAG_W-1:0] next_tag;
+  logic [INDEX_W-1:0] picked_tag_r;
+  logic [INDEX_W-1:0] next_known;
+  logic [INDEX_W-1:0] next_tag;
   logic next_valid;
   logic check_valid_r;
   logic [ID_W-1:0] check_id_r;
-  logic [TAG_W-1:0] check_tag_r;
+  logic [INDEX_W-1:0] check_tag_r;
   logic retire_last;
   logic same_id;
   logic append_linked;
   logic append_ready;
   logic append_push_r;
-  logic [TAG_W-1:0] append_tag_r;
+  logic [INDEX_W-1:0] append_tag_r;
   logic [PORTS-1:0] push;
-  logic [PORTS-1:0][TAG_W-1:0] push_tag;
+  logic [PORTS-1:0][INDEX_W-1:0] push_tag;
 
   assign append_linked = i_append_valid && nonempty_r[i_append_id];
   assign append_ready  = i_append_valid && !nonempty_r[i_append_id] && i_append_done;
@@ -159,8 +162,8 @@ module acg_rob_list
   end
 
   acg_ram_1r1w #(
-      .DEPTH(NUM_TAGS),
-      .WIDTH(TAG_W)
+      .DEPTH(TAGS),
+      .WIDTH(INDEX_W)
   ) u_next (
       .i_clk  (i_clk),
       .i_ren  (i_pick),
@@ -172,9 +175,9 @@ module acg_rob_list
   );
 
   acg_rob_ready_queue #(
-      .DEPTH(NUM_IDS),
+      .DEPTH(IDS),
       .PORTS(PORTS),
-      .WIDTH(TAG_W)
+      .WIDTH(INDEX_W)
   ) u_queue (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -185,79 +188,161 @@ module acg_rob_list
       .i_pop      (i_pick)
   );
 
+  // the proof reads the design with SYNTHESIS defined and keeps its shadow state here as well
 `ifndef SYNTHESIS
-  logic [NUM_IDS-1:0][TAG_W-1:0] head_r;
+  `define ACG_ROB_LIST_SHADOW
+`elsif FORMAL
+  `define ACG_ROB_LIST_SHADOW
+`endif
 
-  always_ff @(posedge i_clk) begin
-    if (i_retire_valid && next_valid) head_r[i_retire_id] <= next_tag;
-    if (i_append_valid && !nonempty_r[i_append_id]) head_r[i_append_id] <= i_append_tag;
+`ifdef ACG_ROB_LIST_SHADOW
+  // shadow lists
+  // an append takes the next rank of its id and a retire steps the id's retired count, so the
+  // oldest listed tag of an id is the one whose rank equals that count
+  localparam int unsigned RANK_W = INDEX_W + 1;
+
+  logic [TAGS-1:0] listed_r;
+  logic [TAGS-1:0] arrived_r;
+  logic [TAGS-1:0][ID_W-1:0] owner_r;
+  logic [TAGS-1:0][RANK_W-1:0] rank_r;
+  logic [IDS-1:0][RANK_W-1:0] appended_r;
+  logic [IDS-1:0][RANK_W-1:0] retired_r;
+  logic [ID_W-1:0] ready_owner;
+  logic [ID_W-1:0] retire_owner;
+  logic ready_oldest;
+  logic ready_arrived;
+  logic check_oldest;
+  logic check_arrived;
+  logic retire_oldest;
+
+  assign ready_owner = owner_r[o_ready_tag];
+  assign retire_owner = owner_r[i_retire_tag];
+  assign ready_oldest = listed_r[o_ready_tag] && (rank_r[o_ready_tag] == retired_r[ready_owner]);
+  assign check_oldest  = listed_r[check_tag_r] && (owner_r[check_tag_r] == check_id_r) &&
+      (rank_r[check_tag_r] == retired_r[check_id_r]);
+  assign retire_oldest = listed_r[i_retire_tag] &&
+      (rank_r[i_retire_tag] == retired_r[retire_owner]);
+
+  // a response or failure of this cycle counts as arrived
+  always_comb begin
+    ready_arrived = arrived_r[o_ready_tag];
+    check_arrived = arrived_r[check_tag_r];
+    for (int unsigned event_idx = 0; event_idx < EVENTS; event_idx++) begin
+      if (i_event_valid[event_idx] && (i_event_tag[event_idx] == o_ready_tag)) begin
+        ready_arrived = 1'b1;
+      end
+      if (i_event_valid[event_idx] && (i_event_tag[event_idx] == check_tag_r)) begin
+        check_arrived = 1'b1;
+      end
+    end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      listed_r   <= '0;
+      appended_r <= '0;
+      retired_r  <= '0;
+    end else begin
+      if (i_retire_valid) begin
+        listed_r[i_retire_tag]  <= 1'b0;
+        retired_r[retire_owner] <= retired_r[retire_owner] + 1'b1;
+      end
+      if (i_append_valid) begin
+        listed_r[i_append_tag]  <= 1'b1;
+        appended_r[i_append_id] <= appended_r[i_append_id] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned event_idx = 0; event_idx < EVENTS; event_idx++) begin
+      if (i_event_valid[event_idx] && listed_r[i_event_tag[event_idx]]) begin
+        arrived_r[i_event_tag[event_idx]] <= 1'b1;
+      end
+    end
+    if (i_append_valid) begin
+      arrived_r[i_append_tag] <= i_append_done;
+      owner_r[i_append_tag]   <= i_append_id;
+      rank_r[i_append_tag]    <= appended_r[i_append_id];
+    end
+  end
+`endif
+
+`ifndef SYNTHESIS
+  // environment
+  a_append_unlisted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_append_valid |-> !listed_r[i_append_tag] && !at_head_r[i_append_tag]);
+  a_events_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_event_valid[PORT_CLAIM] && i_event_valid[PORT_FAIL] |->
+      i_event_tag[PORT_CLAIM] != i_event_tag[PORT_FAIL]);
   a_retire_after_pick :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire_valid == retire_pending_r);
-  a_retire_head :
+  a_retire_picked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_retire_valid |-> nonempty_r[i_retire_id] && queued_r[i_retire_id] &&
-      (head_r[i_retire_id] == i_retire_tag) && (picked_tag_r == i_retire_tag));
-  a_no_duplicate_claim :
+      i_retire_valid |-> (i_retire_tag == picked_tag_r) && (i_retire_id == retire_owner));
+  a_sendable_arrived :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      push[PORT_CLAIM] |-> !queued_r[i_event_id[PORT_CLAIM]]);
-  a_no_duplicate_fail :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      push[PORT_FAIL] |-> !queued_r[i_event_id[PORT_FAIL]]);
+      check_valid_r && i_next_sendable |-> check_arrived);
+
+  for (genvar event_idx = 0; event_idx < EVENTS; event_idx++) begin : g_event_checks
+    a_event_owner :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_event_valid[event_idx] && listed_r[i_event_tag[event_idx]] |->
+        i_event_id[event_idx] == owner_r[i_event_tag[event_idx]]);
+    a_head_mark :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_event_valid[event_idx] |-> at_head_r[i_event_tag[event_idx]] ==
+        (listed_r[i_event_tag[event_idx]] &&
+         (rank_r[i_event_tag[event_idx]] == retired_r[owner_r[i_event_tag[event_idx]]])));
+    a_no_duplicate_event :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        push[event_idx] |-> !queued_r[i_event_id[event_idx]]);
+  end
+
+  // list state
   a_no_duplicate_append :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) append_ready |-> !queued_r[i_append_id]);
   a_distinct_ids :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(push[PORT_CLAIM] && push[PORT_FAIL] &&
         (i_event_id[PORT_CLAIM] == i_event_id[PORT_FAIL])));
+  a_retire_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_retire_valid |-> retire_oldest && nonempty_r[i_retire_id] && queued_r[i_retire_id]);
   a_check_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      check_valid_r |-> nonempty_r[check_id_r] && queued_r[check_id_r] &&
-      (head_r[check_id_r] == check_tag_r));
+      check_valid_r |-> check_oldest && nonempty_r[check_id_r] && queued_r[check_id_r]);
   a_check_not_retired :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       check_valid_r |-> !(i_retire_valid && (i_retire_id == check_id_r)));
-  a_head_mark :
+
+  // order at the ready output
+  a_ready_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready_valid |-> ready_oldest);
+  a_ready_arrived :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready_valid |-> ready_arrived);
+  a_ready_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_event_valid[PORT_CLAIM] |-> at_head_r[i_event_tag[PORT_CLAIM]] ==
-      (nonempty_r[i_event_id[PORT_CLAIM]] &&
-       (head_r[i_event_id[PORT_CLAIM]] == i_event_tag[PORT_CLAIM])));
-  a_head_mark_fail :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_event_valid[PORT_FAIL] |-> at_head_r[i_event_tag[PORT_FAIL]] ==
-      (nonempty_r[i_event_id[PORT_FAIL]] &&
-       (head_r[i_event_id[PORT_FAIL]] == i_event_tag[PORT_FAIL])));
-  a_append_fresh :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_append_valid |-> !at_head_r[i_append_tag]);
-  // each id retires its tags in append order
-  logic [TAG_W-1:0] order_q     [NUM_IDS][$];
-  logic             order_empty;
-  logic [TAG_W-1:0] order_head;
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int unsigned id = 0; id < NUM_IDS; id++) order_q[id].delete();
-    end else begin
-      if (i_retire_valid && (order_q[i_retire_id].size() != 0)) begin
-        void'(order_q[i_retire_id].pop_front());
-      end
-      if (i_append_valid) order_q[i_append_id].push_back(i_append_tag);
-    end
-  end
-  always_comb begin
-    order_empty = (order_q[i_retire_id].size() == 0);
-    order_head  = order_empty ? '0 : order_q[i_retire_id][0];
-  end
-  a_retire_oldest :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_retire_valid |-> !order_empty && (i_retire_tag == order_head));
+      o_ready_valid && retire_pending_r |-> ready_owner != owner_r[picked_tag_r]);
+
   c_retire_meets_claim :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       next_valid && i_event_valid[PORT_CLAIM] && (i_event_tag[PORT_CLAIM] == next_tag));
   c_check_meets_claim :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       check_valid_r && i_event_valid[PORT_CLAIM] && (i_event_tag[PORT_CLAIM] == check_tag_r));
+`endif
+
+`ifdef FORMAL
+  f_ready_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_ready_valid || ready_oldest);
+  f_ready_arrived :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_ready_valid || ready_arrived);
+  f_ready_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(o_ready_valid && retire_pending_r) || (ready_owner != owner_r[picked_tag_r]));
 `endif
 
 endmodule

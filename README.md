@@ -386,7 +386,7 @@ stopped there, so `make gls` has no result yet.
   (see the test plan). The counter wrap test presets counters through internal names.
 - `top/width_last_ack` does not reach the path in which a duplicate is dropped and acked,
   because later payload flits carry the cumulative ack. The path is covered by `dll/dup_ack`.
-- Formal proofs do not cover the reorder unit's per-ID lists since their rewrite. The tag
+- The reorder unit's per-ID lists are proved for order only (4 tags, 3-bit IDs). The tag
   table's proof covers safety at 4 tags (one winner when a response races its timeout, at most
   one completion per allocation, and return to the free list only when released with no late
   response owed), and that every tag eventually completes is checked in simulation only.
