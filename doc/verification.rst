@@ -1022,12 +1022,14 @@ reads the design with ``SYNTHESIS`` and ``FORMAL`` defined, so the concurrent as
 RTL are left out and only one-expression assertions are proved. These are placed in the harness,
 or at the end of the module under ``ifdef FORMAL``. Every proved property is also written as a
 concurrent assertion at the end of its RTL module, where the unit and top-level testbenches
-check it in Verilator. The tag table, the completer's scheduler and its AW stage keep the shadow
-state of their properties (tag ownership, arrival numbers, counts of requests taken and issued,
-the words taken) once, at the end of the module. It is compiled when ``SYNTHESIS`` is not
-defined or ``FORMAL`` is, so simulation and the proof read the same shadow and synthesis never
-sees it. Their harnesses hold only input drivers, assumptions and the instance. The other
-harnesses keep their own shadow state. A proof passes only when sby reports PASS. A failure, an
+check it in Verilator. The tag table, the per-ID lists, the completer's scheduler and its AW
+stage keep the shadow state of their properties (tag ownership, ranks within an ID, arrival
+numbers, counts of requests taken and issued, the words taken) once, at the end of the module.
+It is compiled when ``SYNTHESIS`` is not defined or ``FORMAL`` is, so simulation and the proof
+read the same shadow and synthesis never sees it. Those harnesses hold input drivers,
+assumptions, the instance and, for the lists, the invariants that close the induction. The
+other harnesses keep their own shadow state. A proof passes only when sby reports PASS. A
+failure, an
 undecided result or a time-out (600 seconds) fails ``make formal``.
 
 Sizes are cut down through parameters whose defaults are the shipped sizes. The replay buffer
@@ -1045,6 +1047,14 @@ with free values in every other field, so a request that is squashed and read ag
 back as another kind. The AW stage (``acg_ibc_aw``) is proved at the shipped widths. Its shadow
 keeps the words that the stage has taken, oldest first, and every AW handshake must carry the
 oldest of them.
+
+The per-ID lists are proved with 4 tags and 3-bit IDs, so one ID can hold every tag and the
+ready queue has 8 entries in 4 lanes. Each append gives its tag the next rank of its ID, and
+each retire moves the ID's retired count on by one, so the oldest listed tag of an ID is the
+one whose rank equals that count. The proof closes by k-induction at depth 1, because the
+harness also asserts how the link RAM, the tail registers, the head marks, the queued flags,
+the pick and check registers and the ready queue's entries follow from the ranks. These
+assertions are proved with the rest.
 
 .. list-table::
    :header-rows: 1
@@ -1100,6 +1110,15 @@ oldest of them.
      - abc pdr
      - PASS
      - 2 s (1 s)
+   * - A tag is offered at the ready output only as the oldest listed tag of its ID and only
+       after its response, its failure or an allocation done at once, and no tag of an ID is
+       offered while the ID's last pick retires, so the responses of one ID leave in
+       allocation order and each once
+     - ``acg_rob_list``
+     - 4 tags, 3-bit IDs
+     - smtbmc bitwuzla, k-induction
+     - PASS, depth 1
+     - 48 s (46 s)
    * - A header-pool or issued-request entry on offer is never owned, and the used count
        equals the entries owned, for the flop store and for the RAM store
      - ``acg_ibc_freelist``
@@ -1142,11 +1161,13 @@ oldest of them.
      - 85 s (12 s)
 
 Run times are wall-clock times on a shared machine with a load average of 35 to 50 on eight
-cores, with the process time reported by sby in parentheses. One complete ``make formal`` took
-4 minutes 16 seconds there. Under that load the receive proof once ran past its 240-second
-limit, because abc pdr gives up on a frame by wall-clock time, and the run failed as it
-should. Its time in the table comes from a run alone. The two completer proofs were timed
-under a load average of about 14.
+cores, with the process time reported by sby in parentheses. One complete ``make formal``,
+before the list and AW stage proofs were added, took 4 minutes 16 seconds there. Under that load
+the receive proof once ran past its 240-second limit, because abc pdr gives up on a frame by
+wall-clock time, and the run failed as it should. Its time in the table comes from a run alone.
+The two completer proofs were timed under a load average of about 14 and the list proof under
+about 15. The list proof uses bitwuzla, because yices had not finished the same induction step
+after four minutes.
 
 The harnesses assume the following of the environment. Each assumption is also a concurrent
 assertion in the RTL, checked in simulation.
@@ -1188,6 +1209,18 @@ assertion in the RTL, checked in simulation.
      - a drain releases only a tag on its own list, the R drain once the tag is done or
        expired, the B drain also while it is filling
      - ``acg_rob_tags.a_r_release_done``, ``a_b_release_sent``
+   * - lists
+     - a tag is appended only while it is not on the list, and a response or failure carries
+       the ID its tag was appended with, never both for one tag in a cycle
+     - ``acg_rob_list.a_append_unlisted``, ``a_event_owner``, ``a_events_distinct``
+   * - lists
+     - only an offered tag is picked, and it is retired in the next cycle with its ID
+     - ``acg_rob_ready_queue.a_pop_valid``, ``acg_rob_list.a_retire_after_pick``,
+       ``a_retire_picked``
+   * - lists
+     - the probe shows a tag sendable only after its response, its failure or an allocation
+       done at once
+     - ``acg_rob_list.a_sendable_arrived``
    * - order
      - an arriving request takes a header entry that no request holds
      - ``acg_ibc_sched.a_enq_free``
@@ -1235,10 +1268,8 @@ The proofs leave out the following.
   goes back to the free list once its late response arrives, is not proved. In simulation the
   reorder unit's testbench waits for every piece to be answered, and ``rob/quarantine`` checks
   that each timed-out tag is used again after its late response.
-* The reorder unit's per-ID lists (``acg_rob_list``). Their proof (a response is picked only
-  after it has arrived, only as the oldest tag of its ID and only once) was written for the
-  lists before they were rewritten to mark each tag at the head, and it was not carried over.
-  ``a_retire_oldest`` checks the order in simulation.
+* Progress of the per-ID lists. The list proof shows that tags leave in order, but not that
+  the head of a list reaches the ready output once its response has arrived.
 * The wiring between the two completer proofs (see above), and local memory after the AW
   port. The intake's header buffer is not part of the order proof either, and the harness
   answers its reads as described above.
