@@ -512,19 +512,20 @@ at mask 0001 or with the transmit half idle, and a lane-count change as the old 
 acknowledge. The register enables are counted by ``acg_tb_power_probe``, which binds a counter
 into each endpoint for every register of 128 bits or more. ``scripts/power_probe.sh`` takes its
 list from the netlist that Yosys builds for synthesis (``read_slang`` with ``SYNTHESIS`` and
-``ACG_MACROS`` defined, then ``proc`` and ``opt_dff``), so the checkers are left out and the RAM
-macros are black boxes. A register is counted where 128 or more of its bits load under one
-condition. The condition is the flop enable that ``opt_dff`` finds, together with the selects
-of the multiplexers in front of the flop where an array is written at an index, so an array of
-wide entries gets one counter per entry. Every word of a register array that Yosys keeps as a
-memory, such as the reorder unit's staging words, gets a counter from its write enables and
-address. A register that is loaded only in parts narrower than 128 bits, such as the tag and
-list tables or the byte lanes of the outbound write buffer, is a set of narrow registers and is
-not counted. Where the condition of each part cannot be written from named signals, a wide flop
-is counted on its flop enable, which covers every part. The script lists what it leaves out or
-counts this way. The list must be taken again when a wide register is added or its load
-condition changes. The share is counted from the start of the traffic,
-including the time the predictor needs to leave x4 after link-up.
+``ACG_MACROS`` defined, then ``proc``), so the checkers are left out and the RAM macros are black
+boxes. Register arrays of 128-bit words or wider are mapped to one flop per word
+(``memory_map``), and indexed writes are split into bit multiplexers (``demuxmap`` and
+``simplemap``), before ``opt_dff`` finds the enable of every flop. A register is counted where
+128 or more of its bits load under one enable, so an array of wide entries gets one counter per
+entry. The enable logic is reduced to gates, cut at named signals and flops, and written out as
+the netlist module ``acg_tb_power_enable``, which is bound beside the counters. Enables that
+reduce to the same gates share one counter. A register without an enable is counted as loading
+in every cycle, unless its own output feeds back into it. Such a register, for example the tag
+and list tables or the byte lanes of the outbound write buffer, is loaded in parts narrower than
+128 bits, so it is a set of narrow registers and is not counted. The script lists it. The list
+must be taken again when a wide register is added or its load condition changes. The share is
+counted from the start of the traffic, including the time the predictor needs to leave x4 after
+link-up.
 
 
 The bandwidth target is 90% of the x4 payload capacity (403.2 Gb/s), which is 362.9 Gb/s or

@@ -51,39 +51,34 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .i_clk   (i_clk),
     .i_enable(u_core.g_requester.u_ore.req_push)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_ar.s1_decode_r"),
     .BITS (131)
 ) u_power_probe_1 (
     .i_clk   (i_clk),
-    .i_enable((u_core.g_requester.u_ore.u_ar.skid_valid && u_core.g_requester.u_ore.u_ar.s1_ready))
+    .i_enable(u_power_enable.enable_5171)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_ar.u_piece.out_data_r"),
     .BITS (137)
 ) u_power_probe_2 (
-    .i_clk(i_clk),
-    .i_enable((u_core.g_requester.u_ore.u_ar.u_piece.out_load && (u_core.g_requester.u_ore.u_ar.u_piece.skid_valid_r || u_core.g_requester.u_ore.u_ar.burst_valid_r)))
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_5170)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_aw.s1_decode_r"),
     .BITS (131)
 ) u_power_probe_3 (
     .i_clk   (i_clk),
-    .i_enable((u_core.g_requester.u_ore.u_aw.skid_valid && u_core.g_requester.u_ore.u_aw.s1_ready))
+    .i_enable(u_power_enable.enable_5154)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_aw.u_piece.out_data_r"),
     .BITS (137)
 ) u_power_probe_4 (
-    .i_clk(i_clk),
-    .i_enable((u_core.g_requester.u_ore.u_aw.u_piece.out_load && (u_core.g_requester.u_ore.u_aw.u_piece.skid_valid_r || u_core.g_requester.u_ore.u_aw.burst_valid_r)))
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_5147)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_aw.u_piece.skid_data_r[136:2], u_core.g_requester.u_ore.u_aw.u_piece.skid_data_r[0]"),
     .BITS(136)
@@ -91,103 +86,90 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .i_clk   (i_clk),
     .i_enable(u_core.g_requester.u_ore.u_aw.u_piece.skid_load)
 );
-
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.g_requester.u_ore.u_wbuf.desc_r[136:0]"),
-    .BITS (137)
-) u_power_probe_6 (
-    .i_clk(i_clk),
-    .i_enable(u_core.g_requester.u_ore.u_wbuf.load && (u_core.g_requester.u_ore.u_wbuf.tail_r == 0))
-);
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_wbuf.desc_r[273:137]"),
     .BITS (137)
-) u_power_probe_7 (
-    .i_clk(i_clk),
-    .i_enable(u_core.g_requester.u_ore.u_wbuf.load && (u_core.g_requester.u_ore.u_wbuf.tail_r == 1))
+) u_power_probe_6 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_5072)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.g_requester.u_ore.u_wbuf.strb_r[383:256]"),
-    .BITS (128)
-) u_power_probe_8 (
-    .i_clk(i_clk),
-    .i_enable(({(u_core.g_requester.u_ore.u_wbuf.write_en && u_core.g_requester.u_ore.u_wbuf.fill_buf_r), (u_core.g_requester.u_ore.u_wbuf.load && u_core.g_requester.u_ore.u_wbuf.tail_r)} != {1'b0, 1'b0}) && ((u_core.g_requester.u_ore.u_wbuf.load && u_core.g_requester.u_ore.u_wbuf.tail_r) ? 1'b1 : ((u_core.g_requester.u_ore.u_wbuf.write_en && u_core.g_requester.u_ore.u_wbuf.fill_buf_r) ? (1'(u_core.g_requester.u_ore.u_wbuf.fill_ofs_r >> 7) == 0) : 1'b1)))
+    .LABEL("u_core.g_requester.u_ore.u_wbuf.desc_r[136:0]"),
+    .BITS (137)
+) u_power_probe_7 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_5073)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_wbuf.strb_r[511:384]"),
     .BITS (128)
-) u_power_probe_9 (
-    .i_clk(i_clk),
-    .i_enable(({(u_core.g_requester.u_ore.u_wbuf.write_en && u_core.g_requester.u_ore.u_wbuf.fill_buf_r), (u_core.g_requester.u_ore.u_wbuf.load && u_core.g_requester.u_ore.u_wbuf.tail_r)} != {1'b0, 1'b0}) && ((u_core.g_requester.u_ore.u_wbuf.load && u_core.g_requester.u_ore.u_wbuf.tail_r) ? 1'b1 : ((u_core.g_requester.u_ore.u_wbuf.write_en && u_core.g_requester.u_ore.u_wbuf.fill_buf_r) ? (1'(u_core.g_requester.u_ore.u_wbuf.fill_ofs_r >> 7) == 1) : 1'b1)))
+) u_power_probe_8 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_3948)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.g_requester.u_ore.u_wbuf.strb_r[127:0]"),
+    .LABEL("u_core.g_requester.u_ore.u_wbuf.strb_r[383:256]"),
     .BITS (128)
-) u_power_probe_10 (
-    .i_clk(i_clk),
-    .i_enable(({(u_core.g_requester.u_ore.u_wbuf.write_en && ~(u_core.g_requester.u_ore.u_wbuf.fill_buf_r)), (u_core.g_requester.u_ore.u_wbuf.load && ~(u_core.g_requester.u_ore.u_wbuf.tail_r))} != {1'b0, 1'b0}) && ((u_core.g_requester.u_ore.u_wbuf.load && ~(u_core.g_requester.u_ore.u_wbuf.tail_r)) ? 1'b1 : ((u_core.g_requester.u_ore.u_wbuf.write_en && ~(u_core.g_requester.u_ore.u_wbuf.fill_buf_r)) ? (1'(u_core.g_requester.u_ore.u_wbuf.fill_ofs_r >> 7) == 0) : 1'b1)))
+) u_power_probe_9 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_4277)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_wbuf.strb_r[255:128]"),
     .BITS (128)
-) u_power_probe_11 (
-    .i_clk(i_clk),
-    .i_enable(({(u_core.g_requester.u_ore.u_wbuf.write_en && ~(u_core.g_requester.u_ore.u_wbuf.fill_buf_r)), (u_core.g_requester.u_ore.u_wbuf.load && ~(u_core.g_requester.u_ore.u_wbuf.tail_r))} != {1'b0, 1'b0}) && ((u_core.g_requester.u_ore.u_wbuf.load && ~(u_core.g_requester.u_ore.u_wbuf.tail_r)) ? 1'b1 : ((u_core.g_requester.u_ore.u_wbuf.write_en && ~(u_core.g_requester.u_ore.u_wbuf.fill_buf_r)) ? (1'(u_core.g_requester.u_ore.u_wbuf.fill_ofs_r >> 7) == 1) : 1'b1)))
+) u_power_probe_10 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_4578)
 );
-
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.g_requester.u_ore.u_wbuf.strb_r[127:0]"),
+    .BITS (128)
+) u_power_probe_11 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_4791)
+);
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.g_bank[0].u_bank.stage_r[0]"),
     .BITS (1040)
 ) u_power_probe_12 (
-    .i_clk(i_clk),
-    .i_enable((1'(u_core.g_requester.u_rob.g_bank[0].u_bank.push >> 0) && 2'(u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr >> 0) == 0) || (1'(u_core.g_requester.u_rob.g_bank[0].u_bank.push >> 1) && 2'(u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr >> 2) == 0))
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_69)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.g_bank[0].u_bank.stage_r[1]"),
     .BITS (1040)
 ) u_power_probe_13 (
-    .i_clk(i_clk),
-    .i_enable((1'(u_core.g_requester.u_rob.g_bank[0].u_bank.push >> 0) && 2'(u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr >> 0) == 1) || (1'(u_core.g_requester.u_rob.g_bank[0].u_bank.push >> 1) && 2'(u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr >> 2) == 1))
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_89)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.g_bank[0].u_bank.stage_r[2]"),
     .BITS (1040)
 ) u_power_probe_14 (
-    .i_clk(i_clk),
-    .i_enable((1'(u_core.g_requester.u_rob.g_bank[0].u_bank.push >> 0) && 2'(u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr >> 0) == 2) || (1'(u_core.g_requester.u_rob.g_bank[0].u_bank.push >> 1) && 2'(u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr >> 2) == 2))
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_93)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.g_bank[1].u_bank.stage_r[0]"),
     .BITS (1040)
 ) u_power_probe_15 (
-    .i_clk(i_clk),
-    .i_enable((1'(u_core.g_requester.u_rob.g_bank[1].u_bank.push >> 0) && 2'(u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr >> 0) == 0) || (1'(u_core.g_requester.u_rob.g_bank[1].u_bank.push >> 1) && 2'(u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr >> 2) == 0))
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_464)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.g_bank[1].u_bank.stage_r[1]"),
     .BITS (1040)
 ) u_power_probe_16 (
-    .i_clk(i_clk),
-    .i_enable((1'(u_core.g_requester.u_rob.g_bank[1].u_bank.push >> 0) && 2'(u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr >> 0) == 1) || (1'(u_core.g_requester.u_rob.g_bank[1].u_bank.push >> 1) && 2'(u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr >> 2) == 1))
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_5187)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.g_bank[1].u_bank.stage_r[2]"),
     .BITS (1040)
 ) u_power_probe_17 (
-    .i_clk(i_clk),
-    .i_enable((1'(u_core.g_requester.u_rob.g_bank[1].u_bank.push >> 0) && 2'(u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr >> 0) == 2) || (1'(u_core.g_requester.u_rob.g_bank[1].u_bank.push >> 1) && 2'(u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr >> 2) == 2))
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_40)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.late_report_r[135:132], u_core.g_requester.u_rob.late_report_r[127:0]"),
     .BITS(132)
@@ -195,7 +177,6 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .i_clk   (i_clk),
     .i_enable(u_core.g_requester.u_rob.late)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.rsp_hdr_r"),
     .BITS (128)
@@ -203,135 +184,118 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_rxu.hdr_valid_r >> 1))
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.u_intake.merge_data_r"),
     .BITS (1024)
 ) u_power_probe_20 (
-    .i_clk(i_clk),
-    .i_enable((u_core.g_requester.u_rob.u_intake.merge_load && |(u_core.g_requester.u_rob.u_intake.merge_mask_nxt)))
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_5003)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.u_intake.slots_r"),
     .BITS (896)
 ) u_power_probe_21 (
     .i_clk   (i_clk),
-    .i_enable(|(u_core.g_requester.u_rob.u_intake.any_in))
+    .i_enable(u_power_enable.enable_5019)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.u_rdrain.out_queue_r[0]"),
     .BITS (1035)
 ) u_power_probe_22 (
-    .i_clk(i_clk),
-    .i_enable((u_core.g_requester.u_rob.u_rdrain.out_valid_r && u_core.g_requester.u_rob.u_rdrain.out_wr_ptr_r == 0))
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_4788)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.u_rdrain.out_queue_r[1]"),
     .BITS (1035)
 ) u_power_probe_23 (
-    .i_clk(i_clk),
-    .i_enable((u_core.g_requester.u_rob.u_rdrain.out_valid_r && u_core.g_requester.u_rob.u_rdrain.out_wr_ptr_r == 1))
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_3406)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.u_rdrain.out_queue_r[2]"),
     .BITS (1035)
 ) u_power_probe_24 (
-    .i_clk(i_clk),
-    .i_enable((u_core.g_requester.u_rob.u_rdrain.out_valid_r && u_core.g_requester.u_rob.u_rdrain.out_wr_ptr_r == 2))
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_2298)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[0].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_25 (
-    .i_clk(i_clk),
-    .i_enable(({u_core.u_csr.g_log[0].u_log.capture, u_core.u_csr.g_log[0].u_log.i_clear, i_rst_n} != {1'b0, 1'b0, 1'b1}))
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_5190)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[10].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_26 (
-    .i_clk(i_clk),
-    .i_enable(({u_core.u_csr.g_log[10].u_log.capture, u_core.u_csr.g_log[10].u_log.i_clear, i_rst_n} != {1'b0, 1'b0, 1'b1}))
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_5083)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[1].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_27 (
-    .i_clk(i_clk),
-    .i_enable(({u_core.u_csr.g_log[1].u_log.capture, u_core.u_csr.g_log[1].u_log.i_clear, i_rst_n} != {1'b0, 1'b0, 1'b1}))
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_5184)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[2].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_28 (
-    .i_clk(i_clk),
-    .i_enable(({u_core.u_csr.g_log[2].u_log.capture, u_core.u_csr.g_log[2].u_log.i_clear, i_rst_n} != {1'b0, 1'b0, 1'b1}))
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_5164)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[3].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_29 (
-    .i_clk(i_clk),
-    .i_enable(({u_core.u_csr.g_log[3].u_log.capture, u_core.u_csr.g_log[3].u_log.i_clear, i_rst_n} != {1'b0, 1'b0, 1'b1}))
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_5158)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[4].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_30 (
-    .i_clk(i_clk),
-    .i_enable(({u_core.u_csr.g_log[4].u_log.capture, u_core.u_csr.g_log[4].u_log.i_clear, i_rst_n} != {1'b0, 1'b0, 1'b1}))
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_5145)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[5].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_31 (
-    .i_clk(i_clk),
-    .i_enable(({u_core.u_csr.g_log[5].u_log.capture, u_core.u_csr.g_log[5].u_log.i_clear, i_rst_n} != {1'b0, 1'b0, 1'b1}))
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_5138)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[6].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_32 (
-    .i_clk(i_clk),
-    .i_enable(({u_core.u_csr.g_log[6].u_log.capture, u_core.u_csr.g_log[6].u_log.i_clear, i_rst_n} != {1'b0, 1'b0, 1'b1}))
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_5127)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[7].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_33 (
-    .i_clk(i_clk),
-    .i_enable(({u_core.u_csr.g_log[7].u_log.capture, u_core.u_csr.g_log[7].u_log.i_clear, i_rst_n} != {1'b0, 1'b0, 1'b1}))
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_5119)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[8].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_34 (
-    .i_clk(i_clk),
-    .i_enable(({u_core.u_csr.g_log[8].u_log.capture, u_core.u_csr.g_log[8].u_log.i_clear, i_rst_n} != {1'b0, 1'b0, 1'b1}))
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_5106)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[9].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_35 (
-    .i_clk(i_clk),
-    .i_enable(({u_core.u_csr.g_log[9].u_log.capture, u_core.u_csr.g_log[9].u_log.i_clear, i_rst_n} != {1'b0, 1'b0, 1'b1}))
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_5095)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.error_r[135:0]"),
     .BITS (136)
@@ -339,7 +303,6 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_dll.error_nxt >> 136))
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.header_error_r[127:0]"),
     .BITS (128)
@@ -347,63 +310,55 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .i_clk   (i_clk),
     .i_enable(u_core.u_dll.malformed)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_replay.ram_wdata_r"),
     .BITS (910)
 ) u_power_probe_38 (
     .i_clk   (i_clk),
-    .i_enable((u_core.u_dll.u_replay.i_write && !(u_core.u_dll.u_replay.write_blank)))
+    .i_enable(u_power_enable.enable_2117)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_replay.skid_r"),
     .BITS (910)
 ) u_power_probe_39 (
     .i_clk   (i_clk),
-    .i_enable((u_core.u_dll.u_replay.fetch_r && u_core.u_dll.u_replay.ram_valid_r))
+    .i_enable(u_power_enable.enable_2122)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_rx.crc_report_r[135:132], u_core.u_dll.u_rx.crc_report_r[127:0]"),
     .BITS (132)
 ) u_power_probe_40 (
     .i_clk   (i_clk),
-    .i_enable((u_core.u_dll.u_rx.check_r && !(u_core.u_dll.u_init.i_flit_valid)))
+    .i_enable(u_power_enable.enable_2146)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_rx.hdr_r"),
     .BITS (128)
 ) u_power_probe_41 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_dll.u_init.i_flit_valid)
+    .i_enable(u_core.u_dll.flit_valid)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_rx.hold0_r"),
     .BITS (1024)
 ) u_power_probe_42 (
     .i_clk   (i_clk),
-    .i_enable((u_core.u_dll.u_rx.in_valid_r && !(u_core.u_dll.u_rx.in_last_r)))
+    .i_enable(u_power_enable.enable_2163)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_rx.hold1_r"),
     .BITS (1024)
 ) u_power_probe_43 (
     .i_clk   (i_clk),
-    .i_enable((u_core.u_dll.u_rx.in_valid_r && u_core.u_dll.u_rx.in_last_r))
+    .i_enable(u_power_enable.enable_2162)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_rx.in_rest_r"),
     .BITS (1024)
 ) u_power_probe_44 (
     .i_clk   (i_clk),
-    .i_enable((u_core.u_dll.u_rx.i_rx_valid && |(u_core.u_dll.u_rx.rx_rest)))
+    .i_enable(u_power_enable.enable_2210)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_rx.out_beat_r[895:0]"),
     .BITS (896)
@@ -411,47 +366,41 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .i_clk   (i_clk),
     .i_enable(u_core.u_dll.u_rx.out_load)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_tx.a_slots_r"),
     .BITS (896)
 ) u_power_probe_46 (
     .i_clk   (i_clk),
-    .i_enable((u_core.u_dll.u_tx.a_load && u_core.u_dll.u_tx.load_full))
+    .i_enable(u_power_enable.enable_2060)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_tx.b_slots_r"),
     .BITS (896)
 ) u_power_probe_47 (
     .i_clk   (i_clk),
-    .i_enable((u_core.u_dll.u_tx.b_load && u_core.u_dll.u_tx.a_full_r))
+    .i_enable(u_power_enable.enable_2057)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_tx.out_slots_r"),
     .BITS (896)
 ) u_power_probe_48 (
     .i_clk   (i_clk),
-    .i_enable((u_core.u_dll.u_tx.out_load && u_core.u_dll.u_tx.b_full_r))
+    .i_enable(u_power_enable.enable_2052)
 );
-
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_dll.u_tx.u_pay_queue.store_r[910:0]"),
-    .BITS (911)
-) u_power_probe_49 (
-    .i_clk   (i_clk),
-    .i_enable(u_core.u_dll.u_tx.u_pay_queue.push && (u_core.u_dll.u_tx.u_pay_queue.wr_ptr_r == 0))
-);
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_tx.u_pay_queue.store_r[1821:911]"),
     .BITS (911)
+) u_power_probe_49 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_2892)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_dll.u_tx.u_pay_queue.store_r[910:0]"),
+    .BITS (911)
 ) u_power_probe_50 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_dll.u_tx.u_pay_queue.push && (u_core.u_dll.u_tx.u_pay_queue.wr_ptr_r == 1))
+    .i_enable(u_power_enable.enable_503)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.m_r_data_r"),
     .BITS (1024)
@@ -459,199 +408,174 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .i_clk   (i_clk),
     .i_enable(i_m_rvalid)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_atomic.opnd_r[255:0]"),
+    .LABEL("u_core.u_ibc.u_atomic.opnd_r[767:512]"),
     .BITS (256)
 ) u_power_probe_52 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_ibc.opnd_valid && (u_core.u_ibc.opnd_slot == 0))
+    .i_enable(u_power_enable.enable_1517)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.opnd_r[511:256]"),
     .BITS (256)
 ) u_power_probe_53 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_ibc.opnd_valid && (u_core.u_ibc.opnd_slot == 1))
+    .i_enable(u_power_enable.enable_1948)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_atomic.opnd_r[767:512]"),
+    .LABEL("u_core.u_ibc.u_atomic.opnd_r[255:0]"),
     .BITS (256)
 ) u_power_probe_54 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_ibc.opnd_valid && (u_core.u_ibc.opnd_slot == 2))
+    .i_enable(u_power_enable.enable_2328)
 );
-
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_atomic.opnd_r[1023:768]"),
-    .BITS (256)
-) u_power_probe_55 (
-    .i_clk   (i_clk),
-    .i_enable(u_core.u_ibc.opnd_valid && (u_core.u_ibc.opnd_slot == 3))
-);
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.opnd_r[1279:1024]"),
     .BITS (256)
-) u_power_probe_56 (
+) u_power_probe_55 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_ibc.opnd_valid && (u_core.u_ibc.opnd_slot == 4))
+    .i_enable(u_power_enable.enable_306)
 );
-
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_atomic.opnd_r[1535:1280]"),
-    .BITS (256)
-) u_power_probe_57 (
-    .i_clk   (i_clk),
-    .i_enable(u_core.u_ibc.opnd_valid && (u_core.u_ibc.opnd_slot == 5))
-);
-
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_atomic.opnd_r[1791:1536]"),
-    .BITS (256)
-) u_power_probe_58 (
-    .i_clk   (i_clk),
-    .i_enable(u_core.u_ibc.opnd_valid && (u_core.u_ibc.opnd_slot == 6))
-);
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.opnd_r[2047:1792]"),
     .BITS (256)
+) u_power_probe_56 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_4503)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_ibc.u_atomic.opnd_r[1791:1536]"),
+    .BITS (256)
+) u_power_probe_57 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_4817)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_ibc.u_atomic.opnd_r[1535:1280]"),
+    .BITS (256)
+) u_power_probe_58 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_7)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_ibc.u_atomic.opnd_r[1023:768]"),
+    .BITS (256)
 ) u_power_probe_59 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_ibc.opnd_valid && (u_core.u_ibc.opnd_slot == 7))
+    .i_enable(u_power_enable.enable_845)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_atomic.orig_r[255:0]"),
+    .LABEL("u_core.u_ibc.u_atomic.orig_r[2047:1792]"),
     .BITS (256)
 ) u_power_probe_60 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_ibc.atomic_r_valid && (u_core.u_ibc.atomic_r_slot == 0))
+    .i_enable(u_power_enable.enable_2683)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_atomic.orig_r[511:256]"),
+    .LABEL("u_core.u_ibc.u_atomic.orig_r[1791:1536]"),
     .BITS (256)
 ) u_power_probe_61 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_ibc.atomic_r_valid && (u_core.u_ibc.atomic_r_slot == 1))
+    .i_enable(u_power_enable.enable_3411)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_atomic.orig_r[767:512]"),
+    .LABEL("u_core.u_ibc.u_atomic.orig_r[255:0]"),
     .BITS (256)
 ) u_power_probe_62 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_ibc.atomic_r_valid && (u_core.u_ibc.atomic_r_slot == 2))
+    .i_enable(u_power_enable.enable_359)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_atomic.orig_r[1023:768]"),
+    .LABEL("u_core.u_ibc.u_atomic.orig_r[1535:1280]"),
     .BITS (256)
 ) u_power_probe_63 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_ibc.atomic_r_valid && (u_core.u_ibc.atomic_r_slot == 3))
+    .i_enable(u_power_enable.enable_3861)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.orig_r[1279:1024]"),
     .BITS (256)
 ) u_power_probe_64 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_ibc.atomic_r_valid && (u_core.u_ibc.atomic_r_slot == 4))
+    .i_enable(u_power_enable.enable_4286)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_atomic.orig_r[1535:1280]"),
+    .LABEL("u_core.u_ibc.u_atomic.orig_r[1023:768]"),
     .BITS (256)
 ) u_power_probe_65 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_ibc.atomic_r_valid && (u_core.u_ibc.atomic_r_slot == 5))
+    .i_enable(u_power_enable.enable_4584)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_atomic.orig_r[1791:1536]"),
+    .LABEL("u_core.u_ibc.u_atomic.orig_r[767:512]"),
     .BITS (256)
 ) u_power_probe_66 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_ibc.atomic_r_valid && (u_core.u_ibc.atomic_r_slot == 6))
+    .i_enable(u_power_enable.enable_4891)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_atomic.orig_r[2047:1792]"),
+    .LABEL("u_core.u_ibc.u_atomic.orig_r[511:256]"),
     .BITS (256)
 ) u_power_probe_67 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_ibc.atomic_r_valid && (u_core.u_ibc.atomic_r_slot == 7))
+    .i_enable(u_power_enable.enable_79)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_atomic.result_r[255:0]"),
+    .LABEL("u_core.u_ibc.u_atomic.result_r[1791:1536]"),
     .BITS (256)
 ) u_power_probe_68 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_ibc.u_atomic.u_alu.s2_valid_r && (u_core.u_ibc.u_atomic.alu_out_slot == 0))
+    .i_enable(u_power_enable.enable_1403)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_atomic.result_r[511:256]"),
+    .LABEL("u_core.u_ibc.u_atomic.result_r[1535:1280]"),
     .BITS (256)
 ) u_power_probe_69 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_ibc.u_atomic.u_alu.s2_valid_r && (u_core.u_ibc.u_atomic.alu_out_slot == 1))
+    .i_enable(u_power_enable.enable_1827)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_atomic.result_r[767:512]"),
+    .LABEL("u_core.u_ibc.u_atomic.result_r[1279:1024]"),
     .BITS (256)
 ) u_power_probe_70 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_ibc.u_atomic.u_alu.s2_valid_r && (u_core.u_ibc.u_atomic.alu_out_slot == 2))
+    .i_enable(u_power_enable.enable_2223)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.result_r[1023:768]"),
     .BITS (256)
 ) u_power_probe_71 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_ibc.u_atomic.u_alu.s2_valid_r && (u_core.u_ibc.u_atomic.alu_out_slot == 3))
+    .i_enable(u_power_enable.enable_2579)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_atomic.result_r[1279:1024]"),
+    .LABEL("u_core.u_ibc.u_atomic.result_r[767:512]"),
     .BITS (256)
 ) u_power_probe_72 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_ibc.u_atomic.u_alu.s2_valid_r && (u_core.u_ibc.u_atomic.alu_out_slot == 4))
+    .i_enable(u_power_enable.enable_3179)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_atomic.result_r[1535:1280]"),
+    .LABEL("u_core.u_ibc.u_atomic.result_r[511:256]"),
     .BITS (256)
 ) u_power_probe_73 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_ibc.u_atomic.u_alu.s2_valid_r && (u_core.u_ibc.u_atomic.alu_out_slot == 5))
+    .i_enable(u_power_enable.enable_3778)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_atomic.result_r[1791:1536]"),
+    .LABEL("u_core.u_ibc.u_atomic.result_r[255:0]"),
     .BITS (256)
 ) u_power_probe_74 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_ibc.u_atomic.u_alu.s2_valid_r && (u_core.u_ibc.u_atomic.alu_out_slot == 6))
+    .i_enable(u_power_enable.enable_4199)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.result_r[2047:1792]"),
     .BITS (256)
 ) u_power_probe_75 (
     .i_clk   (i_clk),
-    .i_enable(u_core.u_ibc.u_atomic.u_alu.s2_valid_r && (u_core.u_ibc.u_atomic.alu_out_slot == 7))
+    .i_enable(u_power_enable.enable_616)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.u_alu.s1_opnd_r"),
     .BITS (256)
@@ -659,7 +583,6 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .i_clk   (i_clk),
     .i_enable(u_core.u_ibc.u_atomic.alu_start)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.u_alu.s1_orig_r"),
     .BITS (256)
@@ -667,7 +590,6 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .i_clk   (i_clk),
     .i_enable(u_core.u_ibc.u_atomic.alu_start)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.u_alu.s2_result_r"),
     .BITS (256)
@@ -675,215 +597,188 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .i_clk   (i_clk),
     .i_enable(u_core.u_ibc.u_atomic.u_alu.s1_valid_r)
 );
-
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_feeder.u_wdata.store_r[1023:0]"),
-    .BITS (1024)
-) u_power_probe_79 (
-    .i_clk(i_clk),
-    .i_enable((1'(u_core.u_ibc.u_feeder.u_wdata.take_first >> 0) || 1'(u_core.u_ibc.u_feeder.u_wdata.take_second >> 0)))
-);
-
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_feeder.u_wdata.store_r[2047:1024]"),
-    .BITS (1024)
-) u_power_probe_80 (
-    .i_clk(i_clk),
-    .i_enable((1'(u_core.u_ibc.u_feeder.u_wdata.take_first >> 1) || 1'(u_core.u_ibc.u_feeder.u_wdata.take_second >> 1)))
-);
-
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_feeder.u_wdata.store_r[3071:2048]"),
-    .BITS (1024)
-) u_power_probe_81 (
-    .i_clk(i_clk),
-    .i_enable((1'(u_core.u_ibc.u_feeder.u_wdata.take_first >> 2) || 1'(u_core.u_ibc.u_feeder.u_wdata.take_second >> 2)))
-);
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_feeder.u_wdata.store_r[4095:3072]"),
     .BITS (1024)
+) u_power_probe_79 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_2672)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_ibc.u_feeder.u_wdata.store_r[3071:2048]"),
+    .BITS (1024)
+) u_power_probe_80 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_2673)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_ibc.u_feeder.u_wdata.store_r[2047:1024]"),
+    .BITS (1024)
+) u_power_probe_81 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_2674)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_ibc.u_feeder.u_wdata.store_r[1023:0]"),
+    .BITS (1024)
 ) u_power_probe_82 (
-    .i_clk(i_clk),
-    .i_enable((1'(u_core.u_ibc.u_feeder.u_wdata.take_first >> 3) || 1'(u_core.u_ibc.u_feeder.u_wdata.take_second >> 3)))
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_2675)
 );
-
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_feeder.u_wtail.store_r[128:0]"),
-    .BITS (129)
-) u_power_probe_83 (
-    .i_clk(i_clk),
-    .i_enable((1'(u_core.u_ibc.u_feeder.u_wtail.take_first >> 0) || 1'(u_core.u_ibc.u_feeder.u_wtail.take_second >> 0)))
-);
-
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_feeder.u_wtail.store_r[257:129]"),
-    .BITS (129)
-) u_power_probe_84 (
-    .i_clk(i_clk),
-    .i_enable((1'(u_core.u_ibc.u_feeder.u_wtail.take_first >> 1) || 1'(u_core.u_ibc.u_feeder.u_wtail.take_second >> 1)))
-);
-
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_feeder.u_wtail.store_r[386:258]"),
-    .BITS (129)
-) u_power_probe_85 (
-    .i_clk(i_clk),
-    .i_enable((1'(u_core.u_ibc.u_feeder.u_wtail.take_first >> 2) || 1'(u_core.u_ibc.u_feeder.u_wtail.take_second >> 2)))
-);
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_feeder.u_wtail.store_r[515:387]"),
     .BITS (129)
+) u_power_probe_83 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_2657)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_ibc.u_feeder.u_wtail.store_r[386:258]"),
+    .BITS (129)
+) u_power_probe_84 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_2658)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_ibc.u_feeder.u_wtail.store_r[257:129]"),
+    .BITS (129)
+) u_power_probe_85 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_2660)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_ibc.u_feeder.u_wtail.store_r[128:0]"),
+    .BITS (129)
 ) u_power_probe_86 (
-    .i_clk(i_clk),
-    .i_enable((1'(u_core.u_ibc.u_feeder.u_wtail.take_first >> 3) || 1'(u_core.u_ibc.u_feeder.u_wtail.take_second >> 3)))
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_2661)
 );
-
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[127:0]"),
-    .BITS (128)
-) u_power_probe_87 (
-    .i_clk(i_clk),
-    .i_enable(({(u_core.u_ibc.u_intake.new_opens && 1'(u_core.u_ibc.u_intake.beat_lanes >> 16)), (u_core.u_ibc.u_intake.old_continues && 1'(u_core.u_ibc.u_intake.beat_lanes >> 0))} != {1'b0, 1'b0}))
-);
-
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[255:128]"),
-    .BITS (128)
-) u_power_probe_88 (
-    .i_clk(i_clk),
-    .i_enable(({(u_core.u_ibc.u_intake.new_opens && 1'(u_core.u_ibc.u_intake.beat_lanes >> 17)), (u_core.u_ibc.u_intake.old_continues && 1'(u_core.u_ibc.u_intake.beat_lanes >> 1))} != {1'b0, 1'b0}))
-);
-
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[383:256]"),
-    .BITS (128)
-) u_power_probe_89 (
-    .i_clk(i_clk),
-    .i_enable(({(u_core.u_ibc.u_intake.new_opens && 1'(u_core.u_ibc.u_intake.beat_lanes >> 18)), (u_core.u_ibc.u_intake.old_continues && 1'(u_core.u_ibc.u_intake.beat_lanes >> 2))} != {1'b0, 1'b0}))
-);
-
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[511:384]"),
-    .BITS (128)
-) u_power_probe_90 (
-    .i_clk(i_clk),
-    .i_enable(({(u_core.u_ibc.u_intake.new_opens && 1'(u_core.u_ibc.u_intake.beat_lanes >> 19)), (u_core.u_ibc.u_intake.old_continues && 1'(u_core.u_ibc.u_intake.beat_lanes >> 3))} != {1'b0, 1'b0}))
-);
-
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[639:512]"),
-    .BITS (128)
-) u_power_probe_91 (
-    .i_clk(i_clk),
-    .i_enable(({(u_core.u_ibc.u_intake.new_opens && 1'(u_core.u_ibc.u_intake.beat_lanes >> 20)), (u_core.u_ibc.u_intake.old_continues && 1'(u_core.u_ibc.u_intake.beat_lanes >> 4))} != {1'b0, 1'b0}))
-);
-
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[767:640]"),
-    .BITS (128)
-) u_power_probe_92 (
-    .i_clk(i_clk),
-    .i_enable(({(u_core.u_ibc.u_intake.new_opens && 1'(u_core.u_ibc.u_intake.beat_lanes >> 21)), (u_core.u_ibc.u_intake.old_continues && 1'(u_core.u_ibc.u_intake.beat_lanes >> 5))} != {1'b0, 1'b0}))
-);
-
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[895:768]"),
-    .BITS (128)
-) u_power_probe_93 (
-    .i_clk(i_clk),
-    .i_enable(({(u_core.u_ibc.u_intake.new_opens && 1'(u_core.u_ibc.u_intake.beat_lanes >> 22)), (u_core.u_ibc.u_intake.old_continues && 1'(u_core.u_ibc.u_intake.beat_lanes >> 6))} != {1'b0, 1'b0}))
-);
-
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[1023:896]"),
-    .BITS (128)
-) u_power_probe_94 (
-    .i_clk(i_clk),
-    .i_enable(({(u_core.u_ibc.u_intake.new_opens && 1'(u_core.u_ibc.u_intake.beat_lanes >> 23)), (u_core.u_ibc.u_intake.old_continues && 1'(u_core.u_ibc.u_intake.beat_lanes >> 7))} != {1'b0, 1'b0}))
-);
-
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[1151:1024]"),
-    .BITS (128)
-) u_power_probe_95 (
-    .i_clk(i_clk),
-    .i_enable(({(u_core.u_ibc.u_intake.new_opens && 1'(u_core.u_ibc.u_intake.beat_lanes >> 24)), (u_core.u_ibc.u_intake.old_continues && 1'(u_core.u_ibc.u_intake.beat_lanes >> 8))} != {1'b0, 1'b0}))
-);
-
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[1279:1152]"),
-    .BITS (128)
-) u_power_probe_96 (
-    .i_clk(i_clk),
-    .i_enable(({(u_core.u_ibc.u_intake.new_opens && 1'(u_core.u_ibc.u_intake.beat_lanes >> 25)), (u_core.u_ibc.u_intake.old_continues && 1'(u_core.u_ibc.u_intake.beat_lanes >> 9))} != {1'b0, 1'b0}))
-);
-
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[1407:1280]"),
-    .BITS (128)
-) u_power_probe_97 (
-    .i_clk(i_clk),
-    .i_enable(({(u_core.u_ibc.u_intake.new_opens && 1'(u_core.u_ibc.u_intake.beat_lanes >> 26)), (u_core.u_ibc.u_intake.old_continues && 1'(u_core.u_ibc.u_intake.beat_lanes >> 10))} != {1'b0, 1'b0}))
-);
-
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[1535:1408]"),
-    .BITS (128)
-) u_power_probe_98 (
-    .i_clk(i_clk),
-    .i_enable(({(u_core.u_ibc.u_intake.new_opens && 1'(u_core.u_ibc.u_intake.beat_lanes >> 27)), (u_core.u_ibc.u_intake.old_continues && 1'(u_core.u_ibc.u_intake.beat_lanes >> 11))} != {1'b0, 1'b0}))
-);
-
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[1663:1536]"),
-    .BITS (128)
-) u_power_probe_99 (
-    .i_clk(i_clk),
-    .i_enable(({(u_core.u_ibc.u_intake.new_opens && 1'(u_core.u_ibc.u_intake.beat_lanes >> 28)), (u_core.u_ibc.u_intake.old_continues && 1'(u_core.u_ibc.u_intake.beat_lanes >> 12))} != {1'b0, 1'b0}))
-);
-
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[1791:1664]"),
-    .BITS (128)
-) u_power_probe_100 (
-    .i_clk(i_clk),
-    .i_enable(({(u_core.u_ibc.u_intake.new_opens && 1'(u_core.u_ibc.u_intake.beat_lanes >> 29)), (u_core.u_ibc.u_intake.old_continues && 1'(u_core.u_ibc.u_intake.beat_lanes >> 13))} != {1'b0, 1'b0}))
-);
-
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[1919:1792]"),
-    .BITS (128)
-) u_power_probe_101 (
-    .i_clk(i_clk),
-    .i_enable(({(u_core.u_ibc.u_intake.new_opens && 1'(u_core.u_ibc.u_intake.beat_lanes >> 30)), (u_core.u_ibc.u_intake.old_continues && 1'(u_core.u_ibc.u_intake.beat_lanes >> 14))} != {1'b0, 1'b0}))
-);
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.asm_data_r[2047:1920]"),
     .BITS (128)
-) u_power_probe_102 (
-    .i_clk(i_clk),
-    .i_enable(({(u_core.u_ibc.u_intake.new_opens && 1'(u_core.u_ibc.u_intake.beat_lanes >> 31)), (u_core.u_ibc.u_intake.old_continues && 1'(u_core.u_ibc.u_intake.beat_lanes >> 15))} != {1'b0, 1'b0}))
+) u_power_probe_87 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_4798)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_mask_r[127:0]"),
+    .LABEL("u_core.u_ibc.u_intake.asm_data_r[1919:1792]"),
     .BITS (128)
-) u_power_probe_103 (
-    .i_clk(i_clk),
-    .i_enable(({(u_core.u_ibc.u_intake.new_opens && 1'(u_core.u_ibc.u_intake.beat_mask_hit >> 2)), (u_core.u_ibc.u_intake.old_continues && 1'(u_core.u_ibc.u_intake.beat_mask_hit >> 0))} != {1'b0, 1'b0}))
+) u_power_probe_88 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_4799)
 );
-
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_ibc.u_intake.asm_data_r[1791:1664]"),
+    .BITS (128)
+) u_power_probe_89 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_4800)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_ibc.u_intake.asm_data_r[1663:1536]"),
+    .BITS (128)
+) u_power_probe_90 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_4801)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_ibc.u_intake.asm_data_r[1535:1408]"),
+    .BITS (128)
+) u_power_probe_91 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_4802)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_ibc.u_intake.asm_data_r[1407:1280]"),
+    .BITS (128)
+) u_power_probe_92 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_4804)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_ibc.u_intake.asm_data_r[1279:1152]"),
+    .BITS (128)
+) u_power_probe_93 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_4805)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_ibc.u_intake.asm_data_r[1151:1024]"),
+    .BITS (128)
+) u_power_probe_94 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_4806)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_ibc.u_intake.asm_data_r[1023:896]"),
+    .BITS (128)
+) u_power_probe_95 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_4807)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_ibc.u_intake.asm_data_r[895:768]"),
+    .BITS (128)
+) u_power_probe_96 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_4808)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_ibc.u_intake.asm_data_r[767:640]"),
+    .BITS (128)
+) u_power_probe_97 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_4809)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_ibc.u_intake.asm_data_r[639:512]"),
+    .BITS (128)
+) u_power_probe_98 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_4810)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_ibc.u_intake.asm_data_r[511:384]"),
+    .BITS (128)
+) u_power_probe_99 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_4811)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_ibc.u_intake.asm_data_r[383:256]"),
+    .BITS (128)
+) u_power_probe_100 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_4813)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_ibc.u_intake.asm_data_r[255:128]"),
+    .BITS (128)
+) u_power_probe_101 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_4814)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_ibc.u_intake.asm_data_r[127:0]"),
+    .BITS (128)
+) u_power_probe_102 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_4815)
+);
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.asm_mask_r[255:128]"),
     .BITS (128)
-) u_power_probe_104 (
-    .i_clk(i_clk),
-    .i_enable(({(u_core.u_ibc.u_intake.new_opens && 1'(u_core.u_ibc.u_intake.beat_mask_hit >> 3)), (u_core.u_ibc.u_intake.old_continues && 1'(u_core.u_ibc.u_intake.beat_mask_hit >> 1))} != {1'b0, 1'b0}))
+) u_power_probe_103 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_4796)
 );
-
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_ibc.u_intake.asm_mask_r[127:0]"),
+    .BITS (128)
+) u_power_probe_104 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_4797)
+);
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.req_hdr_r"),
     .BITS (128)
@@ -891,7 +786,6 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_rxu.hdr_valid_r >> 0))
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.slots_r[255:128]"),
     .BITS (128)
@@ -899,7 +793,6 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_rxu.info_r >> 15))
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.slots_r[383:256]"),
     .BITS (128)
@@ -907,7 +800,6 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_rxu.info_r >> 23))
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.slots_r[511:384]"),
     .BITS (128)
@@ -915,7 +807,6 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_rxu.info_r >> 31))
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.slots_r[639:512]"),
     .BITS (128)
@@ -923,7 +814,6 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_rxu.info_r >> 39))
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.slots_r[767:640]"),
     .BITS (128)
@@ -931,7 +821,6 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_rxu.info_r >> 47))
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.slots_r[895:768]"),
     .BITS (128)
@@ -939,7 +828,6 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_rxu.info_r >> 55))
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.slots_r[127:0]"),
     .BITS (128)
@@ -947,134 +835,111 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_rxu.info_r >> 7))
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_rsp.c1_chunk_r"),
     .BITS (128)
 ) u_power_probe_113 (
     .i_clk   (i_clk),
-    .i_enable((u_core.u_ibc.u_rsp.c0_go && 1'(u_core.u_ibc.u_rsp.c0_grant >> 2)))
+    .i_enable(u_power_enable.enable_2455)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_rsp.out_data_r"),
     .BITS (2048)
 ) u_power_probe_114 (
-    .i_clk(i_clk),
-    .i_enable(&({
-      ({(u_core.u_ibc.u_rsp.out_advance && u_core.u_ibc.u_rsp.out_load), (u_core.u_ibc.u_rsp.out_advance && u_core.u_ibc.u_rsp.spare_valid_r)} != {1'b0, 1'b0}),
-      ({(u_core.u_ibc.u_rsp.out_advance && u_core.u_ibc.u_rsp.spare_valid_r), 1'(u_core.u_ibc.u_rsp.spare_hdr_r >> 93)} != {1'b1, 1'b0}),
-      ({(u_core.u_ibc.u_rsp.out_advance && u_core.u_ibc.u_rsp.spare_valid_r), 1'(u_core.u_ibc.u_rsp.rsp_hdr >> 93)} != {1'b0, 1'b0})
-    }))
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_4545)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_rsp.out_hdr_r"),
     .BITS (128)
 ) u_power_probe_115 (
-    .i_clk(i_clk),
-    .i_enable(({(u_core.u_ibc.u_rsp.out_advance && u_core.u_ibc.u_rsp.out_load), (u_core.u_ibc.u_rsp.out_advance && u_core.u_ibc.u_rsp.spare_valid_r)} != {1'b0, 1'b0}))
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_4568)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_rsp.spare_data_r"),
     .BITS (2048)
 ) u_power_probe_116 (
-    .i_clk(i_clk),
-    .i_enable(&({
-      (!(u_core.u_ibc.u_rsp.out_advance) && u_core.u_ibc.u_rsp.out_load),
-      ({(!(u_core.u_ibc.u_rsp.out_advance) && u_core.u_ibc.u_rsp.out_load), 1'(u_core.u_ibc.u_rsp.rsp_hdr >> 93)} != {1'b1, 1'b0})
-    }))
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_4458)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_wbuf.g_bank[0].u_stage.store_r[1167:0]"),
+    .LABEL("u_core.u_ibc.u_wbuf.g_bank[0].u_stage.store_r[3503:2336]"),
     .BITS (1168)
 ) u_power_probe_117 (
-    .i_clk(i_clk),
-    .i_enable((1'(u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first >> 0) || 1'(u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second >> 0)))
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_3521)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_wbuf.g_bank[0].u_stage.store_r[2335:1168]"),
     .BITS (1168)
 ) u_power_probe_118 (
-    .i_clk(i_clk),
-    .i_enable((1'(u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first >> 1) || 1'(u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second >> 1)))
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_3523)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_wbuf.g_bank[0].u_stage.store_r[3503:2336]"),
+    .LABEL("u_core.u_ibc.u_wbuf.g_bank[0].u_stage.store_r[1167:0]"),
     .BITS (1168)
 ) u_power_probe_119 (
-    .i_clk(i_clk),
-    .i_enable((1'(u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first >> 2) || 1'(u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second >> 2)))
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_3525)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_wbuf.g_bank[1].u_stage.store_r[1167:0]"),
+    .LABEL("u_core.u_ibc.u_wbuf.g_bank[1].u_stage.store_r[3503:2336]"),
     .BITS (1168)
 ) u_power_probe_120 (
-    .i_clk(i_clk),
-    .i_enable((1'(u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first >> 0) || 1'(u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second >> 0)))
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_3481)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_wbuf.g_bank[1].u_stage.store_r[2335:1168]"),
     .BITS (1168)
 ) u_power_probe_121 (
-    .i_clk(i_clk),
-    .i_enable((1'(u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first >> 1) || 1'(u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second >> 1)))
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_3483)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_wbuf.g_bank[1].u_stage.store_r[3503:2336]"),
+    .LABEL("u_core.u_ibc.u_wbuf.g_bank[1].u_stage.store_r[1167:0]"),
     .BITS (1168)
 ) u_power_probe_122 (
-    .i_clk(i_clk),
-    .i_enable((1'(u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first >> 2) || 1'(u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second >> 2)))
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_3485)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_rxu.credit_report_r[135:0]"),
     .BITS (136)
 ) u_power_probe_123 (
     .i_clk   (i_clk),
-    .i_enable(((u_core.u_rxu.beat_in && !(u_core.u_rxu.beat_bad)) && u_core.u_rxu.over_any))
+    .i_enable(u_power_enable.enable_2244)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_rxu.error_r[135:0]"),
     .BITS (136)
 ) u_power_probe_124 (
     .i_clk   (i_clk),
-    .i_enable((u_core.u_rxu.beat_in && u_core.u_rxu.beat_bad))
+    .i_enable(u_power_enable.enable_2247)
 );
-
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_rxu.hdr_r[127:0]"),
-    .BITS (128)
-) u_power_probe_125 (
-    .i_clk   (i_clk),
-    .i_enable((u_core.u_rxu.beat_ok && 1'(u_core.u_rxu.credit_take >> 0)))
-);
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_rxu.hdr_r[255:128]"),
     .BITS (128)
+) u_power_probe_125 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_2250)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_rxu.hdr_r[127:0]"),
+    .BITS (128)
 ) u_power_probe_126 (
     .i_clk   (i_clk),
-    .i_enable((u_core.u_rxu.beat_ok && 1'(u_core.u_rxu.credit_take >> 2)))
+    .i_enable(u_power_enable.enable_2251)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_rxu.slots_r"),
     .BITS (896)
 ) u_power_probe_127 (
     .i_clk   (i_clk),
-    .i_enable((u_core.u_rxu.beat_ok && |(14'(u_core.rx_pay >> 896))))
+    .i_enable(u_power_enable.enable_2248)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.cur_data_r"),
     .BITS (2048)
@@ -1082,7 +947,6 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .i_clk   (i_clk),
     .i_enable(u_core.u_txp.cur_load)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.cur_mask_r"),
     .BITS (256)
@@ -1090,7 +954,6 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .i_clk   (i_clk),
     .i_enable(u_core.u_txp.cur_load)
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.slots_r[127:0]"),
     .BITS (128)
@@ -1098,7 +961,6 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_txp.slot_we >> 0))
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.slots_r[255:128]"),
     .BITS (128)
@@ -1106,7 +968,6 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_txp.slot_we >> 1))
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.slots_r[383:256]"),
     .BITS (128)
@@ -1114,7 +975,6 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_txp.slot_we >> 2))
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.slots_r[511:384]"),
     .BITS (128)
@@ -1122,7 +982,6 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_txp.slot_we >> 3))
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.slots_r[639:512]"),
     .BITS (128)
@@ -1130,7 +989,6 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_txp.slot_we >> 4))
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.slots_r[767:640]"),
     .BITS (128)
@@ -1138,7 +996,6 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_txp.slot_we >> 5))
 );
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.slots_r[895:768]"),
     .BITS (128)
@@ -1146,132 +1003,2574 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_txp.slot_we >> 6))
 );
-
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_txp.u_store.g_head[0].u_body.mem_r[2303:0]"),
-    .BITS (2304)
-) u_power_probe_137 (
-    .i_clk(i_clk),
-    .i_enable((u_core.u_txp.u_store.g_head[0].u_body.i_wen && !(2'(u_core.u_txp.u_store.tail_r >> 0))))
-);
-
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_txp.u_store.g_head[0].u_body.mem_r[4607:2304]"),
-    .BITS (2304)
-) u_power_probe_138 (
-    .i_clk(i_clk),
-    .i_enable((u_core.u_txp.u_store.g_head[0].u_body.i_wen && (2'(u_core.u_txp.u_store.tail_r >> 0) == {1'b0, 1'b1})))
-);
-
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_txp.u_store.g_head[0].u_body.mem_r[6911:4608]"),
-    .BITS (2304)
-) u_power_probe_139 (
-    .i_clk(i_clk),
-    .i_enable((u_core.u_txp.u_store.g_head[0].u_body.i_wen && (2'(u_core.u_txp.u_store.tail_r >> 0) == {1'b1, 1'b0})))
-);
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.g_head[0].u_body.mem_r[9215:6912]"),
     .BITS (2304)
+) u_power_probe_137 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_2397)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_txp.u_store.g_head[0].u_body.mem_r[6911:4608]"),
+    .BITS (2304)
+) u_power_probe_138 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_2398)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_txp.u_store.g_head[0].u_body.mem_r[4607:2304]"),
+    .BITS (2304)
+) u_power_probe_139 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_2399)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_txp.u_store.g_head[0].u_body.mem_r[2303:0]"),
+    .BITS (2304)
 ) u_power_probe_140 (
-    .i_clk(i_clk),
-    .i_enable((u_core.u_txp.u_store.g_head[0].u_body.i_wen && (2'(u_core.u_txp.u_store.tail_r >> 0) == {1'b1, 1'b1})))
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_2401)
 );
-
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_txp.u_store.g_head[1].u_body.mem_r[2303:256]"),
-    .BITS (2048)
-) u_power_probe_141 (
-    .i_clk(i_clk),
-    .i_enable((u_core.u_txp.u_store.g_head[1].u_body.i_wen && !(2'(u_core.u_txp.u_store.tail_r >> 2))))
-);
-
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_txp.u_store.g_head[1].u_body.mem_r[4607:2560]"),
-    .BITS (2048)
-) u_power_probe_142 (
-    .i_clk(i_clk),
-    .i_enable((u_core.u_txp.u_store.g_head[1].u_body.i_wen && (2'(u_core.u_txp.u_store.tail_r >> 2) == {1'b0, 1'b1})))
-);
-
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_txp.u_store.g_head[1].u_body.mem_r[6911:4864]"),
-    .BITS (2048)
-) u_power_probe_143 (
-    .i_clk(i_clk),
-    .i_enable((u_core.u_txp.u_store.g_head[1].u_body.i_wen && (2'(u_core.u_txp.u_store.tail_r >> 2) == {1'b1, 1'b0})))
-);
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.g_head[1].u_body.mem_r[9215:7168]"),
     .BITS (2048)
+) u_power_probe_141 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_2388)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_txp.u_store.g_head[1].u_body.mem_r[6911:4864]"),
+    .BITS (2048)
+) u_power_probe_142 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_2389)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_txp.u_store.g_head[1].u_body.mem_r[4607:2560]"),
+    .BITS (2048)
+) u_power_probe_143 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_2391)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_txp.u_store.g_head[1].u_body.mem_r[2303:256]"),
+    .BITS (2048)
 ) u_power_probe_144 (
-    .i_clk(i_clk),
-    .i_enable((u_core.u_txp.u_store.g_head[1].u_body.i_wen && (2'(u_core.u_txp.u_store.tail_r >> 2) == {1'b1, 1'b1})))
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_2392)
 );
-
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_txp.u_store.hdr_r[127:0]"),
-    .BITS (128)
-) u_power_probe_145 (
-    .i_clk(i_clk),
-    .i_enable(1'(u_core.u_txp.u_store.hdr_write >> 0) && (2'(u_core.u_txp.u_store.tail_r >> 0) == 0))
-);
-
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_txp.u_store.hdr_r[255:128]"),
-    .BITS (128)
-) u_power_probe_146 (
-    .i_clk(i_clk),
-    .i_enable(1'(u_core.u_txp.u_store.hdr_write >> 0) && (2'(u_core.u_txp.u_store.tail_r >> 0) == 1))
-);
-
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_txp.u_store.hdr_r[383:256]"),
-    .BITS (128)
-) u_power_probe_147 (
-    .i_clk(i_clk),
-    .i_enable(1'(u_core.u_txp.u_store.hdr_write >> 0) && (2'(u_core.u_txp.u_store.tail_r >> 0) == 2))
-);
-
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_txp.u_store.hdr_r[511:384]"),
-    .BITS (128)
-) u_power_probe_148 (
-    .i_clk(i_clk),
-    .i_enable(1'(u_core.u_txp.u_store.hdr_write >> 0) && (2'(u_core.u_txp.u_store.tail_r >> 0) == 3))
-);
-
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_txp.u_store.hdr_r[639:512]"),
-    .BITS (128)
-) u_power_probe_149 (
-    .i_clk(i_clk),
-    .i_enable(1'(u_core.u_txp.u_store.hdr_write >> 1) && (2'(u_core.u_txp.u_store.tail_r >> 2) == 0))
-);
-
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_txp.u_store.hdr_r[767:640]"),
-    .BITS (128)
-) u_power_probe_150 (
-    .i_clk(i_clk),
-    .i_enable(1'(u_core.u_txp.u_store.hdr_write >> 1) && (2'(u_core.u_txp.u_store.tail_r >> 2) == 1))
-);
-
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_txp.u_store.hdr_r[895:768]"),
-    .BITS (128)
-) u_power_probe_151 (
-    .i_clk(i_clk),
-    .i_enable(1'(u_core.u_txp.u_store.hdr_write >> 1) && (2'(u_core.u_txp.u_store.tail_r >> 2) == 2))
-);
-
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.hdr_r[1023:896]"),
     .BITS (128)
+) u_power_probe_145 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_1801)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_txp.u_store.hdr_r[895:768]"),
+    .BITS (128)
+) u_power_probe_146 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_2045)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_txp.u_store.hdr_r[767:640]"),
+    .BITS (128)
+) u_power_probe_147 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_2333)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_txp.u_store.hdr_r[639:512]"),
+    .BITS (128)
+) u_power_probe_148 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_2624)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_txp.u_store.hdr_r[511:384]"),
+    .BITS (128)
+) u_power_probe_149 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_3153)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_txp.u_store.hdr_r[383:256]"),
+    .BITS (128)
+) u_power_probe_150 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_3719)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_txp.u_store.hdr_r[255:128]"),
+    .BITS (128)
+) u_power_probe_151 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_3902)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_txp.u_store.hdr_r[127:0]"),
+    .BITS (128)
 ) u_power_probe_152 (
-    .i_clk(i_clk),
-    .i_enable(1'(u_core.u_txp.u_store.hdr_write >> 1) && (2'(u_core.u_txp.u_store.tail_r >> 2) == 3))
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_4223)
+);
+bind acg_link_endpoint acg_tb_power_enable u_power_enable (
+    .\i_rst_n (i_rst_n),
+    .\i_rx_data (i_rx_data),
+    .\u_core.g_requester.u_ore.u_ar.s1_ready (u_core.g_requester.u_ore.u_ar.s1_ready),
+    .\u_core.g_requester.u_ore.u_ar.burst_valid_r (u_core.g_requester.u_ore.u_ar.burst_valid_r),
+    .\u_core.g_requester.u_ore.u_ar.u_skid.out_valid_r (u_core.g_requester.u_ore.u_ar.u_skid.out_valid_r),
+    .\u_core.g_requester.u_ore.u_ar.u_piece.skid_valid_r (u_core.g_requester.u_ore.u_ar.u_piece.skid_valid_r),
+    .\u_core.g_requester.u_ore.u_ar.u_piece.out_load (u_core.g_requester.u_ore.u_ar.u_piece.out_load),
+    .\u_core.g_requester.u_ore.u_aw.s1_ready (u_core.g_requester.u_ore.u_aw.s1_ready),
+    .\u_core.g_requester.u_ore.u_aw.burst_valid_r (u_core.g_requester.u_ore.u_aw.burst_valid_r),
+    .\u_core.g_requester.u_ore.u_aw.u_skid.out_valid_r (u_core.g_requester.u_ore.u_aw.u_skid.out_valid_r),
+    .\u_core.g_requester.u_ore.u_aw.u_piece.skid_valid_r (u_core.g_requester.u_ore.u_aw.u_piece.skid_valid_r),
+    .\u_core.g_requester.u_ore.u_aw.u_piece.out_load (u_core.g_requester.u_ore.u_aw.u_piece.out_load),
+    .\u_core.g_requester.u_ore.u_wbuf.tail_r (u_core.g_requester.u_ore.u_wbuf.tail_r),
+    .\u_core.g_requester.u_ore.u_wbuf.fill_buf_r (u_core.g_requester.u_ore.u_wbuf.fill_buf_r),
+    .\u_core.g_requester.u_ore.u_wbuf.fill_ofs_r (u_core.g_requester.u_ore.u_wbuf.fill_ofs_r),
+    .\u_core.g_requester.u_ore.u_wbuf.load (u_core.g_requester.u_ore.u_wbuf.load),
+    .\u_core.g_requester.u_ore.u_wbuf.write_en (u_core.g_requester.u_ore.u_wbuf.write_en),
+    .\u_core.g_requester.u_rob.u_intake.any_in (u_core.g_requester.u_rob.u_intake.any_in),
+    .\u_core.g_requester.u_rob.u_intake.merge_load (u_core.g_requester.u_rob.u_intake.merge_load),
+    .\u_core.g_requester.u_rob.u_intake.merge_mask_nxt (u_core.g_requester.u_rob.u_intake.merge_mask_nxt),
+    .\u_core.g_requester.u_rob.g_bank[0].u_bank.push (u_core.g_requester.u_rob.g_bank[0].u_bank.push),
+    .\u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr (u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr),
+    .\u_core.g_requester.u_rob.g_bank[1].u_bank.push (u_core.g_requester.u_rob.g_bank[1].u_bank.push),
+    .\u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr (u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr),
+    .\u_core.g_requester.u_rob.u_rdrain.out_valid_r (u_core.g_requester.u_rob.u_rdrain.out_valid_r),
+    .\u_core.g_requester.u_rob.u_rdrain.out_wr_ptr_r (u_core.g_requester.u_rob.u_rdrain.out_wr_ptr_r),
+    .\u_core.u_ibc.opnd_valid (u_core.u_ibc.opnd_valid),
+    .\u_core.u_ibc.atomic_r_valid (u_core.u_ibc.atomic_r_valid),
+    .\u_core.u_ibc.m_r_id_r (u_core.u_ibc.m_r_id_r),
+    .\u_core.u_ibc.u_intake.beat_lanes (u_core.u_ibc.u_intake.beat_lanes),
+    .\u_core.u_ibc.u_intake.beat_mask_hit (u_core.u_ibc.u_intake.beat_mask_hit),
+    .\u_core.u_ibc.u_intake.old_continues (u_core.u_ibc.u_intake.old_continues),
+    .\u_core.u_ibc.u_intake.new_opens (u_core.u_ibc.u_intake.new_opens),
+    .\u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first (u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first),
+    .\u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second (u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second),
+    .\u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first (u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first),
+    .\u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second (u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second),
+    .\u_core.u_ibc.u_feeder.f1_slot_r (u_core.u_ibc.u_feeder.f1_slot_r),
+    .\u_core.u_ibc.u_feeder.u_wdata.take_first (u_core.u_ibc.u_feeder.u_wdata.take_first),
+    .\u_core.u_ibc.u_feeder.u_wdata.take_second (u_core.u_ibc.u_feeder.u_wdata.take_second),
+    .\u_core.u_ibc.u_feeder.u_wtail.take_first (u_core.u_ibc.u_feeder.u_wtail.take_first),
+    .\u_core.u_ibc.u_feeder.u_wtail.take_second (u_core.u_ibc.u_feeder.u_wtail.take_second),
+    .\u_core.u_ibc.u_atomic.u_alu.s2_valid_r (u_core.u_ibc.u_atomic.u_alu.s2_valid_r),
+    .\u_core.u_ibc.u_atomic.u_alu.s2_slot_r (u_core.u_ibc.u_atomic.u_alu.s2_slot_r),
+    .\u_core.u_ibc.u_rsp.c0_grant (u_core.u_ibc.u_rsp.c0_grant),
+    .\u_core.u_ibc.u_rsp.out_advance (u_core.u_ibc.u_rsp.out_advance),
+    .\u_core.u_ibc.u_rsp.spare_valid_r (u_core.u_ibc.u_rsp.spare_valid_r),
+    .\u_core.u_ibc.u_rsp.c0_go (u_core.u_ibc.u_rsp.c0_go),
+    .\u_core.u_ibc.u_rsp.rsp_hdr (u_core.u_ibc.u_rsp.rsp_hdr),
+    .\u_core.u_ibc.u_rsp.out_load (u_core.u_ibc.u_rsp.out_load),
+    .\u_core.u_ibc.u_rsp.spare_hdr_r (u_core.u_ibc.u_rsp.spare_hdr_r),
+    .\u_core.u_txp.u_store.tail_r (u_core.u_txp.u_store.tail_r),
+    .\u_core.u_txp.u_store.hdr_write (u_core.u_txp.u_store.hdr_write),
+    .\u_core.u_txp.u_store.g_head[0].u_body.i_wen (u_core.u_txp.u_store.g_head[0].u_body.i_wen),
+    .\u_core.u_txp.u_store.g_head[1].u_body.i_wen (u_core.u_txp.u_store.g_head[1].u_body.i_wen),
+    .\u_core.u_rxu.hdr_any (u_core.u_rxu.hdr_any),
+    .\u_core.u_rxu.beat_bad (u_core.u_rxu.beat_bad),
+    .\u_core.u_rxu.over_any (u_core.u_rxu.over_any),
+    .\u_core.u_rxu.beat_in (u_core.u_rxu.beat_in),
+    .\u_core.u_rxu.beat_ok (u_core.u_rxu.beat_ok),
+    .\u_core.u_dll.u_init.i_flit_valid (u_core.u_dll.u_init.i_flit_valid),
+    .\u_core.u_dll.u_rx.i_rx_valid (u_core.u_dll.u_rx.i_rx_valid),
+    .\u_core.u_dll.u_rx.in_valid_r (u_core.u_dll.u_rx.in_valid_r),
+    .\u_core.u_dll.u_rx.in_last_r (u_core.u_dll.u_rx.in_last_r),
+    .\u_core.u_dll.u_rx.rx_rest (u_core.u_dll.u_rx.rx_rest),
+    .\u_core.u_dll.u_rx.check_r (u_core.u_dll.u_rx.check_r),
+    .\u_core.u_dll.u_rx.out_beat_r (u_core.u_dll.u_rx.out_beat_r),
+    .\u_core.u_dll.u_replay.i_write (u_core.u_dll.u_replay.i_write),
+    .\u_core.u_dll.u_replay.fetch_r (u_core.u_dll.u_replay.fetch_r),
+    .\u_core.u_dll.u_replay.ram_valid_r (u_core.u_dll.u_replay.ram_valid_r),
+    .\u_core.u_dll.u_replay.write_blank (u_core.u_dll.u_replay.write_blank),
+    .\u_core.u_dll.u_tx.a_load (u_core.u_dll.u_tx.a_load),
+    .\u_core.u_dll.u_tx.load_full (u_core.u_dll.u_tx.load_full),
+    .\u_core.u_dll.u_tx.a_full_r (u_core.u_dll.u_tx.a_full_r),
+    .\u_core.u_dll.u_tx.b_full_r (u_core.u_dll.u_tx.b_full_r),
+    .\u_core.u_dll.u_tx.b_load (u_core.u_dll.u_tx.b_load),
+    .\u_core.u_dll.u_tx.out_load (u_core.u_dll.u_tx.out_load),
+    .\u_core.u_dll.u_tx.u_pay_queue.wr_ptr_r (u_core.u_dll.u_tx.u_pay_queue.wr_ptr_r),
+    .\u_core.u_dll.u_tx.u_pay_queue.push (u_core.u_dll.u_tx.u_pay_queue.push),
+    .\u_core.u_csr.g_log[0].u_log.i_clear (u_core.u_csr.g_log[0].u_log.i_clear),
+    .\u_core.u_csr.g_log[0].u_log.capture (u_core.u_csr.g_log[0].u_log.capture),
+    .\u_core.u_csr.g_log[1].u_log.i_clear (u_core.u_csr.g_log[1].u_log.i_clear),
+    .\u_core.u_csr.g_log[1].u_log.capture (u_core.u_csr.g_log[1].u_log.capture),
+    .\u_core.u_csr.g_log[2].u_log.i_clear (u_core.u_csr.g_log[2].u_log.i_clear),
+    .\u_core.u_csr.g_log[2].u_log.capture (u_core.u_csr.g_log[2].u_log.capture),
+    .\u_core.u_csr.g_log[3].u_log.i_clear (u_core.u_csr.g_log[3].u_log.i_clear),
+    .\u_core.u_csr.g_log[3].u_log.capture (u_core.u_csr.g_log[3].u_log.capture),
+    .\u_core.u_csr.g_log[4].u_log.i_clear (u_core.u_csr.g_log[4].u_log.i_clear),
+    .\u_core.u_csr.g_log[4].u_log.capture (u_core.u_csr.g_log[4].u_log.capture),
+    .\u_core.u_csr.g_log[5].u_log.i_clear (u_core.u_csr.g_log[5].u_log.i_clear),
+    .\u_core.u_csr.g_log[5].u_log.capture (u_core.u_csr.g_log[5].u_log.capture),
+    .\u_core.u_csr.g_log[6].u_log.i_clear (u_core.u_csr.g_log[6].u_log.i_clear),
+    .\u_core.u_csr.g_log[6].u_log.capture (u_core.u_csr.g_log[6].u_log.capture),
+    .\u_core.u_csr.g_log[7].u_log.i_clear (u_core.u_csr.g_log[7].u_log.i_clear),
+    .\u_core.u_csr.g_log[7].u_log.capture (u_core.u_csr.g_log[7].u_log.capture),
+    .\u_core.u_csr.g_log[8].u_log.i_clear (u_core.u_csr.g_log[8].u_log.i_clear),
+    .\u_core.u_csr.g_log[8].u_log.capture (u_core.u_csr.g_log[8].u_log.capture),
+    .\u_core.u_csr.g_log[9].u_log.i_clear (u_core.u_csr.g_log[9].u_log.i_clear),
+    .\u_core.u_csr.g_log[9].u_log.capture (u_core.u_csr.g_log[9].u_log.capture),
+    .\u_core.u_csr.g_log[10].u_log.i_clear (u_core.u_csr.g_log[10].u_log.i_clear),
+    .\u_core.u_csr.g_log[10].u_log.capture (u_core.u_csr.g_log[10].u_log.capture)
 );
 
+module acg_tb_power_enable (
+    i_rst_n,
+    i_rx_data,
+    \u_core.g_requester.u_ore.u_ar.s1_ready ,
+    \u_core.g_requester.u_ore.u_ar.burst_valid_r ,
+    \u_core.g_requester.u_ore.u_ar.u_skid.out_valid_r ,
+    \u_core.g_requester.u_ore.u_ar.u_piece.skid_valid_r ,
+    \u_core.g_requester.u_ore.u_ar.u_piece.out_load ,
+    \u_core.g_requester.u_ore.u_aw.s1_ready ,
+    \u_core.g_requester.u_ore.u_aw.burst_valid_r ,
+    \u_core.g_requester.u_ore.u_aw.u_skid.out_valid_r ,
+    \u_core.g_requester.u_ore.u_aw.u_piece.skid_valid_r ,
+    \u_core.g_requester.u_ore.u_aw.u_piece.out_load ,
+    \u_core.g_requester.u_ore.u_wbuf.tail_r ,
+    \u_core.g_requester.u_ore.u_wbuf.fill_buf_r ,
+    \u_core.g_requester.u_ore.u_wbuf.fill_ofs_r ,
+    \u_core.g_requester.u_ore.u_wbuf.load ,
+    \u_core.g_requester.u_ore.u_wbuf.write_en ,
+    \u_core.g_requester.u_rob.u_intake.any_in ,
+    \u_core.g_requester.u_rob.u_intake.merge_load ,
+    \u_core.g_requester.u_rob.u_intake.merge_mask_nxt ,
+    \u_core.g_requester.u_rob.g_bank[0].u_bank.push
+    , \u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr ,
+    \u_core.g_requester.u_rob.g_bank[1].u_bank.push ,
+    \u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr ,
+    \u_core.g_requester.u_rob.u_rdrain.out_valid_r ,
+    \u_core.g_requester.u_rob.u_rdrain.out_wr_ptr_r ,
+    \u_core.u_ibc.opnd_valid ,
+    \u_core.u_ibc.atomic_r_valid ,
+    \u_core.u_ibc.m_r_id_r ,
+    \u_core.u_ibc.u_intake.beat_lanes ,
+    \u_core.u_ibc.u_intake.beat_mask_hit ,
+    \u_core.u_ibc.u_intake.old_continues ,
+    \u_core.u_ibc.u_intake.new_opens ,
+    \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first ,
+    \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second ,
+    \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first ,
+    \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second ,
+    \u_core.u_ibc.u_feeder.f1_slot_r ,
+    \u_core.u_ibc.u_feeder.u_wdata.take_first ,
+    \u_core.u_ibc.u_feeder.u_wdata.take_second ,
+    \u_core.u_ibc.u_feeder.u_wtail.take_first ,
+    \u_core.u_ibc.u_feeder.u_wtail.take_second
+    , \u_core.u_ibc.u_atomic.u_alu.s2_valid_r ,
+    \u_core.u_ibc.u_atomic.u_alu.s2_slot_r ,
+    \u_core.u_ibc.u_rsp.c0_grant ,
+    \u_core.u_ibc.u_rsp.out_advance ,
+    \u_core.u_ibc.u_rsp.spare_valid_r ,
+    \u_core.u_ibc.u_rsp.c0_go ,
+    \u_core.u_ibc.u_rsp.rsp_hdr ,
+    \u_core.u_ibc.u_rsp.out_load ,
+    \u_core.u_ibc.u_rsp.spare_hdr_r ,
+    \u_core.u_txp.u_store.tail_r ,
+    \u_core.u_txp.u_store.hdr_write ,
+    \u_core.u_txp.u_store.g_head[0].u_body.i_wen ,
+    \u_core.u_txp.u_store.g_head[1].u_body.i_wen ,
+    \u_core.u_rxu.hdr_any ,
+    \u_core.u_rxu.beat_bad ,
+    \u_core.u_rxu.over_any ,
+    \u_core.u_rxu.beat_in ,
+    \u_core.u_rxu.beat_ok ,
+    \u_core.u_dll.u_init.i_flit_valid ,
+    \u_core.u_dll.u_rx.i_rx_valid ,
+    \u_core.u_dll.u_rx.in_valid_r
+    , \u_core.u_dll.u_rx.in_last_r ,
+    \u_core.u_dll.u_rx.rx_rest ,
+    \u_core.u_dll.u_rx.check_r ,
+    \u_core.u_dll.u_rx.out_beat_r ,
+    \u_core.u_dll.u_replay.i_write ,
+    \u_core.u_dll.u_replay.fetch_r ,
+    \u_core.u_dll.u_replay.ram_valid_r ,
+    \u_core.u_dll.u_replay.write_blank ,
+    \u_core.u_dll.u_tx.a_load ,
+    \u_core.u_dll.u_tx.load_full ,
+    \u_core.u_dll.u_tx.a_full_r ,
+    \u_core.u_dll.u_tx.b_full_r ,
+    \u_core.u_dll.u_tx.b_load ,
+    \u_core.u_dll.u_tx.out_load ,
+    \u_core.u_dll.u_tx.u_pay_queue.wr_ptr_r ,
+    \u_core.u_dll.u_tx.u_pay_queue.push ,
+    \u_core.u_csr.g_log[0].u_log.i_clear ,
+    \u_core.u_csr.g_log[0].u_log.capture ,
+    \u_core.u_csr.g_log[1].u_log.i_clear ,
+    \u_core.u_csr.g_log[1].u_log.capture ,
+    \u_core.u_csr.g_log[2].u_log.i_clear
+    , \u_core.u_csr.g_log[2].u_log.capture ,
+    \u_core.u_csr.g_log[3].u_log.i_clear ,
+    \u_core.u_csr.g_log[3].u_log.capture ,
+    \u_core.u_csr.g_log[4].u_log.i_clear ,
+    \u_core.u_csr.g_log[4].u_log.capture ,
+    \u_core.u_csr.g_log[5].u_log.i_clear ,
+    \u_core.u_csr.g_log[5].u_log.capture ,
+    \u_core.u_csr.g_log[6].u_log.i_clear ,
+    \u_core.u_csr.g_log[6].u_log.capture ,
+    \u_core.u_csr.g_log[7].u_log.i_clear ,
+    \u_core.u_csr.g_log[7].u_log.capture ,
+    \u_core.u_csr.g_log[8].u_log.i_clear ,
+    \u_core.u_csr.g_log[8].u_log.capture ,
+    \u_core.u_csr.g_log[9].u_log.i_clear ,
+    \u_core.u_csr.g_log[9].u_log.capture ,
+    \u_core.u_csr.g_log[10].u_log.i_clear ,
+    \u_core.u_csr.g_log[10].u_log.capture ,
+    n56,
+    n55,
+    n54,
+    n53
+    , n52,
+    n51,
+    n50,
+    n49,
+    n48,
+    n47,
+    n46,
+    n45,
+    n44,
+    n43,
+    n42,
+    n41,
+    n40,
+    n39,
+    n38,
+    n37,
+    n36,
+    n35,
+    n34,
+    n33,
+    n32
+    , n31,
+    n30,
+    n29,
+    n28,
+    n27,
+    n26,
+    n25,
+    n24,
+    n23,
+    n22,
+    n21,
+    n20,
+    n19,
+    n18,
+    n17,
+    n16,
+    n15,
+    n14,
+    n13,
+    n12,
+    n11
+    , n10,
+    n9,
+    n8,
+    n7,
+    n6,
+    n5,
+    n4,
+    n3,
+    n2,
+    n1,
+    enable_5190,
+    enable_5187,
+    enable_5184,
+    enable_5171,
+    enable_5170,
+    enable_5164,
+    enable_5158,
+    enable_5154,
+    enable_5147,
+    enable_5145,
+    enable_5138
+    , enable_5127,
+    enable_5119,
+    enable_5106,
+    enable_5095,
+    enable_5083,
+    enable_5073,
+    enable_5072,
+    enable_5019,
+    enable_5003,
+    enable_4891,
+    enable_4817,
+    enable_4815,
+    enable_4814,
+    enable_4813,
+    enable_4811,
+    enable_4810,
+    enable_4809,
+    enable_4808,
+    enable_4807,
+    enable_4806,
+    enable_4805
+    , enable_4804,
+    enable_4802,
+    enable_4801,
+    enable_4800,
+    enable_4799,
+    enable_4798,
+    enable_4797,
+    enable_4796,
+    enable_4791,
+    enable_4788,
+    enable_4584,
+    enable_4578,
+    enable_4568,
+    enable_4545,
+    enable_4503,
+    enable_4458,
+    enable_4286,
+    enable_4277,
+    enable_4223,
+    enable_4199,
+    enable_3948
+    , enable_3902,
+    enable_3861,
+    enable_3778,
+    enable_3719,
+    enable_3525,
+    enable_3523,
+    enable_3521,
+    enable_3485,
+    enable_3483,
+    enable_3481,
+    enable_3411,
+    enable_3406,
+    enable_3179,
+    enable_3153,
+    enable_2892,
+    enable_2683,
+    enable_2675,
+    enable_2674,
+    enable_2673,
+    enable_2672,
+    enable_2661
+    , enable_2660,
+    enable_2658,
+    enable_2657,
+    enable_2624,
+    enable_2579,
+    enable_2459,
+    enable_2455,
+    enable_2401,
+    enable_2399,
+    enable_2398,
+    enable_2397,
+    enable_2392,
+    enable_2391,
+    enable_2389,
+    enable_2388,
+    enable_2333,
+    enable_2328,
+    enable_2298,
+    enable_2251,
+    enable_2250,
+    enable_2248
+    , enable_2247,
+    enable_2244,
+    enable_2223,
+    enable_2210,
+    enable_2163,
+    enable_2162,
+    enable_2146,
+    enable_2122,
+    enable_2117,
+    enable_2060,
+    enable_2057,
+    enable_2052,
+    enable_2045,
+    enable_1948,
+    enable_1827,
+    enable_1801,
+    enable_1517,
+    enable_1403,
+    enable_845,
+    enable_616,
+    enable_503
+    , enable_464,
+    enable_359,
+    enable_306,
+    enable_93,
+    enable_89,
+    enable_79,
+    enable_69,
+    enable_40,
+    enable_7
+);
+  input i_rst_n;
+  wire i_rst_n;
+  input [1023:0] i_rx_data;
+  wire [1023:0] i_rx_data;
+  input \u_core.g_requester.u_ore.u_ar.s1_ready ;
+  wire \u_core.g_requester.u_ore.u_ar.s1_ready ;
+  input \u_core.g_requester.u_ore.u_ar.burst_valid_r ;
+  wire \u_core.g_requester.u_ore.u_ar.burst_valid_r ;
+  input \u_core.g_requester.u_ore.u_ar.u_skid.out_valid_r ;
+  wire \u_core.g_requester.u_ore.u_ar.u_skid.out_valid_r ;
+  input \u_core.g_requester.u_ore.u_ar.u_piece.skid_valid_r ;
+  wire \u_core.g_requester.u_ore.u_ar.u_piece.skid_valid_r ;
+  input \u_core.g_requester.u_ore.u_ar.u_piece.out_load ;
+  wire \u_core.g_requester.u_ore.u_ar.u_piece.out_load ;
+  input \u_core.g_requester.u_ore.u_aw.s1_ready ;
+  wire \u_core.g_requester.u_ore.u_aw.s1_ready ;
+  input \u_core.g_requester.u_ore.u_aw.burst_valid_r ;
+  wire \u_core.g_requester.u_ore.u_aw.burst_valid_r ;
+  input \u_core.g_requester.u_ore.u_aw.u_skid.out_valid_r ;
+  wire \u_core.g_requester.u_ore.u_aw.u_skid.out_valid_r ;
+  input \u_core.g_requester.u_ore.u_aw.u_piece.skid_valid_r ;
+  wire \u_core.g_requester.u_ore.u_aw.u_piece.skid_valid_r ;
+  input \u_core.g_requester.u_ore.u_aw.u_piece.out_load ;
+  wire \u_core.g_requester.u_ore.u_aw.u_piece.out_load ;
+  input \u_core.g_requester.u_ore.u_wbuf.tail_r ;
+  wire \u_core.g_requester.u_ore.u_wbuf.tail_r ;
+  input \u_core.g_requester.u_ore.u_wbuf.fill_buf_r ;
+  wire \u_core.g_requester.u_ore.u_wbuf.fill_buf_r ;
+  input [7:0] \u_core.g_requester.u_ore.u_wbuf.fill_ofs_r ;
+  wire [7:0] \u_core.g_requester.u_ore.u_wbuf.fill_ofs_r ;
+  input \u_core.g_requester.u_ore.u_wbuf.load ;
+  wire \u_core.g_requester.u_ore.u_wbuf.load ;
+  input \u_core.g_requester.u_ore.u_wbuf.write_en ;
+  wire \u_core.g_requester.u_ore.u_wbuf.write_en ;
+  input [1:0] \u_core.g_requester.u_rob.u_intake.any_in ;
+  wire [1:0] \u_core.g_requester.u_rob.u_intake.any_in ;
+  input \u_core.g_requester.u_rob.u_intake.merge_load ;
+  wire \u_core.g_requester.u_rob.u_intake.merge_load ;
+  input [7:0] \u_core.g_requester.u_rob.u_intake.merge_mask_nxt ;
+  wire [7:0] \u_core.g_requester.u_rob.u_intake.merge_mask_nxt ;
+  input [1:0] \u_core.g_requester.u_rob.g_bank[0].u_bank.push ;
+  wire [1:0] \u_core.g_requester.u_rob.g_bank[0].u_bank.push ;
+  input [3:0] \u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr ;
+  wire [3:0] \u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr ;
+  input [1:0] \u_core.g_requester.u_rob.g_bank[1].u_bank.push ;
+  wire [1:0] \u_core.g_requester.u_rob.g_bank[1].u_bank.push ;
+  input [3:0] \u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr ;
+  wire [3:0] \u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr ;
+  input \u_core.g_requester.u_rob.u_rdrain.out_valid_r ;
+  wire \u_core.g_requester.u_rob.u_rdrain.out_valid_r ;
+  input [1:0] \u_core.g_requester.u_rob.u_rdrain.out_wr_ptr_r ;
+  wire [1:0] \u_core.g_requester.u_rob.u_rdrain.out_wr_ptr_r ;
+  input \u_core.u_ibc.opnd_valid ;
+  wire \u_core.u_ibc.opnd_valid ;
+  input \u_core.u_ibc.atomic_r_valid ;
+  wire \u_core.u_ibc.atomic_r_valid ;
+  input [7:0] \u_core.u_ibc.m_r_id_r ;
+  wire [7:0] \u_core.u_ibc.m_r_id_r ;
+  input [31:0] \u_core.u_ibc.u_intake.beat_lanes ;
+  wire [31:0] \u_core.u_ibc.u_intake.beat_lanes ;
+  input [3:0] \u_core.u_ibc.u_intake.beat_mask_hit ;
+  wire [3:0] \u_core.u_ibc.u_intake.beat_mask_hit ;
+  input \u_core.u_ibc.u_intake.old_continues ;
+  wire \u_core.u_ibc.u_intake.old_continues ;
+  input \u_core.u_ibc.u_intake.new_opens ;
+  wire \u_core.u_ibc.u_intake.new_opens ;
+  input [2:0] \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first ;
+  wire [2:0] \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first ;
+  input [2:0] \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second ;
+  wire [2:0] \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second ;
+  input [2:0] \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first ;
+  wire [2:0] \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first ;
+  input [2:0] \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second ;
+  wire [2:0] \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second ;
+  input [2:0] \u_core.u_ibc.u_feeder.f1_slot_r ;
+  wire [2:0] \u_core.u_ibc.u_feeder.f1_slot_r ;
+  input [3:0] \u_core.u_ibc.u_feeder.u_wdata.take_first ;
+  wire [3:0] \u_core.u_ibc.u_feeder.u_wdata.take_first ;
+  input [3:0] \u_core.u_ibc.u_feeder.u_wdata.take_second ;
+  wire [3:0] \u_core.u_ibc.u_feeder.u_wdata.take_second ;
+  input [3:0] \u_core.u_ibc.u_feeder.u_wtail.take_first ;
+  wire [3:0] \u_core.u_ibc.u_feeder.u_wtail.take_first ;
+  input [3:0] \u_core.u_ibc.u_feeder.u_wtail.take_second ;
+  wire [3:0] \u_core.u_ibc.u_feeder.u_wtail.take_second ;
+  input \u_core.u_ibc.u_atomic.u_alu.s2_valid_r ;
+  wire \u_core.u_ibc.u_atomic.u_alu.s2_valid_r ;
+  input [2:0] \u_core.u_ibc.u_atomic.u_alu.s2_slot_r ;
+  wire [2:0] \u_core.u_ibc.u_atomic.u_alu.s2_slot_r ;
+  input [3:0] \u_core.u_ibc.u_rsp.c0_grant ;
+  wire [3:0] \u_core.u_ibc.u_rsp.c0_grant ;
+  input \u_core.u_ibc.u_rsp.out_advance ;
+  wire \u_core.u_ibc.u_rsp.out_advance ;
+  input \u_core.u_ibc.u_rsp.spare_valid_r ;
+  wire \u_core.u_ibc.u_rsp.spare_valid_r ;
+  input \u_core.u_ibc.u_rsp.c0_go ;
+  wire \u_core.u_ibc.u_rsp.c0_go ;
+  input [127:0] \u_core.u_ibc.u_rsp.rsp_hdr ;
+  wire [127:0] \u_core.u_ibc.u_rsp.rsp_hdr ;
+  input \u_core.u_ibc.u_rsp.out_load ;
+  wire \u_core.u_ibc.u_rsp.out_load ;
+  input [127:0] \u_core.u_ibc.u_rsp.spare_hdr_r ;
+  wire [127:0] \u_core.u_ibc.u_rsp.spare_hdr_r ;
+  input [3:0] \u_core.u_txp.u_store.tail_r ;
+  wire [3:0] \u_core.u_txp.u_store.tail_r ;
+  input [1:0] \u_core.u_txp.u_store.hdr_write ;
+  wire [1:0] \u_core.u_txp.u_store.hdr_write ;
+  input \u_core.u_txp.u_store.g_head[0].u_body.i_wen ;
+  wire \u_core.u_txp.u_store.g_head[0].u_body.i_wen ;
+  input \u_core.u_txp.u_store.g_head[1].u_body.i_wen ;
+  wire \u_core.u_txp.u_store.g_head[1].u_body.i_wen ;
+  input [1:0] \u_core.u_rxu.hdr_any ;
+  wire [1:0] \u_core.u_rxu.hdr_any ;
+  input \u_core.u_rxu.beat_bad ;
+  wire \u_core.u_rxu.beat_bad ;
+  input \u_core.u_rxu.over_any ;
+  wire \u_core.u_rxu.over_any ;
+  input \u_core.u_rxu.beat_in ;
+  wire \u_core.u_rxu.beat_in ;
+  input \u_core.u_rxu.beat_ok ;
+  wire \u_core.u_rxu.beat_ok ;
+  input \u_core.u_dll.u_init.i_flit_valid ;
+  wire \u_core.u_dll.u_init.i_flit_valid ;
+  input \u_core.u_dll.u_rx.i_rx_valid ;
+  wire \u_core.u_dll.u_rx.i_rx_valid ;
+  input \u_core.u_dll.u_rx.in_valid_r ;
+  wire \u_core.u_dll.u_rx.in_valid_r ;
+  input \u_core.u_dll.u_rx.in_last_r ;
+  wire \u_core.u_dll.u_rx.in_last_r ;
+  input [1023:0] \u_core.u_dll.u_rx.rx_rest ;
+  wire [1023:0] \u_core.u_dll.u_rx.rx_rest ;
+  input \u_core.u_dll.u_rx.check_r ;
+  wire \u_core.u_dll.u_rx.check_r ;
+  input [909:0] \u_core.u_dll.u_rx.out_beat_r ;
+  wire [909:0] \u_core.u_dll.u_rx.out_beat_r ;
+  input \u_core.u_dll.u_replay.i_write ;
+  wire \u_core.u_dll.u_replay.i_write ;
+  input \u_core.u_dll.u_replay.fetch_r ;
+  wire \u_core.u_dll.u_replay.fetch_r ;
+  input \u_core.u_dll.u_replay.ram_valid_r ;
+  wire \u_core.u_dll.u_replay.ram_valid_r ;
+  input \u_core.u_dll.u_replay.write_blank ;
+  wire \u_core.u_dll.u_replay.write_blank ;
+  input \u_core.u_dll.u_tx.a_load ;
+  wire \u_core.u_dll.u_tx.a_load ;
+  input \u_core.u_dll.u_tx.load_full ;
+  wire \u_core.u_dll.u_tx.load_full ;
+  input \u_core.u_dll.u_tx.a_full_r ;
+  wire \u_core.u_dll.u_tx.a_full_r ;
+  input \u_core.u_dll.u_tx.b_full_r ;
+  wire \u_core.u_dll.u_tx.b_full_r ;
+  input \u_core.u_dll.u_tx.b_load ;
+  wire \u_core.u_dll.u_tx.b_load ;
+  input \u_core.u_dll.u_tx.out_load ;
+  wire \u_core.u_dll.u_tx.out_load ;
+  input \u_core.u_dll.u_tx.u_pay_queue.wr_ptr_r ;
+  wire \u_core.u_dll.u_tx.u_pay_queue.wr_ptr_r ;
+  input \u_core.u_dll.u_tx.u_pay_queue.push ;
+  wire \u_core.u_dll.u_tx.u_pay_queue.push ;
+  input \u_core.u_csr.g_log[0].u_log.i_clear ;
+  wire \u_core.u_csr.g_log[0].u_log.i_clear ;
+  input \u_core.u_csr.g_log[0].u_log.capture ;
+  wire \u_core.u_csr.g_log[0].u_log.capture ;
+  input \u_core.u_csr.g_log[1].u_log.i_clear ;
+  wire \u_core.u_csr.g_log[1].u_log.i_clear ;
+  input \u_core.u_csr.g_log[1].u_log.capture ;
+  wire \u_core.u_csr.g_log[1].u_log.capture ;
+  input \u_core.u_csr.g_log[2].u_log.i_clear ;
+  wire \u_core.u_csr.g_log[2].u_log.i_clear ;
+  input \u_core.u_csr.g_log[2].u_log.capture ;
+  wire \u_core.u_csr.g_log[2].u_log.capture ;
+  input \u_core.u_csr.g_log[3].u_log.i_clear ;
+  wire \u_core.u_csr.g_log[3].u_log.i_clear ;
+  input \u_core.u_csr.g_log[3].u_log.capture ;
+  wire \u_core.u_csr.g_log[3].u_log.capture ;
+  input \u_core.u_csr.g_log[4].u_log.i_clear ;
+  wire \u_core.u_csr.g_log[4].u_log.i_clear ;
+  input \u_core.u_csr.g_log[4].u_log.capture ;
+  wire \u_core.u_csr.g_log[4].u_log.capture ;
+  input \u_core.u_csr.g_log[5].u_log.i_clear ;
+  wire \u_core.u_csr.g_log[5].u_log.i_clear ;
+  input \u_core.u_csr.g_log[5].u_log.capture ;
+  wire \u_core.u_csr.g_log[5].u_log.capture ;
+  input \u_core.u_csr.g_log[6].u_log.i_clear ;
+  wire \u_core.u_csr.g_log[6].u_log.i_clear ;
+  input \u_core.u_csr.g_log[6].u_log.capture ;
+  wire \u_core.u_csr.g_log[6].u_log.capture ;
+  input \u_core.u_csr.g_log[7].u_log.i_clear ;
+  wire \u_core.u_csr.g_log[7].u_log.i_clear ;
+  input \u_core.u_csr.g_log[7].u_log.capture ;
+  wire \u_core.u_csr.g_log[7].u_log.capture ;
+  input \u_core.u_csr.g_log[8].u_log.i_clear ;
+  wire \u_core.u_csr.g_log[8].u_log.i_clear ;
+  input \u_core.u_csr.g_log[8].u_log.capture ;
+  wire \u_core.u_csr.g_log[8].u_log.capture ;
+  input \u_core.u_csr.g_log[9].u_log.i_clear ;
+  wire \u_core.u_csr.g_log[9].u_log.i_clear ;
+  input \u_core.u_csr.g_log[9].u_log.capture ;
+  wire \u_core.u_csr.g_log[9].u_log.capture ;
+  input \u_core.u_csr.g_log[10].u_log.i_clear ;
+  wire \u_core.u_csr.g_log[10].u_log.i_clear ;
+  input \u_core.u_csr.g_log[10].u_log.capture ;
+  wire \u_core.u_csr.g_log[10].u_log.capture ;
+  output [1:0] n56;
+  wire [1:0] n56;
+  output [1:0] n55;
+  wire [1:0] n55;
+  output [1:0] n54;
+  wire [1:0] n54;
+  output [1:0] n53;
+  wire [1:0] n53;
+  output [1:0] n52;
+  wire [1:0] n52;
+  output n51;
+  wire n51;
+  output n50;
+  wire n50;
+  output n49;
+  wire n49;
+  output n48;
+  wire n48;
+  output n47;
+  wire n47;
+  output n46;
+  wire n46;
+  output n45;
+  wire n45;
+  output [1:0] n44;
+  wire [1:0] n44;
+  output n43;
+  wire n43;
+  output n42;
+  wire n42;
+  output [7:0] n41;
+  wire [7:0] n41;
+  output n40;
+  wire n40;
+  output n39;
+  wire n39;
+  output n38;
+  wire n38;
+  output n37;
+  wire n37;
+  output n36;
+  wire n36;
+  output n35;
+  wire n35;
+  output n34;
+  wire n34;
+  output n33;
+  wire n33;
+  output n32;
+  wire n32;
+  output n31;
+  wire n31;
+  output n30;
+  wire n30;
+  output n29;
+  wire n29;
+  output n28;
+  wire n28;
+  output n27;
+  wire n27;
+  output n26;
+  wire n26;
+  output n25;
+  wire n25;
+  output n24;
+  wire n24;
+  output n23;
+  wire n23;
+  output n22;
+  wire n22;
+  output n21;
+  wire n21;
+  output n20;
+  wire n20;
+  output n19;
+  wire n19;
+  output n18;
+  wire n18;
+  output n17;
+  wire n17;
+  output n16;
+  wire n16;
+  output n15;
+  wire n15;
+  output n14;
+  wire n14;
+  output n13;
+  wire n13;
+  output n12;
+  wire n12;
+  output n11;
+  wire n11;
+  output n10;
+  wire n10;
+  output n9;
+  wire n9;
+  output n8;
+  wire n8;
+  output n7;
+  wire n7;
+  output n6;
+  wire n6;
+  output n5;
+  wire n5;
+  output n4;
+  wire n4;
+  output n3;
+  wire n3;
+  output n2;
+  wire n2;
+  output n1;
+  wire n1;
+  output enable_5190;
+  wire enable_5190;
+  output enable_5187;
+  wire enable_5187;
+  output enable_5184;
+  wire enable_5184;
+  output enable_5171;
+  wire enable_5171;
+  output enable_5170;
+  wire enable_5170;
+  output enable_5164;
+  wire enable_5164;
+  output enable_5158;
+  wire enable_5158;
+  output enable_5154;
+  wire enable_5154;
+  output enable_5147;
+  wire enable_5147;
+  output enable_5145;
+  wire enable_5145;
+  output enable_5138;
+  wire enable_5138;
+  output enable_5127;
+  wire enable_5127;
+  output enable_5119;
+  wire enable_5119;
+  output enable_5106;
+  wire enable_5106;
+  output enable_5095;
+  wire enable_5095;
+  output enable_5083;
+  wire enable_5083;
+  output enable_5073;
+  wire enable_5073;
+  output enable_5072;
+  wire enable_5072;
+  output enable_5019;
+  wire enable_5019;
+  output enable_5003;
+  wire enable_5003;
+  output enable_4891;
+  wire enable_4891;
+  output enable_4817;
+  wire enable_4817;
+  output enable_4815;
+  wire enable_4815;
+  output enable_4814;
+  wire enable_4814;
+  output enable_4813;
+  wire enable_4813;
+  output enable_4811;
+  wire enable_4811;
+  output enable_4810;
+  wire enable_4810;
+  output enable_4809;
+  wire enable_4809;
+  output enable_4808;
+  wire enable_4808;
+  output enable_4807;
+  wire enable_4807;
+  output enable_4806;
+  wire enable_4806;
+  output enable_4805;
+  wire enable_4805;
+  output enable_4804;
+  wire enable_4804;
+  output enable_4802;
+  wire enable_4802;
+  output enable_4801;
+  wire enable_4801;
+  output enable_4800;
+  wire enable_4800;
+  output enable_4799;
+  wire enable_4799;
+  output enable_4798;
+  wire enable_4798;
+  output enable_4797;
+  wire enable_4797;
+  output enable_4796;
+  wire enable_4796;
+  output enable_4791;
+  wire enable_4791;
+  output enable_4788;
+  wire enable_4788;
+  output enable_4584;
+  wire enable_4584;
+  output enable_4578;
+  wire enable_4578;
+  output enable_4568;
+  wire enable_4568;
+  output enable_4545;
+  wire enable_4545;
+  output enable_4503;
+  wire enable_4503;
+  output enable_4458;
+  wire enable_4458;
+  output enable_4286;
+  wire enable_4286;
+  output enable_4277;
+  wire enable_4277;
+  output enable_4223;
+  wire enable_4223;
+  output enable_4199;
+  wire enable_4199;
+  output enable_3948;
+  wire enable_3948;
+  output enable_3902;
+  wire enable_3902;
+  output enable_3861;
+  wire enable_3861;
+  output enable_3778;
+  wire enable_3778;
+  output enable_3719;
+  wire enable_3719;
+  output enable_3525;
+  wire enable_3525;
+  output enable_3523;
+  wire enable_3523;
+  output enable_3521;
+  wire enable_3521;
+  output enable_3485;
+  wire enable_3485;
+  output enable_3483;
+  wire enable_3483;
+  output enable_3481;
+  wire enable_3481;
+  output enable_3411;
+  wire enable_3411;
+  output enable_3406;
+  wire enable_3406;
+  output enable_3179;
+  wire enable_3179;
+  output enable_3153;
+  wire enable_3153;
+  output enable_2892;
+  wire enable_2892;
+  output enable_2683;
+  wire enable_2683;
+  output enable_2675;
+  wire enable_2675;
+  output enable_2674;
+  wire enable_2674;
+  output enable_2673;
+  wire enable_2673;
+  output enable_2672;
+  wire enable_2672;
+  output enable_2661;
+  wire enable_2661;
+  output enable_2660;
+  wire enable_2660;
+  output enable_2658;
+  wire enable_2658;
+  output enable_2657;
+  wire enable_2657;
+  output enable_2624;
+  wire enable_2624;
+  output enable_2579;
+  wire enable_2579;
+  output enable_2459;
+  wire enable_2459;
+  output enable_2455;
+  wire enable_2455;
+  output enable_2401;
+  wire enable_2401;
+  output enable_2399;
+  wire enable_2399;
+  output enable_2398;
+  wire enable_2398;
+  output enable_2397;
+  wire enable_2397;
+  output enable_2392;
+  wire enable_2392;
+  output enable_2391;
+  wire enable_2391;
+  output enable_2389;
+  wire enable_2389;
+  output enable_2388;
+  wire enable_2388;
+  output enable_2333;
+  wire enable_2333;
+  output enable_2328;
+  wire enable_2328;
+  output enable_2298;
+  wire enable_2298;
+  output enable_2251;
+  wire enable_2251;
+  output enable_2250;
+  wire enable_2250;
+  output enable_2248;
+  wire enable_2248;
+  output enable_2247;
+  wire enable_2247;
+  output enable_2244;
+  wire enable_2244;
+  output enable_2223;
+  wire enable_2223;
+  output enable_2210;
+  wire enable_2210;
+  output enable_2163;
+  wire enable_2163;
+  output enable_2162;
+  wire enable_2162;
+  output enable_2146;
+  wire enable_2146;
+  output enable_2122;
+  wire enable_2122;
+  output enable_2117;
+  wire enable_2117;
+  output enable_2060;
+  wire enable_2060;
+  output enable_2057;
+  wire enable_2057;
+  output enable_2052;
+  wire enable_2052;
+  output enable_2045;
+  wire enable_2045;
+  output enable_1948;
+  wire enable_1948;
+  output enable_1827;
+  wire enable_1827;
+  output enable_1801;
+  wire enable_1801;
+  output enable_1517;
+  wire enable_1517;
+  output enable_1403;
+  wire enable_1403;
+  output enable_845;
+  wire enable_845;
+  output enable_616;
+  wire enable_616;
+  output enable_503;
+  wire enable_503;
+  output enable_464;
+  wire enable_464;
+  output enable_359;
+  wire enable_359;
+  output enable_306;
+  wire enable_306;
+  output enable_93;
+  wire enable_93;
+  output enable_89;
+  wire enable_89;
+  output enable_79;
+  wire enable_79;
+  output enable_69;
+  wire enable_69;
+  output enable_40;
+  wire enable_40;
+  output enable_7;
+  wire enable_7;
+  wire _0000_;
+  wire [273:0] _0001_;
+  wire [2047:0] _0002_;
+  wire [2047:0] _0003_;
+  wire _0004_;
+  wire _0005_;
+  wire _0006_;
+  wire _0007_;
+  wire _0008_;
+  wire _0009_;
+  wire _0010_;
+  wire _0011_;
+  wire _0012_;
+  wire _0013_;
+  wire _0014_;
+  wire _0015_;
+  wire [255:0] _0016_;
+  wire _0017_;
+  wire _0018_;
+  wire _0019_;
+  wire _0020_;
+  wire _0021_;
+  wire [1821:0] _0022_;
+  wire _0023_;
+  wire _0024_;
+  wire _0025_;
+  wire _0026_;
+  wire _0027_;
+  wire _0028_;
+  wire _0029_;
+  wire _0030_;
+  wire _0031_;
+  wire _0032_;
+  wire _0033_;
+  wire _0034_;
+  wire _0035_;
+  wire _0036_;
+  wire _0037_;
+  wire _0038_;
+  wire _0039_;
+  wire _0040_;
+  wire _0041_;
+  wire _0042_;
+  wire _0043_;
+  wire _0044_;
+  wire _0045_;
+  wire _0046_;
+  wire _0047_;
+  wire _0048_;
+  wire _0049_;
+  wire _0050_;
+  wire _0051_;
+  wire _0052_;
+  wire _0053_;
+  wire _0054_;
+  wire _0055_;
+  wire _0056_;
+  wire _0057_;
+  wire _0058_;
+  wire _0059_;
+  wire _0060_;
+  wire _0061_;
+  wire _0062_;
+  wire _0063_;
+  wire _0064_;
+  wire _0065_;
+  wire _0066_;
+  wire _0067_;
+  wire _0068_;
+  wire _0069_;
+  wire _0070_;
+  wire _0071_;
+  wire _0072_;
+  wire _0073_;
+  wire _0074_;
+  wire _0075_;
+  wire _0076_;
+  wire _0077_;
+  wire _0078_;
+  wire _0079_;
+  wire _0080_;
+  wire _0081_;
+  wire _0082_;
+  wire _0083_;
+  wire _0084_;
+  wire _0085_;
+  wire [511:0] _0086_;
+  wire [255:0] _0087_;
+  wire [127:0] _0088_;
+  wire [63:0] _0089_;
+  wire [31:0] _0090_;
+  wire [15:0] _0091_;
+  wire [7:0] _0092_;
+  wire [3:0] _0093_;
+  wire [1:0] _0094_;
+  wire [6:0] _0095_;
+  wire [2:0] _0096_;
+  wire [1:0] _0097_;
+  wire [3:0] _0098_;
+  wire [1:0] _0099_;
+  wire _0100_;
+  wire _0101_;
+  wire _0102_;
+  wire _0103_;
+  wire _0104_;
+  wire _0105_;
+  wire _0106_;
+  wire _0107_;
+  wire _0108_;
+  wire _0109_;
+  wire _0110_;
+  wire _0111_;
+  wire _0112_;
+  wire _0113_;
+  wire _0114_;
+  wire _0115_;
+  wire _0116_;
+  wire _0117_;
+  wire _0118_;
+  wire _0119_;
+  wire _0120_;
+  wire _0121_;
+  wire _0122_;
+  wire _0123_;
+  wire _0124_;
+  wire _0125_;
+  wire _0126_;
+  wire _0127_;
+  wire _0128_;
+  wire _0129_;
+  wire _0130_;
+  wire _0131_;
+  wire _0132_;
+  wire _0133_;
+  wire _0134_;
+  wire _0135_;
+  assign _0049_ = ~\u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr [3];
+  assign _0047_ = ~\u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr [1];
+  assign _0050_ = ~\u_core.u_ibc.m_r_id_r [1];
+  assign _0051_ = ~\u_core.u_ibc.m_r_id_r [0];
+  assign _0052_ = ~\u_core.u_ibc.m_r_id_r [2];
+  assign _0059_ = ~\u_core.u_txp.u_store.tail_r [0];
+  assign _0060_ = ~\u_core.u_txp.u_store.tail_r [1];
+  assign _0061_ = ~\u_core.u_txp.u_store.tail_r [2];
+  assign _0062_ = ~\u_core.u_txp.u_store.tail_r [3];
+  assign _0040_ = ~\u_core.g_requester.u_rob.u_rdrain.out_wr_ptr_r [0];
+  assign _0041_ = ~\u_core.g_requester.u_rob.u_rdrain.out_wr_ptr_r [1];
+  assign _0042_ = ~\u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr [0];
+  assign _0044_ = ~\u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr [2];
+  assign _0043_ = ~\u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr [1];
+  assign _0045_ = ~\u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr [3];
+  assign _0046_ = ~\u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr [0];
+  assign _0048_ = ~\u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr [2];
+  assign _0057_ = ~\u_core.u_ibc.u_atomic.u_alu.s2_slot_r [0];
+  assign _0056_ = ~\u_core.u_ibc.u_atomic.u_alu.s2_slot_r [1];
+  assign _0058_ = ~\u_core.u_ibc.u_atomic.u_alu.s2_slot_r [2];
+  assign _0054_ = ~\u_core.u_ibc.u_feeder.f1_slot_r [0];
+  assign _0053_ = ~\u_core.u_ibc.u_feeder.f1_slot_r [1];
+  assign _0055_ = ~\u_core.u_ibc.u_feeder.f1_slot_r [2];
+  assign n39 = ~i_rst_n;
+  assign _0063_ = ~n43;
+  assign _0064_ = ~enable_2459;
+  assign n44[1] = _0039_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [1];
+  assign _0039_ = _0048_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr [3];
+  assign n44[0] = _0038_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [0];
+  assign _0038_ = _0046_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr [1];
+  assign n56[1] = _0037_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [1];
+  assign _0037_ = \u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr [2] & _0049_;
+  assign n56[0] = _0036_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [0];
+  assign _0036_ = \u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr [0] & _0047_;
+  assign n53[1] = _0035_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [1];
+  assign _0035_ = _0048_ & _0049_;
+  assign n53[0] = _0034_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [0];
+  assign _0034_ = _0046_ & _0047_;
+  assign n52[1] = _0033_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push [1];
+  assign _0033_ = _0044_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr [3];
+  assign n52[0] = _0032_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push [0];
+  assign _0032_ = _0042_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr [1];
+  assign n55[1] = _0031_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push [1];
+  assign _0031_ = \u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr [2] & _0045_;
+  assign n55[0] = _0030_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push [0];
+  assign _0030_ = \u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr [0] & _0043_;
+  assign n54[1] = _0029_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push [1];
+  assign _0029_ = _0044_ & _0045_;
+  assign n54[0] = _0028_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push [0];
+  assign _0028_ = _0042_ & _0043_;
+  assign enable_2298 = _0027_ & \u_core.g_requester.u_rob.u_rdrain.out_valid_r ;
+  assign _0027_ = _0040_ & \u_core.g_requester.u_rob.u_rdrain.out_wr_ptr_r [1];
+  assign enable_3406 = _0026_ & \u_core.g_requester.u_rob.u_rdrain.out_valid_r ;
+  assign _0026_ = \u_core.g_requester.u_rob.u_rdrain.out_wr_ptr_r [0] & _0041_;
+  assign enable_4788 = _0025_ & \u_core.g_requester.u_rob.u_rdrain.out_valid_r ;
+  assign _0025_ = _0040_ & _0041_;
+  assign _0114_ = _0078_ | _0055_;
+  assign _0115_ = _0079_ | _0055_;
+  assign _0116_ = _0080_ | _0055_;
+  assign _0117_ = _0081_ | _0055_;
+  assign _0078_ = _0054_ | _0053_;
+  assign _0118_ = _0078_ | \u_core.u_ibc.u_feeder.f1_slot_r [2];
+  assign _0079_ = \u_core.u_ibc.u_feeder.f1_slot_r [0] | _0053_;
+  assign _0119_ = _0079_ | \u_core.u_ibc.u_feeder.f1_slot_r [2];
+  assign _0080_ = _0054_ | \u_core.u_ibc.u_feeder.f1_slot_r [1];
+  assign _0120_ = _0080_ | \u_core.u_ibc.u_feeder.f1_slot_r [2];
+  assign _0081_ = \u_core.u_ibc.u_feeder.f1_slot_r [0] | \u_core.u_ibc.u_feeder.f1_slot_r [1];
+  assign _0121_ = _0081_ | \u_core.u_ibc.u_feeder.f1_slot_r [2];
+  assign n45 = _0074_ | _0052_;
+  assign n40 = _0075_ | _0052_;
+  assign n50 = _0076_ | _0052_;
+  assign n49 = _0077_ | \u_core.u_ibc.m_r_id_r [2];
+  assign _0074_ = \u_core.u_ibc.m_r_id_r [0] | _0050_;
+  assign n48 = _0074_ | \u_core.u_ibc.m_r_id_r [2];
+  assign _0075_ = _0051_ | \u_core.u_ibc.m_r_id_r [1];
+  assign n47 = _0075_ | \u_core.u_ibc.m_r_id_r [2];
+  assign _0076_ = \u_core.u_ibc.m_r_id_r [0] | \u_core.u_ibc.m_r_id_r [1];
+  assign n46 = _0076_ | \u_core.u_ibc.m_r_id_r [2];
+  assign _0122_ = _0082_ | _0058_;
+  assign _0123_ = _0083_ | _0058_;
+  assign _0124_ = _0084_ | _0058_;
+  assign _0125_ = _0085_ | _0058_;
+  assign _0082_ = _0057_ | _0056_;
+  assign _0126_ = _0082_ | \u_core.u_ibc.u_atomic.u_alu.s2_slot_r [2];
+  assign _0083_ = \u_core.u_ibc.u_atomic.u_alu.s2_slot_r [0] | _0056_;
+  assign _0127_ = _0083_ | \u_core.u_ibc.u_atomic.u_alu.s2_slot_r [2];
+  assign _0084_ = _0057_ | \u_core.u_ibc.u_atomic.u_alu.s2_slot_r [1];
+  assign _0128_ = _0084_ | \u_core.u_ibc.u_atomic.u_alu.s2_slot_r [2];
+  assign _0085_ = \u_core.u_ibc.u_atomic.u_alu.s2_slot_r [0] | \u_core.u_ibc.u_atomic.u_alu.s2_slot_r [1];
+  assign _0129_ = _0085_ | \u_core.u_ibc.u_atomic.u_alu.s2_slot_r [2];
+  assign _0130_ = _0059_ | _0060_;
+  assign _0131_ = \u_core.u_txp.u_store.tail_r [0] | _0060_;
+  assign _0132_ = _0059_ | \u_core.u_txp.u_store.tail_r [1];
+  assign _0086_[0] = \u_core.u_dll.u_rx.rx_rest [0] | \u_core.u_dll.u_rx.rx_rest [1];
+  assign _0086_[1] = \u_core.u_dll.u_rx.rx_rest [2] | \u_core.u_dll.u_rx.rx_rest [3];
+  assign _0086_[2] = \u_core.u_dll.u_rx.rx_rest [4] | \u_core.u_dll.u_rx.rx_rest [5];
+  assign _0086_[3] = \u_core.u_dll.u_rx.rx_rest [6] | \u_core.u_dll.u_rx.rx_rest [7];
+  assign _0086_[4] = \u_core.u_dll.u_rx.rx_rest [8] | \u_core.u_dll.u_rx.rx_rest [9];
+  assign _0086_[5] = \u_core.u_dll.u_rx.rx_rest [10] | \u_core.u_dll.u_rx.rx_rest [11];
+  assign _0086_[6] = \u_core.u_dll.u_rx.rx_rest [12] | \u_core.u_dll.u_rx.rx_rest [13];
+  assign _0086_[7] = \u_core.u_dll.u_rx.rx_rest [14] | \u_core.u_dll.u_rx.rx_rest [15];
+  assign _0086_[8] = \u_core.u_dll.u_rx.rx_rest [16] | \u_core.u_dll.u_rx.rx_rest [17];
+  assign _0086_[9] = \u_core.u_dll.u_rx.rx_rest [18] | \u_core.u_dll.u_rx.rx_rest [19];
+  assign _0086_[10] = \u_core.u_dll.u_rx.rx_rest [20] | \u_core.u_dll.u_rx.rx_rest [21];
+  assign _0086_[11] = \u_core.u_dll.u_rx.rx_rest [22] | \u_core.u_dll.u_rx.rx_rest [23];
+  assign _0086_[12] = \u_core.u_dll.u_rx.rx_rest [24] | \u_core.u_dll.u_rx.rx_rest [25];
+  assign _0086_[13] = \u_core.u_dll.u_rx.rx_rest [26] | \u_core.u_dll.u_rx.rx_rest [27];
+  assign _0086_[14] = \u_core.u_dll.u_rx.rx_rest [28] | \u_core.u_dll.u_rx.rx_rest [29];
+  assign _0086_[15] = \u_core.u_dll.u_rx.rx_rest [30] | \u_core.u_dll.u_rx.rx_rest [31];
+  assign _0086_[16] = \u_core.u_dll.u_rx.rx_rest [32] | \u_core.u_dll.u_rx.rx_rest [33];
+  assign _0086_[17] = \u_core.u_dll.u_rx.rx_rest [34] | \u_core.u_dll.u_rx.rx_rest [35];
+  assign _0086_[18] = \u_core.u_dll.u_rx.rx_rest [36] | \u_core.u_dll.u_rx.rx_rest [37];
+  assign _0086_[19] = \u_core.u_dll.u_rx.rx_rest [38] | \u_core.u_dll.u_rx.rx_rest [39];
+  assign _0086_[20] = \u_core.u_dll.u_rx.rx_rest [40] | \u_core.u_dll.u_rx.rx_rest [41];
+  assign _0086_[21] = \u_core.u_dll.u_rx.rx_rest [42] | \u_core.u_dll.u_rx.rx_rest [43];
+  assign _0086_[22] = \u_core.u_dll.u_rx.rx_rest [44] | \u_core.u_dll.u_rx.rx_rest [45];
+  assign _0086_[23] = \u_core.u_dll.u_rx.rx_rest [46] | \u_core.u_dll.u_rx.rx_rest [47];
+  assign _0086_[24] = \u_core.u_dll.u_rx.rx_rest [48] | \u_core.u_dll.u_rx.rx_rest [49];
+  assign _0086_[25] = \u_core.u_dll.u_rx.rx_rest [50] | \u_core.u_dll.u_rx.rx_rest [51];
+  assign _0086_[26] = \u_core.u_dll.u_rx.rx_rest [52] | \u_core.u_dll.u_rx.rx_rest [53];
+  assign _0086_[27] = \u_core.u_dll.u_rx.rx_rest [54] | \u_core.u_dll.u_rx.rx_rest [55];
+  assign _0086_[28] = \u_core.u_dll.u_rx.rx_rest [56] | \u_core.u_dll.u_rx.rx_rest [57];
+  assign _0086_[29] = \u_core.u_dll.u_rx.rx_rest [58] | \u_core.u_dll.u_rx.rx_rest [59];
+  assign _0086_[30] = \u_core.u_dll.u_rx.rx_rest [60] | \u_core.u_dll.u_rx.rx_rest [61];
+  assign _0086_[31] = \u_core.u_dll.u_rx.rx_rest [62] | \u_core.u_dll.u_rx.rx_rest [63];
+  assign _0086_[32] = \u_core.u_dll.u_rx.rx_rest [64] | \u_core.u_dll.u_rx.rx_rest [65];
+  assign _0086_[33] = \u_core.u_dll.u_rx.rx_rest [66] | \u_core.u_dll.u_rx.rx_rest [67];
+  assign _0086_[34] = \u_core.u_dll.u_rx.rx_rest [68] | \u_core.u_dll.u_rx.rx_rest [69];
+  assign _0086_[35] = \u_core.u_dll.u_rx.rx_rest [70] | \u_core.u_dll.u_rx.rx_rest [71];
+  assign _0086_[36] = \u_core.u_dll.u_rx.rx_rest [72] | \u_core.u_dll.u_rx.rx_rest [73];
+  assign _0086_[37] = \u_core.u_dll.u_rx.rx_rest [74] | \u_core.u_dll.u_rx.rx_rest [75];
+  assign _0086_[38] = \u_core.u_dll.u_rx.rx_rest [76] | \u_core.u_dll.u_rx.rx_rest [77];
+  assign _0086_[39] = \u_core.u_dll.u_rx.rx_rest [78] | \u_core.u_dll.u_rx.rx_rest [79];
+  assign _0086_[40] = \u_core.u_dll.u_rx.rx_rest [80] | \u_core.u_dll.u_rx.rx_rest [81];
+  assign _0086_[41] = \u_core.u_dll.u_rx.rx_rest [82] | \u_core.u_dll.u_rx.rx_rest [83];
+  assign _0086_[42] = \u_core.u_dll.u_rx.rx_rest [84] | \u_core.u_dll.u_rx.rx_rest [85];
+  assign _0086_[43] = \u_core.u_dll.u_rx.rx_rest [86] | \u_core.u_dll.u_rx.rx_rest [87];
+  assign _0086_[44] = \u_core.u_dll.u_rx.rx_rest [88] | \u_core.u_dll.u_rx.rx_rest [89];
+  assign _0086_[45] = \u_core.u_dll.u_rx.rx_rest [90] | \u_core.u_dll.u_rx.rx_rest [91];
+  assign _0086_[46] = \u_core.u_dll.u_rx.rx_rest [92] | \u_core.u_dll.u_rx.rx_rest [93];
+  assign _0086_[47] = \u_core.u_dll.u_rx.rx_rest [94] | \u_core.u_dll.u_rx.rx_rest [95];
+  assign _0086_[48] = \u_core.u_dll.u_rx.rx_rest [96] | \u_core.u_dll.u_rx.rx_rest [97];
+  assign _0086_[49] = \u_core.u_dll.u_rx.rx_rest [98] | \u_core.u_dll.u_rx.rx_rest [99];
+  assign _0086_[50] = \u_core.u_dll.u_rx.rx_rest [100] | \u_core.u_dll.u_rx.rx_rest [101];
+  assign _0086_[51] = \u_core.u_dll.u_rx.rx_rest [102] | \u_core.u_dll.u_rx.rx_rest [103];
+  assign _0086_[52] = \u_core.u_dll.u_rx.rx_rest [104] | \u_core.u_dll.u_rx.rx_rest [105];
+  assign _0086_[53] = \u_core.u_dll.u_rx.rx_rest [106] | \u_core.u_dll.u_rx.rx_rest [107];
+  assign _0086_[54] = \u_core.u_dll.u_rx.rx_rest [108] | \u_core.u_dll.u_rx.rx_rest [109];
+  assign _0086_[55] = \u_core.u_dll.u_rx.rx_rest [110] | \u_core.u_dll.u_rx.rx_rest [111];
+  assign _0086_[56] = \u_core.u_dll.u_rx.rx_rest [112] | \u_core.u_dll.u_rx.rx_rest [113];
+  assign _0086_[57] = \u_core.u_dll.u_rx.rx_rest [114] | \u_core.u_dll.u_rx.rx_rest [115];
+  assign _0086_[58] = \u_core.u_dll.u_rx.rx_rest [116] | \u_core.u_dll.u_rx.rx_rest [117];
+  assign _0086_[59] = \u_core.u_dll.u_rx.rx_rest [118] | \u_core.u_dll.u_rx.rx_rest [119];
+  assign _0086_[60] = \u_core.u_dll.u_rx.rx_rest [120] | \u_core.u_dll.u_rx.rx_rest [121];
+  assign _0086_[61] = i_rx_data[122] | i_rx_data[123];
+  assign _0086_[62] = i_rx_data[124] | i_rx_data[125];
+  assign _0086_[63] = i_rx_data[126] | i_rx_data[127];
+  assign _0086_[64] = i_rx_data[128] | i_rx_data[129];
+  assign _0086_[65] = i_rx_data[130] | i_rx_data[131];
+  assign _0086_[66] = i_rx_data[132] | i_rx_data[133];
+  assign _0086_[67] = i_rx_data[134] | i_rx_data[135];
+  assign _0086_[68] = i_rx_data[136] | i_rx_data[137];
+  assign _0086_[69] = i_rx_data[138] | i_rx_data[139];
+  assign _0086_[70] = i_rx_data[140] | i_rx_data[141];
+  assign _0086_[71] = i_rx_data[142] | i_rx_data[143];
+  assign _0086_[72] = i_rx_data[144] | i_rx_data[145];
+  assign _0086_[73] = i_rx_data[146] | i_rx_data[147];
+  assign _0086_[74] = i_rx_data[148] | i_rx_data[149];
+  assign _0086_[75] = i_rx_data[150] | i_rx_data[151];
+  assign _0086_[76] = i_rx_data[152] | i_rx_data[153];
+  assign _0086_[77] = i_rx_data[154] | i_rx_data[155];
+  assign _0086_[78] = i_rx_data[156] | i_rx_data[157];
+  assign _0086_[79] = i_rx_data[158] | i_rx_data[159];
+  assign _0086_[80] = i_rx_data[160] | i_rx_data[161];
+  assign _0086_[81] = i_rx_data[162] | i_rx_data[163];
+  assign _0086_[82] = i_rx_data[164] | i_rx_data[165];
+  assign _0086_[83] = i_rx_data[166] | i_rx_data[167];
+  assign _0086_[84] = i_rx_data[168] | i_rx_data[169];
+  assign _0086_[85] = i_rx_data[170] | i_rx_data[171];
+  assign _0086_[86] = i_rx_data[172] | i_rx_data[173];
+  assign _0086_[87] = i_rx_data[174] | i_rx_data[175];
+  assign _0086_[88] = i_rx_data[176] | i_rx_data[177];
+  assign _0086_[89] = i_rx_data[178] | i_rx_data[179];
+  assign _0086_[90] = i_rx_data[180] | i_rx_data[181];
+  assign _0086_[91] = i_rx_data[182] | i_rx_data[183];
+  assign _0086_[92] = i_rx_data[184] | i_rx_data[185];
+  assign _0086_[93] = i_rx_data[186] | i_rx_data[187];
+  assign _0086_[94] = i_rx_data[188] | i_rx_data[189];
+  assign _0086_[95] = i_rx_data[190] | i_rx_data[191];
+  assign _0086_[96] = i_rx_data[192] | i_rx_data[193];
+  assign _0086_[97] = i_rx_data[194] | i_rx_data[195];
+  assign _0086_[98] = i_rx_data[196] | i_rx_data[197];
+  assign _0086_[99] = i_rx_data[198] | i_rx_data[199];
+  assign _0086_[100] = i_rx_data[200] | i_rx_data[201];
+  assign _0086_[101] = i_rx_data[202] | i_rx_data[203];
+  assign _0086_[102] = i_rx_data[204] | i_rx_data[205];
+  assign _0086_[103] = i_rx_data[206] | i_rx_data[207];
+  assign _0086_[104] = i_rx_data[208] | i_rx_data[209];
+  assign _0086_[105] = i_rx_data[210] | i_rx_data[211];
+  assign _0086_[106] = i_rx_data[212] | i_rx_data[213];
+  assign _0086_[107] = i_rx_data[214] | i_rx_data[215];
+  assign _0086_[108] = i_rx_data[216] | i_rx_data[217];
+  assign _0086_[109] = i_rx_data[218] | i_rx_data[219];
+  assign _0086_[110] = i_rx_data[220] | i_rx_data[221];
+  assign _0086_[111] = i_rx_data[222] | i_rx_data[223];
+  assign _0086_[112] = i_rx_data[224] | i_rx_data[225];
+  assign _0086_[113] = i_rx_data[226] | i_rx_data[227];
+  assign _0086_[114] = i_rx_data[228] | i_rx_data[229];
+  assign _0086_[115] = i_rx_data[230] | i_rx_data[231];
+  assign _0086_[116] = i_rx_data[232] | i_rx_data[233];
+  assign _0086_[117] = i_rx_data[234] | i_rx_data[235];
+  assign _0086_[118] = i_rx_data[236] | i_rx_data[237];
+  assign _0086_[119] = i_rx_data[238] | i_rx_data[239];
+  assign _0086_[120] = i_rx_data[240] | i_rx_data[241];
+  assign _0086_[121] = i_rx_data[242] | i_rx_data[243];
+  assign _0086_[122] = i_rx_data[244] | i_rx_data[245];
+  assign _0086_[123] = i_rx_data[246] | i_rx_data[247];
+  assign _0086_[124] = i_rx_data[248] | i_rx_data[249];
+  assign _0086_[125] = i_rx_data[250] | i_rx_data[251];
+  assign _0086_[126] = i_rx_data[252] | i_rx_data[253];
+  assign _0086_[127] = i_rx_data[254] | i_rx_data[255];
+  assign _0086_[128] = i_rx_data[256] | i_rx_data[257];
+  assign _0086_[129] = i_rx_data[258] | i_rx_data[259];
+  assign _0086_[130] = i_rx_data[260] | i_rx_data[261];
+  assign _0086_[131] = i_rx_data[262] | i_rx_data[263];
+  assign _0086_[132] = i_rx_data[264] | i_rx_data[265];
+  assign _0086_[133] = i_rx_data[266] | i_rx_data[267];
+  assign _0086_[134] = i_rx_data[268] | i_rx_data[269];
+  assign _0086_[135] = i_rx_data[270] | i_rx_data[271];
+  assign _0086_[136] = i_rx_data[272] | i_rx_data[273];
+  assign _0086_[137] = i_rx_data[274] | i_rx_data[275];
+  assign _0086_[138] = i_rx_data[276] | i_rx_data[277];
+  assign _0086_[139] = i_rx_data[278] | i_rx_data[279];
+  assign _0086_[140] = i_rx_data[280] | i_rx_data[281];
+  assign _0086_[141] = i_rx_data[282] | i_rx_data[283];
+  assign _0086_[142] = i_rx_data[284] | i_rx_data[285];
+  assign _0086_[143] = i_rx_data[286] | i_rx_data[287];
+  assign _0086_[144] = i_rx_data[288] | i_rx_data[289];
+  assign _0086_[145] = i_rx_data[290] | i_rx_data[291];
+  assign _0086_[146] = i_rx_data[292] | i_rx_data[293];
+  assign _0086_[147] = i_rx_data[294] | i_rx_data[295];
+  assign _0086_[148] = i_rx_data[296] | i_rx_data[297];
+  assign _0086_[149] = i_rx_data[298] | i_rx_data[299];
+  assign _0086_[150] = i_rx_data[300] | i_rx_data[301];
+  assign _0086_[151] = i_rx_data[302] | i_rx_data[303];
+  assign _0086_[152] = i_rx_data[304] | i_rx_data[305];
+  assign _0086_[153] = i_rx_data[306] | i_rx_data[307];
+  assign _0086_[154] = i_rx_data[308] | i_rx_data[309];
+  assign _0086_[155] = i_rx_data[310] | i_rx_data[311];
+  assign _0086_[156] = i_rx_data[312] | i_rx_data[313];
+  assign _0086_[157] = i_rx_data[314] | i_rx_data[315];
+  assign _0086_[158] = i_rx_data[316] | i_rx_data[317];
+  assign _0086_[159] = i_rx_data[318] | i_rx_data[319];
+  assign _0086_[160] = i_rx_data[320] | i_rx_data[321];
+  assign _0086_[161] = i_rx_data[322] | i_rx_data[323];
+  assign _0086_[162] = i_rx_data[324] | i_rx_data[325];
+  assign _0086_[163] = i_rx_data[326] | i_rx_data[327];
+  assign _0086_[164] = i_rx_data[328] | i_rx_data[329];
+  assign _0086_[165] = i_rx_data[330] | i_rx_data[331];
+  assign _0086_[166] = i_rx_data[332] | i_rx_data[333];
+  assign _0086_[167] = i_rx_data[334] | i_rx_data[335];
+  assign _0086_[168] = i_rx_data[336] | i_rx_data[337];
+  assign _0086_[169] = i_rx_data[338] | i_rx_data[339];
+  assign _0086_[170] = i_rx_data[340] | i_rx_data[341];
+  assign _0086_[171] = i_rx_data[342] | i_rx_data[343];
+  assign _0086_[172] = i_rx_data[344] | i_rx_data[345];
+  assign _0086_[173] = i_rx_data[346] | i_rx_data[347];
+  assign _0086_[174] = i_rx_data[348] | i_rx_data[349];
+  assign _0086_[175] = i_rx_data[350] | i_rx_data[351];
+  assign _0086_[176] = i_rx_data[352] | i_rx_data[353];
+  assign _0086_[177] = i_rx_data[354] | i_rx_data[355];
+  assign _0086_[178] = i_rx_data[356] | i_rx_data[357];
+  assign _0086_[179] = i_rx_data[358] | i_rx_data[359];
+  assign _0086_[180] = i_rx_data[360] | i_rx_data[361];
+  assign _0086_[181] = i_rx_data[362] | i_rx_data[363];
+  assign _0086_[182] = i_rx_data[364] | i_rx_data[365];
+  assign _0086_[183] = i_rx_data[366] | i_rx_data[367];
+  assign _0086_[184] = i_rx_data[368] | i_rx_data[369];
+  assign _0086_[185] = i_rx_data[370] | i_rx_data[371];
+  assign _0086_[186] = i_rx_data[372] | i_rx_data[373];
+  assign _0086_[187] = i_rx_data[374] | i_rx_data[375];
+  assign _0086_[188] = i_rx_data[376] | i_rx_data[377];
+  assign _0086_[189] = i_rx_data[378] | i_rx_data[379];
+  assign _0086_[190] = i_rx_data[380] | i_rx_data[381];
+  assign _0086_[191] = i_rx_data[382] | i_rx_data[383];
+  assign _0086_[192] = i_rx_data[384] | i_rx_data[385];
+  assign _0086_[193] = i_rx_data[386] | i_rx_data[387];
+  assign _0086_[194] = i_rx_data[388] | i_rx_data[389];
+  assign _0086_[195] = i_rx_data[390] | i_rx_data[391];
+  assign _0086_[196] = i_rx_data[392] | i_rx_data[393];
+  assign _0086_[197] = i_rx_data[394] | i_rx_data[395];
+  assign _0086_[198] = i_rx_data[396] | i_rx_data[397];
+  assign _0086_[199] = i_rx_data[398] | i_rx_data[399];
+  assign _0086_[200] = i_rx_data[400] | i_rx_data[401];
+  assign _0086_[201] = i_rx_data[402] | i_rx_data[403];
+  assign _0086_[202] = i_rx_data[404] | i_rx_data[405];
+  assign _0086_[203] = i_rx_data[406] | i_rx_data[407];
+  assign _0086_[204] = i_rx_data[408] | i_rx_data[409];
+  assign _0086_[205] = i_rx_data[410] | i_rx_data[411];
+  assign _0086_[206] = i_rx_data[412] | i_rx_data[413];
+  assign _0086_[207] = i_rx_data[414] | i_rx_data[415];
+  assign _0086_[208] = i_rx_data[416] | i_rx_data[417];
+  assign _0086_[209] = i_rx_data[418] | i_rx_data[419];
+  assign _0086_[210] = i_rx_data[420] | i_rx_data[421];
+  assign _0086_[211] = i_rx_data[422] | i_rx_data[423];
+  assign _0086_[212] = i_rx_data[424] | i_rx_data[425];
+  assign _0086_[213] = i_rx_data[426] | i_rx_data[427];
+  assign _0086_[214] = i_rx_data[428] | i_rx_data[429];
+  assign _0086_[215] = i_rx_data[430] | i_rx_data[431];
+  assign _0086_[216] = i_rx_data[432] | i_rx_data[433];
+  assign _0086_[217] = i_rx_data[434] | i_rx_data[435];
+  assign _0086_[218] = i_rx_data[436] | i_rx_data[437];
+  assign _0086_[219] = i_rx_data[438] | i_rx_data[439];
+  assign _0086_[220] = i_rx_data[440] | i_rx_data[441];
+  assign _0086_[221] = i_rx_data[442] | i_rx_data[443];
+  assign _0086_[222] = i_rx_data[444] | i_rx_data[445];
+  assign _0086_[223] = i_rx_data[446] | i_rx_data[447];
+  assign _0086_[224] = i_rx_data[448] | i_rx_data[449];
+  assign _0086_[225] = i_rx_data[450] | i_rx_data[451];
+  assign _0086_[226] = i_rx_data[452] | i_rx_data[453];
+  assign _0086_[227] = i_rx_data[454] | i_rx_data[455];
+  assign _0086_[228] = i_rx_data[456] | i_rx_data[457];
+  assign _0086_[229] = i_rx_data[458] | i_rx_data[459];
+  assign _0086_[230] = i_rx_data[460] | i_rx_data[461];
+  assign _0086_[231] = i_rx_data[462] | i_rx_data[463];
+  assign _0086_[232] = i_rx_data[464] | i_rx_data[465];
+  assign _0086_[233] = i_rx_data[466] | i_rx_data[467];
+  assign _0086_[234] = i_rx_data[468] | i_rx_data[469];
+  assign _0086_[235] = i_rx_data[470] | i_rx_data[471];
+  assign _0086_[236] = i_rx_data[472] | i_rx_data[473];
+  assign _0086_[237] = i_rx_data[474] | i_rx_data[475];
+  assign _0086_[238] = i_rx_data[476] | i_rx_data[477];
+  assign _0086_[239] = i_rx_data[478] | i_rx_data[479];
+  assign _0086_[240] = i_rx_data[480] | i_rx_data[481];
+  assign _0086_[241] = i_rx_data[482] | i_rx_data[483];
+  assign _0086_[242] = i_rx_data[484] | i_rx_data[485];
+  assign _0086_[243] = i_rx_data[486] | i_rx_data[487];
+  assign _0086_[244] = i_rx_data[488] | i_rx_data[489];
+  assign _0086_[245] = i_rx_data[490] | i_rx_data[491];
+  assign _0086_[246] = i_rx_data[492] | i_rx_data[493];
+  assign _0086_[247] = i_rx_data[494] | i_rx_data[495];
+  assign _0086_[248] = i_rx_data[496] | i_rx_data[497];
+  assign _0086_[249] = i_rx_data[498] | i_rx_data[499];
+  assign _0086_[250] = i_rx_data[500] | i_rx_data[501];
+  assign _0086_[251] = i_rx_data[502] | i_rx_data[503];
+  assign _0086_[252] = i_rx_data[504] | i_rx_data[505];
+  assign _0086_[253] = i_rx_data[506] | i_rx_data[507];
+  assign _0086_[254] = i_rx_data[508] | i_rx_data[509];
+  assign _0086_[255] = i_rx_data[510] | i_rx_data[511];
+  assign _0086_[256] = i_rx_data[512] | i_rx_data[513];
+  assign _0086_[257] = i_rx_data[514] | i_rx_data[515];
+  assign _0086_[258] = i_rx_data[516] | i_rx_data[517];
+  assign _0086_[259] = i_rx_data[518] | i_rx_data[519];
+  assign _0086_[260] = i_rx_data[520] | i_rx_data[521];
+  assign _0086_[261] = i_rx_data[522] | i_rx_data[523];
+  assign _0086_[262] = i_rx_data[524] | i_rx_data[525];
+  assign _0086_[263] = i_rx_data[526] | i_rx_data[527];
+  assign _0086_[264] = i_rx_data[528] | i_rx_data[529];
+  assign _0086_[265] = i_rx_data[530] | i_rx_data[531];
+  assign _0086_[266] = i_rx_data[532] | i_rx_data[533];
+  assign _0086_[267] = i_rx_data[534] | i_rx_data[535];
+  assign _0086_[268] = i_rx_data[536] | i_rx_data[537];
+  assign _0086_[269] = i_rx_data[538] | i_rx_data[539];
+  assign _0086_[270] = i_rx_data[540] | i_rx_data[541];
+  assign _0086_[271] = i_rx_data[542] | i_rx_data[543];
+  assign _0086_[272] = i_rx_data[544] | i_rx_data[545];
+  assign _0086_[273] = i_rx_data[546] | i_rx_data[547];
+  assign _0086_[274] = i_rx_data[548] | i_rx_data[549];
+  assign _0086_[275] = i_rx_data[550] | i_rx_data[551];
+  assign _0086_[276] = i_rx_data[552] | i_rx_data[553];
+  assign _0086_[277] = i_rx_data[554] | i_rx_data[555];
+  assign _0086_[278] = i_rx_data[556] | i_rx_data[557];
+  assign _0086_[279] = i_rx_data[558] | i_rx_data[559];
+  assign _0086_[280] = i_rx_data[560] | i_rx_data[561];
+  assign _0086_[281] = i_rx_data[562] | i_rx_data[563];
+  assign _0086_[282] = i_rx_data[564] | i_rx_data[565];
+  assign _0086_[283] = i_rx_data[566] | i_rx_data[567];
+  assign _0086_[284] = i_rx_data[568] | i_rx_data[569];
+  assign _0086_[285] = i_rx_data[570] | i_rx_data[571];
+  assign _0086_[286] = i_rx_data[572] | i_rx_data[573];
+  assign _0086_[287] = i_rx_data[574] | i_rx_data[575];
+  assign _0086_[288] = i_rx_data[576] | i_rx_data[577];
+  assign _0086_[289] = i_rx_data[578] | i_rx_data[579];
+  assign _0086_[290] = i_rx_data[580] | i_rx_data[581];
+  assign _0086_[291] = i_rx_data[582] | i_rx_data[583];
+  assign _0086_[292] = i_rx_data[584] | i_rx_data[585];
+  assign _0086_[293] = i_rx_data[586] | i_rx_data[587];
+  assign _0086_[294] = i_rx_data[588] | i_rx_data[589];
+  assign _0086_[295] = i_rx_data[590] | i_rx_data[591];
+  assign _0086_[296] = i_rx_data[592] | i_rx_data[593];
+  assign _0086_[297] = i_rx_data[594] | i_rx_data[595];
+  assign _0086_[298] = i_rx_data[596] | i_rx_data[597];
+  assign _0086_[299] = i_rx_data[598] | i_rx_data[599];
+  assign _0086_[300] = i_rx_data[600] | i_rx_data[601];
+  assign _0086_[301] = i_rx_data[602] | i_rx_data[603];
+  assign _0086_[302] = i_rx_data[604] | i_rx_data[605];
+  assign _0086_[303] = i_rx_data[606] | i_rx_data[607];
+  assign _0086_[304] = i_rx_data[608] | i_rx_data[609];
+  assign _0086_[305] = i_rx_data[610] | i_rx_data[611];
+  assign _0086_[306] = i_rx_data[612] | i_rx_data[613];
+  assign _0086_[307] = i_rx_data[614] | i_rx_data[615];
+  assign _0086_[308] = i_rx_data[616] | i_rx_data[617];
+  assign _0086_[309] = i_rx_data[618] | i_rx_data[619];
+  assign _0086_[310] = i_rx_data[620] | i_rx_data[621];
+  assign _0086_[311] = i_rx_data[622] | i_rx_data[623];
+  assign _0086_[312] = i_rx_data[624] | i_rx_data[625];
+  assign _0086_[313] = i_rx_data[626] | i_rx_data[627];
+  assign _0086_[314] = i_rx_data[628] | i_rx_data[629];
+  assign _0086_[315] = i_rx_data[630] | i_rx_data[631];
+  assign _0086_[316] = i_rx_data[632] | i_rx_data[633];
+  assign _0086_[317] = i_rx_data[634] | i_rx_data[635];
+  assign _0086_[318] = i_rx_data[636] | i_rx_data[637];
+  assign _0086_[319] = i_rx_data[638] | i_rx_data[639];
+  assign _0086_[320] = i_rx_data[640] | i_rx_data[641];
+  assign _0086_[321] = i_rx_data[642] | i_rx_data[643];
+  assign _0086_[322] = i_rx_data[644] | i_rx_data[645];
+  assign _0086_[323] = i_rx_data[646] | i_rx_data[647];
+  assign _0086_[324] = i_rx_data[648] | i_rx_data[649];
+  assign _0086_[325] = i_rx_data[650] | i_rx_data[651];
+  assign _0086_[326] = i_rx_data[652] | i_rx_data[653];
+  assign _0086_[327] = i_rx_data[654] | i_rx_data[655];
+  assign _0086_[328] = i_rx_data[656] | i_rx_data[657];
+  assign _0086_[329] = i_rx_data[658] | i_rx_data[659];
+  assign _0086_[330] = i_rx_data[660] | i_rx_data[661];
+  assign _0086_[331] = i_rx_data[662] | i_rx_data[663];
+  assign _0086_[332] = i_rx_data[664] | i_rx_data[665];
+  assign _0086_[333] = i_rx_data[666] | i_rx_data[667];
+  assign _0086_[334] = i_rx_data[668] | i_rx_data[669];
+  assign _0086_[335] = i_rx_data[670] | i_rx_data[671];
+  assign _0086_[336] = i_rx_data[672] | i_rx_data[673];
+  assign _0086_[337] = i_rx_data[674] | i_rx_data[675];
+  assign _0086_[338] = i_rx_data[676] | i_rx_data[677];
+  assign _0086_[339] = i_rx_data[678] | i_rx_data[679];
+  assign _0086_[340] = i_rx_data[680] | i_rx_data[681];
+  assign _0086_[341] = i_rx_data[682] | i_rx_data[683];
+  assign _0086_[342] = i_rx_data[684] | i_rx_data[685];
+  assign _0086_[343] = i_rx_data[686] | i_rx_data[687];
+  assign _0086_[344] = i_rx_data[688] | i_rx_data[689];
+  assign _0086_[345] = i_rx_data[690] | i_rx_data[691];
+  assign _0086_[346] = i_rx_data[692] | i_rx_data[693];
+  assign _0086_[347] = i_rx_data[694] | i_rx_data[695];
+  assign _0086_[348] = i_rx_data[696] | i_rx_data[697];
+  assign _0086_[349] = i_rx_data[698] | i_rx_data[699];
+  assign _0086_[350] = i_rx_data[700] | i_rx_data[701];
+  assign _0086_[351] = i_rx_data[702] | i_rx_data[703];
+  assign _0086_[352] = i_rx_data[704] | i_rx_data[705];
+  assign _0086_[353] = i_rx_data[706] | i_rx_data[707];
+  assign _0086_[354] = i_rx_data[708] | i_rx_data[709];
+  assign _0086_[355] = i_rx_data[710] | i_rx_data[711];
+  assign _0086_[356] = i_rx_data[712] | i_rx_data[713];
+  assign _0086_[357] = i_rx_data[714] | i_rx_data[715];
+  assign _0086_[358] = i_rx_data[716] | i_rx_data[717];
+  assign _0086_[359] = i_rx_data[718] | i_rx_data[719];
+  assign _0086_[360] = i_rx_data[720] | i_rx_data[721];
+  assign _0086_[361] = i_rx_data[722] | i_rx_data[723];
+  assign _0086_[362] = i_rx_data[724] | i_rx_data[725];
+  assign _0086_[363] = i_rx_data[726] | i_rx_data[727];
+  assign _0086_[364] = i_rx_data[728] | i_rx_data[729];
+  assign _0086_[365] = i_rx_data[730] | i_rx_data[731];
+  assign _0086_[366] = i_rx_data[732] | i_rx_data[733];
+  assign _0086_[367] = i_rx_data[734] | i_rx_data[735];
+  assign _0086_[368] = i_rx_data[736] | i_rx_data[737];
+  assign _0086_[369] = i_rx_data[738] | i_rx_data[739];
+  assign _0086_[370] = i_rx_data[740] | i_rx_data[741];
+  assign _0086_[371] = i_rx_data[742] | i_rx_data[743];
+  assign _0086_[372] = i_rx_data[744] | i_rx_data[745];
+  assign _0086_[373] = i_rx_data[746] | i_rx_data[747];
+  assign _0086_[374] = i_rx_data[748] | i_rx_data[749];
+  assign _0086_[375] = i_rx_data[750] | i_rx_data[751];
+  assign _0086_[376] = i_rx_data[752] | i_rx_data[753];
+  assign _0086_[377] = i_rx_data[754] | i_rx_data[755];
+  assign _0086_[378] = i_rx_data[756] | i_rx_data[757];
+  assign _0086_[379] = i_rx_data[758] | i_rx_data[759];
+  assign _0086_[380] = i_rx_data[760] | i_rx_data[761];
+  assign _0086_[381] = i_rx_data[762] | i_rx_data[763];
+  assign _0086_[382] = i_rx_data[764] | i_rx_data[765];
+  assign _0086_[383] = i_rx_data[766] | i_rx_data[767];
+  assign _0086_[384] = i_rx_data[768] | i_rx_data[769];
+  assign _0086_[385] = i_rx_data[770] | i_rx_data[771];
+  assign _0086_[386] = i_rx_data[772] | i_rx_data[773];
+  assign _0086_[387] = i_rx_data[774] | i_rx_data[775];
+  assign _0086_[388] = i_rx_data[776] | i_rx_data[777];
+  assign _0086_[389] = i_rx_data[778] | i_rx_data[779];
+  assign _0086_[390] = i_rx_data[780] | i_rx_data[781];
+  assign _0086_[391] = i_rx_data[782] | i_rx_data[783];
+  assign _0086_[392] = i_rx_data[784] | i_rx_data[785];
+  assign _0086_[393] = i_rx_data[786] | i_rx_data[787];
+  assign _0086_[394] = i_rx_data[788] | i_rx_data[789];
+  assign _0086_[395] = i_rx_data[790] | i_rx_data[791];
+  assign _0086_[396] = i_rx_data[792] | i_rx_data[793];
+  assign _0086_[397] = i_rx_data[794] | i_rx_data[795];
+  assign _0086_[398] = i_rx_data[796] | i_rx_data[797];
+  assign _0086_[399] = i_rx_data[798] | i_rx_data[799];
+  assign _0086_[400] = i_rx_data[800] | i_rx_data[801];
+  assign _0086_[401] = i_rx_data[802] | i_rx_data[803];
+  assign _0086_[402] = i_rx_data[804] | i_rx_data[805];
+  assign _0086_[403] = i_rx_data[806] | i_rx_data[807];
+  assign _0086_[404] = i_rx_data[808] | i_rx_data[809];
+  assign _0086_[405] = i_rx_data[810] | i_rx_data[811];
+  assign _0086_[406] = i_rx_data[812] | i_rx_data[813];
+  assign _0086_[407] = i_rx_data[814] | i_rx_data[815];
+  assign _0086_[408] = i_rx_data[816] | i_rx_data[817];
+  assign _0086_[409] = i_rx_data[818] | i_rx_data[819];
+  assign _0086_[410] = i_rx_data[820] | i_rx_data[821];
+  assign _0086_[411] = i_rx_data[822] | i_rx_data[823];
+  assign _0086_[412] = i_rx_data[824] | i_rx_data[825];
+  assign _0086_[413] = i_rx_data[826] | i_rx_data[827];
+  assign _0086_[414] = i_rx_data[828] | i_rx_data[829];
+  assign _0086_[415] = i_rx_data[830] | i_rx_data[831];
+  assign _0086_[416] = i_rx_data[832] | i_rx_data[833];
+  assign _0086_[417] = i_rx_data[834] | i_rx_data[835];
+  assign _0086_[418] = i_rx_data[836] | i_rx_data[837];
+  assign _0086_[419] = i_rx_data[838] | i_rx_data[839];
+  assign _0086_[420] = i_rx_data[840] | i_rx_data[841];
+  assign _0086_[421] = i_rx_data[842] | i_rx_data[843];
+  assign _0086_[422] = i_rx_data[844] | i_rx_data[845];
+  assign _0086_[423] = i_rx_data[846] | i_rx_data[847];
+  assign _0086_[424] = i_rx_data[848] | i_rx_data[849];
+  assign _0086_[425] = i_rx_data[850] | i_rx_data[851];
+  assign _0086_[426] = i_rx_data[852] | i_rx_data[853];
+  assign _0086_[427] = i_rx_data[854] | i_rx_data[855];
+  assign _0086_[428] = i_rx_data[856] | i_rx_data[857];
+  assign _0086_[429] = i_rx_data[858] | i_rx_data[859];
+  assign _0086_[430] = i_rx_data[860] | i_rx_data[861];
+  assign _0086_[431] = i_rx_data[862] | i_rx_data[863];
+  assign _0086_[432] = i_rx_data[864] | i_rx_data[865];
+  assign _0086_[433] = i_rx_data[866] | i_rx_data[867];
+  assign _0086_[434] = i_rx_data[868] | i_rx_data[869];
+  assign _0086_[435] = i_rx_data[870] | i_rx_data[871];
+  assign _0086_[436] = i_rx_data[872] | i_rx_data[873];
+  assign _0086_[437] = i_rx_data[874] | i_rx_data[875];
+  assign _0086_[438] = i_rx_data[876] | i_rx_data[877];
+  assign _0086_[439] = i_rx_data[878] | i_rx_data[879];
+  assign _0086_[440] = i_rx_data[880] | i_rx_data[881];
+  assign _0086_[441] = i_rx_data[882] | i_rx_data[883];
+  assign _0086_[442] = i_rx_data[884] | i_rx_data[885];
+  assign _0086_[443] = i_rx_data[886] | i_rx_data[887];
+  assign _0086_[444] = i_rx_data[888] | i_rx_data[889];
+  assign _0086_[445] = i_rx_data[890] | i_rx_data[891];
+  assign _0086_[446] = i_rx_data[892] | i_rx_data[893];
+  assign _0086_[447] = i_rx_data[894] | i_rx_data[895];
+  assign _0086_[448] = \u_core.u_dll.u_rx.rx_rest [896] | \u_core.u_dll.u_rx.rx_rest [897];
+  assign _0086_[449] = \u_core.u_dll.u_rx.rx_rest [898] | \u_core.u_dll.u_rx.rx_rest [899];
+  assign _0086_[450] = \u_core.u_dll.u_rx.rx_rest [900] | \u_core.u_dll.u_rx.rx_rest [901];
+  assign _0086_[451] = \u_core.u_dll.u_rx.rx_rest [902] | \u_core.u_dll.u_rx.rx_rest [903];
+  assign _0086_[452] = \u_core.u_dll.u_rx.rx_rest [904] | \u_core.u_dll.u_rx.rx_rest [905];
+  assign _0086_[453] = \u_core.u_dll.u_rx.rx_rest [906] | \u_core.u_dll.u_rx.rx_rest [907];
+  assign _0086_[454] = \u_core.u_dll.u_rx.rx_rest [908] | \u_core.u_dll.u_rx.rx_rest [909];
+  assign _0086_[455] = i_rx_data[910] | i_rx_data[911];
+  assign _0086_[456] = i_rx_data[912] | i_rx_data[913];
+  assign _0086_[457] = i_rx_data[914] | i_rx_data[915];
+  assign _0086_[458] = i_rx_data[916] | i_rx_data[917];
+  assign _0086_[459] = i_rx_data[918] | i_rx_data[919];
+  assign _0086_[460] = i_rx_data[920] | i_rx_data[921];
+  assign _0086_[461] = i_rx_data[922] | i_rx_data[923];
+  assign _0086_[462] = i_rx_data[924] | i_rx_data[925];
+  assign _0086_[463] = i_rx_data[926] | i_rx_data[927];
+  assign _0086_[464] = i_rx_data[928] | i_rx_data[929];
+  assign _0086_[465] = i_rx_data[930] | i_rx_data[931];
+  assign _0086_[466] = i_rx_data[932] | i_rx_data[933];
+  assign _0086_[467] = i_rx_data[934] | i_rx_data[935];
+  assign _0086_[468] = i_rx_data[936] | i_rx_data[937];
+  assign _0086_[469] = i_rx_data[938] | i_rx_data[939];
+  assign _0086_[470] = i_rx_data[940] | i_rx_data[941];
+  assign _0086_[471] = i_rx_data[942] | i_rx_data[943];
+  assign _0086_[472] = i_rx_data[944] | i_rx_data[945];
+  assign _0086_[473] = i_rx_data[946] | i_rx_data[947];
+  assign _0086_[474] = i_rx_data[948] | i_rx_data[949];
+  assign _0086_[475] = i_rx_data[950] | i_rx_data[951];
+  assign _0086_[476] = i_rx_data[952] | i_rx_data[953];
+  assign _0086_[477] = i_rx_data[954] | i_rx_data[955];
+  assign _0086_[478] = i_rx_data[956] | i_rx_data[957];
+  assign _0086_[479] = i_rx_data[958] | i_rx_data[959];
+  assign _0086_[480] = i_rx_data[960] | i_rx_data[961];
+  assign _0086_[481] = i_rx_data[962] | i_rx_data[963];
+  assign _0086_[482] = i_rx_data[964] | i_rx_data[965];
+  assign _0086_[483] = i_rx_data[966] | i_rx_data[967];
+  assign _0086_[484] = i_rx_data[968] | i_rx_data[969];
+  assign _0086_[485] = i_rx_data[970] | i_rx_data[971];
+  assign _0086_[486] = i_rx_data[972] | i_rx_data[973];
+  assign _0086_[487] = i_rx_data[974] | i_rx_data[975];
+  assign _0086_[488] = i_rx_data[976] | i_rx_data[977];
+  assign _0086_[489] = i_rx_data[978] | i_rx_data[979];
+  assign _0086_[490] = i_rx_data[980] | i_rx_data[981];
+  assign _0086_[491] = i_rx_data[982] | i_rx_data[983];
+  assign _0086_[492] = i_rx_data[984] | i_rx_data[985];
+  assign _0086_[493] = i_rx_data[986] | i_rx_data[987];
+  assign _0086_[494] = i_rx_data[988] | i_rx_data[989];
+  assign _0086_[495] = i_rx_data[990] | i_rx_data[991];
+  assign _0086_[496] = \u_core.u_dll.u_rx.rx_rest [992] | \u_core.u_dll.u_rx.rx_rest [993];
+  assign _0086_[497] = \u_core.u_dll.u_rx.rx_rest [994] | \u_core.u_dll.u_rx.rx_rest [995];
+  assign _0086_[498] = \u_core.u_dll.u_rx.rx_rest [996] | \u_core.u_dll.u_rx.rx_rest [997];
+  assign _0086_[499] = \u_core.u_dll.u_rx.rx_rest [998] | \u_core.u_dll.u_rx.rx_rest [999];
+  assign _0086_[500] = \u_core.u_dll.u_rx.rx_rest [1000] | \u_core.u_dll.u_rx.rx_rest [1001];
+  assign _0086_[501] = \u_core.u_dll.u_rx.rx_rest [1002] | \u_core.u_dll.u_rx.rx_rest [1003];
+  assign _0086_[502] = \u_core.u_dll.u_rx.rx_rest [1004] | \u_core.u_dll.u_rx.rx_rest [1005];
+  assign _0086_[503] = \u_core.u_dll.u_rx.rx_rest [1006] | \u_core.u_dll.u_rx.rx_rest [1007];
+  assign _0086_[504] = \u_core.u_dll.u_rx.rx_rest [1008] | \u_core.u_dll.u_rx.rx_rest [1009];
+  assign _0086_[505] = \u_core.u_dll.u_rx.rx_rest [1010] | \u_core.u_dll.u_rx.rx_rest [1011];
+  assign _0086_[506] = \u_core.u_dll.u_rx.rx_rest [1012] | \u_core.u_dll.u_rx.rx_rest [1013];
+  assign _0086_[507] = \u_core.u_dll.u_rx.rx_rest [1014] | \u_core.u_dll.u_rx.rx_rest [1015];
+  assign _0086_[508] = \u_core.u_dll.u_rx.rx_rest [1016] | \u_core.u_dll.u_rx.rx_rest [1017];
+  assign _0086_[509] = \u_core.u_dll.u_rx.rx_rest [1018] | \u_core.u_dll.u_rx.rx_rest [1019];
+  assign _0086_[510] = \u_core.u_dll.u_rx.rx_rest [1020] | \u_core.u_dll.u_rx.rx_rest [1021];
+  assign _0086_[511] = \u_core.u_dll.u_rx.rx_rest [1022] | \u_core.u_dll.u_rx.rx_rest [1023];
+  assign _0087_[0] = _0086_[0] | _0086_[1];
+  assign _0087_[1] = _0086_[2] | _0086_[3];
+  assign _0087_[2] = _0086_[4] | _0086_[5];
+  assign _0087_[3] = _0086_[6] | _0086_[7];
+  assign _0087_[4] = _0086_[8] | _0086_[9];
+  assign _0087_[5] = _0086_[10] | _0086_[11];
+  assign _0087_[6] = _0086_[12] | _0086_[13];
+  assign _0087_[7] = _0086_[14] | _0086_[15];
+  assign _0087_[8] = _0086_[16] | _0086_[17];
+  assign _0087_[9] = _0086_[18] | _0086_[19];
+  assign _0087_[10] = _0086_[20] | _0086_[21];
+  assign _0087_[11] = _0086_[22] | _0086_[23];
+  assign _0087_[12] = _0086_[24] | _0086_[25];
+  assign _0087_[13] = _0086_[26] | _0086_[27];
+  assign _0087_[14] = _0086_[28] | _0086_[29];
+  assign _0087_[15] = _0086_[30] | _0086_[31];
+  assign _0087_[16] = _0086_[32] | _0086_[33];
+  assign _0087_[17] = _0086_[34] | _0086_[35];
+  assign _0087_[18] = _0086_[36] | _0086_[37];
+  assign _0087_[19] = _0086_[38] | _0086_[39];
+  assign _0087_[20] = _0086_[40] | _0086_[41];
+  assign _0087_[21] = _0086_[42] | _0086_[43];
+  assign _0087_[22] = _0086_[44] | _0086_[45];
+  assign _0087_[23] = _0086_[46] | _0086_[47];
+  assign _0087_[24] = _0086_[48] | _0086_[49];
+  assign _0087_[25] = _0086_[50] | _0086_[51];
+  assign _0087_[26] = _0086_[52] | _0086_[53];
+  assign _0087_[27] = _0086_[54] | _0086_[55];
+  assign _0087_[28] = _0086_[56] | _0086_[57];
+  assign _0087_[29] = _0086_[58] | _0086_[59];
+  assign _0087_[30] = _0086_[60] | _0086_[61];
+  assign _0087_[31] = _0086_[62] | _0086_[63];
+  assign _0087_[32] = _0086_[64] | _0086_[65];
+  assign _0087_[33] = _0086_[66] | _0086_[67];
+  assign _0087_[34] = _0086_[68] | _0086_[69];
+  assign _0087_[35] = _0086_[70] | _0086_[71];
+  assign _0087_[36] = _0086_[72] | _0086_[73];
+  assign _0087_[37] = _0086_[74] | _0086_[75];
+  assign _0087_[38] = _0086_[76] | _0086_[77];
+  assign _0087_[39] = _0086_[78] | _0086_[79];
+  assign _0087_[40] = _0086_[80] | _0086_[81];
+  assign _0087_[41] = _0086_[82] | _0086_[83];
+  assign _0087_[42] = _0086_[84] | _0086_[85];
+  assign _0087_[43] = _0086_[86] | _0086_[87];
+  assign _0087_[44] = _0086_[88] | _0086_[89];
+  assign _0087_[45] = _0086_[90] | _0086_[91];
+  assign _0087_[46] = _0086_[92] | _0086_[93];
+  assign _0087_[47] = _0086_[94] | _0086_[95];
+  assign _0087_[48] = _0086_[96] | _0086_[97];
+  assign _0087_[49] = _0086_[98] | _0086_[99];
+  assign _0087_[50] = _0086_[100] | _0086_[101];
+  assign _0087_[51] = _0086_[102] | _0086_[103];
+  assign _0087_[52] = _0086_[104] | _0086_[105];
+  assign _0087_[53] = _0086_[106] | _0086_[107];
+  assign _0087_[54] = _0086_[108] | _0086_[109];
+  assign _0087_[55] = _0086_[110] | _0086_[111];
+  assign _0087_[56] = _0086_[112] | _0086_[113];
+  assign _0087_[57] = _0086_[114] | _0086_[115];
+  assign _0087_[58] = _0086_[116] | _0086_[117];
+  assign _0087_[59] = _0086_[118] | _0086_[119];
+  assign _0087_[60] = _0086_[120] | _0086_[121];
+  assign _0087_[61] = _0086_[122] | _0086_[123];
+  assign _0087_[62] = _0086_[124] | _0086_[125];
+  assign _0087_[63] = _0086_[126] | _0086_[127];
+  assign _0087_[64] = _0086_[128] | _0086_[129];
+  assign _0087_[65] = _0086_[130] | _0086_[131];
+  assign _0087_[66] = _0086_[132] | _0086_[133];
+  assign _0087_[67] = _0086_[134] | _0086_[135];
+  assign _0087_[68] = _0086_[136] | _0086_[137];
+  assign _0087_[69] = _0086_[138] | _0086_[139];
+  assign _0087_[70] = _0086_[140] | _0086_[141];
+  assign _0087_[71] = _0086_[142] | _0086_[143];
+  assign _0087_[72] = _0086_[144] | _0086_[145];
+  assign _0087_[73] = _0086_[146] | _0086_[147];
+  assign _0087_[74] = _0086_[148] | _0086_[149];
+  assign _0087_[75] = _0086_[150] | _0086_[151];
+  assign _0087_[76] = _0086_[152] | _0086_[153];
+  assign _0087_[77] = _0086_[154] | _0086_[155];
+  assign _0087_[78] = _0086_[156] | _0086_[157];
+  assign _0087_[79] = _0086_[158] | _0086_[159];
+  assign _0087_[80] = _0086_[160] | _0086_[161];
+  assign _0087_[81] = _0086_[162] | _0086_[163];
+  assign _0087_[82] = _0086_[164] | _0086_[165];
+  assign _0087_[83] = _0086_[166] | _0086_[167];
+  assign _0087_[84] = _0086_[168] | _0086_[169];
+  assign _0087_[85] = _0086_[170] | _0086_[171];
+  assign _0087_[86] = _0086_[172] | _0086_[173];
+  assign _0087_[87] = _0086_[174] | _0086_[175];
+  assign _0087_[88] = _0086_[176] | _0086_[177];
+  assign _0087_[89] = _0086_[178] | _0086_[179];
+  assign _0087_[90] = _0086_[180] | _0086_[181];
+  assign _0087_[91] = _0086_[182] | _0086_[183];
+  assign _0087_[92] = _0086_[184] | _0086_[185];
+  assign _0087_[93] = _0086_[186] | _0086_[187];
+  assign _0087_[94] = _0086_[188] | _0086_[189];
+  assign _0087_[95] = _0086_[190] | _0086_[191];
+  assign _0087_[96] = _0086_[192] | _0086_[193];
+  assign _0087_[97] = _0086_[194] | _0086_[195];
+  assign _0087_[98] = _0086_[196] | _0086_[197];
+  assign _0087_[99] = _0086_[198] | _0086_[199];
+  assign _0087_[100] = _0086_[200] | _0086_[201];
+  assign _0087_[101] = _0086_[202] | _0086_[203];
+  assign _0087_[102] = _0086_[204] | _0086_[205];
+  assign _0087_[103] = _0086_[206] | _0086_[207];
+  assign _0087_[104] = _0086_[208] | _0086_[209];
+  assign _0087_[105] = _0086_[210] | _0086_[211];
+  assign _0087_[106] = _0086_[212] | _0086_[213];
+  assign _0087_[107] = _0086_[214] | _0086_[215];
+  assign _0087_[108] = _0086_[216] | _0086_[217];
+  assign _0087_[109] = _0086_[218] | _0086_[219];
+  assign _0087_[110] = _0086_[220] | _0086_[221];
+  assign _0087_[111] = _0086_[222] | _0086_[223];
+  assign _0087_[112] = _0086_[224] | _0086_[225];
+  assign _0087_[113] = _0086_[226] | _0086_[227];
+  assign _0087_[114] = _0086_[228] | _0086_[229];
+  assign _0087_[115] = _0086_[230] | _0086_[231];
+  assign _0087_[116] = _0086_[232] | _0086_[233];
+  assign _0087_[117] = _0086_[234] | _0086_[235];
+  assign _0087_[118] = _0086_[236] | _0086_[237];
+  assign _0087_[119] = _0086_[238] | _0086_[239];
+  assign _0087_[120] = _0086_[240] | _0086_[241];
+  assign _0087_[121] = _0086_[242] | _0086_[243];
+  assign _0087_[122] = _0086_[244] | _0086_[245];
+  assign _0087_[123] = _0086_[246] | _0086_[247];
+  assign _0087_[124] = _0086_[248] | _0086_[249];
+  assign _0087_[125] = _0086_[250] | _0086_[251];
+  assign _0087_[126] = _0086_[252] | _0086_[253];
+  assign _0087_[127] = _0086_[254] | _0086_[255];
+  assign _0087_[128] = _0086_[256] | _0086_[257];
+  assign _0087_[129] = _0086_[258] | _0086_[259];
+  assign _0087_[130] = _0086_[260] | _0086_[261];
+  assign _0087_[131] = _0086_[262] | _0086_[263];
+  assign _0087_[132] = _0086_[264] | _0086_[265];
+  assign _0087_[133] = _0086_[266] | _0086_[267];
+  assign _0087_[134] = _0086_[268] | _0086_[269];
+  assign _0087_[135] = _0086_[270] | _0086_[271];
+  assign _0087_[136] = _0086_[272] | _0086_[273];
+  assign _0087_[137] = _0086_[274] | _0086_[275];
+  assign _0087_[138] = _0086_[276] | _0086_[277];
+  assign _0087_[139] = _0086_[278] | _0086_[279];
+  assign _0087_[140] = _0086_[280] | _0086_[281];
+  assign _0087_[141] = _0086_[282] | _0086_[283];
+  assign _0087_[142] = _0086_[284] | _0086_[285];
+  assign _0087_[143] = _0086_[286] | _0086_[287];
+  assign _0087_[144] = _0086_[288] | _0086_[289];
+  assign _0087_[145] = _0086_[290] | _0086_[291];
+  assign _0087_[146] = _0086_[292] | _0086_[293];
+  assign _0087_[147] = _0086_[294] | _0086_[295];
+  assign _0087_[148] = _0086_[296] | _0086_[297];
+  assign _0087_[149] = _0086_[298] | _0086_[299];
+  assign _0087_[150] = _0086_[300] | _0086_[301];
+  assign _0087_[151] = _0086_[302] | _0086_[303];
+  assign _0087_[152] = _0086_[304] | _0086_[305];
+  assign _0087_[153] = _0086_[306] | _0086_[307];
+  assign _0087_[154] = _0086_[308] | _0086_[309];
+  assign _0087_[155] = _0086_[310] | _0086_[311];
+  assign _0087_[156] = _0086_[312] | _0086_[313];
+  assign _0087_[157] = _0086_[314] | _0086_[315];
+  assign _0087_[158] = _0086_[316] | _0086_[317];
+  assign _0087_[159] = _0086_[318] | _0086_[319];
+  assign _0087_[160] = _0086_[320] | _0086_[321];
+  assign _0087_[161] = _0086_[322] | _0086_[323];
+  assign _0087_[162] = _0086_[324] | _0086_[325];
+  assign _0087_[163] = _0086_[326] | _0086_[327];
+  assign _0087_[164] = _0086_[328] | _0086_[329];
+  assign _0087_[165] = _0086_[330] | _0086_[331];
+  assign _0087_[166] = _0086_[332] | _0086_[333];
+  assign _0087_[167] = _0086_[334] | _0086_[335];
+  assign _0087_[168] = _0086_[336] | _0086_[337];
+  assign _0087_[169] = _0086_[338] | _0086_[339];
+  assign _0087_[170] = _0086_[340] | _0086_[341];
+  assign _0087_[171] = _0086_[342] | _0086_[343];
+  assign _0087_[172] = _0086_[344] | _0086_[345];
+  assign _0087_[173] = _0086_[346] | _0086_[347];
+  assign _0087_[174] = _0086_[348] | _0086_[349];
+  assign _0087_[175] = _0086_[350] | _0086_[351];
+  assign _0087_[176] = _0086_[352] | _0086_[353];
+  assign _0087_[177] = _0086_[354] | _0086_[355];
+  assign _0087_[178] = _0086_[356] | _0086_[357];
+  assign _0087_[179] = _0086_[358] | _0086_[359];
+  assign _0087_[180] = _0086_[360] | _0086_[361];
+  assign _0087_[181] = _0086_[362] | _0086_[363];
+  assign _0087_[182] = _0086_[364] | _0086_[365];
+  assign _0087_[183] = _0086_[366] | _0086_[367];
+  assign _0087_[184] = _0086_[368] | _0086_[369];
+  assign _0087_[185] = _0086_[370] | _0086_[371];
+  assign _0087_[186] = _0086_[372] | _0086_[373];
+  assign _0087_[187] = _0086_[374] | _0086_[375];
+  assign _0087_[188] = _0086_[376] | _0086_[377];
+  assign _0087_[189] = _0086_[378] | _0086_[379];
+  assign _0087_[190] = _0086_[380] | _0086_[381];
+  assign _0087_[191] = _0086_[382] | _0086_[383];
+  assign _0087_[192] = _0086_[384] | _0086_[385];
+  assign _0087_[193] = _0086_[386] | _0086_[387];
+  assign _0087_[194] = _0086_[388] | _0086_[389];
+  assign _0087_[195] = _0086_[390] | _0086_[391];
+  assign _0087_[196] = _0086_[392] | _0086_[393];
+  assign _0087_[197] = _0086_[394] | _0086_[395];
+  assign _0087_[198] = _0086_[396] | _0086_[397];
+  assign _0087_[199] = _0086_[398] | _0086_[399];
+  assign _0087_[200] = _0086_[400] | _0086_[401];
+  assign _0087_[201] = _0086_[402] | _0086_[403];
+  assign _0087_[202] = _0086_[404] | _0086_[405];
+  assign _0087_[203] = _0086_[406] | _0086_[407];
+  assign _0087_[204] = _0086_[408] | _0086_[409];
+  assign _0087_[205] = _0086_[410] | _0086_[411];
+  assign _0087_[206] = _0086_[412] | _0086_[413];
+  assign _0087_[207] = _0086_[414] | _0086_[415];
+  assign _0087_[208] = _0086_[416] | _0086_[417];
+  assign _0087_[209] = _0086_[418] | _0086_[419];
+  assign _0087_[210] = _0086_[420] | _0086_[421];
+  assign _0087_[211] = _0086_[422] | _0086_[423];
+  assign _0087_[212] = _0086_[424] | _0086_[425];
+  assign _0087_[213] = _0086_[426] | _0086_[427];
+  assign _0087_[214] = _0086_[428] | _0086_[429];
+  assign _0087_[215] = _0086_[430] | _0086_[431];
+  assign _0087_[216] = _0086_[432] | _0086_[433];
+  assign _0087_[217] = _0086_[434] | _0086_[435];
+  assign _0087_[218] = _0086_[436] | _0086_[437];
+  assign _0087_[219] = _0086_[438] | _0086_[439];
+  assign _0087_[220] = _0086_[440] | _0086_[441];
+  assign _0087_[221] = _0086_[442] | _0086_[443];
+  assign _0087_[222] = _0086_[444] | _0086_[445];
+  assign _0087_[223] = _0086_[446] | _0086_[447];
+  assign _0087_[224] = _0086_[448] | _0086_[449];
+  assign _0087_[225] = _0086_[450] | _0086_[451];
+  assign _0087_[226] = _0086_[452] | _0086_[453];
+  assign _0087_[227] = _0086_[454] | _0086_[455];
+  assign _0087_[228] = _0086_[456] | _0086_[457];
+  assign _0087_[229] = _0086_[458] | _0086_[459];
+  assign _0087_[230] = _0086_[460] | _0086_[461];
+  assign _0087_[231] = _0086_[462] | _0086_[463];
+  assign _0087_[232] = _0086_[464] | _0086_[465];
+  assign _0087_[233] = _0086_[466] | _0086_[467];
+  assign _0087_[234] = _0086_[468] | _0086_[469];
+  assign _0087_[235] = _0086_[470] | _0086_[471];
+  assign _0087_[236] = _0086_[472] | _0086_[473];
+  assign _0087_[237] = _0086_[474] | _0086_[475];
+  assign _0087_[238] = _0086_[476] | _0086_[477];
+  assign _0087_[239] = _0086_[478] | _0086_[479];
+  assign _0087_[240] = _0086_[480] | _0086_[481];
+  assign _0087_[241] = _0086_[482] | _0086_[483];
+  assign _0087_[242] = _0086_[484] | _0086_[485];
+  assign _0087_[243] = _0086_[486] | _0086_[487];
+  assign _0087_[244] = _0086_[488] | _0086_[489];
+  assign _0087_[245] = _0086_[490] | _0086_[491];
+  assign _0087_[246] = _0086_[492] | _0086_[493];
+  assign _0087_[247] = _0086_[494] | _0086_[495];
+  assign _0087_[248] = _0086_[496] | _0086_[497];
+  assign _0087_[249] = _0086_[498] | _0086_[499];
+  assign _0087_[250] = _0086_[500] | _0086_[501];
+  assign _0087_[251] = _0086_[502] | _0086_[503];
+  assign _0087_[252] = _0086_[504] | _0086_[505];
+  assign _0087_[253] = _0086_[506] | _0086_[507];
+  assign _0087_[254] = _0086_[508] | _0086_[509];
+  assign _0087_[255] = _0086_[510] | _0086_[511];
+  assign _0088_[0] = _0087_[0] | _0087_[1];
+  assign _0088_[1] = _0087_[2] | _0087_[3];
+  assign _0088_[2] = _0087_[4] | _0087_[5];
+  assign _0088_[3] = _0087_[6] | _0087_[7];
+  assign _0088_[4] = _0087_[8] | _0087_[9];
+  assign _0088_[5] = _0087_[10] | _0087_[11];
+  assign _0088_[6] = _0087_[12] | _0087_[13];
+  assign _0088_[7] = _0087_[14] | _0087_[15];
+  assign _0088_[8] = _0087_[16] | _0087_[17];
+  assign _0088_[9] = _0087_[18] | _0087_[19];
+  assign _0088_[10] = _0087_[20] | _0087_[21];
+  assign _0088_[11] = _0087_[22] | _0087_[23];
+  assign _0088_[12] = _0087_[24] | _0087_[25];
+  assign _0088_[13] = _0087_[26] | _0087_[27];
+  assign _0088_[14] = _0087_[28] | _0087_[29];
+  assign _0088_[15] = _0087_[30] | _0087_[31];
+  assign _0088_[16] = _0087_[32] | _0087_[33];
+  assign _0088_[17] = _0087_[34] | _0087_[35];
+  assign _0088_[18] = _0087_[36] | _0087_[37];
+  assign _0088_[19] = _0087_[38] | _0087_[39];
+  assign _0088_[20] = _0087_[40] | _0087_[41];
+  assign _0088_[21] = _0087_[42] | _0087_[43];
+  assign _0088_[22] = _0087_[44] | _0087_[45];
+  assign _0088_[23] = _0087_[46] | _0087_[47];
+  assign _0088_[24] = _0087_[48] | _0087_[49];
+  assign _0088_[25] = _0087_[50] | _0087_[51];
+  assign _0088_[26] = _0087_[52] | _0087_[53];
+  assign _0088_[27] = _0087_[54] | _0087_[55];
+  assign _0088_[28] = _0087_[56] | _0087_[57];
+  assign _0088_[29] = _0087_[58] | _0087_[59];
+  assign _0088_[30] = _0087_[60] | _0087_[61];
+  assign _0088_[31] = _0087_[62] | _0087_[63];
+  assign _0088_[32] = _0087_[64] | _0087_[65];
+  assign _0088_[33] = _0087_[66] | _0087_[67];
+  assign _0088_[34] = _0087_[68] | _0087_[69];
+  assign _0088_[35] = _0087_[70] | _0087_[71];
+  assign _0088_[36] = _0087_[72] | _0087_[73];
+  assign _0088_[37] = _0087_[74] | _0087_[75];
+  assign _0088_[38] = _0087_[76] | _0087_[77];
+  assign _0088_[39] = _0087_[78] | _0087_[79];
+  assign _0088_[40] = _0087_[80] | _0087_[81];
+  assign _0088_[41] = _0087_[82] | _0087_[83];
+  assign _0088_[42] = _0087_[84] | _0087_[85];
+  assign _0088_[43] = _0087_[86] | _0087_[87];
+  assign _0088_[44] = _0087_[88] | _0087_[89];
+  assign _0088_[45] = _0087_[90] | _0087_[91];
+  assign _0088_[46] = _0087_[92] | _0087_[93];
+  assign _0088_[47] = _0087_[94] | _0087_[95];
+  assign _0088_[48] = _0087_[96] | _0087_[97];
+  assign _0088_[49] = _0087_[98] | _0087_[99];
+  assign _0088_[50] = _0087_[100] | _0087_[101];
+  assign _0088_[51] = _0087_[102] | _0087_[103];
+  assign _0088_[52] = _0087_[104] | _0087_[105];
+  assign _0088_[53] = _0087_[106] | _0087_[107];
+  assign _0088_[54] = _0087_[108] | _0087_[109];
+  assign _0088_[55] = _0087_[110] | _0087_[111];
+  assign _0088_[56] = _0087_[112] | _0087_[113];
+  assign _0088_[57] = _0087_[114] | _0087_[115];
+  assign _0088_[58] = _0087_[116] | _0087_[117];
+  assign _0088_[59] = _0087_[118] | _0087_[119];
+  assign _0088_[60] = _0087_[120] | _0087_[121];
+  assign _0088_[61] = _0087_[122] | _0087_[123];
+  assign _0088_[62] = _0087_[124] | _0087_[125];
+  assign _0088_[63] = _0087_[126] | _0087_[127];
+  assign _0088_[64] = _0087_[128] | _0087_[129];
+  assign _0088_[65] = _0087_[130] | _0087_[131];
+  assign _0088_[66] = _0087_[132] | _0087_[133];
+  assign _0088_[67] = _0087_[134] | _0087_[135];
+  assign _0088_[68] = _0087_[136] | _0087_[137];
+  assign _0088_[69] = _0087_[138] | _0087_[139];
+  assign _0088_[70] = _0087_[140] | _0087_[141];
+  assign _0088_[71] = _0087_[142] | _0087_[143];
+  assign _0088_[72] = _0087_[144] | _0087_[145];
+  assign _0088_[73] = _0087_[146] | _0087_[147];
+  assign _0088_[74] = _0087_[148] | _0087_[149];
+  assign _0088_[75] = _0087_[150] | _0087_[151];
+  assign _0088_[76] = _0087_[152] | _0087_[153];
+  assign _0088_[77] = _0087_[154] | _0087_[155];
+  assign _0088_[78] = _0087_[156] | _0087_[157];
+  assign _0088_[79] = _0087_[158] | _0087_[159];
+  assign _0088_[80] = _0087_[160] | _0087_[161];
+  assign _0088_[81] = _0087_[162] | _0087_[163];
+  assign _0088_[82] = _0087_[164] | _0087_[165];
+  assign _0088_[83] = _0087_[166] | _0087_[167];
+  assign _0088_[84] = _0087_[168] | _0087_[169];
+  assign _0088_[85] = _0087_[170] | _0087_[171];
+  assign _0088_[86] = _0087_[172] | _0087_[173];
+  assign _0088_[87] = _0087_[174] | _0087_[175];
+  assign _0088_[88] = _0087_[176] | _0087_[177];
+  assign _0088_[89] = _0087_[178] | _0087_[179];
+  assign _0088_[90] = _0087_[180] | _0087_[181];
+  assign _0088_[91] = _0087_[182] | _0087_[183];
+  assign _0088_[92] = _0087_[184] | _0087_[185];
+  assign _0088_[93] = _0087_[186] | _0087_[187];
+  assign _0088_[94] = _0087_[188] | _0087_[189];
+  assign _0088_[95] = _0087_[190] | _0087_[191];
+  assign _0088_[96] = _0087_[192] | _0087_[193];
+  assign _0088_[97] = _0087_[194] | _0087_[195];
+  assign _0088_[98] = _0087_[196] | _0087_[197];
+  assign _0088_[99] = _0087_[198] | _0087_[199];
+  assign _0088_[100] = _0087_[200] | _0087_[201];
+  assign _0088_[101] = _0087_[202] | _0087_[203];
+  assign _0088_[102] = _0087_[204] | _0087_[205];
+  assign _0088_[103] = _0087_[206] | _0087_[207];
+  assign _0088_[104] = _0087_[208] | _0087_[209];
+  assign _0088_[105] = _0087_[210] | _0087_[211];
+  assign _0088_[106] = _0087_[212] | _0087_[213];
+  assign _0088_[107] = _0087_[214] | _0087_[215];
+  assign _0088_[108] = _0087_[216] | _0087_[217];
+  assign _0088_[109] = _0087_[218] | _0087_[219];
+  assign _0088_[110] = _0087_[220] | _0087_[221];
+  assign _0088_[111] = _0087_[222] | _0087_[223];
+  assign _0088_[112] = _0087_[224] | _0087_[225];
+  assign _0088_[113] = _0087_[226] | _0087_[227];
+  assign _0088_[114] = _0087_[228] | _0087_[229];
+  assign _0088_[115] = _0087_[230] | _0087_[231];
+  assign _0088_[116] = _0087_[232] | _0087_[233];
+  assign _0088_[117] = _0087_[234] | _0087_[235];
+  assign _0088_[118] = _0087_[236] | _0087_[237];
+  assign _0088_[119] = _0087_[238] | _0087_[239];
+  assign _0088_[120] = _0087_[240] | _0087_[241];
+  assign _0088_[121] = _0087_[242] | _0087_[243];
+  assign _0088_[122] = _0087_[244] | _0087_[245];
+  assign _0088_[123] = _0087_[246] | _0087_[247];
+  assign _0088_[124] = _0087_[248] | _0087_[249];
+  assign _0088_[125] = _0087_[250] | _0087_[251];
+  assign _0088_[126] = _0087_[252] | _0087_[253];
+  assign _0088_[127] = _0087_[254] | _0087_[255];
+  assign _0089_[0] = _0088_[0] | _0088_[1];
+  assign _0089_[1] = _0088_[2] | _0088_[3];
+  assign _0089_[2] = _0088_[4] | _0088_[5];
+  assign _0089_[3] = _0088_[6] | _0088_[7];
+  assign _0089_[4] = _0088_[8] | _0088_[9];
+  assign _0089_[5] = _0088_[10] | _0088_[11];
+  assign _0089_[6] = _0088_[12] | _0088_[13];
+  assign _0089_[7] = _0088_[14] | _0088_[15];
+  assign _0089_[8] = _0088_[16] | _0088_[17];
+  assign _0089_[9] = _0088_[18] | _0088_[19];
+  assign _0089_[10] = _0088_[20] | _0088_[21];
+  assign _0089_[11] = _0088_[22] | _0088_[23];
+  assign _0089_[12] = _0088_[24] | _0088_[25];
+  assign _0089_[13] = _0088_[26] | _0088_[27];
+  assign _0089_[14] = _0088_[28] | _0088_[29];
+  assign _0089_[15] = _0088_[30] | _0088_[31];
+  assign _0089_[16] = _0088_[32] | _0088_[33];
+  assign _0089_[17] = _0088_[34] | _0088_[35];
+  assign _0089_[18] = _0088_[36] | _0088_[37];
+  assign _0089_[19] = _0088_[38] | _0088_[39];
+  assign _0089_[20] = _0088_[40] | _0088_[41];
+  assign _0089_[21] = _0088_[42] | _0088_[43];
+  assign _0089_[22] = _0088_[44] | _0088_[45];
+  assign _0089_[23] = _0088_[46] | _0088_[47];
+  assign _0089_[24] = _0088_[48] | _0088_[49];
+  assign _0089_[25] = _0088_[50] | _0088_[51];
+  assign _0089_[26] = _0088_[52] | _0088_[53];
+  assign _0089_[27] = _0088_[54] | _0088_[55];
+  assign _0089_[28] = _0088_[56] | _0088_[57];
+  assign _0089_[29] = _0088_[58] | _0088_[59];
+  assign _0089_[30] = _0088_[60] | _0088_[61];
+  assign _0089_[31] = _0088_[62] | _0088_[63];
+  assign _0089_[32] = _0088_[64] | _0088_[65];
+  assign _0089_[33] = _0088_[66] | _0088_[67];
+  assign _0089_[34] = _0088_[68] | _0088_[69];
+  assign _0089_[35] = _0088_[70] | _0088_[71];
+  assign _0089_[36] = _0088_[72] | _0088_[73];
+  assign _0089_[37] = _0088_[74] | _0088_[75];
+  assign _0089_[38] = _0088_[76] | _0088_[77];
+  assign _0089_[39] = _0088_[78] | _0088_[79];
+  assign _0089_[40] = _0088_[80] | _0088_[81];
+  assign _0089_[41] = _0088_[82] | _0088_[83];
+  assign _0089_[42] = _0088_[84] | _0088_[85];
+  assign _0089_[43] = _0088_[86] | _0088_[87];
+  assign _0089_[44] = _0088_[88] | _0088_[89];
+  assign _0089_[45] = _0088_[90] | _0088_[91];
+  assign _0089_[46] = _0088_[92] | _0088_[93];
+  assign _0089_[47] = _0088_[94] | _0088_[95];
+  assign _0089_[48] = _0088_[96] | _0088_[97];
+  assign _0089_[49] = _0088_[98] | _0088_[99];
+  assign _0089_[50] = _0088_[100] | _0088_[101];
+  assign _0089_[51] = _0088_[102] | _0088_[103];
+  assign _0089_[52] = _0088_[104] | _0088_[105];
+  assign _0089_[53] = _0088_[106] | _0088_[107];
+  assign _0089_[54] = _0088_[108] | _0088_[109];
+  assign _0089_[55] = _0088_[110] | _0088_[111];
+  assign _0089_[56] = _0088_[112] | _0088_[113];
+  assign _0089_[57] = _0088_[114] | _0088_[115];
+  assign _0089_[58] = _0088_[116] | _0088_[117];
+  assign _0089_[59] = _0088_[118] | _0088_[119];
+  assign _0089_[60] = _0088_[120] | _0088_[121];
+  assign _0089_[61] = _0088_[122] | _0088_[123];
+  assign _0089_[62] = _0088_[124] | _0088_[125];
+  assign _0089_[63] = _0088_[126] | _0088_[127];
+  assign _0090_[0] = _0089_[0] | _0089_[1];
+  assign _0090_[1] = _0089_[2] | _0089_[3];
+  assign _0090_[2] = _0089_[4] | _0089_[5];
+  assign _0090_[3] = _0089_[6] | _0089_[7];
+  assign _0090_[4] = _0089_[8] | _0089_[9];
+  assign _0090_[5] = _0089_[10] | _0089_[11];
+  assign _0090_[6] = _0089_[12] | _0089_[13];
+  assign _0090_[7] = _0089_[14] | _0089_[15];
+  assign _0090_[8] = _0089_[16] | _0089_[17];
+  assign _0090_[9] = _0089_[18] | _0089_[19];
+  assign _0090_[10] = _0089_[20] | _0089_[21];
+  assign _0090_[11] = _0089_[22] | _0089_[23];
+  assign _0090_[12] = _0089_[24] | _0089_[25];
+  assign _0090_[13] = _0089_[26] | _0089_[27];
+  assign _0090_[14] = _0089_[28] | _0089_[29];
+  assign _0090_[15] = _0089_[30] | _0089_[31];
+  assign _0090_[16] = _0089_[32] | _0089_[33];
+  assign _0090_[17] = _0089_[34] | _0089_[35];
+  assign _0090_[18] = _0089_[36] | _0089_[37];
+  assign _0090_[19] = _0089_[38] | _0089_[39];
+  assign _0090_[20] = _0089_[40] | _0089_[41];
+  assign _0090_[21] = _0089_[42] | _0089_[43];
+  assign _0090_[22] = _0089_[44] | _0089_[45];
+  assign _0090_[23] = _0089_[46] | _0089_[47];
+  assign _0090_[24] = _0089_[48] | _0089_[49];
+  assign _0090_[25] = _0089_[50] | _0089_[51];
+  assign _0090_[26] = _0089_[52] | _0089_[53];
+  assign _0090_[27] = _0089_[54] | _0089_[55];
+  assign _0090_[28] = _0089_[56] | _0089_[57];
+  assign _0090_[29] = _0089_[58] | _0089_[59];
+  assign _0090_[30] = _0089_[60] | _0089_[61];
+  assign _0090_[31] = _0089_[62] | _0089_[63];
+  assign _0091_[0] = _0090_[0] | _0090_[1];
+  assign _0091_[1] = _0090_[2] | _0090_[3];
+  assign _0091_[2] = _0090_[4] | _0090_[5];
+  assign _0091_[3] = _0090_[6] | _0090_[7];
+  assign _0091_[4] = _0090_[8] | _0090_[9];
+  assign _0091_[5] = _0090_[10] | _0090_[11];
+  assign _0091_[6] = _0090_[12] | _0090_[13];
+  assign _0091_[7] = _0090_[14] | _0090_[15];
+  assign _0091_[8] = _0090_[16] | _0090_[17];
+  assign _0091_[9] = _0090_[18] | _0090_[19];
+  assign _0091_[10] = _0090_[20] | _0090_[21];
+  assign _0091_[11] = _0090_[22] | _0090_[23];
+  assign _0091_[12] = _0090_[24] | _0090_[25];
+  assign _0091_[13] = _0090_[26] | _0090_[27];
+  assign _0091_[14] = _0090_[28] | _0090_[29];
+  assign _0091_[15] = _0090_[30] | _0090_[31];
+  assign _0092_[0] = _0091_[0] | _0091_[1];
+  assign _0092_[1] = _0091_[2] | _0091_[3];
+  assign _0092_[2] = _0091_[4] | _0091_[5];
+  assign _0092_[3] = _0091_[6] | _0091_[7];
+  assign _0092_[4] = _0091_[8] | _0091_[9];
+  assign _0092_[5] = _0091_[10] | _0091_[11];
+  assign _0092_[6] = _0091_[12] | _0091_[13];
+  assign _0092_[7] = _0091_[14] | _0091_[15];
+  assign _0093_[0] = _0092_[0] | _0092_[1];
+  assign _0093_[1] = _0092_[2] | _0092_[3];
+  assign _0093_[2] = _0092_[4] | _0092_[5];
+  assign _0093_[3] = _0092_[6] | _0092_[7];
+  assign _0094_[0] = _0093_[0] | _0093_[1];
+  assign _0094_[1] = _0093_[2] | _0093_[3];
+  assign _0018_ = _0094_[0] | _0094_[1];
+  assign _0095_[0] = \u_core.u_dll.u_rx.out_beat_r [896] | \u_core.u_dll.u_rx.out_beat_r [897];
+  assign _0095_[1] = \u_core.u_dll.u_rx.out_beat_r [898] | \u_core.u_dll.u_rx.out_beat_r [899];
+  assign _0095_[2] = \u_core.u_dll.u_rx.out_beat_r [900] | \u_core.u_dll.u_rx.out_beat_r [901];
+  assign _0095_[3] = \u_core.u_dll.u_rx.out_beat_r [902] | \u_core.u_dll.u_rx.out_beat_r [903];
+  assign _0095_[4] = \u_core.u_dll.u_rx.out_beat_r [904] | \u_core.u_dll.u_rx.out_beat_r [905];
+  assign _0095_[5] = \u_core.u_dll.u_rx.out_beat_r [906] | \u_core.u_dll.u_rx.out_beat_r [907];
+  assign _0095_[6] = \u_core.u_dll.u_rx.out_beat_r [908] | \u_core.u_dll.u_rx.out_beat_r [909];
+  assign _0096_[0] = _0095_[0] | _0095_[1];
+  assign _0096_[1] = _0095_[2] | _0095_[3];
+  assign _0096_[2] = _0095_[4] | _0095_[5];
+  assign _0097_[0] = _0096_[0] | _0096_[1];
+  assign _0097_[1] = _0096_[2] | _0095_[6];
+  assign _0014_ = _0097_[0] | _0097_[1];
+  assign _0133_ = _0061_ | _0062_;
+  assign _0134_ = \u_core.u_txp.u_store.tail_r [2] | _0062_;
+  assign _0135_ = _0061_ | \u_core.u_txp.u_store.tail_r [3];
+  assign _0077_ = _0051_ | _0050_;
+  assign n51 = _0077_ | _0052_;
+  assign _0098_[0] = \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [0] | \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [1];
+  assign _0098_[1] = \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [2] | \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [3];
+  assign _0098_[2] = \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [4] | \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [5];
+  assign _0098_[3] = \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [6] | \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [7];
+  assign _0099_[0] = _0098_[0] | _0098_[1];
+  assign _0099_[1] = _0098_[2] | _0098_[3];
+  assign _0023_ = _0099_[0] | _0099_[1];
+  assign enable_5019 = \u_core.g_requester.u_rob.u_intake.any_in [0] | \u_core.g_requester.u_rob.u_intake.any_in [1];
+  assign enable_93 = n44[0] | n44[1];
+  assign enable_89 = n56[0] | n56[1];
+  assign enable_69 = n53[0] | n53[1];
+  assign enable_40 = n52[0] | n52[1];
+  assign enable_5187 = n55[0] | n55[1];
+  assign enable_464 = n54[0] | n54[1];
+  assign _0100_ = n39 | \u_core.u_csr.g_log[10].u_log.i_clear ;
+  assign enable_5083 = _0100_ | \u_core.u_csr.g_log[10].u_log.capture ;
+  assign _0101_ = n39 | \u_core.u_csr.g_log[9].u_log.i_clear ;
+  assign enable_5095 = _0101_ | \u_core.u_csr.g_log[9].u_log.capture ;
+  assign _0102_ = n39 | \u_core.u_csr.g_log[8].u_log.i_clear ;
+  assign enable_5106 = _0102_ | \u_core.u_csr.g_log[8].u_log.capture ;
+  assign _0103_ = n39 | \u_core.u_csr.g_log[7].u_log.i_clear ;
+  assign enable_5119 = _0103_ | \u_core.u_csr.g_log[7].u_log.capture ;
+  assign _0104_ = n39 | \u_core.u_csr.g_log[6].u_log.i_clear ;
+  assign enable_5127 = _0104_ | \u_core.u_csr.g_log[6].u_log.capture ;
+  assign _0105_ = n39 | \u_core.u_csr.g_log[5].u_log.i_clear ;
+  assign enable_5138 = _0105_ | \u_core.u_csr.g_log[5].u_log.capture ;
+  assign _0106_ = n39 | \u_core.u_csr.g_log[4].u_log.i_clear ;
+  assign enable_5145 = _0106_ | \u_core.u_csr.g_log[4].u_log.capture ;
+  assign _0107_ = n39 | \u_core.u_csr.g_log[3].u_log.i_clear ;
+  assign enable_5158 = _0107_ | \u_core.u_csr.g_log[3].u_log.capture ;
+  assign _0108_ = n39 | \u_core.u_csr.g_log[2].u_log.i_clear ;
+  assign enable_5164 = _0108_ | \u_core.u_csr.g_log[2].u_log.capture ;
+  assign _0109_ = n39 | \u_core.u_csr.g_log[1].u_log.i_clear ;
+  assign enable_5184 = _0109_ | \u_core.u_csr.g_log[1].u_log.capture ;
+  assign _0110_ = n39 | \u_core.u_csr.g_log[0].u_log.i_clear ;
+  assign enable_5190 = _0110_ | \u_core.u_csr.g_log[0].u_log.capture ;
+  assign enable_2892 = \u_core.u_dll.u_tx.u_pay_queue.push  & \u_core.u_dll.u_tx.u_pay_queue.wr_ptr_r ;
+  assign enable_503 = \u_core.u_dll.u_tx.u_pay_queue.push & _0022_[0];
+  assign enable_1801 = \u_core.u_txp.u_store.hdr_write [1] & _0012_;
+  assign enable_2045 = \u_core.u_txp.u_store.hdr_write [1] & _0011_;
+  assign enable_2333 = \u_core.u_txp.u_store.hdr_write [1] & _0010_;
+  assign enable_2624 = \u_core.u_txp.u_store.hdr_write [1] & _0009_;
+  assign enable_3153 = \u_core.u_txp.u_store.hdr_write [0] & _0008_;
+  assign enable_3719 = \u_core.u_txp.u_store.hdr_write [0] & _0007_;
+  assign enable_3902 = \u_core.u_txp.u_store.hdr_write [0] & _0006_;
+  assign enable_4223 = \u_core.u_txp.u_store.hdr_write [0] & _0005_;
+  assign enable_4458 = _0073_ & enable_2459;
+  assign _0073_ = \u_core.u_ibc.u_rsp.rsp_hdr [93] | _0064_;
+  assign enable_4545 = _0111_ & enable_4568;
+  assign enable_4568 = n43 | n42;
+  assign _0072_ = \u_core.u_ibc.u_rsp.spare_hdr_r [93] | _0063_;
+  assign _0071_ = \u_core.u_ibc.u_rsp.rsp_hdr [93] | n43;
+  assign _0111_ = _0071_ & _0072_;
+  assign enable_616 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[1792];
+  assign enable_1403 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[1536];
+  assign enable_1827 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[1280];
+  assign enable_2223 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[1024];
+  assign enable_2579 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[768];
+  assign enable_3179 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[512];
+  assign enable_3778 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[256];
+  assign enable_4199 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[0];
+  assign enable_4503 = \u_core.u_ibc.opnd_valid & _0002_[1792];
+  assign enable_4817 = \u_core.u_ibc.opnd_valid & _0002_[1536];
+  assign enable_7 = \u_core.u_ibc.opnd_valid & _0002_[1280];
+  assign enable_306 = \u_core.u_ibc.opnd_valid & _0002_[1024];
+  assign enable_845 = \u_core.u_ibc.opnd_valid & _0002_[768];
+  assign enable_1517 = \u_core.u_ibc.opnd_valid & _0002_[512];
+  assign enable_1948 = \u_core.u_ibc.opnd_valid & _0002_[256];
+  assign enable_2328 = \u_core.u_ibc.opnd_valid & _0002_[0];
+  assign enable_2683 = \u_core.u_ibc.atomic_r_valid & n41[7];
+  assign enable_3411 = \u_core.u_ibc.atomic_r_valid & n41[6];
+  assign enable_3861 = \u_core.u_ibc.atomic_r_valid & n41[5];
+  assign enable_4286 = \u_core.u_ibc.atomic_r_valid & n41[4];
+  assign enable_4584 = \u_core.u_ibc.atomic_r_valid & n41[3];
+  assign enable_4891 = \u_core.u_ibc.atomic_r_valid & n41[2];
+  assign enable_79 = \u_core.u_ibc.atomic_r_valid & n41[1];
+  assign enable_359 = \u_core.u_ibc.atomic_r_valid & n41[0];
+  assign enable_4796 = n4 | n14;
+  assign enable_4797 = n7 | n6;
+  assign enable_4798 = n5 | n9;
+  assign enable_4799 = n10 | n12;
+  assign enable_4800 = n18 | n16;
+  assign enable_4801 = n22 | n20;
+  assign enable_4802 = n28 | n26;
+  assign enable_4804 = n32 | n30;
+  assign enable_4805 = n35 | n34;
+  assign enable_4806 = n38 | n37;
+  assign enable_4807 = n8 | n25;
+  assign enable_4808 = n19 | n15;
+  assign enable_4809 = n23 | n36;
+  assign enable_4810 = n27 | n29;
+  assign enable_4811 = n17 | n21;
+  assign enable_4813 = n11 | n13;
+  assign enable_4814 = n33 | n3;
+  assign enable_4815 = n31 | n24;
+  assign enable_3948 = _0068_ & _0070_;
+  assign _0070_ = enable_5072 | \u_core.g_requester.u_ore.u_wbuf.fill_ofs_r [7];
+  assign _0068_ = enable_5072 | n2;
+  assign enable_4277 = _0068_ & _0069_;
+  assign _0069_ = enable_5072 | _0016_[0];
+  assign enable_4578 = _0065_ & _0067_;
+  assign _0067_ = enable_5073 | \u_core.g_requester.u_ore.u_wbuf.fill_ofs_r [7];
+  assign _0065_ = enable_5073 | n1;
+  assign enable_4791 = _0065_ & _0066_;
+  assign _0066_ = enable_5073 | _0016_[0];
+  assign enable_5072 = \u_core.g_requester.u_ore.u_wbuf.load  & \u_core.g_requester.u_ore.u_wbuf.tail_r ;
+  assign enable_5073 = \u_core.g_requester.u_ore.u_wbuf.load & _0001_[0];
+  assign _0112_ = \u_core.u_txp.u_store.tail_r [2] | \u_core.u_txp.u_store.tail_r [3];
+  assign _0113_ = \u_core.u_txp.u_store.tail_r [0] | \u_core.u_txp.u_store.tail_r [1];
+  assign n41[6] = ~n45;
+  assign n41[5] = ~n40;
+  assign n41[4] = ~n50;
+  assign n41[3] = ~n49;
+  assign n41[2] = ~n48;
+  assign n41[1] = ~n47;
+  assign n41[0] = ~n46;
+  assign _0021_ = ~\u_core.u_dll.u_replay.write_blank ;
+  assign _0020_ = ~\u_core.u_dll.u_init.i_flit_valid ;
+  assign _0019_ = ~\u_core.u_dll.u_rx.in_last_r ;
+  assign _0015_ = ~\u_core.u_rxu.beat_bad ;
+  assign _0004_ = ~\u_core.u_ibc.u_rsp.out_advance ;
+  assign enable_2052 = \u_core.u_dll.u_tx.out_load & \u_core.u_dll.u_tx.b_full_r ;
+  assign enable_2057 = \u_core.u_dll.u_tx.b_load & \u_core.u_dll.u_tx.a_full_r ;
+  assign enable_2060 = \u_core.u_dll.u_tx.a_load & \u_core.u_dll.u_tx.load_full ;
+  assign enable_2117 = \u_core.u_dll.u_replay.i_write & _0021_;
+  assign enable_2122 = \u_core.u_dll.u_replay.fetch_r & \u_core.u_dll.u_replay.ram_valid_r ;
+  assign enable_2146 = \u_core.u_dll.u_rx.check_r & _0020_;
+  assign enable_2162 = \u_core.u_dll.u_rx.in_valid_r & \u_core.u_dll.u_rx.in_last_r ;
+  assign enable_2163 = \u_core.u_dll.u_rx.in_valid_r & _0019_;
+  assign enable_2210 = \u_core.u_dll.u_rx.i_rx_valid & _0018_;
+  assign enable_2244 = _0017_ & \u_core.u_rxu.over_any ;
+  assign _0017_ = \u_core.u_rxu.beat_in & _0015_;
+  assign enable_2247 = \u_core.u_rxu.beat_in & \u_core.u_rxu.beat_bad ;
+  assign enable_2248 = \u_core.u_rxu.beat_ok & _0014_;
+  assign enable_2250 = \u_core.u_rxu.beat_ok & \u_core.u_rxu.hdr_any [1];
+  assign enable_2251 = \u_core.u_rxu.beat_ok & \u_core.u_rxu.hdr_any [0];
+  assign enable_2388 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0012_;
+  assign enable_2389 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0011_;
+  assign enable_2391 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0010_;
+  assign enable_2392 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0009_;
+  assign enable_2397 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0008_;
+  assign enable_2398 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0007_;
+  assign enable_2399 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0006_;
+  assign enable_2401 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0005_;
+  assign enable_2455 = \u_core.u_ibc.u_rsp.c0_go & \u_core.u_ibc.u_rsp.c0_grant [2];
+  assign enable_2459 = _0004_ & \u_core.u_ibc.u_rsp.out_load ;
+  assign n42 = \u_core.u_ibc.u_rsp.out_advance & \u_core.u_ibc.u_rsp.out_load ;
+  assign n43 = \u_core.u_ibc.u_rsp.out_advance & \u_core.u_ibc.u_rsp.spare_valid_r ;
+  assign enable_2657 = \u_core.u_ibc.u_feeder.u_wtail.take_first [3] | \u_core.u_ibc.u_feeder.u_wtail.take_second [3];
+  assign enable_2658 = \u_core.u_ibc.u_feeder.u_wtail.take_first [2] | \u_core.u_ibc.u_feeder.u_wtail.take_second [2];
+  assign enable_2660 = \u_core.u_ibc.u_feeder.u_wtail.take_first [1] | \u_core.u_ibc.u_feeder.u_wtail.take_second [1];
+  assign enable_2661 = \u_core.u_ibc.u_feeder.u_wtail.take_first [0] | \u_core.u_ibc.u_feeder.u_wtail.take_second [0];
+  assign enable_2672 = \u_core.u_ibc.u_feeder.u_wdata.take_first [3] | \u_core.u_ibc.u_feeder.u_wdata.take_second [3];
+  assign enable_2673 = \u_core.u_ibc.u_feeder.u_wdata.take_first [2] | \u_core.u_ibc.u_feeder.u_wdata.take_second [2];
+  assign enable_2674 = \u_core.u_ibc.u_feeder.u_wdata.take_first [1] | \u_core.u_ibc.u_feeder.u_wdata.take_second [1];
+  assign enable_2675 = \u_core.u_ibc.u_feeder.u_wdata.take_first [0] | \u_core.u_ibc.u_feeder.u_wdata.take_second [0];
+  assign enable_3481 = \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first [2] | \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second [2];
+  assign enable_3483 = \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first [1] | \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second [1];
+  assign enable_3485 = \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first [0] | \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second [0];
+  assign enable_3521 = \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first [2] | \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second [2];
+  assign enable_3523 = \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first [1] | \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second [1];
+  assign enable_3525 = \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first [0] | \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second [0];
+  assign n14 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_mask_hit [3];
+  assign n4 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_mask_hit [1];
+  assign n9 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [31];
+  assign n5 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [15];
+  assign n12 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [30];
+  assign n10 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [14];
+  assign n16 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [29];
+  assign n18 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [13];
+  assign n20 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [28];
+  assign n22 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [12];
+  assign n26 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [27];
+  assign n28 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [11];
+  assign n30 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [26];
+  assign n32 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [10];
+  assign n34 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [25];
+  assign n35 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [9];
+  assign n37 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [24];
+  assign n38 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [8];
+  assign n6 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_mask_hit [2];
+  assign n7 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_mask_hit [0];
+  assign n25 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [23];
+  assign n8 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [7];
+  assign n15 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [22];
+  assign n19 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [6];
+  assign n36 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [21];
+  assign n23 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [5];
+  assign n29 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [20];
+  assign n27 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [4];
+  assign n21 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [19];
+  assign n17 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [3];
+  assign n13 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [18];
+  assign n11 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [2];
+  assign n3 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [17];
+  assign n33 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [1];
+  assign n24 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [16];
+  assign n31 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [0];
+  assign enable_5003 = \u_core.g_requester.u_rob.u_intake.merge_load & _0023_;
+  assign n2 = \u_core.g_requester.u_ore.u_wbuf.write_en  & \u_core.g_requester.u_ore.u_wbuf.fill_buf_r ;
+  assign n1 = \u_core.g_requester.u_ore.u_wbuf.write_en & _0013_;
+  assign enable_5147 = \u_core.g_requester.u_ore.u_aw.u_piece.out_load & _0000_;
+  assign _0000_ = \u_core.g_requester.u_ore.u_aw.u_piece.skid_valid_r  | \u_core.g_requester.u_ore.u_aw.burst_valid_r ;
+  assign enable_5154 = \u_core.g_requester.u_ore.u_aw.u_skid.out_valid_r  & \u_core.g_requester.u_ore.u_aw.s1_ready ;
+  assign enable_5170 = \u_core.g_requester.u_ore.u_ar.u_piece.out_load & _0024_;
+  assign _0024_ = \u_core.g_requester.u_ore.u_ar.u_piece.skid_valid_r  | \u_core.g_requester.u_ore.u_ar.burst_valid_r ;
+  assign enable_5171 = \u_core.g_requester.u_ore.u_ar.u_skid.out_valid_r  & \u_core.g_requester.u_ore.u_ar.s1_ready ;
+  assign _0002_[1536] = ~_0115_;
+  assign _0002_[1280] = ~_0116_;
+  assign _0002_[1024] = ~_0117_;
+  assign _0002_[768] = ~_0118_;
+  assign _0002_[512] = ~_0119_;
+  assign _0002_[256] = ~_0120_;
+  assign _0002_[0] = ~_0121_;
+  assign _0003_[1536] = ~_0123_;
+  assign _0003_[1280] = ~_0124_;
+  assign _0003_[1024] = ~_0125_;
+  assign _0003_[768] = ~_0126_;
+  assign _0003_[512] = ~_0127_;
+  assign _0003_[256] = ~_0128_;
+  assign _0003_[0] = ~_0129_;
+  assign _0007_ = ~_0131_;
+  assign _0006_ = ~_0132_;
+  assign _0005_ = ~_0113_;
+  assign _0011_ = ~_0134_;
+  assign _0010_ = ~_0135_;
+  assign _0009_ = ~_0112_;
+  assign _0022_[0] = ~\u_core.u_dll.u_tx.u_pay_queue.wr_ptr_r ;
+  assign _0012_ = ~_0133_;
+  assign _0008_ = ~_0130_;
+  assign _0003_[1792] = ~_0122_;
+  assign n41[7] = ~n51;
+  assign _0002_[1792] = ~_0114_;
+  assign _0001_[0] = ~\u_core.g_requester.u_ore.u_wbuf.tail_r ;
+  assign _0016_[0] = ~\u_core.g_requester.u_ore.u_wbuf.fill_ofs_r [7];
+  assign _0013_ = ~\u_core.g_requester.u_ore.u_wbuf.fill_buf_r ;
+endmodule

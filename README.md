@@ -394,8 +394,8 @@ stopped there, so `make gls` has no result yet.
   entries), not through the AW skid buffer to local memory, and the scheduler's progress is
   not proved. The packer's progress bound holds to depth 40 only (see the test plan).
 - The power probe counts the reorder unit's merge register (`u_intake.merge_data_r`) on its
-  flop enable, because the enables of its words cannot be written from named signals. The
-  count covers every word, so it can only be too high.
+  flop enable, because Yosys finds one enable for the whole register and leaves the word
+  selects in its data path. The count covers every word, so it can only be too high.
 - Coverage counts a branch where lcov's branch records put more than one Verilator coverage
   point on a line, so a branch alone on its line counts only as a line. Branches that one
   instance of a shared module cannot take (the read side of `acg_ore_front` never carries
