@@ -1,11 +1,11 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the requirements and the
-plan. Each row gives a case that broke the plan, its severity, the fix that the design carries
-and the test or run that covers it. Tests are named as ``testbench/test``; ``top`` is the
-two-node testbench in ``dv/top`` and the others are unit testbenches in ``dv/unit``. A row
-whose test is marked *not yet built* belongs to a later part of the design.
+The plan was reviewed against the requirements alone before design work. Each row gives a case
+that broke the plan, its severity, the fix that the design carries and the test or run that
+covers it. Tests are named as ``testbench/test``. ``top`` is the two-node testbench in
+``dv/top``, ``top_completer`` its build with the completer-only variant in
+``dv/top_completer``, and the others are unit testbenches in ``dv/unit``.
 
 First review
 ------------
@@ -178,7 +178,7 @@ Review of the revised plan
 
 The revision of the plan that followed the first landed endpoint was reviewed against the
 requirements and the whole plan, and the landed endpoint was read as a whole. The rows RV1 to
-RV5 are the review of the revision, and LR1 to LR5 are findings on the landed design.
+RV5 are the review of the revision, and LR1 to LR11 are findings on the landed design.
 
 .. list-table::
    :header-rows: 1

@@ -512,20 +512,20 @@ at mask 0001 or with the transmit half idle, and a lane-count change as the old 
 acknowledge. The register enables are counted by ``acg_tb_power_probe``, which binds a counter
 into each endpoint for every register of 128 bits or more. ``scripts/power_probe.sh`` takes its
 list from the netlist that Yosys builds for synthesis (``read_slang`` with ``SYNTHESIS`` and
-``ACG_MACROS`` defined, then ``proc``), so the checkers are left out and the RAM macros are black
-boxes. Register arrays of 128-bit words or wider are mapped to one flop per word
+``ACG_MACROS`` defined, then ``proc``), so the checkers are left out and the RAM macros are
+black boxes. Register arrays of 128-bit words or wider are mapped to one flop per word
 (``memory_map``), and indexed writes are split into bit multiplexers (``demuxmap`` and
 ``simplemap``), before ``opt_dff`` finds the enable of every flop. A register is counted where
 128 or more of its bits load under one enable, so an array of wide entries gets one counter per
 entry. The enable logic is reduced to gates, cut at named signals and flops, and written out as
-the netlist module ``acg_tb_power_enable``, which is bound beside the counters. Enables that
-reduce to the same gates share one counter. A register without an enable is counted as loading
-in every cycle, unless its own output feeds back into it. Such a register, for example the tag
-and list tables or the byte lanes of the outbound write buffer, is loaded in parts narrower than
-128 bits, so it is a set of narrow registers and is not counted. The script lists it. The list
-must be taken again when a wide register is added or its load condition changes. The share is
-counted from the start of the traffic, including the time the predictor needs to leave x4 after
-link-up.
+the netlist module ``acg_tb_power_enable``, which is bound beside the counters. Bits of one
+register whose enables reduce to the same gates share one counter. A register without an enable
+is counted as loading in every cycle, unless its own output feeds back into it. Such a register,
+for example the tag and list tables or the byte lanes of the outbound write buffer, is loaded in
+parts narrower than 128 bits, so it is a set of narrow registers and is not counted. The script
+lists it. The list must be taken again when a wide register is added or its load condition
+changes. The share is counted from the start of the traffic, including the time the predictor
+needs to leave x4 after link-up.
 
 
 The bandwidth target is 90% of the x4 payload capacity (403.2 Gb/s), which is 362.9 Gb/s or
@@ -649,7 +649,7 @@ local memory must stay untouched.
      - as above, with replays in both directions
    * - ``latency``, ``bandwidth``
      - as the endpoint tests of the same names
-     - 9 and 10 cycles, 105.5 bytes per cycle
+     - the targets of the endpoint tests of the same names
    * - ``width_change``, ``width_change_b``, ``width_change_errors``
      - forced x4 to x1 to x4 under full traffic, started by node A or by node B, and with link
        errors
@@ -925,11 +925,13 @@ line after a design change. Every excluded line falls in one of three groups.
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The figures below come from one complete run of ``make ci`` on this revision, on a fresh clone
-with an empty home folder and six jobs on an 8-core machine shared with other jobs. The run
-times at the end of this section come from ``.ci/run`` pinned to two cores, on the revision
-before the last two proofs and their assertions were added. Every one of the 256 tests of the seven unit testbenches and the two top-level
-testbenches passed.
+The figures below come from one complete run of ``make ci`` on a fresh clone with an empty home
+folder and six jobs on an 8-core machine shared with other jobs. That run was made on an earlier
+revision, before the AW stage was split out of ``acg_ibc`` into ``acg_ibc_aw`` and the shadow
+state of the tag table, per-ID list and scheduler proofs was moved into the RTL, so the figures
+must be taken again. The run times at the end of this section come from ``.ci/run`` pinned to
+two cores, on a revision with fewer proofs. Every one of the 256 tests of the seven unit
+testbenches and the two top-level testbenches passed. The test lists have not changed since.
 
 .. list-table::
    :header-rows: 1
@@ -984,34 +986,36 @@ instance of ``acg_ore_front``, whose atomic branches cannot be taken because its
 carry no atomic opcode, or FIFO instances whose flush input is tied low. They are left in the
 count because the exclusion file works on whole lines.
 
-In that run the instrumented two-endpoint build took 358 s and its 61 tests 213 s, two at a
-time. The completer-only build took 152 s and its 24 tests 71 s, and the seven unit
-testbenches took 302 s with their builds.
+In the two-core run of ``.ci/run`` the instrumented two-endpoint build took 358 s and its 61
+tests 213 s, two at a time. The completer-only build took 152 s and its 24 tests 71 s, and the
+seven unit testbenches took 302 s with their builds.
 
 Planted faults
 --------------
 
 ``dv/mutants/mutants.tsv`` lists deliberate test bugs: one-line faults on RTL lines drawn with
 ``shuf`` from a fixed seed per unit, about half in control logic, each with its old text, its
-new text and the test that must catch it. ``make mutants`` applies each row of the units
-listed in ``dv/mutants/enabled.txt`` to a copy of the tree, never to the product, and runs the
-row's test there. A row passes only when its test fails. A build error or a wall-clock
-time-out is not a kill, and a row that does not build is removed from the table. Rows that
-cannot be caught because the fault changes no behaviour are listed in
-``dv/mutants/waivers.tsv`` with the reason; at most two are allowed.
+new text and the test that must catch it. ``make mutants`` applies each row of the units listed
+in ``dv/mutants/enabled.txt`` to a copy of the tree, never to the product, and runs the row's
+test there. A row passes only when its test fails. A build error or a wall-clock time-out is not
+a kill, and a row that does not build is removed from the table. A row listed in
+``dv/mutants/equivalent.tsv`` whose test does not catch it passes when eqy proves the changed
+module equal to the original. Rows that cannot be caught because the fault changes no behaviour
+are listed in ``dv/mutants/waivers.tsv`` with the reason, and at most two are allowed.
 
 The copies share compiled files through ccache. Each testbench that a row names is first built
 once from the unchanged tree, which must succeed, and a row then compiles only the files that
 its change touches.
 
-The table holds 30 rows, 15 in control logic and 15 in data. A later draw only adds rows.
-It takes a new seed, formed from the unit and the next row number, skips lines that already
-have a row, and may be limited to one class (``scripts/mutants.sh draw UNIT COUNT TEST
-CLASS``). The last draw added one control row and three data rows, on the units whose RTL had
-changed most (acg_txp, acg_rob and acg_ibc), after rows whose lines were rewritten had left
-the table. The row on the offer lock of acg_ore then left the table with that
-logic, and one more control row was drawn for acg_ore. A line that has only moved is
-followed by its text, and its line number in the table is updated.
+The table holds 30 rows, 15 in control logic and 15 in data. A later draw only adds rows. It
+takes a new seed, formed from the unit and the next row number, skips lines that already have a
+row, and may be limited to one class (``scripts/mutants.sh draw UNIT COUNT TEST CLASS``). The
+last draw added one control row and three data rows, on the units whose RTL had changed most
+(acg_txp, acg_rob and acg_ibc), after rows whose lines were rewritten had left the table. The
+row on the offer lock of acg_ore then left the table with that logic, and one more control row
+was drawn for acg_ore. A line that has only moved is found by its text, which must occur once in
+the file. The line numbers in the table may be out of date, and several of them no longer match
+the files.
 
 Formal proofs
 -------------
@@ -1164,11 +1168,12 @@ assertions are proved with the rest.
 Run times are wall-clock times on a shared machine with a load average of 35 to 50 on eight
 cores, with the process time reported by sby in parentheses. One complete ``make formal``,
 before the list and AW stage proofs were added, took 4 minutes 16 seconds there. Under that load
-the receive proof once ran past its 240-second limit, because abc pdr gives up on a frame by
-wall-clock time, and the run failed as it should. Its time in the table comes from a run alone.
-The two completer proofs were timed under a load average of about 14 and the list proof under
-about 15. The list proof uses bitwuzla, because yices had not finished the same induction step
-after four minutes.
+the receive proof once ran past the 240-second limit that the proofs had then, because abc pdr
+gives up on a frame by wall-clock time, and the run failed as it should. Its time in the table
+comes from a run alone. The two completer proofs were timed under a load average of about 14 and
+the list proof under about 15. The list proof uses bitwuzla, because yices had not finished the
+same induction step after four minutes. On this revision all 13 proofs passed in one
+``make formal`` of 94 seconds, under a load average of about 9.
 
 The harnesses assume the following of the environment. Each assumption is also a concurrent
 assertion in the RTL, checked in simulation.

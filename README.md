@@ -72,10 +72,10 @@ has every unit shown below. The completer-only variant (`acg_link_completer`,
 
 | Command | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on both builds |
+| `make lint` | Verilator `-Wall` and slang on both builds, with Verilator run once on the RAM models and once with the macros as black boxes |
 | `make elab` | Yosys reads each build and checks for latches, loops and driver faults |
 | `make test` | every unit testbench and the two-node top-level testbench, built once with two endpoints (`dv/top`) and once with node B as the completer-only variant (`dv/top_completer`) |
-| `make coverage` | every test of `make test`, built with Verilator line and branch coverage of `rtl/`; fails as `make test` does, and also on a unit under 90% of lines or branches or on a cover point of the test plan that no test reached |
+| `make coverage` | every test of `make test`, built with Verilator line coverage of `rtl/`, from which the line and branch figures are taken; fails as `make test` does, and also on a unit under 90% of lines or branches or on a cover point of the test plan that no test reached |
 | `make formal` | the SymbiYosys proofs of the test plan, two at a time; anything but PASS fails |
 | `make mutants` | the planted-fault table, each row applied to a copy and run against its test |
 | `make ci` | `make lint`, `make elab`, `make coverage`, `make formal` and `make mutants`; this is the test command that CI runs (`.ci/run`). The tests run once, in `make coverage` |
@@ -94,13 +94,15 @@ when it fails, without failing `make test`; each such line is also a known issue
 is empty in this revision. Each top-level test is its own process in the testbench, so Verilator
 compiles the tests apart, and the generated C++ is split into small files. `.ci/run` installs
 zlib's development package and ccache, which `make mutants` uses to share compiled files between
-its copies of the tree. On this revision, before its last formal proofs were added (a few
-seconds of `make formal`), `.ci/run` passed on a fresh clone with an empty home folder in 27
-minutes (1,639 s), pinned to two cores of an 8-core machine shared with other jobs: lint 46 s,
-elab 55 s, coverage 1,099 s (of which the two-endpoint testbench 571 s), formal 15 s and mutants
-424 s. The packages were already installed, so apt's download and install time is not in that
-figure. `scripts/power_probe.sh` regenerates the register list of `dv/top/acg_tb_power_probe.sv`
-from the Yosys netlist after a design change.
+its copies of the tree. On an earlier revision, which had fewer proofs and came before the AW
+stage was split out of acg_ibc, `.ci/run` passed on a fresh clone with an empty home folder in
+27 minutes (1,639 s), pinned to two cores of an 8-core machine shared with other jobs: lint
+46 s, elab 55 s, coverage 1,099 s (of which the two-endpoint testbench 571 s), formal 15 s and
+mutants 424 s. The packages were already installed, so apt's download and install time is not in
+that figure. On this revision `make formal` passed all 13 proofs in 94 s with two jobs, unpinned
+on the same machine at a load average of about 9. The per-ID list proof took 64 s of it and the
+completer's order proof 77 s. `scripts/power_probe.sh` regenerates the register list of
+`dv/top/acg_tb_power_probe.sv` from the Yosys netlist after a design change.
 
 ## Documents
 
@@ -128,9 +130,13 @@ from the Yosys netlist after a design change.
 | line and branch coverage of `rtl/` | at least 90% each | 100% of lines (3,319) and 98.2% of branches (14,645 of 14,917), every unit at least 93.1% of branches; all 72 cover points reached | `make coverage` |
 | planted faults | 30 rows, each killed or proved equivalent, at most two waived | 30 rows: 27 killed, 1 proved equivalent by eqy, 2 waived with their reasons | `make mutants` |
 
-The bandwidth figure is the ceiling of the flit format. A 256-byte read response takes 17
-slots (its header and 16 data chunks), so 256-byte reads can fill at most 16/17 (94.1%) of
-the payload capacity. The figures of `make test` above were taken on this revision.
+The bandwidth figure is the ceiling of the flit format. A 256-byte read response takes 17 slots
+(its header and 16 data chunks), so 256-byte reads can fill at most 16/17 (94.1%) of the payload
+capacity. The figures of `make test`, `make power`, `make coverage` and `make mutants` above
+were taken on an earlier revision, before the AW stage was split out of acg_ibc into
+`acg_ibc_aw`, the shadow state of the tag table, per-ID list and scheduler proofs was moved into
+the RTL, and the power probe's register list was taken again. They must be taken again on this
+revision.
 
 ## Synthesis and timing
 
@@ -160,11 +166,11 @@ where another port of the same unit is worse therefore shows only after that por
 report closes with the number of unregistered ports below 200 ps. Every such port is an
 exception and is listed in this section with its slack.
 
-The last run of `make synth` on this revision was pinned to two cores (`taskset -c 0,1`,
-`SYNTH_JOBS=2`) on an 8-core machine shared with other jobs. It took 34 minutes (2,054 s) and
-at most 4.2 GB in one process: acg_rob and acg_ibc took 13 minutes each with area mapping,
-and the timing of the two builds 11 and 12 minutes side by side. Both builds' reports were
-complete.
+The last run of `make synth`, made before the AW stage was split out of acg_ibc, was pinned to
+two cores (`taskset -c 0,1`, `SYNTH_JOBS=2`) on an 8-core machine shared with other jobs. It
+took 34 minutes (2,054 s) and at most 4.2 GB in one process: acg_rob and acg_ibc took 13 minutes
+each with area mapping, and the timing of the two builds 11 and 12 minutes side by side. Both
+builds' reports were complete.
 
 | Figure | Endpoint, linked | Make target |
 | --- | --- | --- |
@@ -186,7 +192,9 @@ cycle of AR-to-flit latency (10 of 12 cycles).
 
 Cells per unit and per sub-module, from the cells-per-instance section of
 `build/syn/acg_link_endpoint/summary.rpt` (`make synth`). The previous revision's figures come
-from the same run on that revision.
+from the same run on that revision. The AW select and its skid buffer were moved out of acg_ibc
+into `acg_ibc_aw` after the last run of `make synth`, so the table has no entry for that
+sub-module. Its logic is counted there in acg_ibc's total, and its skid buffer among the skids.
 
 | Unit | Previous | Now | Sub-modules (cells) |
 | --- | --- | --- | --- |
@@ -337,13 +345,13 @@ stopped there, so `make gls` has no result yet.
 - The power figure is dominated by the RAM macro models, which charge a fixed energy on every
   clock edge, so it says little about the design's activity. It is taken before placement,
   with no clock tree and no wire load.
-- The endpoint has 1,008,564 cells. acg_ibc (340,383), acg_rob (259,369) and acg_txp
-  (164,871) are each over 100,000. acg_txp grew from 115,398 cells while its area fell from 22,700 to
-  21,458 µm², because its eight waiting bodies (18,432 bits) moved from 36 register-file macros,
-  of which 8 of 128 words were used, to flops behind `acg_flop_1r1w`. Both channels write a
-  whole 2,304-bit body in one cycle, so a macro organization that keeps that rate needs 36
-  macros however deep. Each flop's enable costs a multiplexer, because the flow maps no
-  clock-gating cells.
+- The endpoint has 1,008,564 cells in `make synth`. acg_ibc (340,383), acg_rob (259,369) and
+  acg_txp (164,871) are each over 100,000. acg_txp grew from 115,398 cells while its area fell
+  from 22,700 to 21,458 µm², because its eight waiting bodies (18,432 bits) moved from 36
+  register-file macros, of which 8 of 128 words were used, to flops behind `acg_flop_1r1w`.
+  Both channels write a whole 2,304-bit body in one cycle, so a macro organization that keeps
+  that rate needs 36 macros however deep. Each flop's enable costs a multiplexer, because the
+  flow maps no clock-gating cells.
 - Arrays of more than 4,096 bits that stay in flops: the packer's two body stores (9,216 bits
   each, above) and the completer's atomic slot payload (8 entries of 864 bits), which the R beat,
   the operand and the ALU write and the ALU, the completion, the W beat and the address channels
@@ -365,8 +373,9 @@ stopped there, so `make gls` has no result yet.
   port latency matters. The other layout runs have not been made, and those made predate the
   changes for the 200 ps rule of `make synth`. `make gls` has no result on the whole endpoint
   (Verilator did not finish elaborating the two netlist instances within 90 minutes).
-- The power proxy has little margin: the busiest wide register (the packer's open beat) loads
-  in 8.8% of cycles against 10%, and the link layer's and unpacker's slot registers in 8.7%.
+- The power proxy has little margin. In `top/power` (`make test`) the busiest wide register (the
+  packer's open beat) loads in 8.8% of cycles against 10%, and the link layer's and unpacker's
+  slot registers in 8.7%.
   The link layer takes each packed beat at once, so beats are not held open at x1 to fill
   densely.
 - A response whose data is held up between two flits (for example during a replay) stalls the
@@ -375,9 +384,10 @@ stopped there, so `make gls` has no result yet.
 - A full issued-request table (128 entries) or all eight atomic slots busy stalls issue for
   every source. Strict isolation on the read path needs admission limits that sum to at most
   128; the default limit of 128 per source does not.
-- A width change under link errors can take longer than 2,000 cycles: when a replayed flit is
-  lost at x1 while a nak is outstanding, recovery waits for the nak repeat timer (4,784 cycles
-  seen once in a run outside the suite). The 2,000-cycle target is measured on a clean link.
+- A width change under link errors can take longer than 2,000 cycles. When a replayed flit is
+  lost at x1 while a nak is outstanding, recovery waits for the nak repeat timer. No test of the
+  suite measures this case, and the 2,000-cycle target is measured on a clean link
+  (`top/width_change`).
 - With `RSP_GRANT_LIMIT` set to 0, every turn goes to a waiting request, so a steady stream of
   requests starves the responses. The formal progress proof leaves that setting out.
 - A peer reset sets `PEER_RESET` only, not `LINK_DOWN`, and is logged in the link-down log.
