@@ -1020,7 +1020,8 @@ the files.
 Formal proofs
 -------------
 
-``make formal`` runs the SymbiYosys proofs listed in ``dv/formal/proofs.txt``, two at a time.
+``make formal`` runs the SymbiYosys proofs listed in ``dv/formal/proofs.txt``, ``JOBS`` at a
+time (two unless set).
 Each proof reads one RTL module, with its sub-modules, into a small harness under ``dv/formal``.
 The harness drives every input freely and states the module's environment as assumptions. Yosys
 reads the design with ``SYNTHESIS`` and ``FORMAL`` defined, so the concurrent assertions of the

@@ -76,7 +76,7 @@ has every unit shown below. The completer-only variant (`acg_link_completer`,
 | `make elab` | Yosys reads each build and checks for latches, loops and driver faults |
 | `make test` | every unit testbench and the two-node top-level testbench, built once with two endpoints (`dv/top`) and once with node B as the completer-only variant (`dv/top_completer`) |
 | `make coverage` | every test of `make test`, built with Verilator line coverage of `rtl/`, from which the line and branch figures are taken; fails as `make test` does, and also on a unit under 90% of lines or branches or on a cover point of the test plan that no test reached |
-| `make formal` | the SymbiYosys proofs of the test plan, two at a time; anything but PASS fails |
+| `make formal` | the SymbiYosys proofs of the test plan, `JOBS` at a time (two unless set, and every core under `.ci/run`); anything but PASS fails |
 | `make mutants` | the planted-fault table, each row applied to a copy and run against its test |
 | `make ci` | `make lint`, `make elab`, `make coverage`, `make formal` and `make mutants`; this is the test command that CI runs (`.ci/run`). The tests run once, in `make coverage` |
 | `make model` | the Murphi models of the link protocol (not in CI) |
