@@ -190,12 +190,12 @@ module acg_rob_list
 
   // the proof reads the design with SYNTHESIS defined and keeps its shadow state here as well
 `ifndef SYNTHESIS
-  `define ACG_ROB_LIST_SHADOW
+  `define ACG_SHADOW
 `elsif FORMAL
-  `define ACG_ROB_LIST_SHADOW
+  `define ACG_SHADOW
 `endif
 
-`ifdef ACG_ROB_LIST_SHADOW
+`ifdef ACG_SHADOW
   // shadow lists
   // an append takes the next rank of its id and a retire steps the id's retired count, so the
   // oldest listed tag of an id is the one whose rank equals that count
@@ -267,6 +267,7 @@ module acg_rob_list
     end
   end
 `endif
+  `undef ACG_SHADOW
 
 `ifndef SYNTHESIS
   // environment

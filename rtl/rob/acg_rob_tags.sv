@@ -382,12 +382,12 @@ module acg_rob_tags
   // shadow state for simulation and the proof
   // synthesis reads the file with SYNTHESIS defined and FORMAL undefined, and sees none of it
 `ifndef SYNTHESIS
-  `define ACG_ROB_TAGS_SHADOW
+  `define ACG_SHADOW
 `elsif FORMAL
-  `define ACG_ROB_TAGS_SHADOW
+  `define ACG_SHADOW
 `endif
 
-`ifdef ACG_ROB_TAGS_SHADOW
+`ifdef ACG_SHADOW
   // one use of each tag, from allocation to its return to the free list
   logic [TAGS-1:0] held_r;
   logic [TAGS-1:0][GEN_W-1:0] alloc_gen_r;
@@ -472,7 +472,7 @@ module acg_rob_tags
     if (i_alloc_valid) alloc_gen_r[i_alloc_tag] <= i_alloc_gen;
   end
 `endif
-  `undef ACG_ROB_TAGS_SHADOW
+  `undef ACG_SHADOW
 
 `ifndef SYNTHESIS
   // inputs, assumed by the proof
