@@ -33,7 +33,7 @@ test:
 	  scripts/run_tests.sh $$tb || fail=1; \
 	done; exit $$fail
 
-# SymbiYosys proofs at small sizes, two at a time
+# SymbiYosys proofs at small sizes, JOBS at a time
 formal:
 	scripts/formal.sh
 
@@ -72,7 +72,7 @@ PNR_UNITS ?= acg_lpm acg_rxu \
   acg_csr_count:COUNT=18 acg_csr_count:COUNT=64 acg_csr_log \
   acg_txp_store:DEPTH=2 acg_txp_credit \
   acg_ibc_intake acg_ibc_hold acg_ibc_wbuf acg_ibc_sched:SOURCES=32,ISSUED=64 \
-  acg_ibc_feeder acg_ibc_atomic \
+  acg_ibc_feeder acg_ibc_atomic acg_ibc_aw \
   acg_ibc_rsp \
   acg_rob_intake acg_rob_tags:TAGS=256 acg_rob_rdrain acg_rob_bdrain:RELEASE_DEPTH=4 acg_rob_list \
   acg_rob_bank acg_rob_ready_queue acg_rob_free_list:ENTRIES=512,WIDTH=12 \

@@ -256,7 +256,7 @@ only when the unit runs whole. The full-size design is synthesized and timed by 
 | acg_ore | `acg_ore_front:IS_WRITE=0`, `acg_ore_front:IS_WRITE=1`, `acg_ore_wbuf`, `acg_ore_limit` |
 | acg_csr | `acg_csr_count:COUNT=18`, `acg_csr_count:COUNT=64`, `acg_csr_log` |
 | acg_txp | `acg_txp_store:DEPTH=2`, `acg_txp_credit` |
-| acg_ibc | `acg_ibc_intake`, `acg_ibc_hold`, `acg_ibc_wbuf`, `acg_ibc_sched:SOURCES=32,ISSUED=64`, `acg_ibc_feeder`, `acg_ibc_atomic`, `acg_ibc_rsp` |
+| acg_ibc | `acg_ibc_intake`, `acg_ibc_hold`, `acg_ibc_wbuf`, `acg_ibc_sched:SOURCES=32,ISSUED=64`, `acg_ibc_feeder`, `acg_ibc_atomic`, `acg_ibc_aw`, `acg_ibc_rsp` |
 | acg_rob | `acg_rob_intake`, `acg_rob_tags:TAGS=256`, `acg_rob_rdrain`, `acg_rob_bdrain:RELEASE_DEPTH=4`, `acg_rob_list`, `acg_rob_bank`, `acg_rob_ready_queue`, `acg_rob_free_list:ENTRIES=512,WIDTH=12`, `acg_rob_free_list:ENTRIES=256,WIDTH=8` |
 
 Apart from the reduced sizes above, the parameter values are those of the instances in the
