@@ -270,7 +270,8 @@ Tests
 
 ``scripts/run_tests.sh dv/top`` runs every line of ``dv/top/tests.txt`` with a fixed seed
 and random initial state. A test passes when it ends with no error and prints
-``TEST PASSED``.
+``TEST PASSED``. A line that runs another test's stimulus on a new seed or with other knobs
+names that test with ``+base``, and the test's own checks and required cover points apply.
 
 .. list-table::
    :header-rows: 1
@@ -506,6 +507,21 @@ and random initial state. A test passes when it ends with no error and prints
        the same address on other IDs issued 0 to 23 cycles apart
      - at least one read returns a beat other than the last, and every read returns a value
        the model allows
+   * - ``link_errors_far``
+     - as ``link_errors`` on seed 201 with a 131-cycle channel each way, up to 256 requests
+       open per node, no backpressure and no extra acknowledge delay
+     - replays with the largest channel that the replay buffer covers, every response and
+       the memory images as predicted
+   * - ``flood_one_id``
+     - as ``flood`` on seed 401 with reads and writes only, all on AXI ID 0, local memory
+       latency of 1 to 2 cycles and addresses within 4 KB
+     - 64 requests of one ID open on each node, R and B in AXI order, every response and the
+       memory images as predicted
+   * - ``flood_x1_errors``
+     - as ``flood_x1`` on seed 201, while the channel flips one bit in 1% of flits, drops 1%
+       and duplicates 1% in each direction
+     - replays at x1 during a flood of short transactions, both nodes stay at x1, and one
+       header per channel per beat is checked on every beat
 
 The power test measures the width share from the PCS lanes of each node, counting the cycles
 at mask 0001 or with the transmit half idle, and a lane-count change as the old width until its

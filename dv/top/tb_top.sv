@@ -24,6 +24,7 @@ module tb_top;
   logic rst_n[2];
   logic rst_release[2];
   string test_name;
+  string test_label;
   int node_ids[2];
   longint unsigned max_cycles;
   longint unsigned stall_limit;
@@ -1359,6 +1360,9 @@ module tb_top;
     max_requests_open[0] = 0;
     max_requests_open[1] = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    // a test line of its own (another seed or mix) runs the body of the test named by +base
+    test_label = test_name;
+    void'($value$plusargs("base=%s", test_name));
     configure();
     define_covers();
     hold_reset(1, 1, 20);
@@ -1386,8 +1390,8 @@ module tb_top;
     require_covers();
     if (model.reads_checked + model.writes_checked + model.atomics_checked == 0)
       tb_error("no transaction was checked");
-    if (error_count != 0) $fatal(1, "test %s: %0d errors", test_name, error_count);
-    $display("TEST PASSED %s (%0d checks, %0d cycles)", test_name, check_count, cycle);
+    if (error_count != 0) $fatal(1, "test %s: %0d errors", test_label, error_count);
+    $display("TEST PASSED %s (%0d checks, %0d cycles)", test_label, check_count, cycle);
     $finish;
   end
 
