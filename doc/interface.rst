@@ -288,6 +288,12 @@ header has arrived a request no longer times out, even while the rest of its dat
 by a replay. A response header and a timeout that reach one tag in the same cycle resolve in
 favour of the response.
 
+The timeout runs on while the link layer recovers lost flits. A lost flit that no later flit
+exposes is resent only when the replay timer runs out (``REPLAY_TIMEOUT`` cycles at x4, more
+at narrower widths), so a ``TAG_TIMEOUT`` of a few ticks can time out requests after one or two
+such losses although their responses are on the way. Software should set ``TAG_TIMEOUT`` well
+above the replay limit times the replay timeout at the narrowest width in use.
+
 A timed-out tag is quarantined. Its response granule is freed once its SLVERR has been
 returned, but the tag is not used again and the request stays in its destination's counts,
 because the completer may still hold it. The quarantine ends when the late response arrives
