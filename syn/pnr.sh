@@ -14,7 +14,10 @@ export TMPDIR=/tmp
 mkdir -p "$work"
 
 # Hold is repaired with 20 ps to spare, because the routed parasitics move hold slack by a few
-# picoseconds after the repair (acg_lpm ended 0.4 ps short at BC without it).
+# picoseconds after the repair (acg_lpm ended 0.4 ps short at BC without it). The repair may add
+# hold buffers up to 40% of the instance count instead of the tool's 20%, because a unit's
+# ports meet a neighbour's tree that is modelled as 150 ps deep whatever the unit's own depth.
+export ACG_HOLD_BUFFER_PERCENT=${ACG_HOLD_BUFFER_PERCENT:-40}
 make_args=(-C "$flow" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work"
   ACG_TOP="$top" ACG_FILELIST="$work/sources.f" NUM_CORES="${NUM_CORES:-2}"
   VERILOG_TOP_PARAMS="$params" HOLD_SLACK_MARGIN="${ACG_HOLD_MARGIN:-20}")
