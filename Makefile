@@ -86,22 +86,31 @@ pnr:
 GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GLS_TOP ?= acg_link_endpoint
-GLS_NETLIST ?= $(BUILD)/syn/acg_link_endpoint/results/asap7/acg_link_endpoint/base/1_2_yosys.v
+GLS_NETLIST ?= $(BUILD)/syn/acg_link_endpoint_glue/results/asap7/acg_link_endpoint/base/1_2_yosys.v \
+  $(foreach unit,acg_rob acg_ibc acg_txp acg_ore acg_dll acg_csr acg_rxu acg_lpm, \
+  $(BUILD)/syn/$(unit)/results/asap7/$(unit)/base/1_2_yosys.v)
 GLS_RTL ?= dv/gls/packages.f
 GLS_RESET_TB = tb_gls_reset_$(patsubst acg_%,%,$(patsubst acg_link_%,%,$(GLS_TOP)))
 
-# top/smoke on the netlist in Verilator; GLS_RTL names RTL files kept beside a partial netlist
+# top/smoke on the netlist in Verilator; GLS_RTL names RTL files kept beside a partial netlist.
+# Each unit netlist is built as a library of its own first, because Verilator did not finish
+# elaborating the testbench with the whole netlist read at once.
+GLS_VFLAGS ?= -MAKEFLAGS OPT_FAST=-O0
 gls:
 	@[ -n "$(strip $(GLS_NETLIST))" ] || { echo "FAIL gls: GLS_NETLIST is empty"; exit 1; }
 	@for file in $(GLS_NETLIST); do [ -f $$file ] || { echo "FAIL gls: no netlist $$file"; exit 1; }; done
 	@mkdir -p $(BUILD)/gls/top
+	VFLAGS="$(GLS_VFLAGS)" scripts/gls_units.sh $(BUILD)/gls/netlist $(GLS_TOP) $(GLS_NETLIST)
 	@{ echo "-f $(GLS_RTL)"; \
-	  for file in $(abspath $(GLS_NETLIST)) dv/gls/acg_gls_macros.v $(GLS_CELLS); do echo $$file; done; \
+	  echo "-y $(abspath $(BUILD))/gls/netlist/modules"; \
+	  echo "-f $(abspath $(BUILD))/gls/netlist/units.f"; \
+	  for file in dv/gls/acg_gls_macros.v $(GLS_CELLS); do echo $$file; done; \
 	  grep -v -e '^-f rtl/' -e 'acg_tb_power_probe' dv/top/sources.f | sed '/tb_top.sv/i $(BUILD)/gls/top/power_pkg.sv'; \
 	} > $(BUILD)/gls/top/sources.f
 	@grep '^smoke ' dv/top/tests.txt > $(BUILD)/gls/top/tests.txt
 	@sed -n '/^package acg_tb_power_pkg/,/^endpackage/p' dv/top/acg_tb_power_probe.sv > $(BUILD)/gls/top/power_pkg.sv
-	BUILD_DIR=$(BUILD)/gls VFLAGS="-Wno-PINNOTFOUND -Wno-ENUMVALUE" scripts/run_tests.sh $(BUILD)/gls/top
+	BUILD_DIR=$(BUILD)/gls VFLAGS="-Wno-PINNOTFOUND -Wno-ENUMVALUE $(GLS_VFLAGS)" \
+	  scripts/run_tests.sh $(BUILD)/gls/top
 
 # from X in Icarus, every control output must be known once reset ends
 gls-reset:

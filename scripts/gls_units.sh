@@ -1,0 +1,58 @@
+#!/usr/bin/env bash
+# usage: gls_units.sh OUT_DIR TOP NETLIST...
+# Builds every unit netlist (each file that does not define TOP) as a Verilator library, with
+# each of its sub-modules a hierarchical block, and writes OUT_DIR/units.f, which lists the
+# wrappers and libraries of the units for the testbench build. VFLAGS is added to each run.
+set -euo pipefail
+out=${1:?output folder}
+top=${2:?top module}
+shift 2
+modules=$out/modules
+cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
+rm -rf "$modules"
+mkdir -p "$modules" "$out/units"
+: > "$out/units.f.tmp"
+: > "$out/libs.tmp"
+
+for netlist in "$@"; do
+  # Yosys names a kept sub-module after its parent instance (\acg_x$acg_y.u_z). Verilator
+  # cannot match such an escaped name to its hierarchical block, so it becomes a plain name.
+  # Each module gets its own file, so that a run reads only the modules it uses.
+  perl -pe 's/\\(acg_\S*\$\S*)(?=\s)/($name = $1) =~ s|\W|_|g; $name/ge' "$netlist" |
+    awk -v dir="$modules" '
+      /^module / { name = $2; sub(/\(.*/, "", name); file = dir "/" name ".v"
+        printf "%s", held > file; held = "" }
+      file == "" { held = held $0 "\n"; next }
+      { print > file }
+      /^endmodule/ { close(file); file = "" }'
+  grep -q "^module $top *(" "$netlist" && continue
+
+  # a unit is built under a top of its own, so that only its netlist is read
+  unit=$(sed -n 's/^module \([A-Za-z0-9_]*\) *(.*/\1/p' "$netlist" | head -1)
+  work=$out/units/$unit
+  mkdir -p "$work"
+  printf 'module acg_gls_top;\n  %s u_unit ();\nendmodule\n' "$unit" > "$work/top.v"
+  {
+    echo '`verilator_config'
+    sed -n 's/^module \\\?\([^ (]*\).*/\1/p' "$netlist" | sed 's/[^A-Za-z0-9_]/_/g' |
+      sed 's/.*/hier_block -module "&"/'
+  } > "$work/hier.vlt"
+  echo "build $unit"
+  # shellcheck disable=SC2086
+  if ! verilator --cc --build --hierarchical --timing --assert -j "${JOBS:-2}" \
+    --output-split 20000 --output-split-cfuncs 20000 --output-groups 0 \
+    -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
+    -MAKEFLAGS OPT_SLOW=-O0 ${VFLAGS:-} --Mdir "$work/obj" --top-module acg_gls_top \
+    "$work/top.v" "$work/hier.vlt" -y "$modules" "$(dirname "$0")/../dv/gls/acg_gls_macros.v" \
+    "$cells"/*RVT*.v "$cells/empty.v" > "$work/build.log" 2>&1; then
+    tail -20 "$work/build.log"
+    echo "FAIL gls: build of $unit"
+    exit 1
+  fi
+  echo "$(cd "$work/obj/V$unit" && pwd)/$unit.sv" >> "$out/units.f.tmp"
+  # the unit's library comes before those of its blocks, which it calls
+  ls "$(cd "$work/obj" && pwd)/V$unit/lib$unit.a" >> "$out/units.f.tmp"
+  find "$(cd "$work/obj" && pwd)" -mindepth 2 -name 'lib*.a' ! -name "lib$unit.a" >> "$out/libs.tmp"
+done
+cat "$out/libs.tmp" >> "$out/units.f.tmp"
+mv "$out/units.f.tmp" "$out/units.f"
