@@ -109,7 +109,7 @@ gls:
 	} > $(BUILD)/gls/top/sources.f
 	@grep '^smoke ' dv/top/tests.txt > $(BUILD)/gls/top/tests.txt
 	@sed -n '/^package acg_tb_power_pkg/,/^endpackage/p' dv/top/acg_tb_power_probe.sv > $(BUILD)/gls/top/power_pkg.sv
-	BUILD_DIR=$(BUILD)/gls VFLAGS="-Wno-PINNOTFOUND -Wno-ENUMVALUE $(GLS_VFLAGS)" \
+	BUILD_DIR=$(BUILD)/gls VFLAGS="-Wno-PINNOTFOUND -Wno-ENUMVALUE $(GLS_VFLAGS)" TEST_TIMEOUT=3600 \
 	  scripts/run_tests.sh $(BUILD)/gls/top
 
 # from X in Icarus, every control output must be known once reset ends

@@ -1,8 +1,7 @@
 #!/usr/bin/env bash
 # usage: gls_units.sh OUT_DIR TOP NETLIST...
-# Builds every unit netlist (each file that does not define TOP) as a Verilator library, with
-# each of its sub-modules a hierarchical block, and writes OUT_DIR/units.f, which lists the
-# wrappers and libraries of the units for the testbench build. VFLAGS is added to each run.
+# Builds each unit netlist (a file that does not define TOP) as a Verilator library and lists
+# the units' wrappers and libraries in OUT_DIR/units.f. VFLAGS is added to each run.
 set -euo pipefail
 out=${1:?output folder}
 top=${2:?top module}
@@ -55,4 +54,5 @@ for netlist in "$@"; do
   find "$(cd "$work/obj" && pwd)" -mindepth 2 -name 'lib*.a' ! -name "lib$unit.a" >> "$out/libs.tmp"
 done
 cat "$out/libs.tmp" >> "$out/units.f.tmp"
+rm "$out/libs.tmp"
 mv "$out/units.f.tmp" "$out/units.f"

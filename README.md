@@ -322,10 +322,30 @@ minutes and 10.6 GB), with no unknown bit over 200 cycles after reset: 3,800 con
 acg_lpm, 33,000 for acg_rxu (its header valids, slot info, cumulative credits and the valid bits
 of both error reports) and 3,600 for the endpoint (every valid and ready of both AXI sides and
 the flit interface, the PCS lane mask and request, PREADY and the interrupt). The same check
-fails when reset is never asserted. `make gls` (`top/smoke` on a netlist) was started on the whole endpoint's netlist from
-`make synth`, which the two-node testbench instantiates twice (about two million cells). Verilator
-was still elaborating it after 90 minutes at 12.5 GB, before any C++ was compiled, and the run was
-stopped there, so `make gls` has no result yet.
+fails when reset is never asserted.
+
+`make gls` runs `top/smoke` in Verilator with the netlists of `make synth` in both nodes of the
+testbench. Read at once, these netlists do not fit the machine. A flat build of the two nodes
+(about two million cells) was still elaborating after 90 minutes at 12.5 GB, and a hierarchical
+build of the whole testbench exceeded an 8 GB limit within a minute, in the first pass that reads
+every module. `scripts/gls_units.sh` therefore builds each unit netlist as a library of its own,
+under a small top and with every kept sub-module a hierarchical block. The testbench is then
+built with the glue netlist and the eight libraries, which serve both nodes. Yosys names a kept
+sub-module after its parent instance, and Verilator does not match such an escaped name to its
+block, so the script renames these modules and writes each module to a file of its own. The
+C++ is compiled at `-O0` (`GLS_VFLAGS`), which about halves its compile time.
+
+It was run on 21 December 2026 on the netlists of this revision, pinned to two cores, with every
+process limited to 8 GB of virtual memory. The unit libraries took 47 minutes and at most 3.3 GB
+in one process, and the testbench 2 minutes. `top/smoke` failed. Both nodes trained their lanes
+and brought the link up in the same cycles as on RTL (1,289 and 1,681), but the flit monitor found
+data slots without a header in the first flits from node A (cycle 1,696), and the test stopped
+at its error limit. The simulation ran at about 5 cycles a second, so the whole test (5,614
+cycles on RTL) needs about 20 minutes, and the target allows each test an hour. The failure is
+the same with acg_dll as RTL and every other unit as netlist, so its cause lies outside the link
+layer's netlist. Its cause has not been found. The same build route passed `top/smoke` with
+acg_lpm as netlist in both nodes and the other units as RTL, and so did an earlier form of it
+(the whole testbench built hierarchically) with acg_lpm and acg_rxu as netlists.
 
 ## Known issues
 
@@ -363,8 +383,9 @@ stopped there, so `make gls` has no result yet.
   write-data pins (-122.5 ps before the repair, 4,334 endpoints below the margin in all), and the
   repair again stops at its buffer limit. The skew between the two trees must be fixed before the
   port latency matters. The other layout runs have not been made, and those made predate the
-  changes for the 200 ps rule of `make synth`. `make gls` has no result on the whole endpoint
-  (Verilator did not finish elaborating the two netlist instances within 90 minutes).
+  changes for the 200 ps rule of `make synth`.
+- `make gls` fails on the whole endpoint. The link comes up, but the monitor finds data slots
+  without a header in the first flits from node A, and the cause has not been found.
 - The power proxy has little margin: the busiest wide register (the packer's open beat) loads
   in 8.8% of cycles against 10%, and the link layer's and unpacker's slot registers in 8.7%.
   The link layer takes each packed beat at once, so beats are not held open at x1 to fill
