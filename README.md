@@ -343,9 +343,13 @@ data slots without a header in the first flits from node A (cycle 1,696), and th
 at its error limit. The simulation ran at about 5 cycles a second, so the whole test (5,614
 cycles on RTL) needs about 20 minutes, and the target allows each test an hour. The failure is
 the same with acg_dll as RTL and every other unit as netlist, so its cause lies outside the link
-layer's netlist. Its cause has not been found. The same build route passed `top/smoke` with
-acg_lpm as netlist in both nodes and the other units as RTL, and so did an earlier form of it
-(the whole testbench built hierarchically) with acg_lpm and acg_rxu as netlists.
+layer's netlist. With acg_txp as RTL and every other unit as netlist, the test did not stop at
+its error limit after about 5 minutes, as the other two runs did, but it had not ended after 30
+minutes of simulation either (its output is written at the end), so its result is not known.
+The packer's netlist, or its library boundary, is therefore the first suspect, and the cause has
+not been found. The same build route passed `top/smoke` with acg_lpm as netlist in both nodes
+and the other units as RTL, and so did an earlier form of it (the whole testbench built
+hierarchically) with acg_lpm and acg_rxu as netlists.
 
 ## Known issues
 
@@ -385,7 +389,8 @@ acg_lpm as netlist in both nodes and the other units as RTL, and so did an earli
   port latency matters. The other layout runs have not been made, and those made predate the
   changes for the 200 ps rule of `make synth`.
 - `make gls` fails on the whole endpoint. The link comes up, but the monitor finds data slots
-  without a header in the first flits from node A, and the cause has not been found.
+  without a header in the first flits from node A. The packer's netlist (acg_txp) is the first
+  suspect, and the cause has not been found.
 - The power proxy has little margin: the busiest wide register (the packer's open beat) loads
   in 8.8% of cycles against 10%, and the link layer's and unpacker's slot registers in 8.7%.
   The link layer takes each packed beat at once, so beats are not held open at x1 to fill
