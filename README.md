@@ -344,8 +344,9 @@ at its error limit. The simulation ran at about 5 cycles a second, so the whole 
 cycles on RTL) needs about 20 minutes, and the target allows each test an hour. The failure is
 the same with acg_dll as RTL and every other unit as netlist, so its cause lies outside the link
 layer's netlist. With acg_txp as RTL and every other unit as netlist, the test did not stop at
-its error limit after about 5 minutes, as the other two runs did, but it had not ended after 30
-minutes of simulation either (its output is written at the end), so its result is not known.
+its error limit after about 5 minutes, as the other two runs did, but it was stopped by a
+40-minute time limit before it ended (its output is written at the end), so its result is not
+known. It may have hung, since 5,614 cycles should take about 20 minutes.
 The packer's netlist, or its library boundary, is therefore the first suspect, and the cause has
 not been found. The same build route passed `top/smoke` with acg_lpm as netlist in both nodes
 and the other units as RTL, and so did an earlier form of it (the whole testbench built
