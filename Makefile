@@ -48,14 +48,14 @@ model:
 # both tops linked and timed at the slow corner; SYNTH_JOBS units are synthesized at a time
 SYNTH_JOBS ?= 2
 SYNTH_AREA_UNITS ?= acg_rob acg_ibc
-UNITS ?= acg_rob acg_ibc acg_txp acg_ore acg_dll acg_csr acg_rxu acg_lpm
+SYNTH_UNITS ?= acg_rob acg_ibc acg_txp acg_ore acg_dll acg_csr acg_rxu acg_lpm
 
 synth:
 	ACG_SYNTH_JOBS=$(SYNTH_JOBS) ACG_AREA_UNITS="$(SYNTH_AREA_UNITS)" syn/synth_linked.sh
 
 # each unit as its own top, timed with the port budgets of the SDC and again after repair
 synth-units:
-	@set -e; for unit in $(UNITS); do \
+	@set -e; for unit in $(or $(UNITS),$(SYNTH_UNITS)); do \
 	  case " $(SYNTH_AREA_UNITS) " in *" $$unit "*) area=1 ;; *) area=0 ;; esac; \
 	  ABC_AREA=$$area syn/synth.sh $$unit rtl/endpoint.f; \
 	done

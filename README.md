@@ -81,7 +81,7 @@ has every unit shown below. The completer-only variant (`acg_link_completer`,
 | `make ci` | `make lint`, `make elab`, `make coverage`, `make formal` and `make mutants`; this is the test command that CI runs (`.ci/run`). The tests run once, in `make coverage` |
 | `make model` | the Murphi models of the link protocol (not in CI) |
 | `make synth` | ASAP7 synthesis of every unit as its own netlist and of the glue above them, then slow-corner timing of both builds linked from those netlists, with cells per sub-module (not in CI) |
-| `make synth-units` | each unit in `UNITS` synthesized and timed as its own top, with the SDC's port budgets and again after the flow's repair (not in CI) |
+| `make synth-units` | each unit in `UNITS` (by default `SYNTH_UNITS`) synthesized and timed as its own top, with the SDC's port budgets and again after the flow's repair (not in CI) |
 | `make power` | OpenSTA power of the linked endpoint with node A's activity from `top/power`, taken over 20,000 cycles as SAIF (not in CI) |
 | `make pnr` | layout of each entry of `UNITS` in turn with the stock OpenROAD flow, and one result line per run (not in CI) |
 | `make gls` | `top/smoke` on a synthesized netlist with the platform's cell models (not in CI) |
