@@ -941,13 +941,10 @@ line after a design change. Every excluded line falls in one of three groups.
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The figures below come from one complete run of ``make ci`` on a fresh clone with an empty home
-folder and six jobs on an 8-core machine shared with other jobs. That run was made on an earlier
-revision, before the AW stage was split out of ``acg_ibc`` into ``acg_ibc_aw`` and the shadow
-state of the tag table, per-ID list and scheduler proofs was moved into the RTL, so the figures
-must be taken again. The run times at the end of this section come from ``.ci/run`` pinned to
-two cores, on a revision with fewer proofs. Every one of the 256 tests of the seven unit
-testbenches and the two top-level testbenches passed. The test lists have not changed since.
+The figures below come from one run of ``.ci/run`` on a fresh clone of this revision with an
+empty home folder, pinned to two cores (``taskset -c 0,1``) of an 8-core machine shared with
+other jobs. Every one of the 259 tests of the seven unit testbenches and the two top-level
+testbenches passed.
 
 .. list-table::
    :header-rows: 1
@@ -963,22 +960,22 @@ testbenches and the two top-level testbenches passed. The test lists have not ch
      - 727 of 744 (97.7%)
    * - ``dll``
      - 507 of 507 (100%)
-     - 1,944 of 1,968 (98.8%)
+     - 1,947 of 1,968 (98.9%)
    * - ``ibc``
-     - 962 of 962 (100%)
-     - 4,002 of 4,029 (99.3%)
+     - 982 of 982 (100%)
+     - 4,078 of 4,104 (99.4%)
    * - ``lpm``
      - 250 of 250 (100%)
      - 881 of 891 (98.9%)
    * - ``ore``
      - 326 of 326 (100%)
-     - 1,594 of 1,677 (95.1%)
+     - 1,600 of 1,677 (95.4%)
    * - ``pkg``
      - 4 of 4 (100%)
      - none
    * - ``rob``
-     - 667 of 667 (100%)
-     - 2,820 of 2,829 (99.7%)
+     - 682 of 682 (100%)
+     - 2,868 of 2,877 (99.7%)
    * - ``rxu``
      - 140 of 140 (100%)
      - 538 of 543 (99.1%)
@@ -989,8 +986,8 @@ testbenches and the two top-level testbenches passed. The test lists have not ch
      - 195 of 195 (100%)
      - 842 of 849 (99.2%)
    * - whole design
-     - 3,319 of 3,319 (100%)
-     - 14,645 of 14,917 (98.2%)
+     - 3,354 of 3,354 (100%)
+     - 14,778 of 15,040 (98.3%)
 
 All 72 cover points were reached. ``race_local_write_after_atomic`` is reached because every
 fourth atomic race round of ``top/atomics`` and ``top/atomics_noexcl`` writes locally 200
@@ -1002,9 +999,9 @@ instance of ``acg_ore_front``, whose atomic branches cannot be taken because its
 carry no atomic opcode, or FIFO instances whose flush input is tied low. They are left in the
 count because the exclusion file works on whole lines.
 
-In the two-core run of ``.ci/run`` the instrumented two-endpoint build took 358 s and its 61
-tests 213 s, two at a time. The completer-only build took 152 s and its 24 tests 71 s, and the
-seven unit testbenches took 302 s with their builds.
+In that run the instrumented two-endpoint build took 281 s and the whole testbench with its 64
+tests 702 s, two tests at a time. The completer-only testbench took 227 s with its build (141
+s), and the seven unit testbenches 256 s with their builds.
 
 Planted faults
 --------------
@@ -1190,7 +1187,8 @@ gives up on a frame by wall-clock time, and the run failed as it should. Its tim
 comes from a run alone. The two completer proofs were timed under a load average of about 14 and
 the list proof under about 15. The list proof uses bitwuzla, because yices had not finished the
 same induction step after four minutes. On this revision all 13 proofs passed in one
-``make formal`` of 94 seconds, under a load average of about 9.
+``make formal`` of 94 seconds, under a load average of about 9, and in 84 seconds within the
+two-core run of ``.ci/run`` described under *Measured figures*.
 
 The harnesses assume the following of the environment. Each assumption is also a concurrent
 assertion in the RTL, checked in simulation.

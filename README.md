@@ -87,21 +87,18 @@ has every unit shown below. The completer-only variant (`acg_link_completer`,
 | `make gls` | `top/smoke` on a synthesized netlist with the platform's cell models (not in CI) |
 | `make gls-reset` | a netlist started from X in Icarus, checked to leave reset with every control output known (not in CI) |
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy, rumur, Icarus
-Verilog and the OpenROAD flow; zlib's development package is needed for the CRC reference
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices and
+bitwuzla, eqy, rumur, Icarus Verilog and the OpenROAD flow, and jq for `scripts/power_probe.sh`; zlib's development package is needed for the CRC reference
 (`.ci/run` installs it). A test listed in `dv/known_failures.txt` is run and reported as KNOWN
 when it fails, without failing `make test`; each such line is also a known issue below. The list
 is empty in this revision. Each top-level test is its own process in the testbench, so Verilator
 compiles the tests apart, and the generated C++ is split into small files. `.ci/run` installs
 zlib's development package and ccache, which `make mutants` uses to share compiled files between
-its copies of the tree. On an earlier revision, which had fewer proofs and came before the AW
-stage was split out of acg_ibc, `.ci/run` passed on a fresh clone with an empty home folder in
-27 minutes (1,639 s), pinned to two cores of an 8-core machine shared with other jobs: lint
-46 s, elab 55 s, coverage 1,099 s (of which the two-endpoint testbench 571 s), formal 15 s and
-mutants 424 s. The packages were already installed, so apt's download and install time is not in
-that figure. On this revision `make formal` passed all 13 proofs in 94 s with two jobs, unpinned
-on the same machine at a load average of about 9. The per-ID list proof took 64 s of it and the
-completer's order proof 77 s. `scripts/power_probe.sh` regenerates the register list of
+its copies of the tree. On this revision `.ci/run` passed on a fresh clone with an empty home
+folder in 31 minutes (1,841 s), pinned to two cores (`taskset -c 0,1`) of an 8-core machine
+shared with other jobs, with apt installing both packages: lint 47 s, elab 48 s, coverage 1,187
+s (of which the two-endpoint testbench 702 s), formal 84 s and mutants 475 s, at most 1.9 GB in
+one process. `scripts/power_probe.sh` regenerates the register list of
 `dv/top/acg_tb_power_probe.sv` from the Yosys netlist after a design change.
 
 ## Documents
@@ -127,16 +124,15 @@ completer's order proof 77 s. `scripts/power_probe.sh` regenerates the register 
 | largest wide-register enable share at 5% load | at most 10% of cycles | 8.8%, packer `slots_r` | `make test` (`top/power`) |
 | OpenSTA power from simulation activity | reported beside the power proxy | 336.0 mW for node A's endpoint over cycles 50,000 to 70,000 of `top/power` at the slow corner, before placement: internal 314.3, switching 2.7, leakage 19.0 mW. The RAM macros take 271.0 mW, because their models charge a fixed energy on every clock edge whatever the activity; flops take 58.1 and other logic 7.3 mW. 134,526 of 134,562 flop outputs and 15.3% of all nets were annotated from the SAIF | `make power` |
 | completer-only variant: latency and bandwidth served to an endpoint | as for the endpoint | 10 and 10 cycles, 105.5 bytes per cycle | `make test` (`top_completer/latency`, `top_completer/bandwidth`) |
-| line and branch coverage of `rtl/` | at least 90% each | 100% of lines (3,319) and 98.2% of branches (14,645 of 14,917), every unit at least 93.1% of branches; all 72 cover points reached | `make coverage` |
+| line and branch coverage of `rtl/` | at least 90% each | 100% of lines (3,354) and 98.3% of branches (14,778 of 15,040), every unit at least 93.1% of branches; all 72 cover points reached | `make coverage` |
 | planted faults | 30 rows, each killed or proved equivalent, at most two waived | 30 rows: 27 killed, 1 proved equivalent by eqy, 2 waived with their reasons | `make mutants` |
 
 The bandwidth figure is the ceiling of the flit format. A 256-byte read response takes 17 slots
 (its header and 16 data chunks), so 256-byte reads can fill at most 16/17 (94.1%) of the payload
-capacity. The figures of `make test`, `make power`, `make coverage` and `make mutants` above
-were taken on an earlier revision, before the AW stage was split out of acg_ibc into
-`acg_ibc_aw`, the shadow state of the tag table, per-ID list and scheduler proofs was moved into
-the RTL, and the power probe's register list was taken again. They must be taken again on this
-revision.
+capacity. The figures of `make test`, `make coverage` and `make mutants` above were taken in
+the two-core run of `.ci/run` on this revision. The figure of `make power` was taken on an
+earlier revision with the same RTL logic (the later changes moved the AW stage of acg_ibc into
+a module of its own and the proofs' shadow state, which synthesis does not read).
 
 ## Synthesis and timing
 
