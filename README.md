@@ -225,7 +225,10 @@ routed, the detailed router reports no DRC violation, and neither setup nor hold
 negative at the slow (WC) or the fast (BC) corner. The flow's final report gives only the worse
 of the two corners, so `syn/pnr_corners.tcl` reports each corner from the routed database and
 its extracted parasitics, and `syn/pnr_report.sh` prints one result line per run. A missing
-report or section fails the run. Hold is repaired with 20 ps of margin (`ACG_HOLD_MARGIN`).
+report or section fails the run. Hold is repaired with 20 ps of margin (`ACG_HOLD_MARGIN`), and
+the repair in clock tree synthesis may add buffers up to 40% of the instance count
+(`ACG_HOLD_BUFFER_PERCENT`, set by `syn/pnr.sh` through `syn/io_latency.tcl`) instead of the
+tool's 20%.
 
 A unit of at most 40,000 cells is laid out whole. A larger unit is laid out as its sub-modules,
 each as its own top, with the parameters of its instance given after a colon
@@ -260,37 +263,42 @@ design (`acg_csr_count` counts 18 events in `u_count` and 64 sources in `u_stall
 of the reorder unit keeps 4 releases; its two free lists hold 512 tags of 12 bits with the
 generation and 256 granules of 8 bits).
 
+Each run's result is in the table below. The runs of 21 December 2026 were made on this
+revision's RTL (in a copy of the tree before the AW stage was split out, for every run but
+acg_ibc_aw, which was laid out from this revision). The earlier passes of acg_rxu, acg_csr_count,
+acg_csr_log, acg_ibc_hold and both free lists were made on RTL that has not changed since, with
+the same constraints, so they stand for this revision.
+
 | Run | Cells | Routed | Router DRC | Setup WC / BC | Hold WC / BC | Result | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| acg_lpm | 1,636 | every net | 0 | +762.9 / +1,175.8 ps | +26.2 / +17.3 ps | pass, 46 minutes, 1.3 GB | `make pnr UNITS=acg_lpm` |
-| acg_rxu | 11,351 | every net | 0 | +142.2 / +780.6 ps | +90.5 / +16.8 ps | pass, 53 minutes, 4.9 GB | `make pnr UNITS=acg_rxu` |
-| acg_dll_replay | 12,589 and 16 RAM macros | not reached | not reached | not reached | -301.9 ps after 3,823 hold buffers | fails in clock tree synthesis | `make pnr UNITS=acg_dll_replay` |
-| acg_dll_init | 475 | every net | 0 | +905.9 / +1,163.0 ps | +92.6 / +18.7 ps | pass, 4 minutes, 1.1 GB | `make pnr UNITS=acg_dll_init` |
-| acg_txp_credit | 1,571 | every net | 0 | +436.7 / +922.6 ps | +94.1 / +19.2 ps | pass, 6 minutes, 1.3 GB | `make pnr UNITS=acg_txp_credit` |
-| acg_csr_log | 1,225 | every net | 0 | +929.3 / +1,159.5 ps | +94.1 / +18.9 ps | pass, 18 minutes, 2.7 GB | `make pnr UNITS=acg_csr_log` |
-| acg_ore_limit | 14,156 | every net | 0 | +100.0 / +730.2 ps | +87.1 / +17.9 ps | pass, 41 minutes, 4.9 GB | `make pnr UNITS=acg_ore_limit` |
-| acg_csr_count:COUNT=18 | 3,315 | every net | 0 | +975.8 / +1,193.3 ps | +86.8 / +14.8 ps | pass, 10 minutes, 2.1 GB | `make pnr UNITS=acg_csr_count:COUNT=18` |
-| acg_rob_free_list:ENTRIES=256,WIDTH=8 | 354 and 2 register-file macros | every net | 0 | +952.1 / +1,157.3 ps | +91.7 / +18.4 ps | pass, 4 minutes, 1.3 GB | `make pnr UNITS=acg_rob_free_list:ENTRIES=256,WIDTH=8` |
-| acg_rob_free_list:ENTRIES=512,WIDTH=12 | 481 and 4 register-file macros | every net | 0 | +920.6 / +1,150.5 ps | +89.9 / +18.5 ps | pass, 5 minutes, 1.6 GB | `make pnr UNITS=acg_rob_free_list:ENTRIES=512,WIDTH=12` |
-| acg_csr_count:COUNT=64 | 11,525 | every net | 0 | +813.9 / +1,094.4 ps | +86.0 / +16.4 ps | pass, 29 minutes, 4.6 GB | `make pnr UNITS=acg_csr_count:COUNT=64` |
-| acg_ibc_hold | 17,320 | every net | 0 | +383.1 / +872.6 ps | +87.0 / +16.5 ps | pass, 41 minutes, 5.6 GB | `make pnr UNITS=acg_ibc_hold` |
-| acg_rob_bdrain:RELEASE_DEPTH=4 | 5,225 and 4 register-file macros | every net | 0 | +541.1 / +1,095.5 ps | +73.1 / +15.2 ps | pass, 23 minutes, 6.5 GB | `make pnr UNITS=acg_rob_bdrain:RELEASE_DEPTH=4` |
-| acg_ore_front:IS_WRITE=0 | 7,369 | not reached | not reached | not reached | not reached | fails in pin placement | `make pnr UNITS=acg_ore_front:IS_WRITE=0` |
-| acg_ore_front:IS_WRITE=0, second run at 7% core utilization | about 7,400 | not reached | not reached | not reached | -6.5 ps after 3,115 hold buffers (-167.8 ps before) | fails in clock tree synthesis | `CORE_UTILIZATION=7 make pnr UNITS=acg_ore_front:IS_WRITE=0` |
-| acg_ore_front:IS_WRITE=1 | 7,402 | not reached | not reached | not reached | not reached | fails in pin placement | `make pnr UNITS=acg_ore_front:IS_WRITE=1` |
-| acg_dll_rx | 30,060 | not reached | not reached | not reached | +3.7 ps after 6,478 hold buffers, short of the 20 ps margin | fails in clock tree synthesis | `make pnr UNITS=acg_dll_rx` |
-
-Cells are counted after the flow's synthesis, before buffering and hold repair. acg_lpm was laid
-out before the virtual clock was introduced. The other runs use it. They were made on the RTL
-before the changes for the 200 ps rule of `make synth` and must be repeated after them. The
-detailed router of acg_rxu was stopped once when the machine ran out of memory, and the run was
-continued from its global route with the same settings. Its hold repair added 2,594 buffers (10%
-of the area), because 1,465 endpoints were within the 20 ps margin after clock tree synthesis.
+| acg_lpm | 1,651 | every net | 0 | +620.1 / +1,022.0 ps | +89.9 / +17.9 ps | pass, 9 minutes, 1.6 GB | `make pnr UNITS=acg_lpm` |
+| acg_rxu | 11,351 | every net | 0 | +142.2 / +780.6 ps | +90.5 / +16.8 ps | pass, 53 minutes, 4.9 GB (earlier run) | `make pnr UNITS=acg_rxu` |
+| acg_dll_rx | 30,060 | every net | 0 | +120.8 / +776.3 ps | +57.7 / +16.5 ps | pass, 128 minutes, 12.2 GB, 8,855 hold buffers (second attempt) | `make pnr UNITS=acg_dll_rx` |
+| acg_dll_replay | 12,589 and 16 RAM macros | not reached | not reached | not reached | -301.9 ps after 3,823 hold buffers | fails in clock tree synthesis (two attempts, on an earlier revision) | `make pnr UNITS=acg_dll_replay` |
+| acg_dll_init | 486 | every net | 0 | +1,008.3 / +1,203.0 ps | +90.4 / +18.2 ps | pass, 4 minutes, 1.2 GB | `make pnr UNITS=acg_dll_init` |
+| acg_ore_front:IS_WRITE=0 | 7,369 | not reached | not reached | not reached | -6.5 ps after 3,115 hold buffers | fails in clock tree synthesis at 7% core utilization (second attempt; the first failed in pin placement) | `CORE_UTILIZATION=7 make pnr UNITS=acg_ore_front:IS_WRITE=0` |
+| acg_ore_front:IS_WRITE=1 | 8,120 | every net | 0 | +449.8 / +976.3 ps | +80.5 / +17.0 ps | pass at 7% core utilization, 45 minutes, 9.7 GB, 2,372 hold buffers (second attempt; the first failed in pin placement) | `CORE_UTILIZATION=7 make pnr UNITS=acg_ore_front:IS_WRITE=1` |
+| acg_ore_limit | 14,156 | every net | 0 | +111.4 / +760.1 ps | +89.1 / +17.6 ps | pass, 47 minutes, 4.9 GB | `make pnr UNITS=acg_ore_limit` |
+| acg_csr_count:COUNT=18 | 3,315 | every net | 0 | +975.8 / +1,193.3 ps | +86.8 / +14.8 ps | pass, 10 minutes, 2.1 GB (earlier run) | `make pnr UNITS=acg_csr_count:COUNT=18` |
+| acg_csr_count:COUNT=64 | 11,525 | every net | 0 | +813.9 / +1,094.4 ps | +86.0 / +16.4 ps | pass, 29 minutes, 4.6 GB (earlier run) | `make pnr UNITS=acg_csr_count:COUNT=64` |
+| acg_csr_log | 1,225 | every net | 0 | +929.3 / +1,159.5 ps | +94.1 / +18.9 ps | pass, 18 minutes, 2.7 GB (earlier run) | `make pnr UNITS=acg_csr_log` |
+| acg_txp_credit | 1,455 | every net | 0 | +604.2 / +993.9 ps | +93.1 / +19.6 ps | pass, 10 minutes, 1.3 GB | `make pnr UNITS=acg_txp_credit` |
+| acg_ibc_hold | 17,320 | every net | 0 | +383.1 / +872.6 ps | +87.0 / +16.5 ps | pass, 41 minutes, 5.6 GB (earlier run) | `make pnr UNITS=acg_ibc_hold` |
+| acg_ibc_aw | 587 | every net | 0 | +954.2 / +1,185.0 ps | +103.1 / +23.8 ps | pass, 7 minutes, 0.9 GB (second attempt; the first stopped at the tool's 20% buffer limit) | `make pnr UNITS=acg_ibc_aw` |
+| acg_rob_bdrain:RELEASE_DEPTH=4 | 5,170 and 4 register-file macros | every net | 0 | +585.0 / +1,107.6 ps | +91.1 / +9.4 ps | pass, 43 minutes, 2.9 GB | `make pnr UNITS=acg_rob_bdrain:RELEASE_DEPTH=4` |
+| acg_rob_free_list:ENTRIES=512,WIDTH=12 | 481 and 4 register-file macros | every net | 0 | +920.6 / +1,150.5 ps | +89.9 / +18.5 ps | pass, 5 minutes, 1.6 GB (earlier run) | `make pnr UNITS=acg_rob_free_list:ENTRIES=512,WIDTH=12` |
+| acg_rob_free_list:ENTRIES=256,WIDTH=8 | 354 and 2 register-file macros | every net | 0 | +952.1 / +1,157.3 ps | +91.7 / +18.4 ps | pass, 4 minutes, 1.3 GB (earlier run) | `make pnr UNITS=acg_rob_free_list:ENTRIES=256,WIDTH=8` |
+Cells are counted after the flow's synthesis, before buffering and hold repair. Run times are
+wall-clock times with two or three threads on a machine shared with other jobs. The detailed
+router of acg_rxu was stopped once when the machine ran out of memory, and the run was continued
+from its global route with the same settings. Its hold repair added 2,594 buffers (10% of the
+area), because 1,465 endpoints were within the 20 ps margin after clock tree synthesis.
 
 The insertion delay of each unit's own tree shows how close 150 ps comes to a real tree. It was
-read from the routed database with its extracted parasitics, and for acg_dll_rx and
-acg_dll_replay after clock tree synthesis without the hold repair, with parasitics estimated from
-placement (for acg_rxu this estimate was 187 to 223 ps at WC, above the routed figure).
+read from the routed database with its extracted parasitics on the earlier runs, and for
+acg_dll_rx and acg_dll_replay after clock tree synthesis without the hold repair, with
+parasitics estimated from placement (for acg_rxu this estimate was 187 to 223 ps at WC, above
+the routed figure).
 
 | Run | Insertion delay, WC | Insertion delay, BC |
 | --- | --- | --- |
@@ -303,23 +311,28 @@ placement (for acg_rxu this estimate was 187 to 223 ps at WC, above the routed f
 | acg_dll_replay | 449 to 678 ps | 315 to 505 ps |
 
 For units of 10,000 to 15,000 cells, 150 ps is close to the slow corner's insertion delay and
-above the fast corner's. The smaller units have shorter trees, which makes their hold checks on
-inputs pessimistic. Larger units are deeper. In acg_dll_rx (4,422 clock sinks), inputs straight
-into registers miss hold by up to 39.8 ps at WC after clock tree synthesis (`i_accept` into
-`o_hdr_accept`, 4,357 endpoints below the margin). The repair brings every one of them above
-zero but reaches its limit of buffers before the 20 ps margin, so the flow stops. acg_dll_replay
-is far off. Its register tree is balanced against the clock pins of its 16 RAM macros and sits
-behind a long-wire buffer on `i_clk`, so its inputs into the RAM write-data register
-(`i_write_data` into `ram_wdata_r`, 3,431 endpoints) fail hold by up to 405 ps at WC, and the
-repair stops at its buffer limit.
+above the fast corner's. The smaller units have shorter trees, so their registered outputs meet
+the neighbour's later capture edge with little hold slack (acg_ibc_aw needed 229 hold buffers
+on its 587 cells). Larger units are deeper, so their inputs straight into registers miss hold.
+In acg_dll_rx (4,422 clock sinks) they miss by up to 39.8 ps at WC after clock tree synthesis
+(`i_accept` into `o_hdr_accept`, 4,357 endpoints below the margin). With the tool's limit of 20%
+the repair stopped 16 ps short of the margin after 6,478 buffers. At 40% it placed 8,855 and the
+run passed. acg_dll_replay is far off. Its register tree is balanced against the clock pins of
+its 16 RAM macros and sits behind a long-wire buffer on `i_clk`, so its inputs into the RAM
+write-data register (`i_write_data` into `ram_wdata_r`, 3,431 endpoints) fail hold by up to 405
+ps at WC, and the repair stops at its buffer limit. The skew between its macro and register
+trees must be fixed before the port latency matters.
 
 Both AXI front ends of acg_ore have 5,274 ports, which do not fit on the die that 40% core
 utilization gives their 7,400 cells (222 µm of perimeter for 2,250 pin positions). The pin
-placer asks for 506 µm, so these runs need a larger die than `syn/config.mk` sets. A second run of the read side on the RTL of this revision, at 7% core utilization so that
-its ports fit, placed them, but the clock tree of the larger die puts its inputs 168 ps short of
-hold, and the repair stops at its buffer limit 6.5 ps short.
+placer asks for 506 µm, so these runs are made at 7% core utilization (`CORE_UTILIZATION=7`).
+The clock tree of that larger die puts the read side's inputs 168 ps short of hold. Its second
+attempt, with the tool's 20% buffer limit, stopped 6.5 ps short. The write side, at the 40%
+limit, passed.
 
-No other run has been made. The gate-level reset check (`make gls-reset`) passed in Icarus on
+The runs not in the table have not been made: acg_dll_tx, acg_ore_wbuf, acg_txp_store:DEPTH=2
+and every sub-module of acg_ibc and acg_rob not listed. Most of them have 35,000 to 60,000
+cells, so each takes the whole machine for two hours or more. The gate-level reset check (`make gls-reset`) passed in Icarus on
 the synthesized and on the routed netlists of acg_lpm and acg_rxu, and on the synthesized
 netlist of the whole endpoint from `make synth` (the glue and the eight unit netlists, 5.4
 minutes and 10.6 GB), with no unknown bit over 200 cycles after reset: 3,800 control bits for
@@ -378,21 +391,16 @@ hierarchically) with acg_lpm and acg_rxu as netlists.
   the operand and the ALU write and the ALU, the completion, the W beat and the address channels
   read in one cycle. The reorder unit's per-tag control fields (512 entries of one to three
   bits) stay in flops for the same reason and are each below the limit.
-- Layout passes for acg_lpm, acg_rxu, acg_dll_init, acg_txp_credit, acg_csr_log, acg_ore_limit,
-  acg_ibc_hold, both runs of `acg_csr_count`, `acg_rob_bdrain:RELEASE_DEPTH=4` and both free
-  lists of the reorder unit. acg_dll_rx fails in clock tree synthesis because its hold repair runs out of buffers 16 ps
-  short of the 20 ps margin, with every hold slack positive. Both runs of `acg_ore_front` fail in
-  pin placement, because their ports need a larger die, and the read side on a die sized for its
-  ports fails hold in clock tree synthesis (-6.5 ps after the repair). acg_dll_replay fails hold in clock tree
-  synthesis (-301.9 ps after 3,823 hold buffers) on its inputs into the RAM write-data register,
-  because its own clock tree is 449 to 678 ps deep at WC against the 150 ps taken for a neighbour.
-  The tree is also skewed by 229 ps between the macros' clock pins (449 ps) and the registers (up
-  to 678 ps). With the virtual clock at 560 ps instead (`ACG_IO_LATENCY=560`, clock tree synthesis
-  only), the worst hold failure moves inside the unit, from the write-data register to the macros'
-  write-data pins (-122.5 ps before the repair, 4,334 endpoints below the margin in all), and the
-  repair again stops at its buffer limit. The skew between the two trees must be fixed before the
-  port latency matters. The other layout runs have not been made, and those made predate the
-  changes for the 200 ps rule of `make synth`.
+- Layout is incomplete (`make pnr`, see Layout). 15 runs pass. acg_dll_replay fails hold in
+  clock tree synthesis after two attempts (best -301.9 ps after 3,823 hold buffers), because its
+  register tree is skewed by 229 ps against its RAM macros and is 449 to 678 ps deep against the
+  150 ps taken for a neighbour. With the virtual clock at 560 ps instead (`ACG_IO_LATENCY=560`,
+  clock tree synthesis only) the worst hold failure moves inside the unit, to the macros'
+  write-data pins (-122.5 ps before the repair). The read side of `acg_ore_front` fails hold
+  after two attempts (best -6.5 ps after 3,115 buffers, at 7% core utilization and the tool's 20%
+  buffer limit). acg_dll_tx, acg_ore_wbuf, acg_txp_store:DEPTH=2 and most sub-modules of acg_ibc
+  and acg_rob have not been laid out. Several of them have 35,000 to 60,000 cells and need
+  smaller sizes or a further split to fit a run.
 - `make gls` fails on the whole endpoint. The link comes up, but the monitor finds data slots
   without a header in the first flits from node A. The packer's netlist (acg_txp) is the first
   suspect, and the cause has not been found.
