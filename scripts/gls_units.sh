@@ -31,10 +31,11 @@ for netlist in "$@"; do
   work=$out/units/$unit
   mkdir -p "$work"
   printf 'module acg_gls_top;\n  %s u_unit ();\nendmodule\n' "$unit" > "$work/top.v"
+  # The unit is the only block, and its sub-modules are compiled into its library. Built as
+  # blocks of their own, they made the packer's netlist differ from its RTL within 20 cycles.
   {
     echo '`verilator_config'
-    sed -n 's/^module \\\?\([^ (]*\).*/\1/p' "$netlist" | sed 's/[^A-Za-z0-9_]/_/g' |
-      sed 's/.*/hier_block -module "&"/'
+    echo "hier_block -module \"$unit\""
   } > "$work/hier.vlt"
   echo "build $unit"
   # shellcheck disable=SC2086

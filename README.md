@@ -329,28 +329,49 @@ testbench. Read at once, these netlists do not fit the machine. A flat build of 
 (about two million cells) was still elaborating after 90 minutes at 12.5 GB, and a hierarchical
 build of the whole testbench exceeded an 8 GB limit within a minute, in the first pass that reads
 every module. `scripts/gls_units.sh` therefore builds each unit netlist as a library of its own,
-under a small top and with every kept sub-module a hierarchical block. The testbench is then
+under a small top and with the unit as its only hierarchical block, so that the unit's kept
+sub-modules are compiled into its library. The testbench is then
 built with the glue netlist and the eight libraries, which serve both nodes. Yosys names a kept
 sub-module after its parent instance, and Verilator does not match such an escaped name to its
 block, so the script renames these modules and writes each module to a file of its own. The
 C++ is compiled at `-O0` (`GLS_VFLAGS`), which about halves its compile time.
 
-It was run on 21 December 2026 on the netlists of this revision, pinned to two cores, with every
-process limited to 8 GB of virtual memory. The unit libraries took 47 minutes and at most 3.3 GB
-in one process, and the testbench 2 minutes. `top/smoke` failed. Both nodes trained their lanes
-and brought the link up in the same cycles as on RTL (1,289 and 1,681), but the flit monitor found
-data slots without a header in the first flits from node A (cycle 1,696), and the test stopped
-at its error limit. The simulation ran at about 5 cycles a second, so the whole test (5,614
-cycles on RTL) needs about 20 minutes, and the target allows each test an hour. The failure is
-the same with acg_dll as RTL and every other unit as netlist, so its cause lies outside the link
-layer's netlist. With acg_txp as RTL and every other unit as netlist, the test did not stop at
-its error limit after about 5 minutes, as the other two runs did, but it was stopped by a
-40-minute time limit before it ended (its output is written at the end), so its result is not
-known. It may have hung, since 5,614 cycles should take about 20 minutes.
-The packer's netlist, or its library boundary, is therefore the first suspect, and the cause has
-not been found. The same build route passed `top/smoke` with acg_lpm as netlist in both nodes
-and the other units as RTL, and so did an earlier form of it (the whole testbench built
-hierarchically) with acg_lpm and acg_rxu as netlists.
+The first run, on 21 December 2026, built every kept sub-module of a unit as a hierarchical block
+of its own. It was pinned to two cores with every process limited to 8 GB of virtual memory, and
+the unit libraries took 47 minutes and at most 3.3 GB in one process. `top/smoke` failed with
+the whole endpoint as netlist. Both nodes brought the link up in the same cycles as on RTL (1,289
+and 1,681), but the flit monitor found data slots without a header in the first flits from node A
+(cycle 1,696). The failure was the same with acg_dll as RTL, and with acg_txp as RTL the test had
+not failed after 5 minutes when a 40-minute limit stopped it. The simulation ran at about 5
+cycles a second.
+
+The cause was this build, not the packer's design. A scratch testbench drove the packer's RTL
+and its netlist with the same random traffic and compared every output and every occupied slot
+in each cycle. The library built with acg_txp_store and acg_txp_credit as blocks of their own
+sent a beat of seven data slots in cycle 17, where the RTL sent a header and six data slots
+(slot map 0x2aaa against 0x2aa9), and the two differed from then on. The same netlist read flat
+matched the RTL for 3,000 cycles (2,026 beats), and so did the library built with acg_txp as its
+only block. Verilator joins a block to its parent through DPI calls, and the store block passes
+a pushed transaction straight to its head outputs, from which the parent forms the pop that goes
+back into the store in the same cycle. The exact fault in that exchange was not traced. Every
+unit was built the same way, but only the packer's library was compared.
+
+With the script changed, `top/smoke` passed on 21 December 2026 with acg_txp as netlist in both
+nodes and the glue and every other unit as RTL (1,789 checks, 5,587 cycles, 199 s of simulation
+after a 233 s build). The library took 14 minutes to build, with 4.0 GB in its largest
+process. The packer's ports were also recorded in each cycle of a second build of this kind and
+of an all-RTL build with the same recorder. They were equal until the packer's inputs first
+differed (cycle 1,694 in node A, 1,862 in node B, where one build presents a request that the
+other does not). The traffic of `top/smoke` depends on Verilator's random seed, so its check and
+cycle counts change between builds even on RTL (2,114 checks and 5,614 cycles, and 1,981 and
+5,661 with the recorder added, or 2,176 and 5,612 with seed 2) and are not compared between
+builds. These runs were pinned to two cores with every process limited to 6 GB. The whole
+endpoint has not been run again. As single blocks, acg_ibc (47 MB of netlist) and acg_rob
+(34 MB) are likely to need more memory in one Verilator process than the packer's 25 MB did,
+and they have not been tried.
+The same build route passed `top/smoke` with acg_lpm as netlist in both nodes and the other
+units as RTL, and so did an earlier form of it (the whole testbench built hierarchically) with
+acg_lpm and acg_rxu as netlists.
 
 ## Known issues
 
@@ -389,9 +410,10 @@ hierarchically) with acg_lpm and acg_rxu as netlists.
   repair again stops at its buffer limit. The skew between the two trees must be fixed before the
   port latency matters. The other layout runs have not been made, and those made predate the
   changes for the 200 ps rule of `make synth`.
-- `make gls` fails on the whole endpoint. The link comes up, but the monitor finds data slots
-  without a header in the first flits from node A. The packer's netlist (acg_txp) is the first
-  suspect, and the cause has not been found.
+- `make gls` has not been run on the whole endpoint since its failure was traced to the build,
+  which made sub-modules of a unit hierarchical blocks of their own. With each unit as one
+  block, `top/smoke` passes with the packer as netlist and the other units as RTL. Whether the
+  largest units build as one block within memory is not known.
 - The power proxy has little margin: the busiest wide register (the packer's open beat) loads
   in 8.8% of cycles against 10%, and the link layer's and unpacker's slot registers in 8.7%.
   The link layer takes each packed beat at once, so beats are not held open at x1 to fill
