@@ -1,0 +1,369 @@
+Implementation
+==============
+
+The endpoint is synthesized for the ASAP7 PDK and laid out with the stock OpenROAD flow at
+450 MHz. The headline figures of synthesis and the result of every layout run are in the
+README.
+
+Synthesis and timing
+--------------------
+
+The endpoint is too large for one synthesis run on a 24 GB machine, so ``make synth`` builds it
+in parts. Every unit is synthesized by the stock OpenROAD flow as its own top, with its direct
+sub-modules kept as hierarchy so that cells can be counted per sub-module. acg_rob and acg_ibc
+are mapped for area (``SYNTH_AREA_UNITS``), the others for speed. The glue above the units
+(``acg_core`` and the top) is synthesized once per build with the units as black boxes. This run
+also elaborates every unit without overrides and fails if a unit instance gets other parameter
+values, because the unit netlists are built with the defaults. Both builds therefore use the
+same unit netlists. OpenSTA reads the netlists, links each top and times it at the slow corner
+with ``syn/constraints.sdc``. ``SYNTH_JOBS`` units (two by default) are synthesized at a time, and
+with two or more jobs both builds are timed at the same time (about 4 GB each).
+
+The report of each build is ``build/syn/<top>/summary.rpt``. It gives cells and area per
+instance down to the units' sub-modules, the worst setup slack and paths, the worst path that
+starts and ends inside each unit, the worst path that leaves each unit through its ports, and
+the unit outputs below 200 ps. Reset paths are left out before placement. A missing section or
+figure fails the run.
+
+The last run of ``make synth``, made before the AW stage was split out of acg_ibc, was pinned to
+two cores (``taskset -c 0,1``, ``SYNTH_JOBS=2``) on an 8-core machine shared with other jobs. It
+took 34 minutes (2,054 s) and at most 4.2 GB in one process. acg_rob and acg_ibc took 13 minutes
+each with area mapping, and the timing of the two builds took 11 and 12 minutes side by side.
+Both builds' reports were complete.
+
+Signals between units
+~~~~~~~~~~~~~~~~~~~~~
+
+A signal that leaves a unit for another unit must leave a register, or its path must keep at
+least 200 ps of setup slack in ``make synth``. The section on unit outputs lists every output
+port of a unit with a path below that slack into a register outside the unit, with the path's
+start and end and the number of cells between the start and the port. A port counts as
+registered when a register of the unit drives it through at most one cell. Paths are searched
+one per endpoint, once from any start and once from the unit's own registers. A port whose
+paths all end where another port of the same unit is worse therefore shows only after that port
+is fixed. The report closes with the number of unregistered ports below 200 ps.
+
+Every such port is an exception. In the last run of ``make synth`` there is one, ``o_alloc``
+from acg_ore to acg_rob, at +169.2 ps, although the linked endpoint meets 450 MHz with
++139.1 ps. It leaves 22 levels of allocation logic in acg_ore. Registering it would make the
+reorder unit record a tag's allocation a cycle after acg_ore takes the tag from the free list.
+
+Timing fixes of this revision
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The previous revision missed 450 MHz by 352.0 ps on the linked endpoint. Its four failing paths
+were fixed in the RTL (rows LR8 to LR11 of the design review). acg_ore now registers the request
+it offers to the packer, and the completer registers the local R channel before its beat lookup.
+The reorder unit's claim no longer passes the drains' pick into its ready queue, and acg_ore's
+splitter no longer waits for allocation. The register toward the packer costs one cycle of
+AR-to-flit latency (10 of 12 cycles).
+
+Cell counts
+~~~~~~~~~~~
+
+The cells per unit and per sub-module are taken from the cells-per-instance section of
+``build/syn/acg_link_endpoint/summary.rpt`` (``make synth``). acg_ibc grew by the completer's
+registered R channel and by a spare response word (13,600 cells in ``acg_ibc_rsp``), which keeps
+``i_rsp_ready`` from the packer off the completion path at one response per cycle. acg_ore grew
+by the request register toward the packer (2,432 bits). The tag table shrank because each
+drain's lookup and release now share one port.
+
+acg_csr has 84,927 cells with its hierarchy kept and 80,465 when synthesized flat, so the kept
+hierarchy costs about 5,000 cells. Most of the rest is the register file itself. It has 8,142
+flops (64 windows of 79 bits and the limit tables), each with reset and enable logic because the
+flow maps no clock-gating cells, and a 256-word read multiplexer.
+
+acg_txp grew from 115,398 cells to 164,871 while its area fell from 22,700 to 21,458 µm²,
+because its eight waiting bodies (18,432 bits) moved from 36 register-file macros, of which 8 of
+128 words were used, to flops behind ``acg_flop_1r1w``. Both channels write a whole 2,304-bit
+body in one cycle, so a macro organization that keeps that rate needs 36 macros however deep.
+Each flop's enable costs a multiplexer, because the flow maps no clock-gating cells.
+
+Three arrays of more than 4,096 bits stay in flops. They are the packer's two body stores
+(9,216 bits each) and the completer's atomic slot payload (8 entries of 864 bits). The payload
+is written by the R beat, the operand and the ALU, and is read by the ALU, the completion, the
+W beat and the address channels in one cycle. The reorder unit's per-tag control fields (512
+entries of one to three bits) stay in flops for the same reason and are each below the limit.
+
+Layout
+------
+
+Constraints
+~~~~~~~~~~~
+
+``make pnr`` lays out each entry of ``UNITS`` in turn (by default every entry of ``PNR_UNITS``
+in the Makefile) with the stock OpenROAD flow, from ``syn/config.mk`` and
+``syn/constraints.sdc``, at 450 MHz. Every input and output port has its own minimum and maximum
+delay (5% and 30% of the period), and the reset is timed from placement on. The port delays are
+measured from a virtual clock (``io_clock``) that stands for the registers of the neighbouring
+units. It is ideal until clock tree synthesis, where ``syn/io_latency.tcl`` gives it a source
+latency of 150 ps (``ACG_IO_LATENCY``) as the insertion delay of a neighbour's tree.
+
+A run passes when every net is routed, the detailed router reports no DRC violation, and
+neither setup nor hold slack is negative at the slow (WC) or the fast (BC) corner. The flow's
+final report gives only the worse of the two corners, so ``syn/pnr_corners.tcl`` reports each
+corner from the routed database and its extracted parasitics, and ``syn/pnr_report.sh`` prints
+one result line per run. A missing report or section fails the run. Hold is repaired with 20 ps
+of margin (``ACG_HOLD_MARGIN``), and the repair in clock tree synthesis may add buffers up to 40%
+of the instance count (``ACG_HOLD_BUFFER_PERCENT``, set by ``syn/pnr.sh`` through
+``syn/io_latency.tcl``) instead of the tool's 20%.
+
+Runs and reduced sizes
+~~~~~~~~~~~~~~~~~~~~~~
+
+A unit of at most 40,000 cells is laid out whole. A larger unit is laid out as its sub-modules,
+each as its own top, with the parameters of its instance given after a colon
+(``acg_ore_front:IS_WRITE=1``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Layout runs
+   * - acg_lpm
+     - ``acg_lpm``
+   * - acg_rxu
+     - ``acg_rxu``
+   * - acg_dll
+     - ``acg_dll_rx``, ``acg_dll_tx``, ``acg_dll_replay``, ``acg_dll_init``
+   * - acg_ore
+     - ``acg_ore_front:IS_WRITE=0``, ``acg_ore_front:IS_WRITE=1``, ``acg_ore_wbuf``,
+       ``acg_ore_limit``
+   * - acg_csr
+     - ``acg_csr_count:COUNT=18``, ``acg_csr_count:COUNT=64``, ``acg_csr_log``
+   * - acg_txp
+     - ``acg_txp_store:DEPTH=2``, ``acg_txp_credit``
+   * - acg_ibc
+     - ``acg_ibc_intake``, ``acg_ibc_hold``, ``acg_ibc_wbuf``,
+       ``acg_ibc_sched:SOURCES=32,ISSUED=64``, ``acg_ibc_feeder``, ``acg_ibc_atomic``,
+       ``acg_ibc_aw``, ``acg_ibc_rsp``
+   * - acg_rob
+     - ``acg_rob_intake``, ``acg_rob_tags:TAGS=256``, ``acg_rob_rdrain``,
+       ``acg_rob_bdrain:RELEASE_DEPTH=4``, ``acg_rob_list``, ``acg_rob_bank``,
+       ``acg_rob_ready_queue``, ``acg_rob_free_list:ENTRIES=512,WIDTH=12``,
+       ``acg_rob_free_list:ENTRIES=256,WIDTH=8``
+
+Every size in the design (tags, granules, header entries, windows, replay flits) is a package
+constant, except in three sub-modules that are too large for one layout run at full size. Their
+sizes are parameters that default to the full sizes, and they are laid out reduced.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sub-module
+     - Parameters
+     - Full size
+     - Laid out at
+     - Cells at full size
+     - Cells reduced
+   * - ``acg_txp_store``
+     - ``DEPTH`` (waiting transactions per channel)
+     - 4
+     - 2
+     - 110,407
+     - 54,171
+   * - ``acg_rob_tags``
+     - ``TAGS``, ``ID_W``
+     - 512 tags
+     - 256 tags
+     - 62,066
+     - 31,711 (mapped for area)
+   * - ``acg_ibc_sched``
+     - ``SOURCES``, ``ENTRIES``, ``ISSUED``
+     - 64 sources, 512 entries, 128 issued
+     - 32 sources, 64 issued
+     - 61,668
+     - 30,747
+
+The reduced counts come from synthesis of the sub-module alone (``syn/synth.sh`` with
+``VERILOG_TOP_PARAMS``). Logic in a unit's own top module, outside its sub-modules, is laid out
+only when the unit runs whole. The full-size design is synthesized and timed by ``make synth``.
+
+Apart from the reduced sizes above, the parameter values are those of the instances in the
+design. ``acg_csr_count`` counts 18 events in ``u_count`` and 64 sources in ``u_stall``. The B
+drain of the reorder unit keeps 4 releases. Its two free lists hold 512 tags of 12 bits with the
+generation and 256 granules of 8 bits.
+
+The runs that have not been made are acg_dll_tx, acg_ore_wbuf, acg_txp_store:DEPTH=2 and every
+sub-module of acg_ibc and acg_rob not listed in the README's results. Most of them have 35,000
+to 60,000 cells, so each takes the whole machine for two hours or more, and several need smaller
+sizes or a further split to fit a run.
+
+Notes on the passing runs
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The detailed router of acg_rxu was stopped once when the machine ran out of memory, and the run
+was continued from its global route with the same settings. Its hold repair added 2,594 buffers
+(10% of the area), because 1,465 endpoints were within the 20 ps margin after clock tree
+synthesis.
+
+Clock insertion delay
+~~~~~~~~~~~~~~~~~~~~~
+
+The insertion delay of each unit's own tree shows how close 150 ps comes to a real tree. It was
+read from the routed database with its extracted parasitics on the earlier runs. For acg_dll_rx
+and acg_dll_replay it was read after clock tree synthesis without the hold repair, with
+parasitics estimated from placement (for acg_rxu this estimate was 187 to 223 ps at WC, above
+the routed figure).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Insertion delay, WC
+     - Insertion delay, BC
+   * - acg_dll_init
+     - 83 to 94 ps
+     - 42 to 47 ps
+   * - acg_txp_credit
+     - 77 to 85 ps
+     - 40 to 44 ps
+   * - acg_csr_log
+     - 111 to 128 ps
+     - 52 to 61 ps
+   * - acg_ore_limit
+     - 154 to 176 ps
+     - 86 to 101 ps
+   * - acg_rxu
+     - 159 to 188 ps
+     - 90 to 109 ps
+   * - acg_dll_rx
+     - 267 to 309 ps
+     - 178 to 210 ps
+   * - acg_dll_replay
+     - 449 to 678 ps
+     - 315 to 505 ps
+
+For units of 10,000 to 15,000 cells, 150 ps is close to the slow corner's insertion delay and
+above the fast corner's. The smaller units have shorter trees, so their registered outputs meet
+the neighbour's later capture edge with little hold slack (acg_ibc_aw needed 229 hold buffers
+on its 587 cells). Larger units are deeper, so their inputs straight into registers miss hold.
+In acg_dll_rx (4,422 clock sinks) they miss by up to 39.8 ps at WC after clock tree synthesis
+(``i_accept`` into ``o_hdr_accept``, 4,357 endpoints below the margin). With the tool's limit of
+20% the repair stopped 16 ps short of the margin after 6,478 buffers. At 40% it placed 8,855 and
+the run passed.
+
+Hold failures
+~~~~~~~~~~~~~
+
+acg_dll_replay is far off. Its register tree is balanced against the clock pins of its 16 RAM
+macros and sits behind a long-wire buffer on ``i_clk``, so its inputs into the RAM write-data
+register (``i_write_data`` into ``ram_wdata_r``, 3,431 endpoints) fail hold by up to 405 ps at
+WC, and the repair stops at its buffer limit. It fails hold in clock tree synthesis after two
+attempts, with -301.9 ps after 3,823 hold buffers at best. The register tree is skewed by 229 ps
+against the RAM macros and is 449 to 678 ps deep against the 150 ps taken for a neighbour. With
+the virtual clock at 560 ps instead (``ACG_IO_LATENCY=560``, clock tree synthesis only) the worst
+hold failure moves inside the unit, to the macros' write-data pins (-122.5 ps before the repair).
+The skew between its macro and register trees must be fixed before the port latency matters.
+
+Both AXI front ends of acg_ore have 5,274 ports, which do not fit on the die that 40% core
+utilization gives their 7,400 cells (222 µm of perimeter for 2,250 pin positions). The pin
+placer asks for 506 µm, so these runs are made at 7% core utilization (``CORE_UTILIZATION=7``).
+The clock tree of that larger die puts the read side's inputs 168 ps short of hold. Its second
+attempt, with the tool's 20% buffer limit, stopped 6.5 ps short after 3,115 buffers. The write
+side, at the 40% limit, passed.
+
+Gate-level simulation
+---------------------
+
+Reset check
+~~~~~~~~~~~
+
+The gate-level reset check (``make gls-reset``) passed in Icarus on the synthesized and on the
+routed netlists of acg_lpm and acg_rxu, and on the synthesized netlist of the whole endpoint from
+``make synth`` (the glue and the eight unit netlists, 5.4 minutes and 10.6 GB). No bit was
+unknown over 200 cycles after reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Control bits checked
+   * - acg_lpm
+     - 3,800
+   * - acg_rxu
+     - 33,000 (its header valids, slot info, cumulative credits and the valid bits of both
+       error reports)
+   * - whole endpoint
+     - 3,600 (every valid and ready of both AXI sides and the flit interface, the PCS lane
+       mask and request, PREADY and the interrupt)
+
+The same check fails when reset is never asserted.
+
+Build
+~~~~~
+
+``make gls`` runs ``top/smoke`` in Verilator with the netlists of ``make synth`` in both nodes of
+the testbench. Read at once, these netlists do not fit the machine. A flat build of the two nodes
+(about two million cells) was still elaborating after 90 minutes at 12.5 GB, and a hierarchical
+build of the whole testbench exceeded an 8 GB limit within a minute, in the first pass that
+reads every module. ``scripts/gls_units.sh`` therefore builds each unit netlist as a library of
+its own, under a small top and with the unit as its only hierarchical block, so that the unit's
+kept sub-modules are compiled into its library. The testbench is then built with the glue
+netlist and the eight libraries, which serve both nodes.
+
+Yosys names a kept sub-module after its parent instance, and Verilator does not match such an
+escaped name to its block, so the script renames these modules and writes each module to a file
+of its own. The C++ is compiled at ``-O0`` (``GLS_VFLAGS``), which about halves its compile time.
+
+First run on the whole endpoint
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The first run, on 21 December 2026, built every kept sub-module of a unit as a hierarchical block
+of its own. It was pinned to two cores with every process limited to 8 GB of virtual memory, and
+the unit libraries took 47 minutes and at most 3.3 GB in one process. ``top/smoke`` failed with
+the whole endpoint as netlist. Both nodes brought the link up in the same cycles as on RTL (1,289
+and 1,681), but the flit monitor found data slots without a header in the first flits from node A
+(cycle 1,696). The failure was the same with acg_dll as RTL, and with acg_txp as RTL the test had
+not failed after 5 minutes when a 40-minute limit stopped it. The simulation ran at about 5
+cycles a second.
+
+The cause was this build, not the packer's design. A scratch testbench drove the packer's RTL
+and its netlist with the same random traffic and compared every output and every occupied slot
+in each cycle. The library built with acg_txp_store and acg_txp_credit as blocks of their own
+sent a beat of seven data slots in cycle 17, where the RTL sent a header and six data slots
+(slot map 0x2aaa against 0x2aa9), and the two differed from then on. The same netlist read flat
+matched the RTL for 3,000 cycles (2,026 beats), and so did the library built with acg_txp as its
+only block. Verilator joins a block to its parent through DPI calls, and the store block passes
+a pushed transaction straight to its head outputs, from which the parent forms the pop that goes
+back into the store in the same cycle. The exact fault in that exchange was not traced. Every
+unit was built the same way, but only the packer's library was compared.
+
+Runs with one unit as netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the script changed, ``top/smoke`` passed on 21 December 2026 with acg_txp as netlist in both
+nodes and the glue and every other unit as RTL (1,789 checks, 5,587 cycles, 199 s of simulation
+after a 233 s build). The library took 14 minutes to build, with 4.0 GB in its largest process.
+The packer's ports were also recorded in each cycle of a second build of this kind and of an
+all-RTL build with the same recorder. They were equal until the packer's inputs first differed
+(cycle 1,694 in node A, 1,862 in node B, where one build presents a request that the other does
+not). These runs were pinned to two cores with every process limited to 6 GB.
+
+The traffic of ``top/smoke`` depends on Verilator's random seed, so its check and cycle counts
+change between builds even on RTL and are not compared between builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL build of ``top/smoke``
+     - Checks
+     - Cycles
+   * - as built
+     - 2,114
+     - 5,614
+   * - with the recorder added
+     - 1,981
+     - 5,661
+   * - with seed 2
+     - 2,176
+     - 5,612
+
+The same build route passed ``top/smoke`` with acg_lpm as netlist in both nodes and the other
+units as RTL, and so did an earlier form of it (the whole testbench built hierarchically) with
+acg_lpm and acg_rxu as netlists.
+
+The whole endpoint has not been run again since the failure was traced to the build. As single
+blocks, acg_ibc (47 MB of netlist) and acg_rob (34 MB) are likely to need more memory in one
+Verilator process than the packer's 25 MB did, and they have not been tried. Whether the largest
+units build as one block within memory is therefore not known.
