@@ -205,6 +205,7 @@ the same constraints, so they stand for this revision.
 | acg_ibc_hold | 17,320 | every net | 0 | +383.1 / +872.6 ps | +87.0 / +16.5 ps | pass, 41 minutes, 5.6 GB (earlier run) | `make pnr UNITS=acg_ibc_hold` |
 | acg_ibc_aw | 587 | every net | 0 | +954.2 / +1,185.0 ps | +103.1 / +23.8 ps | pass, 7 minutes, 0.9 GB (second attempt; the first stopped at the tool's 20% buffer limit) | `make pnr UNITS=acg_ibc_aw` |
 | acg_rob_bdrain:RELEASE_DEPTH=4 | 5,170 and 4 register-file macros | every net | 0 | +585.0 / +1,107.6 ps | +91.1 / +9.4 ps | pass, 43 minutes, 2.9 GB | `make pnr UNITS=acg_rob_bdrain:RELEASE_DEPTH=4` |
+| acg_rob_rdrain | 19,331 and 4 register-file macros | every net | 0 | +920.0 / +1,177.4 ps | +45.4 / +20.3 ps | pass, 75 minutes, 8.3 GB, 6,535 hold buffers (second attempt; the first stopped at the tool's 20% buffer limit) | `make pnr UNITS=acg_rob_rdrain` |
 | acg_rob_free_list:ENTRIES=512,WIDTH=12 | 481 and 4 register-file macros | every net | 0 | +920.6 / +1,150.5 ps | +89.9 / +18.5 ps | pass, 5 minutes, 1.6 GB (earlier run) | `make pnr UNITS=acg_rob_free_list:ENTRIES=512,WIDTH=12` |
 | acg_rob_free_list:ENTRIES=256,WIDTH=8 | 354 and 2 register-file macros | every net | 0 | +952.1 / +1,157.3 ps | +91.7 / +18.4 ps | pass, 4 minutes, 1.3 GB (earlier run) | `make pnr UNITS=acg_rob_free_list:ENTRIES=256,WIDTH=8` |
 
@@ -231,7 +232,7 @@ delays, the analyses of the failing runs and the gate-level runs are described i
 - The packer's two body stores (9,216 bits each) and the completer's atomic slot payload (8
   entries of 864 bits) stay in flops although each is over 4,096 bits, because they are written
   and read by several ports in one cycle.
-- Layout is incomplete (`make pnr`, see Layout), with 15 runs passing. acg_dll_replay fails hold
+- Layout is incomplete (`make pnr`, see Layout), with 16 runs passing. acg_dll_replay fails hold
   in clock tree synthesis (best -301.9 ps after 3,823 hold buffers), because its register tree
   is skewed against its RAM macros. The read side of `acg_ore_front` fails hold at 7% core
   utilization (best -6.5 ps after 3,115 buffers).
