@@ -25,7 +25,9 @@ puts $report "design routed [design_is_routed]"
 # each search frees the paths of the one before, so a slack is read before the next search
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
-    set worst [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1]
+    # one path per group, sorted, so that the first is the worst over every clock group
+    set worst [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1 \
+      -sort_by_slack]
     set slack none
     if { [llength $worst] > 0 } {
       set slack [sta::format_time [[lindex $worst 0] slack] 1]

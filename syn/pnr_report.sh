@@ -39,6 +39,7 @@ for corner in WC BC; do
     [[ "$slack" =~ $number ]] || fail "no $check slack at $corner"
     [[ "$count" =~ ^[0-9]+$ ]] || fail "no $check endpoint count at $corner"
     awk -v s="$slack" 'BEGIN { exit !(s < 0) }' && status=FAIL
+    [ "$count" -eq 0 ] || status=FAIL
     line+=" $check.$corner ${slack}ps/$count"
   done
 done

@@ -194,7 +194,7 @@ the same constraints, so they stand for this revision.
 | acg_rxu | 11,351 | every net | 0 | +142.2 / +780.6 ps | +90.5 / +16.8 ps | pass, 53 minutes, 4.9 GB (earlier run) | `make pnr UNITS=acg_rxu` |
 | acg_dll_rx | 30,060 | every net | 0 | +120.8 / +776.3 ps | +57.7 / +16.5 ps | pass, 128 minutes, 12.2 GB, 8,855 hold buffers (second attempt) | `make pnr UNITS=acg_dll_rx` |
 | acg_dll_replay | 12,589 and 16 RAM macros | not reached | not reached | not reached | -301.9 ps after 3,823 hold buffers | fails in clock tree synthesis (two attempts, on an earlier revision) | `make pnr UNITS=acg_dll_replay` |
-| acg_dll_init | 486 | every net | 0 | +1,008.3 / +1,203.0 ps | +90.4 / +18.2 ps | pass, 4 minutes, 1.2 GB | `make pnr UNITS=acg_dll_init` |
+| acg_dll_init | 486 | every net | 0 | +480.3 / +675.6 ps | +90.4 / +16.5 ps | pass, 4 minutes, 1.2 GB | `make pnr UNITS=acg_dll_init` |
 | acg_ore_front:IS_WRITE=0 | 7,369 | not reached | not reached | not reached | -6.5 ps after 3,115 hold buffers | fails in clock tree synthesis at 7% core utilization (second attempt; the first failed in pin placement) | `CORE_UTILIZATION=7 make pnr UNITS=acg_ore_front:IS_WRITE=0` |
 | acg_ore_front:IS_WRITE=1 | 8,120 | every net | 0 | +449.8 / +976.3 ps | +80.5 / +17.0 ps | pass at 7% core utilization, 45 minutes, 9.7 GB, 2,372 hold buffers (second attempt; the first failed in pin placement) | `CORE_UTILIZATION=7 make pnr UNITS=acg_ore_front:IS_WRITE=1` |
 | acg_ore_limit | 14,156 | every net | 0 | +111.4 / +760.1 ps | +89.1 / +17.6 ps | pass, 47 minutes, 4.9 GB | `make pnr UNITS=acg_ore_limit` |
@@ -203,9 +203,10 @@ the same constraints, so they stand for this revision.
 | acg_csr_log | 1,225 | every net | 0 | +929.3 / +1,159.5 ps | +94.1 / +18.9 ps | pass, 18 minutes, 2.7 GB (earlier run) | `make pnr UNITS=acg_csr_log` |
 | acg_txp_credit | 1,455 | every net | 0 | +604.2 / +993.9 ps | +93.1 / +19.6 ps | pass, 10 minutes, 1.3 GB | `make pnr UNITS=acg_txp_credit` |
 | acg_ibc_hold | 17,320 | every net | 0 | +383.1 / +872.6 ps | +87.0 / +16.5 ps | pass, 41 minutes, 5.6 GB (earlier run) | `make pnr UNITS=acg_ibc_hold` |
-| acg_ibc_aw | 587 | every net | 0 | +954.2 / +1,185.0 ps | +103.1 / +23.8 ps | pass, 7 minutes, 0.9 GB (second attempt; the first stopped at the tool's 20% buffer limit) | `make pnr UNITS=acg_ibc_aw` |
-| acg_rob_bdrain:RELEASE_DEPTH=4 | 5,170 and 4 register-file macros | every net | 0 | +585.0 / +1,107.6 ps | +91.1 / +9.4 ps | pass, 43 minutes, 2.9 GB | `make pnr UNITS=acg_rob_bdrain:RELEASE_DEPTH=4` |
-| acg_rob_rdrain | 19,331 and 4 register-file macros | every net | 0 | +920.0 / +1,177.4 ps | +45.4 / +20.3 ps | pass, 75 minutes, 8.3 GB, 6,535 hold buffers (second attempt; the first stopped at the tool's 20% buffer limit) | `make pnr UNITS=acg_rob_rdrain` |
+| acg_ibc_aw | 587 | every net | 0 | +565.6 / +719.3 ps | +103.1 / +21.8 ps | pass, 7 minutes, 0.9 GB (second attempt; the first stopped at the tool's 20% buffer limit) | `make pnr UNITS=acg_ibc_aw` |
+| acg_rob_bdrain:RELEASE_DEPTH=4 | 5,170 and 4 register-file macros | every net | 0 | +469.5 / +676.6 ps | +91.1 / +9.4 ps | pass, 43 minutes, 2.9 GB | `make pnr UNITS=acg_rob_bdrain:RELEASE_DEPTH=4` |
+| acg_rob_rdrain | 19,331 and 4 register-file macros | every net | 0 | +340.4 / +613.6 ps | +45.4 / +20.3 ps | pass, 75 minutes, 8.3 GB, 6,535 hold buffers (second attempt; the first stopped at the tool's 20% buffer limit) | `make pnr UNITS=acg_rob_rdrain` |
+| acg_rob_tags:TAGS=256 | 32,963 | every net | 0 | -88.4 / +368.1 ps (9 endpoints at WC) | +74.3 / +14.6 ps | fails setup at WC, 107 minutes, 11.2 GB, 2,111 hold buffers (first attempt) | `make pnr UNITS=acg_rob_tags:TAGS=256` |
 | acg_rob_free_list:ENTRIES=512,WIDTH=12 | 481 and 4 register-file macros | every net | 0 | +920.6 / +1,150.5 ps | +89.9 / +18.5 ps | pass, 5 minutes, 1.6 GB (earlier run) | `make pnr UNITS=acg_rob_free_list:ENTRIES=512,WIDTH=12` |
 | acg_rob_free_list:ENTRIES=256,WIDTH=8 | 354 and 2 register-file macros | every net | 0 | +952.1 / +1,157.3 ps | +91.7 / +18.4 ps | pass, 4 minutes, 1.3 GB (earlier run) | `make pnr UNITS=acg_rob_free_list:ENTRIES=256,WIDTH=8` |
 
@@ -214,6 +215,16 @@ wall-clock times with two or three threads on a machine shared with other jobs. 
 the table have not been made: acg_dll_tx, acg_ore_wbuf, acg_txp_store:DEPTH=2 and every
 sub-module of acg_ibc and acg_rob not listed. Most of them have 35,000 to 60,000 cells, so each
 takes the whole machine for two hours or more.
+
+The corner report took its worst slack from the first clock group only until 21 December 2026,
+and `syn/pnr_report.sh` judged a run by that slack alone. Both now use every group, and a run
+with any failing endpoint fails. The runs of that day were reported again from their routed
+databases, which changed the setup figures of acg_dll_init, acg_ibc_aw and the two reorder
+drains and turned acg_rob_tags from a pass into a failure. Its nine endpoints at WC are
+combinational paths from input ports to output ports (`i_claim_tag` to `o_timeout`, -88.4 ps),
+which have 40% of the period between the two port delays. The earlier runs marked in the table
+counted failing endpoints over every group and had none, so they still pass, but their worst
+slacks may be lower than shown.
 
 The port constraints, the split of each unit into runs, the reduced sizes, the clock insertion
 delays, the analyses of the failing runs and the gate-level runs are described in
@@ -232,10 +243,11 @@ delays, the analyses of the failing runs and the gate-level runs are described i
 - The packer's two body stores (9,216 bits each) and the completer's atomic slot payload (8
   entries of 864 bits) stay in flops although each is over 4,096 bits, because they are written
   and read by several ports in one cycle.
-- Layout is incomplete (`make pnr`, see Layout), with 16 runs passing. acg_dll_replay fails hold
-  in clock tree synthesis (best -301.9 ps after 3,823 hold buffers), because its register tree
-  is skewed against its RAM macros. The read side of `acg_ore_front` fails hold at 7% core
-  utilization (best -6.5 ps after 3,115 buffers).
+- Layout is incomplete (`make pnr`, see Layout), with 16 runs passing. acg_rob_tags:TAGS=256
+  fails setup at WC by 88.4 ps on paths from input to output ports (first attempt).
+  acg_dll_replay fails hold in clock tree synthesis (best -301.9 ps after 3,823 hold buffers),
+  because its register tree is skewed against its RAM macros. The read side of `acg_ore_front`
+  fails hold at 7% core utilization (best -6.5 ps after 3,115 buffers).
 - `make gls` has not been run on the whole endpoint since its failure was traced to the build.
   With each unit as one block, `top/smoke` passes with the packer as netlist and the other units
   as RTL.
