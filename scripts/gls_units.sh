@@ -11,7 +11,6 @@ cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 rm -rf "$modules"
 mkdir -p "$modules" "$out/units"
 : > "$out/units.f.tmp"
-: > "$out/libs.tmp"
 
 for netlist in "$@"; do
   # Yosys names a kept sub-module after its parent instance (\acg_x$acg_y.u_z). Verilator
@@ -50,10 +49,6 @@ for netlist in "$@"; do
     exit 1
   fi
   echo "$(cd "$work/obj/V$unit" && pwd)/$unit.sv" >> "$out/units.f.tmp"
-  # the unit's library comes before those of its blocks, which it calls
   ls "$(cd "$work/obj" && pwd)/V$unit/lib$unit.a" >> "$out/units.f.tmp"
-  find "$(cd "$work/obj" && pwd)" -mindepth 2 -name 'lib*.a' ! -name "lib$unit.a" >> "$out/libs.tmp"
 done
-cat "$out/libs.tmp" >> "$out/units.f.tmp"
-rm "$out/libs.tmp"
 mv "$out/units.f.tmp" "$out/units.f"
