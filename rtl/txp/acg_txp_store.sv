@@ -2,7 +2,7 @@ module acg_txp_store
   import acg_pkg::*;
 #(
     parameter  int unsigned DEPTH   = 4,
-    localparam int unsigned NUM_VC  = 2,
+    parameter  int unsigned NUM_VC  = 2,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1),
     localparam int unsigned BODY_W  = (BLOCK_CHUNKS + MASK_SLOTS) * SLOT_W
 ) (
