@@ -1,27 +1,29 @@
 module acg_ibc_wbuf
   import acg_pkg::*;
   import acg_ibc_pkg::*;
-(
+#(
+    parameter int unsigned BANKS = 2
+) (
     input  logic                                   i_clk,
     input  logic                                   i_rst_n,
-    input  logic   [              1:0]             i_push_first,
-    input  stage_t [              1:0]             i_first,
-    input  logic   [              1:0]             i_push_second,
-    input  stage_t [              1:0]             i_second,
-    output logic   [              1:0]             o_read_free,
-    input  logic   [              1:0]             i_read,
+    input  logic   [        BANKS-1:0]             i_push_first,
+    input  stage_t [        BANKS-1:0]             i_first,
+    input  logic   [        BANKS-1:0]             i_push_second,
+    input  stage_t [        BANKS-1:0]             i_second,
+    output logic   [        BANKS-1:0]             o_read_free,
+    input  logic   [        BANKS-1:0]             i_read,
     input  logic   [IBC_GRANULE_W-1:0]             i_read_granule,
-    output logic   [              1:0][BANK_W-1:0] o_read_data
+    output logic   [        BANKS-1:0][BANK_W-1:0] o_read_data
 );
 
   localparam int unsigned STAGE_DEPTH = 3;
   localparam int unsigned BANK_DEPTH = 256;
   localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH);
 
-  logic   [1:0] stage_valid;
-  stage_t [1:0] stage_head;
+  logic   [BANKS-1:0] stage_valid;
+  stage_t [BANKS-1:0] stage_head;
 
-  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     logic [$clog2(STAGE_DEPTH+1)-1:0] stage_count;
 
     // one txn writes each word once, at its last slot, and one txn starts per beat, so three
