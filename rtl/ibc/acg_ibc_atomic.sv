@@ -1,7 +1,9 @@
 module acg_ibc_atomic
   import acg_pkg::*;
   import acg_ibc_pkg::*;
-(
+#(
+    parameter int unsigned POOL = ATOMIC_POOL
+) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
     input  logic        [           3:0] i_retry_limit,
@@ -40,6 +42,11 @@ module acg_ibc_atomic
     output logic                         o_busy
 );
 
+  // slot numbers keep the width of the full pool
+  if (POOL < 1 || POOL > ATOMIC_POOL) begin : g_pool_check
+    $error("acg_ibc_atomic needs a POOL of 1 to ATOMIC_POOL");
+  end
+
   typedef enum logic [2:0] {
     A_FREE  = 3'd0,
     A_READ  = 3'd1,
@@ -51,49 +58,49 @@ module acg_ibc_atomic
     A_DONE  = 3'd7
   } slot_state_e;
 
-  slot_state_e [ATOMIC_POOL-1:0]                 state_r;
-  slot_state_e [ATOMIC_POOL-1:0]                 state_nxt;
-  logic        [ATOMIC_POOL-1:0][     IRT_W-1:0] irt_r;
-  logic        [ATOMIC_POOL-1:0][    ADDR_W-1:0] addr_r;
-  logic        [ATOMIC_POOL-1:0][AXI_SIZE_W-1:0] size_r;
-  logic        [ATOMIC_POOL-1:0][AXI_ATOP_W-1:0] atop_r;
-  logic        [ATOMIC_POOL-1:0]                 excl_r;
-  logic        [ATOMIC_POOL-1:0]                 opnd_ready_r;
-  logic        [ATOMIC_POOL-1:0][           3:0] retries_r;
-  logic        [ATOMIC_POOL-1:0][AXI_RESP_W-1:0] resp_r;
-  logic        [ATOMIC_POOL-1:0][     WIN_W-1:0] orig_r;
-  logic        [ATOMIC_POOL-1:0][     WIN_W-1:0] opnd_r;
-  logic        [ATOMIC_POOL-1:0][     WIN_W-1:0] result_r;
-  logic        [ATOMIC_POOL-1:0][ WIN_BYTES-1:0] strb_r;
+  slot_state_e [      POOL-1:0]                 state_r;
+  slot_state_e [      POOL-1:0]                 state_nxt;
+  logic        [      POOL-1:0][     IRT_W-1:0] irt_r;
+  logic        [      POOL-1:0][    ADDR_W-1:0] addr_r;
+  logic        [      POOL-1:0][AXI_SIZE_W-1:0] size_r;
+  logic        [      POOL-1:0][AXI_ATOP_W-1:0] atop_r;
+  logic        [      POOL-1:0]                 excl_r;
+  logic        [      POOL-1:0]                 opnd_ready_r;
+  logic        [      POOL-1:0][           3:0] retries_r;
+  logic        [      POOL-1:0][AXI_RESP_W-1:0] resp_r;
+  logic        [      POOL-1:0][     WIN_W-1:0] orig_r;
+  logic        [      POOL-1:0][     WIN_W-1:0] opnd_r;
+  logic        [      POOL-1:0][     WIN_W-1:0] result_r;
+  logic        [      POOL-1:0][ WIN_BYTES-1:0] strb_r;
 
-  logic        [ATOMIC_POOL-1:0]                 free_vec;
-  logic        [ATOMIC_POOL-1:0]                 read_vec;
-  logic        [ATOMIC_POOL-1:0]                 alu_vec;
-  logic        [ATOMIC_POOL-1:0]                 write_vec;
-  logic        [ATOMIC_POOL-1:0]                 done_vec;
-  logic        [ SLOT_IDX_W-1:0]                 alu_slot;
-  logic        [ SLOT_IDX_W-1:0]                 done_slot;
-  logic                                          alu_start;
-  logic                                          alu_valid;
-  logic        [ SLOT_IDX_W-1:0]                 alu_out_slot;
-  logic        [      WIN_W-1:0]                 alu_result;
-  logic        [  WIN_BYTES-1:0]                 alu_strb;
-  logic                                          alu_write;
-  logic        [      WIN_W-1:0]                 r_window;
-  logic        [ SLOT_IDX_W-1:0]                 orig_slot;
-  logic        [      WIN_W-1:0]                 orig_read;
+  logic        [      POOL-1:0]                 free_vec;
+  logic        [      POOL-1:0]                 read_vec;
+  logic        [      POOL-1:0]                 alu_vec;
+  logic        [      POOL-1:0]                 write_vec;
+  logic        [      POOL-1:0]                 done_vec;
+  logic        [SLOT_IDX_W-1:0]                 alu_slot;
+  logic        [SLOT_IDX_W-1:0]                 done_slot;
+  logic                                         alu_start;
+  logic                                         alu_valid;
+  logic        [SLOT_IDX_W-1:0]                 alu_out_slot;
+  logic        [     WIN_W-1:0]                 alu_result;
+  logic        [ WIN_BYTES-1:0]                 alu_strb;
+  logic                                         alu_write;
+  logic        [     WIN_W-1:0]                 r_window;
+  logic        [SLOT_IDX_W-1:0]                 orig_slot;
+  logic        [     WIN_W-1:0]                 orig_read;
 
-  function automatic logic [SLOT_IDX_W-1:0] first_set(input logic [ATOMIC_POOL-1:0] vec);
+  function automatic logic [SLOT_IDX_W-1:0] first_set(input logic [POOL-1:0] vec);
     logic [SLOT_IDX_W-1:0] idx;
     idx = '0;
-    for (int i = ATOMIC_POOL - 1; i >= 0; i--) begin
+    for (int i = POOL - 1; i >= 0; i--) begin
       if (vec[i]) idx = SLOT_IDX_W'(i);
     end
     return idx;
   endfunction
 
   always_comb begin
-    for (int unsigned slot = 0; slot < ATOMIC_POOL; slot++) begin
+    for (int unsigned slot = 0; slot < POOL; slot++) begin
       free_vec[slot]  = (state_r[slot] == A_FREE);
       read_vec[slot]  = (state_r[slot] == A_READ);
       alu_vec[slot]   = (state_r[slot] == A_ALU) && opnd_ready_r[slot];
