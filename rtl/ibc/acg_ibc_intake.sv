@@ -1,7 +1,9 @@
 module acg_ibc_intake
   import acg_pkg::*;
   import acg_ibc_pkg::*;
-(
+#(
+    parameter int unsigned WORDS = 2
+) (
     input  logic                                 i_clk,
     input  logic                                 i_rst_n,
     input  logic                                 i_req_hdr_valid,
@@ -25,10 +27,10 @@ module acg_ibc_intake
     input  logic           [      IBC_HDR_W-1:0] i_hdr_release_idx,
     input  logic                                 i_gran_release,
     input  logic           [  IBC_GRANULE_W-1:0] i_gran_release_idx,
-    output logic           [                1:0] o_push_first,
-    output stage_t         [                1:0] o_first,
-    output logic           [                1:0] o_push_second,
-    output stage_t         [                1:0] o_second,
+    output logic           [          WORDS-1:0] o_push_first,
+    output stage_t         [          WORDS-1:0] o_first,
+    output logic           [          WORDS-1:0] o_push_second,
+    output stage_t         [          WORDS-1:0] o_second,
     output logic           [        IBC_HDR_W:0] o_hdr_used,
     output logic           [    IBC_GRANULE_W:0] o_gran_used,
     output logic                                 o_enq_has_data,
@@ -36,6 +38,11 @@ module acg_ibc_intake
 );
 
   localparam int unsigned LANE_W = $clog2(WORD_GROUPS);
+
+  // the mask slot picks its word by the low chunk bit
+  if (WORDS < 1 || WORDS > 2) begin : g_words_check
+    $error("acg_ibc_intake needs WORDS of 1 or 2");
+  end
 
   // input stage
   logic req_valid_r;
@@ -66,24 +73,24 @@ module acg_ibc_intake
   logic abort;
 
   // per txn (0 = open one, 1 = new one), per word
-  logic [1:0][1:0][WORD_GROUPS-1:0] beat_lanes;
-  logic [1:0][1:0][WORD_GROUPS-1:0][SLOT_W-1:0] beat_data;
-  logic [1:0][1:0] beat_mask_hit;
-  logic [1:0][1:0][SLOT_W-1:0] beat_mask;
+  logic [1:0][WORDS-1:0][WORD_GROUPS-1:0] beat_lanes;
+  logic [1:0][WORDS-1:0][WORD_GROUPS-1:0][SLOT_W-1:0] beat_data;
+  logic [1:0][WORDS-1:0] beat_mask_hit;
+  logic [1:0][WORDS-1:0][SLOT_W-1:0] beat_mask;
   logic [1:0] beat_last;
   logic [1:0][LANE_W-1:0] lane_offset;
 
-  logic [1:0][WORD_GROUPS-1:0] asm_lanes_r;
-  logic [1:0][WORD_GROUPS-1:0] asm_lanes_nxt;
-  logic [1:0] asm_mask_valid_r;
-  logic [1:0] asm_mask_valid_nxt;
-  logic [1:0][WORD_GROUPS-1:0][SLOT_W-1:0] asm_data_r;
-  logic [1:0][SLOT_W-1:0] asm_mask_r;
+  logic [WORDS-1:0][WORD_GROUPS-1:0] asm_lanes_r;
+  logic [WORDS-1:0][WORD_GROUPS-1:0] asm_lanes_nxt;
+  logic [WORDS-1:0] asm_mask_valid_r;
+  logic [WORDS-1:0] asm_mask_valid_nxt;
+  logic [WORDS-1:0][WORD_GROUPS-1:0][SLOT_W-1:0] asm_data_r;
+  logic [WORDS-1:0][SLOT_W-1:0] asm_mask_r;
 
-  logic [1:0][WORD_GROUPS-1:0] old_lanes;
-  logic [1:0] old_mask_valid;
-  logic [1:0] old_flush;
-  logic [1:0] new_flush;
+  logic [WORDS-1:0][WORD_GROUPS-1:0] old_lanes;
+  logic [WORDS-1:0] old_mask_valid;
+  logic [WORDS-1:0] old_flush;
+  logic [WORDS-1:0] new_flush;
   logic old_active;
   logic old_continues;
   logic new_opens;
@@ -257,7 +264,7 @@ module acg_ibc_intake
         mine    = info.valid && (info.is_new == 1'(txn));
         beat_last[txn] |= mine && info.last;
         if (mine && !info.is_mask) lane_offset[txn] |= LANE_W'(info.chunk) - LANE_W'(slot);
-        for (int unsigned word = 0; word < 2; word++) begin
+        for (int unsigned word = 0; word < WORDS; word++) begin
           logic hit;
           hit = mine && info.is_mask && (info.chunk[0] == 1'(word));
           beat_mask_hit[txn][word] |= hit;
@@ -277,8 +284,7 @@ module acg_ibc_intake
         end
         if (lane_offset[txn][step]) lanes = turned;
       end
-      beat_data[txn][0] = lanes;
-      beat_data[txn][1] = lanes;
+      for (int unsigned word = 0; word < WORDS; word++) beat_data[txn][word] = lanes;
     end
   end
 
@@ -291,7 +297,7 @@ module acg_ibc_intake
   assign new_opens     = req_valid_r && req_hdr_r.has_data && !beat_last[1];
 
   always_comb begin
-    for (int unsigned word = 0; word < 2; word++) begin
+    for (int unsigned word = 0; word < WORDS; word++) begin
       old_lanes[word]      = asm_lanes_r[word] | beat_lanes[0][word];
       old_mask_valid[word] = asm_mask_valid_r[word] || beat_mask_hit[0][word];
       old_flush[word]      = old_active && beat_last[0] && (old_lanes[word] != '0);
@@ -311,7 +317,7 @@ module acg_ibc_intake
   end
 
   always_comb begin
-    for (int unsigned word = 0; word < 2; word++) begin
+    for (int unsigned word = 0; word < WORDS; word++) begin
       o_push_first[word] = old_flush[word];
       o_first[word].granule = open_granule_r;
       o_first[word].groups = {old_mask_valid[word], old_lanes[word]};
@@ -365,7 +371,7 @@ module acg_ibc_intake
 
   // assembly words load only the lanes that arrive for the txn left open
   always_ff @(posedge i_clk) begin
-    for (int unsigned word = 0; word < 2; word++) begin
+    for (int unsigned word = 0; word < WORDS; word++) begin
       for (int unsigned lane = 0; lane < WORD_GROUPS; lane++) begin
         if (old_continues && beat_lanes[0][word][lane])
           asm_data_r[word][lane] <= beat_data[0][word][lane];
