@@ -1,7 +1,9 @@
 module acg_ibc_feeder
   import acg_pkg::*;
   import acg_ibc_pkg::*;
-(
+#(
+    parameter int unsigned W_DEPTH = 4
+) (
     input  logic                                 i_clk,
     input  logic                                 i_rst_n,
     input  logic                                 i_job_valid,
@@ -30,10 +32,13 @@ module acg_ibc_feeder
 );
 
   localparam int unsigned JOB_DEPTH = 8;
-  localparam int unsigned W_DEPTH = 4;
   localparam int unsigned W_COUNT_W = $clog2(W_DEPTH + 1);
   localparam int unsigned TAIL_W = AXI_STRB_W + 1;
   localparam int unsigned WIN_PER_WORD = BEAT_BYTES / WIN_BYTES;
+
+  if (W_DEPTH < 2) begin : g_depth_check
+    $error("acg_ibc_feeder needs a W_DEPTH of at least 2");
+  end
 
   typedef enum logic [1:0] {
     F_WRITE  = 2'd0,
