@@ -108,28 +108,53 @@ module acg_rob_tags
   logic fail_valid;
   logic reclaim_valid_r;
   tag_entry_t reclaim_r;
-  tag_state_e claim_state;
+  logic claim_hit;
   logic claim_late;
+  logic [TAGS-1:0] claimable;
+  logic [TAGS-1:0] late_open;
+  logic [TAGS-1:0] late_expired;
+  logic [TAGS-1:0] sendable;
+  logic [TAGS-1:0] done;
+  logic [TAGS-1:0] owed;
+  logic [TAGS-1:0] r_free_alone;
+  logic [TAGS-1:0] b_free_alone;
+  logic [TAGS-1:0][AXI_RESP_W-1:0] lookup_resp;
+  logic same_tag_claim;
   logic r_owed;
   logic r_release_last;
   logic r_release_free;
   logic b_owed;
   logic b_release_last;
   logic b_release_free;
-  tag_state_e r_state;
   logic r_bump;
   logic b_bump;
+  logic b_release_same_tag;
+  logic r_release_same_tag;
+
+  // per-tag terms
+  // port-indexed reads select these bits rather than the state, to keep the state decode off
+  // the paths from tag ports to outputs
+  always_comb begin
+    for (int unsigned tag = 0; tag < TAGS; tag++) begin
+      claimable[tag]    = (state_r[tag] == TAG_WAITING) && !sweep_r[tag];
+      late_open[tag]    = state_r[tag][STATE_OWED] && !sweep_r[tag];
+      late_expired[tag] = (state_r[tag] == TAG_EXPIRED) && !sweep_r[tag];
+      sendable[tag]     = state_r[tag][STATE_SEND];
+      done[tag]         = state_r[tag][STATE_SEND] && state_r[tag][STATE_DONE];
+      owed[tag]         = state_r[tag][STATE_SEND] && state_r[tag][STATE_OWED] && !sweep_r[tag];
+      r_free_alone[tag] = !b_pending_r[tag] && !owed[tag];
+      b_free_alone[tag] = !r_pending_r[tag] && !owed[tag];
+      lookup_resp[tag]  = bump_r[tag] ? RESP_SLVERR : resp_r[tag];
+    end
+  end
 
   // claim resolution
   // a waiting tag takes its response, and a timed-out one drops its late response. the
   // generation compared is the one given at allocation, because a tag times out at most once
   // in each use
-  assign claim_state = state_r[i_claim_tag];
-  assign o_claim_accept = i_claim_valid && (claim_state == TAG_WAITING) &&
-      (i_claim_tag_gen == i_claim_gen) && !sweep_r[i_claim_tag];
-  assign claim_late = i_claim_valid &&
-      claim_state[STATE_OWED] &&
-      (i_claim_tag_gen == i_claim_gen) && !sweep_r[i_claim_tag];
+  assign claim_hit = i_claim_valid && (i_claim_tag_gen == i_claim_gen);
+  assign o_claim_accept = claim_hit && claimable[i_claim_tag];
+  assign claim_late = claim_hit && late_open[i_claim_tag];
   assign o_claim_late = claim_late;
 
   // timeout scanner: read stamp, compare age, then check state
@@ -148,8 +173,12 @@ module acg_rob_tags
   assign scan_reclaim = check_swept && (check_state == TAG_QUARANTINE);
 
   // an arriving response beats a timeout on the same tag
-  assign fail_valid = check_valid_r && !i_link_reset && (scan_expired || scan_doomed) &&
-      !(o_claim_accept && (i_claim_tag == check_tag_r));
+  // the race reads the check tag's state, which is the claimed tag's state when the tags match,
+  // to keep the claim's tag mux off the failure path. a swept tag takes no response, so only an
+  // expiry can lose the race
+  assign same_tag_claim = claim_hit && (i_claim_tag == check_tag_r);
+  assign fail_valid = check_valid_r && !i_link_reset &&
+      ((scan_expired && !same_tag_claim) || scan_doomed);
   assign o_fail_valid = fail_valid;
   assign o_fail_tag = check_tag_r;
   assign o_fail_id = check_id_r;
@@ -240,8 +269,8 @@ module acg_rob_tags
   // sendable probes see the updates of their own cycle
   always_comb begin
     for (int unsigned probe = 0; probe < PROBES; probe++) begin
-      o_probe_sendable[probe] = state_r[i_probe_tag[probe]][STATE_SEND] ||
-          (o_claim_accept && (i_claim_tag == i_probe_tag[probe])) ||
+      o_probe_sendable[probe] = sendable[i_probe_tag[probe]] ||
+          (claim_hit && (i_claim_tag == i_probe_tag[probe]) && claimable[i_probe_tag[probe]]) ||
           (fail_valid && (check_tag_r == i_probe_tag[probe])) ||
           (i_alloc_valid && i_alloc_done && (i_alloc_tag == i_probe_tag[probe]));
     end
@@ -251,23 +280,28 @@ module acg_rob_tags
   // a failed tag answers slverr, and a tag freed after a timeout goes back with its next
   // generation. a tag that still owes its late response is quarantined instead of freed
   // the lookup and the release of a drain name the same tag
-  assign r_state = state_r[i_r_tag];
-  assign r_bump = bump_r[i_r_tag];
-  assign o_r_lookup_resp = r_bump ? RESP_SLVERR : resp_r[i_r_tag];
-  assign o_r_lookup_done = r_state[STATE_SEND] && r_state[STATE_DONE];
-  assign r_owed = r_state[STATE_SEND] && r_state[STATE_OWED] && !sweep_r[i_r_tag];
-  assign r_release_last = !b_pending_r[i_r_tag] || (i_b_release_valid && (i_b_tag == i_r_tag));
-  assign r_release_free = r_release_last && !r_owed;
-  assign o_r_release_free = r_release_free;
-  assign o_r_release_data = has_data_r[i_r_tag];
-  assign o_r_release_gen = i_r_release_tag_gen + GEN_W'(r_bump);
-  assign b_bump = bump_r[i_b_tag];
-  assign o_b_lookup_resp = b_bump ? RESP_SLVERR : resp_r[i_b_tag];
-  assign b_owed = state_r[i_b_tag][STATE_SEND] && state_r[i_b_tag][STATE_OWED] && !sweep_r[i_b_tag];
-  assign b_release_last = !r_pending_r[i_b_tag] && !(i_r_release_valid && (i_r_tag == i_b_tag));
-  assign b_release_free = b_release_last && !b_owed;
-  assign o_b_release_free = b_release_free;
-  assign o_b_release_gen = i_b_release_tag_gen + GEN_W'(b_bump);
+  assign b_release_same_tag = i_b_release_valid && (i_b_tag == i_r_tag);
+  assign r_release_same_tag = i_r_release_valid && (i_r_tag == i_b_tag);
+
+  // r drain
+  assign r_bump             = bump_r[i_r_tag];
+  assign o_r_lookup_resp    = lookup_resp[i_r_tag];
+  assign o_r_lookup_done    = done[i_r_tag];
+  assign r_owed             = owed[i_r_tag];
+  assign r_release_last     = !b_pending_r[i_r_tag] || b_release_same_tag;
+  assign r_release_free     = r_free_alone[i_r_tag] || (b_release_same_tag && !r_owed);
+  assign o_r_release_free   = r_release_free;
+  assign o_r_release_data   = has_data_r[i_r_tag];
+  assign o_r_release_gen    = r_bump ? i_r_release_tag_gen + GEN_W'(1) : i_r_release_tag_gen;
+
+  // b drain
+  assign b_bump             = bump_r[i_b_tag];
+  assign o_b_lookup_resp    = lookup_resp[i_b_tag];
+  assign b_owed             = owed[i_b_tag];
+  assign b_release_last     = !r_pending_r[i_b_tag] && !r_release_same_tag;
+  assign b_release_free     = b_free_alone[i_b_tag] && !r_release_same_tag;
+  assign o_b_release_free   = b_release_free;
+  assign o_b_release_gen    = b_bump ? i_b_release_tag_gen + GEN_W'(1) : i_b_release_tag_gen;
 
   // scanner and claim writes
   always_comb begin
@@ -275,7 +309,7 @@ module acg_rob_tags
     scan_state = TAG_DONE;
     if (scan_reclaim) scan_state = TAG_FREE;
     else if (fail_valid && !scan_doomed) scan_state = TAG_EXPIRED;
-    claim_write = o_claim_accept || (claim_late && (claim_state == TAG_EXPIRED));
+    claim_write = o_claim_accept || (claim_hit && late_expired[i_claim_tag]);
     claim_next  = (o_claim_accept && !i_claim_complete) ? TAG_FILLING : TAG_DONE;
   end
 
