@@ -103,8 +103,8 @@ module acg_rob_tags
   logic scan_reclaim;
   logic scan_write;
   tag_state_e scan_state;
-  logic claim_write;
-  tag_state_e claim_next;
+  logic [TAGS-1:0] claim_match;
+  logic [TAGS-1:0] claim_update;
   logic fail_valid;
   logic reclaim_valid_r;
   tag_entry_t reclaim_r;
@@ -121,10 +121,9 @@ module acg_rob_tags
   logic [TAGS-1:0][AXI_RESP_W-1:0] lookup_resp;
   logic same_tag_claim;
   logic r_owed;
-  logic r_release_last;
+  logic [TAGS-1:0] r_release_closes;
   logic r_release_free;
-  logic b_owed;
-  logic b_release_last;
+  logic [TAGS-1:0] b_release_closes;
   logic b_release_free;
   logic r_bump;
   logic b_bump;
@@ -152,10 +151,19 @@ module acg_rob_tags
   // a waiting tag takes its response, and a timed-out one drops its late response. the
   // generation compared is the one given at allocation, because a tag times out at most once
   // in each use
-  assign claim_hit = i_claim_valid && (i_claim_tag_gen == i_claim_gen);
+  assign claim_hit      = i_claim_valid && (i_claim_tag_gen == i_claim_gen);
   assign o_claim_accept = claim_hit && claimable[i_claim_tag];
-  assign claim_late = claim_hit && late_open[i_claim_tag];
-  assign o_claim_late = claim_late;
+  assign claim_late     = claim_hit && late_open[i_claim_tag];
+  assign o_claim_late   = claim_late;
+
+  // the claim's writes decode the tag themselves rather than use the accept and late outputs,
+  // which then drive only their ports
+  always_comb begin
+    for (int unsigned tag = 0; tag < TAGS; tag++) begin
+      claim_match[tag]  = claim_hit && (i_claim_tag == INDEX_W'(tag));
+      claim_update[tag] = claim_match[tag] && (claimable[tag] || late_expired[tag]);
+    end
+  end
 
   // timeout scanner: read stamp, compare age, then check state
   // the scanner also settles a swept tag, failing it after a link reset or freeing it from
@@ -288,7 +296,6 @@ module acg_rob_tags
   assign o_r_lookup_resp    = lookup_resp[i_r_tag];
   assign o_r_lookup_done    = done[i_r_tag];
   assign r_owed             = owed[i_r_tag];
-  assign r_release_last     = !b_pending_r[i_r_tag] || b_release_same_tag;
   assign r_release_free     = r_free_alone[i_r_tag] || (b_release_same_tag && !r_owed);
   assign o_r_release_free   = r_release_free;
   assign o_r_release_data   = has_data_r[i_r_tag];
@@ -297,20 +304,26 @@ module acg_rob_tags
   // b drain
   assign b_bump             = bump_r[i_b_tag];
   assign o_b_lookup_resp    = lookup_resp[i_b_tag];
-  assign b_owed             = owed[i_b_tag];
-  assign b_release_last     = !r_pending_r[i_b_tag] && !r_release_same_tag;
   assign b_release_free     = b_free_alone[i_b_tag] && !r_release_same_tag;
   assign o_b_release_free   = b_release_free;
   assign o_b_release_gen    = b_bump ? i_b_release_tag_gen + GEN_W'(1) : i_b_release_tag_gen;
 
-  // scanner and claim writes
+  // the last release of a tag ends its use, decoded per tag like the claim's writes
+  always_comb begin
+    for (int unsigned tag = 0; tag < TAGS; tag++) begin
+      r_release_closes[tag] = i_r_release_valid && (i_r_tag == INDEX_W'(tag)) &&
+          (!b_pending_r[tag] || b_release_same_tag);
+      b_release_closes[tag] = i_b_release_valid && (i_b_tag == INDEX_W'(tag)) &&
+          !r_pending_r[tag] && !r_release_same_tag;
+    end
+  end
+
+  // scanner writes
   always_comb begin
     scan_write = fail_valid || scan_settle || scan_reclaim;
     scan_state = TAG_DONE;
     if (scan_reclaim) scan_state = TAG_FREE;
     else if (fail_valid && !scan_doomed) scan_state = TAG_EXPIRED;
-    claim_write = o_claim_accept || (claim_hit && late_expired[i_claim_tag]);
-    claim_next  = (o_claim_accept && !i_claim_complete) ? TAG_FILLING : TAG_DONE;
   end
 
   // control state
@@ -330,16 +343,19 @@ module acg_rob_tags
       end
       if (check_swept) sweep_r[check_tag_r] <= 1'b0;
       if (scan_write) state_r[check_tag_r] <= scan_state;
-      if (claim_write) state_r[i_claim_tag] <= claim_next;
-      if (claim_late) sweep_r[i_claim_tag] <= 1'b1;
-      if (i_data_end_valid) state_r[i_data_end_tag] <= TAG_DONE;
-      if (i_r_release_valid) begin
-        r_pending_r[i_r_tag] <= 1'b0;
-        if (r_release_last) state_r[i_r_tag] <= r_owed ? TAG_QUARANTINE : TAG_FREE;
+      for (int unsigned tag = 0; tag < TAGS; tag++) begin
+        if (claim_update[tag]) begin
+          state_r[tag] <= (claimable[tag] && !i_claim_complete) ? TAG_FILLING : TAG_DONE;
+        end
+        if (claim_match[tag] && late_open[tag]) sweep_r[tag] <= 1'b1;
       end
-      if (i_b_release_valid) begin
-        b_pending_r[i_b_tag] <= 1'b0;
-        if (b_release_last) state_r[i_b_tag] <= b_owed ? TAG_QUARANTINE : TAG_FREE;
+      if (i_data_end_valid) state_r[i_data_end_tag] <= TAG_DONE;
+      if (i_r_release_valid) r_pending_r[i_r_tag] <= 1'b0;
+      if (i_b_release_valid) b_pending_r[i_b_tag] <= 1'b0;
+      for (int unsigned tag = 0; tag < TAGS; tag++) begin
+        if (r_release_closes[tag] || b_release_closes[tag]) begin
+          state_r[tag] <= owed[tag] ? TAG_QUARANTINE : TAG_FREE;
+        end
       end
       if (i_alloc_valid) begin
         state_r[i_alloc_tag]     <= i_alloc_done ? TAG_DONE : TAG_WAITING;
@@ -365,9 +381,11 @@ module acg_rob_tags
   // its status from the drains' piece fields
   always_ff @(posedge i_clk) begin
     if (i_link_reset) has_data_r <= '0;
-    if (o_claim_accept) begin
-      resp_r[i_claim_tag]     <= i_claim_resp;
-      has_data_r[i_claim_tag] <= i_claim_data;
+    for (int unsigned tag = 0; tag < TAGS; tag++) begin
+      if (claim_match[tag] && claimable[tag]) begin
+        resp_r[tag]     <= i_claim_resp;
+        has_data_r[tag] <= i_claim_data;
+      end
     end
     if (i_alloc_valid) has_data_r[i_alloc_tag] <= 1'b0;
   end
