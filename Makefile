@@ -67,7 +67,7 @@ power:
 # layout of each unit in turn; past 40,000 cells a unit is laid out as its sub-modules, with
 # the parameters of their instances after the colon
 PNR_UNITS ?= acg_lpm acg_rxu \
-  acg_dll_rx acg_dll_tx acg_dll_replay acg_dll_init \
+  acg_dll_rx acg_dll_tx_frame acg_dll_tx_crc acg_dll_tx_out acg_dll_replay acg_dll_init \
   acg_ore_front:IS_WRITE=0 acg_ore_front:IS_WRITE=1 acg_ore_wbuf acg_ore_limit \
   acg_csr_count:COUNT=18 acg_csr_count:COUNT=64 acg_csr_log \
   acg_txp_store:DEPTH=2 acg_txp_credit \

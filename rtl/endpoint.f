@@ -30,6 +30,9 @@ rtl/dll/acg_dll_crc.sv
 rtl/dll/acg_dll_init.sv
 rtl/dll/acg_dll_replay.sv
 rtl/dll/acg_dll_rx.sv
+rtl/dll/acg_dll_tx_frame.sv
+rtl/dll/acg_dll_tx_crc.sv
+rtl/dll/acg_dll_tx_out.sv
 rtl/dll/acg_dll_tx.sv
 rtl/ibc/acg_ibc_aw.sv
 rtl/ibc/acg_ibc.sv

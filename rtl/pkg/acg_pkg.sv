@@ -395,4 +395,21 @@ package acg_pkg;
     return slots[slot*SLOT_W+:SLOT_W];
   endfunction
 
+  // Beats travel through the transmit stages as link fields and payload slots. A beat whose
+  // slots are all zero leaves the slot registers untouched, and the zeros are put back here.
+  function automatic logic [BEAT_W-1:0] wire_beat(input logic [LINK_HDR_USED-1:0] link,
+                                                  input logic full, input logic [PAY_W-1:0] slots,
+                                                  input logic last, input logic [CRC_W-1:0] crc);
+    logic      [PAY_W-1:0] payload;
+    link_hdr_t             head;
+    link_trl_t             tail;
+    payload                 = full ? slots : '0;
+    head                    = '0;
+    head[LINK_HDR_USED-1:0] = link;
+    tail                    = '0;
+    tail.slot_map           = link[SLOT_MAP_W-1:0];
+    tail.crc                = crc;
+    return last ? {tail, payload} : {payload, head};
+  endfunction
+
 endpackage

@@ -729,12 +729,16 @@ module tb_dll;
     // goes down before the second beat can be framed.
     if (proto_error_at != 0 && cycle == proto_error_at) proto_pending = 1'b1;
     if (proto_pending && (proto_mid_flit == 0 || ((((cycle + proto_side) % 4) == 2) &&
-        (proto_side == 0 ? (g_side[0].u_dll.u_tx.in_flit_r && g_side[0].u_dll.u_tx.payload_open_r &&
-                            g_side[0].u_dll.u_tx.a_valid_r && g_side[0].u_dll.u_tx.b_valid_r &&
-                            g_side[0].u_dll.u_tx.out_valid_r) :
-                           (g_side[1].u_dll.u_tx.in_flit_r && g_side[1].u_dll.u_tx.payload_open_r &&
-                            g_side[1].u_dll.u_tx.a_valid_r && g_side[1].u_dll.u_tx.b_valid_r &&
-                            g_side[1].u_dll.u_tx.out_valid_r))))) begin
+        (proto_side == 0 ? (g_side[0].u_dll.u_tx.u_frame.in_flit_r &&
+                            g_side[0].u_dll.u_tx.u_frame.payload_open_r &&
+                            g_side[0].u_dll.u_tx.u_frame.a_valid_r &&
+                            g_side[0].u_dll.u_tx.u_crc.b_valid_r &&
+                            g_side[0].u_dll.u_tx.u_out.out_valid_r) :
+                           (g_side[1].u_dll.u_tx.u_frame.in_flit_r &&
+                            g_side[1].u_dll.u_tx.u_frame.payload_open_r &&
+                            g_side[1].u_dll.u_tx.u_frame.a_valid_r &&
+                            g_side[1].u_dll.u_tx.u_crc.b_valid_r &&
+                            g_side[1].u_dll.u_tx.u_out.out_valid_r))))) begin
       proto_pending      = 1'b0;
       proto_report.valid = 1'b1;
       proto_report.cause = CAUSE_HEADER_IN_TXN;
