@@ -125,7 +125,8 @@ each as its own top, with the parameters of its instance given after a colon
    * - acg_rxu
      - ``acg_rxu``
    * - acg_dll
-     - ``acg_dll_rx``, ``acg_dll_tx``, ``acg_dll_replay``, ``acg_dll_init``
+     - ``acg_dll_rx``, ``acg_dll_tx_frame``, ``acg_dll_tx_crc``, ``acg_dll_tx_out``,
+       ``acg_dll_replay``, ``acg_dll_init``
    * - acg_ore
      - ``acg_ore_front:IS_WRITE=0``, ``acg_ore_front:IS_WRITE=1``, ``acg_ore_wbuf``,
        ``acg_ore_limit``
@@ -179,15 +180,36 @@ The reduced counts come from synthesis of the sub-module alone (``syn/synth.sh``
 ``VERILOG_TOP_PARAMS``). Logic in a unit's own top module, outside its sub-modules, is laid out
 only when the unit runs whole. The full-size design is synthesized and timed by ``make synth``.
 
+The transmit side of the link layer (``acg_dll_tx``, 42,537 cells flat) contains no logic of its
+own. Its three pipeline stages are laid out alone, and every signal between them leaves a
+register except the ready and empty chains. The counts come from the flow's synthesis of each
+module alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sub-module
+     - Contents
+     - Cells
+   * - ``acg_dll_tx_frame``
+     - packer queue, flit choice, link header, ack and credit scheduling, stage a
+     - 14,881
+   * - ``acg_dll_tx_crc``
+     - stage 1 of the CRC, stage b
+     - 18,956
+   * - ``acg_dll_tx_out``
+     - stage 2 of the CRC, trailer insertion, output register
+     - 6,906
+
 Apart from the reduced sizes above, the parameter values are those of the instances in the
 design. ``acg_csr_count`` counts 18 events in ``u_count`` and 64 sources in ``u_stall``. The B
 drain of the reorder unit keeps 4 releases. Its two free lists hold 512 tags of 12 bits with the
 generation and 256 granules of 8 bits.
 
-The runs that have not been made are acg_dll_tx, acg_ore_wbuf, acg_txp_store:DEPTH=2 and every
-sub-module of acg_ibc and acg_rob not listed in the README's results. Most of them have 35,000
-to 60,000 cells, so each takes the whole machine for two hours or more, and several need smaller
-sizes or a further split to fit a run.
+The runs that have not been made are the three stages of acg_dll_tx, acg_ore_wbuf,
+acg_txp_store:DEPTH=2 and every sub-module of acg_ibc and acg_rob not listed in the README's
+results. Most of the others have 35,000 to 60,000 cells, so each takes the whole machine for two
+hours or more, and several need smaller sizes or a further split to fit a run.
 
 Notes on the passing runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -212,9 +212,9 @@ the same constraints, so they stand for this revision.
 
 Cells are counted after the flow's synthesis, before buffering and hold repair. Run times are
 wall-clock times with two or three threads on a machine shared with other jobs. The runs not in
-the table have not been made: acg_dll_tx, acg_ore_wbuf, acg_txp_store:DEPTH=2 and every
-sub-module of acg_ibc and acg_rob not listed. Most of them have 35,000 to 60,000 cells, so each
-takes the whole machine for two hours or more.
+the table have not been made: the three stages of acg_dll_tx (at most 18,956 cells each),
+acg_ore_wbuf, acg_txp_store:DEPTH=2 and every sub-module of acg_ibc and acg_rob not listed. Most
+of the others have 35,000 to 60,000 cells, so each takes the whole machine for two hours or more.
 
 The corner report took its worst slack from the first clock group only until 21 December 2026,
 and `syn/pnr_report.sh` judged a run by that slack alone. Both now use every group, and a run
