@@ -11,6 +11,8 @@ rtl/txp/acg_txp_credit.sv
 rtl/txp/acg_txp_store.sv
 rtl/rxu/acg_rxu.sv
 rtl/dll/acg_dll.sv
+rtl/dll/acg_dll_crc_rem.sv
+rtl/dll/acg_dll_crc_fold.sv
 rtl/dll/acg_dll_crc.sv
 rtl/dll/acg_dll_init.sv
 rtl/dll/acg_dll_replay.sv

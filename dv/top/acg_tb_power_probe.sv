@@ -56,28 +56,28 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (131)
 ) u_power_probe_1 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5172)
+    .i_enable(u_power_enable.enable_5173)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_ar.u_piece.out_data_r"),
     .BITS (137)
 ) u_power_probe_2 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5167)
+    .i_enable(u_power_enable.enable_5169)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_aw.s1_decode_r"),
     .BITS (131)
 ) u_power_probe_3 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5151)
+    .i_enable(u_power_enable.enable_5155)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_aw.u_piece.out_data_r"),
     .BITS (137)
 ) u_power_probe_4 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5144)
+    .i_enable(u_power_enable.enable_5149)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_aw.u_piece.skid_data_r[136:2], u_core.g_requester.u_ore.u_aw.u_piece.skid_data_r[0]"),
@@ -91,14 +91,14 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (137)
 ) u_power_probe_6 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5062)
+    .i_enable(u_power_enable.enable_5073)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_wbuf.desc_r[136:0]"),
     .BITS (137)
 ) u_power_probe_7 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5063)
+    .i_enable(u_power_enable.enable_5074)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_wbuf.strb_r[511:384]"),
@@ -112,7 +112,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_9 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4276)
+    .i_enable(u_power_enable.enable_4278)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_wbuf.strb_r[255:128]"),
@@ -189,35 +189,35 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (1024)
 ) u_power_probe_20 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4968)
+    .i_enable(u_power_enable.enable_5003)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.u_intake.slots_r"),
     .BITS (896)
 ) u_power_probe_21 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5003)
+    .i_enable(u_power_enable.enable_5020)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.u_rdrain.out_queue_r[0]"),
     .BITS (1035)
 ) u_power_probe_22 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4714)
+    .i_enable(u_power_enable.enable_4788)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.u_rdrain.out_queue_r[1]"),
     .BITS (1035)
 ) u_power_probe_23 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3295)
+    .i_enable(u_power_enable.enable_3405)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.u_rdrain.out_queue_r[2]"),
     .BITS (1035)
 ) u_power_probe_24 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2211)
+    .i_enable(u_power_enable.enable_2297)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[0].u_log.data_r"),
@@ -245,7 +245,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_28 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5168)
+    .i_enable(u_power_enable.enable_5166)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[3].u_log.data_r"),
@@ -259,7 +259,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_30 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5148)
+    .i_enable(u_power_enable.enable_5147)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[5].u_log.data_r"),
@@ -315,21 +315,21 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (910)
 ) u_power_probe_38 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2182)
+    .i_enable(u_power_enable.enable_2118)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_replay.skid_r"),
     .BITS (910)
 ) u_power_probe_39 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2186)
+    .i_enable(u_power_enable.enable_2124)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_rx.crc_report_r[135:132], u_core.u_dll.u_rx.crc_report_r[127:0]"),
     .BITS (132)
 ) u_power_probe_40 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2215)
+    .i_enable(u_power_enable.enable_2147)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_rx.hdr_r"),
@@ -343,21 +343,21 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (1024)
 ) u_power_probe_42 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2233)
+    .i_enable(u_power_enable.enable_2164)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_rx.hold1_r"),
     .BITS (1024)
 ) u_power_probe_43 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2232)
+    .i_enable(u_power_enable.enable_2161)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_rx.in_rest_r"),
     .BITS (1024)
 ) u_power_probe_44 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2284)
+    .i_enable(u_power_enable.enable_2211)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_rx.out_beat_r[895:0]"),
@@ -371,21 +371,21 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (896)
 ) u_power_probe_46 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2044)
+    .i_enable(u_power_enable.enable_2022)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_tx.u_frame.a_slots_r"),
     .BITS (896)
 ) u_power_probe_47 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2137)
+    .i_enable(u_power_enable.enable_2062)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_tx.u_frame.u_pay_queue.store_r[1821:911]"),
     .BITS (911)
 ) u_power_probe_48 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2888)
+    .i_enable(u_power_enable.enable_2896)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_tx.u_frame.u_pay_queue.store_r[910:0]"),
@@ -399,7 +399,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (896)
 ) u_power_probe_50 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_1994)
+    .i_enable(u_power_enable.enable_1993)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.m_r_data_r"),
@@ -448,7 +448,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (256)
 ) u_power_probe_57 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4503)
+    .i_enable(u_power_enable.enable_4504)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.opnd_r[1791:1536]"),
@@ -469,14 +469,14 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (256)
 ) u_power_probe_60 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2677)
+    .i_enable(u_power_enable.enable_2685)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.orig_r[1791:1536]"),
     .BITS (256)
 ) u_power_probe_61 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3410)
+    .i_enable(u_power_enable.enable_3413)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.orig_r[255:0]"),
@@ -497,7 +497,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (256)
 ) u_power_probe_64 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4283)
+    .i_enable(u_power_enable.enable_4287)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.orig_r[1023:768]"),
@@ -539,21 +539,21 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (256)
 ) u_power_probe_70 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2221)
+    .i_enable(u_power_enable.enable_2225)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.result_r[1023:768]"),
     .BITS (256)
 ) u_power_probe_71 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2579)
+    .i_enable(u_power_enable.enable_2581)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.result_r[767:512]"),
     .BITS (256)
 ) u_power_probe_72 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3171)
+    .i_enable(u_power_enable.enable_3182)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.result_r[511:256]"),
@@ -602,56 +602,56 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (1024)
 ) u_power_probe_79 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2730)
+    .i_enable(u_power_enable.enable_2672)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_feeder.u_wdata.store_r[3071:2048]"),
     .BITS (1024)
 ) u_power_probe_80 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2731)
+    .i_enable(u_power_enable.enable_2674)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_feeder.u_wdata.store_r[2047:1024]"),
     .BITS (1024)
 ) u_power_probe_81 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2733)
+    .i_enable(u_power_enable.enable_2675)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_feeder.u_wdata.store_r[1023:0]"),
     .BITS (1024)
 ) u_power_probe_82 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2734)
+    .i_enable(u_power_enable.enable_2676)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_feeder.u_wtail.store_r[515:387]"),
     .BITS (129)
 ) u_power_probe_83 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2717)
+    .i_enable(u_power_enable.enable_2659)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_feeder.u_wtail.store_r[386:258]"),
     .BITS (129)
 ) u_power_probe_84 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2718)
+    .i_enable(u_power_enable.enable_2660)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_feeder.u_wtail.store_r[257:129]"),
     .BITS (129)
 ) u_power_probe_85 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2719)
+    .i_enable(u_power_enable.enable_2662)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_feeder.u_wtail.store_r[128:0]"),
     .BITS (129)
 ) u_power_probe_86 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2721)
+    .i_enable(u_power_enable.enable_2663)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.asm_data_r[2047:1920]"),
@@ -840,14 +840,14 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_113 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2505)
+    .i_enable(u_power_enable.enable_2457)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_rsp.out_data_r"),
     .BITS (2048)
 ) u_power_probe_114 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4545)
+    .i_enable(u_power_enable.enable_4546)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_rsp.out_hdr_r"),
@@ -861,84 +861,84 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (2048)
 ) u_power_probe_116 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4458)
+    .i_enable(u_power_enable.enable_4459)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_wbuf.g_bank[0].u_stage.store_r[3503:2336]"),
     .BITS (1168)
 ) u_power_probe_117 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3630)
+    .i_enable(u_power_enable.enable_3522)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_wbuf.g_bank[0].u_stage.store_r[2335:1168]"),
     .BITS (1168)
 ) u_power_probe_118 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3632)
+    .i_enable(u_power_enable.enable_3524)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_wbuf.g_bank[0].u_stage.store_r[1167:0]"),
     .BITS (1168)
 ) u_power_probe_119 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3634)
+    .i_enable(u_power_enable.enable_3525)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_wbuf.g_bank[1].u_stage.store_r[3503:2336]"),
     .BITS (1168)
 ) u_power_probe_120 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3589)
+    .i_enable(u_power_enable.enable_3482)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_wbuf.g_bank[1].u_stage.store_r[2335:1168]"),
     .BITS (1168)
 ) u_power_probe_121 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3591)
+    .i_enable(u_power_enable.enable_3484)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_wbuf.g_bank[1].u_stage.store_r[1167:0]"),
     .BITS (1168)
 ) u_power_probe_122 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3593)
+    .i_enable(u_power_enable.enable_3485)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_rxu.credit_report_r[135:0]"),
     .BITS (136)
 ) u_power_probe_123 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2319)
+    .i_enable(u_power_enable.enable_2245)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_rxu.error_r[135:0]"),
     .BITS (136)
 ) u_power_probe_124 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2322)
+    .i_enable(u_power_enable.enable_2249)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_rxu.hdr_r[255:128]"),
     .BITS (128)
 ) u_power_probe_125 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2325)
+    .i_enable(u_power_enable.enable_2251)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_rxu.hdr_r[127:0]"),
     .BITS (128)
 ) u_power_probe_126 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2326)
+    .i_enable(u_power_enable.enable_2252)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_rxu.slots_r"),
     .BITS (896)
 ) u_power_probe_127 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2324)
+    .i_enable(u_power_enable.enable_2250)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.cur_data_r"),
@@ -1008,56 +1008,56 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (2304)
 ) u_power_probe_137 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2446)
+    .i_enable(u_power_enable.enable_2398)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.g_head[0].u_body.mem_r[6911:4608]"),
     .BITS (2304)
 ) u_power_probe_138 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2447)
+    .i_enable(u_power_enable.enable_2399)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.g_head[0].u_body.mem_r[4607:2304]"),
     .BITS (2304)
 ) u_power_probe_139 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2448)
+    .i_enable(u_power_enable.enable_2400)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.g_head[0].u_body.mem_r[2303:0]"),
     .BITS (2304)
 ) u_power_probe_140 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2449)
+    .i_enable(u_power_enable.enable_2401)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.g_head[1].u_body.mem_r[9215:7168]"),
     .BITS (2048)
 ) u_power_probe_141 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2437)
+    .i_enable(u_power_enable.enable_2389)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.g_head[1].u_body.mem_r[6911:4864]"),
     .BITS (2048)
 ) u_power_probe_142 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2439)
+    .i_enable(u_power_enable.enable_2390)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.g_head[1].u_body.mem_r[4607:2560]"),
     .BITS (2048)
 ) u_power_probe_143 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2440)
+    .i_enable(u_power_enable.enable_2392)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.g_head[1].u_body.mem_r[2303:256]"),
     .BITS (2048)
 ) u_power_probe_144 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2441)
+    .i_enable(u_power_enable.enable_2393)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.hdr_r[1023:896]"),
@@ -1092,7 +1092,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_149 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3144)
+    .i_enable(u_power_enable.enable_3154)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.hdr_r[383:256]"),
@@ -1379,23 +1379,23 @@ module acg_tb_power_enable (
     n1,
     enable_5190,
     enable_5186,
-    enable_5172,
-    enable_5168,
-    enable_5167,
+    enable_5173,
+    enable_5169,
+    enable_5166,
     enable_5160,
-    enable_5151,
-    enable_5148,
-    enable_5144,
+    enable_5155,
+    enable_5149,
+    enable_5147,
     enable_5140,
     enable_5129
     , enable_5121,
     enable_5108,
     enable_5097,
     enable_5085,
-    enable_5063,
-    enable_5062,
+    enable_5074,
+    enable_5073,
+    enable_5020,
     enable_5003,
-    enable_4968,
     enable_4893,
     enable_4819,
     enable_4817,
@@ -1417,15 +1417,15 @@ module acg_tb_power_enable (
     enable_4799,
     enable_4798,
     enable_4793,
-    enable_4714,
+    enable_4788,
     enable_4586,
     enable_4578,
     enable_4570,
-    enable_4545,
-    enable_4503,
-    enable_4458,
-    enable_4283,
-    enable_4276,
+    enable_4546,
+    enable_4504,
+    enable_4459,
+    enable_4287,
+    enable_4278,
     enable_4225,
     enable_4200,
     enable_3949,
@@ -1433,57 +1433,57 @@ module acg_tb_power_enable (
     , enable_3862,
     enable_3780,
     enable_3721,
-    enable_3634,
-    enable_3632,
-    enable_3630,
-    enable_3593,
-    enable_3591,
-    enable_3589,
-    enable_3410,
-    enable_3295,
-    enable_3171,
-    enable_3144,
-    enable_2888,
-    enable_2734,
-    enable_2733,
-    enable_2731,
-    enable_2730,
-    enable_2721,
-    enable_2719,
-    enable_2718
-    , enable_2717,
-    enable_2677,
+    enable_3525,
+    enable_3524,
+    enable_3522,
+    enable_3485,
+    enable_3484,
+    enable_3482,
+    enable_3413,
+    enable_3405,
+    enable_3182,
+    enable_3154,
+    enable_2896,
+    enable_2685,
+    enable_2676,
+    enable_2675,
+    enable_2674,
+    enable_2672,
+    enable_2663,
+    enable_2662
+    , enable_2660,
+    enable_2659,
     enable_2626,
-    enable_2579,
-    enable_2507,
-    enable_2505,
-    enable_2449,
-    enable_2448,
-    enable_2447,
-    enable_2446,
-    enable_2441,
-    enable_2440,
-    enable_2439,
-    enable_2437,
+    enable_2581,
+    enable_2460,
+    enable_2457,
+    enable_2401,
+    enable_2400,
+    enable_2399,
+    enable_2398,
+    enable_2393,
+    enable_2392,
+    enable_2390,
+    enable_2389,
     enable_2335,
     enable_2330,
-    enable_2326,
-    enable_2325,
-    enable_2324,
-    enable_2322,
-    enable_2319
-    , enable_2284,
-    enable_2233,
-    enable_2232,
-    enable_2221,
-    enable_2215,
+    enable_2297,
+    enable_2252,
+    enable_2251,
+    enable_2250,
+    enable_2249
+    , enable_2245,
+    enable_2225,
     enable_2211,
-    enable_2186,
-    enable_2182,
-    enable_2137,
+    enable_2164,
+    enable_2161,
+    enable_2147,
+    enable_2124,
+    enable_2118,
+    enable_2062,
     enable_2052,
-    enable_2044,
-    enable_1994,
+    enable_2022,
+    enable_1993,
     enable_1950,
     enable_1830,
     enable_1803,
@@ -1737,8 +1737,8 @@ module acg_tb_power_enable (
   wire n42;
   output n41;
   wire n41;
-  output [7:0] n40;
-  wire [7:0] n40;
+  output n40;
+  wire n40;
   output n39;
   wire n39;
   output n38;
@@ -1795,8 +1795,8 @@ module acg_tb_power_enable (
   wire n13;
   output n12;
   wire n12;
-  output n11;
-  wire n11;
+  output [7:0] n11;
+  wire [7:0] n11;
   output n10;
   wire n10;
   output n9;
@@ -1821,20 +1821,20 @@ module acg_tb_power_enable (
   wire enable_5190;
   output enable_5186;
   wire enable_5186;
-  output enable_5172;
-  wire enable_5172;
-  output enable_5168;
-  wire enable_5168;
-  output enable_5167;
-  wire enable_5167;
+  output enable_5173;
+  wire enable_5173;
+  output enable_5169;
+  wire enable_5169;
+  output enable_5166;
+  wire enable_5166;
   output enable_5160;
   wire enable_5160;
-  output enable_5151;
-  wire enable_5151;
-  output enable_5148;
-  wire enable_5148;
-  output enable_5144;
-  wire enable_5144;
+  output enable_5155;
+  wire enable_5155;
+  output enable_5149;
+  wire enable_5149;
+  output enable_5147;
+  wire enable_5147;
   output enable_5140;
   wire enable_5140;
   output enable_5129;
@@ -1847,14 +1847,14 @@ module acg_tb_power_enable (
   wire enable_5097;
   output enable_5085;
   wire enable_5085;
-  output enable_5063;
-  wire enable_5063;
-  output enable_5062;
-  wire enable_5062;
+  output enable_5074;
+  wire enable_5074;
+  output enable_5073;
+  wire enable_5073;
+  output enable_5020;
+  wire enable_5020;
   output enable_5003;
   wire enable_5003;
-  output enable_4968;
-  wire enable_4968;
   output enable_4893;
   wire enable_4893;
   output enable_4819;
@@ -1897,24 +1897,24 @@ module acg_tb_power_enable (
   wire enable_4798;
   output enable_4793;
   wire enable_4793;
-  output enable_4714;
-  wire enable_4714;
+  output enable_4788;
+  wire enable_4788;
   output enable_4586;
   wire enable_4586;
   output enable_4578;
   wire enable_4578;
   output enable_4570;
   wire enable_4570;
-  output enable_4545;
-  wire enable_4545;
-  output enable_4503;
-  wire enable_4503;
-  output enable_4458;
-  wire enable_4458;
-  output enable_4283;
-  wire enable_4283;
-  output enable_4276;
-  wire enable_4276;
+  output enable_4546;
+  wire enable_4546;
+  output enable_4504;
+  wire enable_4504;
+  output enable_4459;
+  wire enable_4459;
+  output enable_4287;
+  wire enable_4287;
+  output enable_4278;
+  wire enable_4278;
   output enable_4225;
   wire enable_4225;
   output enable_4200;
@@ -1929,108 +1929,108 @@ module acg_tb_power_enable (
   wire enable_3780;
   output enable_3721;
   wire enable_3721;
-  output enable_3634;
-  wire enable_3634;
-  output enable_3632;
-  wire enable_3632;
-  output enable_3630;
-  wire enable_3630;
-  output enable_3593;
-  wire enable_3593;
-  output enable_3591;
-  wire enable_3591;
-  output enable_3589;
-  wire enable_3589;
-  output enable_3410;
-  wire enable_3410;
-  output enable_3295;
-  wire enable_3295;
-  output enable_3171;
-  wire enable_3171;
-  output enable_3144;
-  wire enable_3144;
-  output enable_2888;
-  wire enable_2888;
-  output enable_2734;
-  wire enable_2734;
-  output enable_2733;
-  wire enable_2733;
-  output enable_2731;
-  wire enable_2731;
-  output enable_2730;
-  wire enable_2730;
-  output enable_2721;
-  wire enable_2721;
-  output enable_2719;
-  wire enable_2719;
-  output enable_2718;
-  wire enable_2718;
-  output enable_2717;
-  wire enable_2717;
-  output enable_2677;
-  wire enable_2677;
+  output enable_3525;
+  wire enable_3525;
+  output enable_3524;
+  wire enable_3524;
+  output enable_3522;
+  wire enable_3522;
+  output enable_3485;
+  wire enable_3485;
+  output enable_3484;
+  wire enable_3484;
+  output enable_3482;
+  wire enable_3482;
+  output enable_3413;
+  wire enable_3413;
+  output enable_3405;
+  wire enable_3405;
+  output enable_3182;
+  wire enable_3182;
+  output enable_3154;
+  wire enable_3154;
+  output enable_2896;
+  wire enable_2896;
+  output enable_2685;
+  wire enable_2685;
+  output enable_2676;
+  wire enable_2676;
+  output enable_2675;
+  wire enable_2675;
+  output enable_2674;
+  wire enable_2674;
+  output enable_2672;
+  wire enable_2672;
+  output enable_2663;
+  wire enable_2663;
+  output enable_2662;
+  wire enable_2662;
+  output enable_2660;
+  wire enable_2660;
+  output enable_2659;
+  wire enable_2659;
   output enable_2626;
   wire enable_2626;
-  output enable_2579;
-  wire enable_2579;
-  output enable_2507;
-  wire enable_2507;
-  output enable_2505;
-  wire enable_2505;
-  output enable_2449;
-  wire enable_2449;
-  output enable_2448;
-  wire enable_2448;
-  output enable_2447;
-  wire enable_2447;
-  output enable_2446;
-  wire enable_2446;
-  output enable_2441;
-  wire enable_2441;
-  output enable_2440;
-  wire enable_2440;
-  output enable_2439;
-  wire enable_2439;
-  output enable_2437;
-  wire enable_2437;
+  output enable_2581;
+  wire enable_2581;
+  output enable_2460;
+  wire enable_2460;
+  output enable_2457;
+  wire enable_2457;
+  output enable_2401;
+  wire enable_2401;
+  output enable_2400;
+  wire enable_2400;
+  output enable_2399;
+  wire enable_2399;
+  output enable_2398;
+  wire enable_2398;
+  output enable_2393;
+  wire enable_2393;
+  output enable_2392;
+  wire enable_2392;
+  output enable_2390;
+  wire enable_2390;
+  output enable_2389;
+  wire enable_2389;
   output enable_2335;
   wire enable_2335;
   output enable_2330;
   wire enable_2330;
-  output enable_2326;
-  wire enable_2326;
-  output enable_2325;
-  wire enable_2325;
-  output enable_2324;
-  wire enable_2324;
-  output enable_2322;
-  wire enable_2322;
-  output enable_2319;
-  wire enable_2319;
-  output enable_2284;
-  wire enable_2284;
-  output enable_2233;
-  wire enable_2233;
-  output enable_2232;
-  wire enable_2232;
-  output enable_2221;
-  wire enable_2221;
-  output enable_2215;
-  wire enable_2215;
+  output enable_2297;
+  wire enable_2297;
+  output enable_2252;
+  wire enable_2252;
+  output enable_2251;
+  wire enable_2251;
+  output enable_2250;
+  wire enable_2250;
+  output enable_2249;
+  wire enable_2249;
+  output enable_2245;
+  wire enable_2245;
+  output enable_2225;
+  wire enable_2225;
   output enable_2211;
   wire enable_2211;
-  output enable_2186;
-  wire enable_2186;
-  output enable_2182;
-  wire enable_2182;
-  output enable_2137;
-  wire enable_2137;
+  output enable_2164;
+  wire enable_2164;
+  output enable_2161;
+  wire enable_2161;
+  output enable_2147;
+  wire enable_2147;
+  output enable_2124;
+  wire enable_2124;
+  output enable_2118;
+  wire enable_2118;
+  output enable_2062;
+  wire enable_2062;
   output enable_2052;
   wire enable_2052;
-  output enable_2044;
-  wire enable_2044;
-  output enable_1994;
-  wire enable_1994;
+  output enable_2022;
+  wire enable_2022;
+  output enable_1993;
+  wire enable_1993;
   output enable_1950;
   wire enable_1950;
   output enable_1830;
@@ -2226,9 +2226,9 @@ module acg_tb_power_enable (
   assign _0054_ = ~\u_core.u_ibc.u_feeder.f1_slot_r [0];
   assign _0053_ = ~\u_core.u_ibc.u_feeder.f1_slot_r [1];
   assign _0055_ = ~\u_core.u_ibc.u_feeder.f1_slot_r [2];
-  assign n43 = ~i_rst_n;
-  assign _0063_ = ~n42;
-  assign _0064_ = ~enable_2507;
+  assign n40 = ~i_rst_n;
+  assign _0063_ = ~n43;
+  assign _0064_ = ~enable_2460;
   assign n44[1] = _0039_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [1];
   assign _0039_ = _0048_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr [3];
   assign n44[0] = _0038_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [0];
@@ -2253,11 +2253,11 @@ module acg_tb_power_enable (
   assign _0029_ = _0044_ & _0045_;
   assign n54[0] = _0028_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push [0];
   assign _0028_ = _0042_ & _0043_;
-  assign enable_2211 = _0027_ & \u_core.g_requester.u_rob.u_rdrain.out_valid_r ;
+  assign enable_2297 = _0027_ & \u_core.g_requester.u_rob.u_rdrain.out_valid_r ;
   assign _0027_ = _0040_ & \u_core.g_requester.u_rob.u_rdrain.out_wr_ptr_r [1];
-  assign enable_3295 = _0026_ & \u_core.g_requester.u_rob.u_rdrain.out_valid_r ;
+  assign enable_3405 = _0026_ & \u_core.g_requester.u_rob.u_rdrain.out_valid_r ;
   assign _0026_ = \u_core.g_requester.u_rob.u_rdrain.out_wr_ptr_r [0] & _0041_;
-  assign enable_4714 = _0025_ & \u_core.g_requester.u_rob.u_rdrain.out_valid_r ;
+  assign enable_4788 = _0025_ & \u_core.g_requester.u_rob.u_rdrain.out_valid_r ;
   assign _0025_ = _0040_ & _0041_;
   assign _0114_ = _0078_ | _0055_;
   assign _0115_ = _0079_ | _0055_;
@@ -2271,16 +2271,16 @@ module acg_tb_power_enable (
   assign _0120_ = _0080_ | \u_core.u_ibc.u_feeder.f1_slot_r [2];
   assign _0081_ = \u_core.u_ibc.u_feeder.f1_slot_r [0] | \u_core.u_ibc.u_feeder.f1_slot_r [1];
   assign _0121_ = _0081_ | \u_core.u_ibc.u_feeder.f1_slot_r [2];
-  assign n45 = _0074_ | _0052_;
-  assign n39 = _0075_ | _0052_;
-  assign n51 = _0076_ | _0052_;
-  assign n50 = _0077_ | \u_core.u_ibc.m_r_id_r [2];
+  assign n50 = _0074_ | _0052_;
+  assign n41 = _0075_ | _0052_;
+  assign n49 = _0076_ | _0052_;
+  assign n48 = _0077_ | \u_core.u_ibc.m_r_id_r [2];
   assign _0074_ = \u_core.u_ibc.m_r_id_r [0] | _0050_;
-  assign n49 = _0074_ | \u_core.u_ibc.m_r_id_r [2];
+  assign n47 = _0074_ | \u_core.u_ibc.m_r_id_r [2];
   assign _0075_ = _0051_ | \u_core.u_ibc.m_r_id_r [1];
-  assign n48 = _0075_ | \u_core.u_ibc.m_r_id_r [2];
+  assign n46 = _0075_ | \u_core.u_ibc.m_r_id_r [2];
   assign _0076_ = \u_core.u_ibc.m_r_id_r [0] | \u_core.u_ibc.m_r_id_r [1];
-  assign n47 = _0076_ | \u_core.u_ibc.m_r_id_r [2];
+  assign n45 = _0076_ | \u_core.u_ibc.m_r_id_r [2];
   assign _0122_ = _0082_ | _0058_;
   assign _0123_ = _0083_ | _0058_;
   assign _0124_ = _0084_ | _0058_;
@@ -3336,7 +3336,7 @@ module acg_tb_power_enable (
   assign _0134_ = \u_core.u_txp.u_store.tail_r [2] | _0062_;
   assign _0135_ = _0061_ | \u_core.u_txp.u_store.tail_r [3];
   assign _0077_ = _0051_ | _0050_;
-  assign n46 = _0077_ | _0052_;
+  assign n51 = _0077_ | _0052_;
   assign _0098_[0] = \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [0] | \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [1];
   assign _0098_[1] = \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [2] | \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [3];
   assign _0098_[2] = \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [4] | \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [5];
@@ -3344,61 +3344,61 @@ module acg_tb_power_enable (
   assign _0099_[0] = _0098_[0] | _0098_[1];
   assign _0099_[1] = _0098_[2] | _0098_[3];
   assign _0023_ = _0099_[0] | _0099_[1];
-  assign enable_5003 = \u_core.g_requester.u_rob.u_intake.any_in [0] | \u_core.g_requester.u_rob.u_intake.any_in [1];
+  assign enable_5020 = \u_core.g_requester.u_rob.u_intake.any_in [0] | \u_core.g_requester.u_rob.u_intake.any_in [1];
   assign enable_95 = n44[0] | n44[1];
   assign enable_91 = n56[0] | n56[1];
   assign enable_71 = n53[0] | n53[1];
   assign enable_42 = n52[0] | n52[1];
   assign enable_5190 = n55[0] | n55[1];
   assign enable_472 = n54[0] | n54[1];
-  assign _0100_ = n43 | \u_core.u_csr.g_log[10].u_log.i_clear ;
+  assign _0100_ = n40 | \u_core.u_csr.g_log[10].u_log.i_clear ;
   assign enable_5085 = _0100_ | \u_core.u_csr.g_log[10].u_log.capture ;
-  assign _0101_ = n43 | \u_core.u_csr.g_log[9].u_log.i_clear ;
+  assign _0101_ = n40 | \u_core.u_csr.g_log[9].u_log.i_clear ;
   assign enable_5097 = _0101_ | \u_core.u_csr.g_log[9].u_log.capture ;
-  assign _0102_ = n43 | \u_core.u_csr.g_log[8].u_log.i_clear ;
+  assign _0102_ = n40 | \u_core.u_csr.g_log[8].u_log.i_clear ;
   assign enable_5108 = _0102_ | \u_core.u_csr.g_log[8].u_log.capture ;
-  assign _0103_ = n43 | \u_core.u_csr.g_log[7].u_log.i_clear ;
+  assign _0103_ = n40 | \u_core.u_csr.g_log[7].u_log.i_clear ;
   assign enable_5121 = _0103_ | \u_core.u_csr.g_log[7].u_log.capture ;
-  assign _0104_ = n43 | \u_core.u_csr.g_log[6].u_log.i_clear ;
+  assign _0104_ = n40 | \u_core.u_csr.g_log[6].u_log.i_clear ;
   assign enable_5129 = _0104_ | \u_core.u_csr.g_log[6].u_log.capture ;
-  assign _0105_ = n43 | \u_core.u_csr.g_log[5].u_log.i_clear ;
+  assign _0105_ = n40 | \u_core.u_csr.g_log[5].u_log.i_clear ;
   assign enable_5140 = _0105_ | \u_core.u_csr.g_log[5].u_log.capture ;
-  assign _0106_ = n43 | \u_core.u_csr.g_log[4].u_log.i_clear ;
-  assign enable_5148 = _0106_ | \u_core.u_csr.g_log[4].u_log.capture ;
-  assign _0107_ = n43 | \u_core.u_csr.g_log[3].u_log.i_clear ;
+  assign _0106_ = n40 | \u_core.u_csr.g_log[4].u_log.i_clear ;
+  assign enable_5147 = _0106_ | \u_core.u_csr.g_log[4].u_log.capture ;
+  assign _0107_ = n40 | \u_core.u_csr.g_log[3].u_log.i_clear ;
   assign enable_5160 = _0107_ | \u_core.u_csr.g_log[3].u_log.capture ;
-  assign _0108_ = n43 | \u_core.u_csr.g_log[2].u_log.i_clear ;
-  assign enable_5168 = _0108_ | \u_core.u_csr.g_log[2].u_log.capture ;
-  assign _0109_ = n43 | \u_core.u_csr.g_log[1].u_log.i_clear ;
+  assign _0108_ = n40 | \u_core.u_csr.g_log[2].u_log.i_clear ;
+  assign enable_5166 = _0108_ | \u_core.u_csr.g_log[2].u_log.capture ;
+  assign _0109_ = n40 | \u_core.u_csr.g_log[1].u_log.i_clear ;
   assign enable_5186 = _0109_ | \u_core.u_csr.g_log[1].u_log.capture ;
-  assign _0110_ = n43 | \u_core.u_csr.g_log[0].u_log.i_clear ;
+  assign _0110_ = n40 | \u_core.u_csr.g_log[0].u_log.i_clear ;
   assign enable_0 = _0110_ | \u_core.u_csr.g_log[0].u_log.capture ;
-  assign enable_2888 = \u_core.u_dll.u_tx.u_frame.u_pay_queue.push  & \u_core.u_dll.u_tx.u_frame.u_pay_queue.wr_ptr_r ;
+  assign enable_2896 = \u_core.u_dll.u_tx.u_frame.u_pay_queue.push  & \u_core.u_dll.u_tx.u_frame.u_pay_queue.wr_ptr_r ;
   assign enable_506 = \u_core.u_dll.u_tx.u_frame.u_pay_queue.push & _0022_[0];
   assign enable_1803 = \u_core.u_txp.u_store.hdr_write [1] & _0012_;
   assign enable_2052 = \u_core.u_txp.u_store.hdr_write [1] & _0011_;
   assign enable_2335 = \u_core.u_txp.u_store.hdr_write [1] & _0010_;
   assign enable_2626 = \u_core.u_txp.u_store.hdr_write [1] & _0009_;
-  assign enable_3144 = \u_core.u_txp.u_store.hdr_write [0] & _0008_;
+  assign enable_3154 = \u_core.u_txp.u_store.hdr_write [0] & _0008_;
   assign enable_3721 = \u_core.u_txp.u_store.hdr_write [0] & _0007_;
   assign enable_3903 = \u_core.u_txp.u_store.hdr_write [0] & _0006_;
   assign enable_4225 = \u_core.u_txp.u_store.hdr_write [0] & _0005_;
-  assign enable_4458 = _0073_ & enable_2507;
+  assign enable_4459 = _0073_ & enable_2460;
   assign _0073_ = \u_core.u_ibc.u_rsp.rsp_hdr [93] | _0064_;
-  assign enable_4545 = _0111_ & enable_4570;
-  assign enable_4570 = n42 | n41;
+  assign enable_4546 = _0111_ & enable_4570;
+  assign enable_4570 = n43 | n42;
   assign _0072_ = \u_core.u_ibc.u_rsp.spare_hdr_r [93] | _0063_;
-  assign _0071_ = \u_core.u_ibc.u_rsp.rsp_hdr [93] | n42;
+  assign _0071_ = \u_core.u_ibc.u_rsp.rsp_hdr [93] | n43;
   assign _0111_ = _0071_ & _0072_;
   assign enable_619 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[1792];
   assign enable_1405 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[1536];
   assign enable_1830 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[1280];
-  assign enable_2221 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[1024];
-  assign enable_2579 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[768];
-  assign enable_3171 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[512];
+  assign enable_2225 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[1024];
+  assign enable_2581 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[768];
+  assign enable_3182 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[512];
   assign enable_3780 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[256];
   assign enable_4200 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[0];
-  assign enable_4503 = \u_core.u_ibc.opnd_valid & _0002_[1792];
+  assign enable_4504 = \u_core.u_ibc.opnd_valid & _0002_[1792];
   assign enable_4819 = \u_core.u_ibc.opnd_valid & _0002_[1536];
   assign enable_10 = \u_core.u_ibc.opnd_valid & _0002_[1280];
   assign enable_308 = \u_core.u_ibc.opnd_valid & _0002_[1024];
@@ -3406,144 +3406,144 @@ module acg_tb_power_enable (
   assign enable_1520 = \u_core.u_ibc.opnd_valid & _0002_[512];
   assign enable_1950 = \u_core.u_ibc.opnd_valid & _0002_[256];
   assign enable_2330 = \u_core.u_ibc.opnd_valid & _0002_[0];
-  assign enable_2677 = \u_core.u_ibc.atomic_r_valid & n40[7];
-  assign enable_3410 = \u_core.u_ibc.atomic_r_valid & n40[6];
-  assign enable_3862 = \u_core.u_ibc.atomic_r_valid & n40[5];
-  assign enable_4283 = \u_core.u_ibc.atomic_r_valid & n40[4];
-  assign enable_4586 = \u_core.u_ibc.atomic_r_valid & n40[3];
-  assign enable_4893 = \u_core.u_ibc.atomic_r_valid & n40[2];
-  assign enable_81 = \u_core.u_ibc.atomic_r_valid & n40[1];
-  assign enable_361 = \u_core.u_ibc.atomic_r_valid & n40[0];
-  assign enable_4798 = n3 | n16;
-  assign enable_4799 = n11 | n10;
-  assign enable_4800 = n13 | n4;
-  assign enable_4801 = n12 | n15;
-  assign enable_4802 = n19 | n17;
-  assign enable_4803 = n24 | n22;
-  assign enable_4804 = n29 | n27;
-  assign enable_4806 = n32 | n31;
-  assign enable_4807 = n36 | n35;
-  assign enable_4808 = n38 | n37;
-  assign enable_4809 = n5 | n26;
-  assign enable_4810 = n21 | n18;
-  assign enable_4811 = n34 | n9;
-  assign enable_4812 = n28 | n30;
-  assign enable_4813 = n20 | n23;
-  assign enable_4815 = n7 | n14;
-  assign enable_4816 = n33 | n8;
-  assign enable_4817 = n6 | n25;
+  assign enable_2685 = \u_core.u_ibc.atomic_r_valid & n11[7];
+  assign enable_3413 = \u_core.u_ibc.atomic_r_valid & n11[6];
+  assign enable_3862 = \u_core.u_ibc.atomic_r_valid & n11[5];
+  assign enable_4287 = \u_core.u_ibc.atomic_r_valid & n11[4];
+  assign enable_4586 = \u_core.u_ibc.atomic_r_valid & n11[3];
+  assign enable_4893 = \u_core.u_ibc.atomic_r_valid & n11[2];
+  assign enable_81 = \u_core.u_ibc.atomic_r_valid & n11[1];
+  assign enable_361 = \u_core.u_ibc.atomic_r_valid & n11[0];
+  assign enable_4798 = n4 | n19;
+  assign enable_4799 = n9 | n8;
+  assign enable_4800 = n5 | n14;
+  assign enable_4801 = n15 | n17;
+  assign enable_4802 = n23 | n21;
+  assign enable_4803 = n27 | n25;
+  assign enable_4804 = n31 | n6;
+  assign enable_4806 = n35 | n33;
+  assign enable_4807 = n37 | n36;
+  assign enable_4808 = n39 | n38;
+  assign enable_4809 = n13 | n28;
+  assign enable_4810 = n24 | n20;
+  assign enable_4811 = n12 | n10;
+  assign enable_4812 = n30 | n32;
+  assign enable_4813 = n22 | n26;
+  assign enable_4815 = n16 | n18;
+  assign enable_4816 = n34 | n3;
+  assign enable_4817 = n29 | n7;
   assign enable_3949 = _0068_ & _0070_;
-  assign _0070_ = enable_5062 | \u_core.g_requester.u_ore.u_wbuf.fill_ofs_r [7];
-  assign _0068_ = enable_5062 | n2;
-  assign enable_4276 = _0068_ & _0069_;
-  assign _0069_ = enable_5062 | _0014_[0];
+  assign _0070_ = enable_5073 | \u_core.g_requester.u_ore.u_wbuf.fill_ofs_r [7];
+  assign _0068_ = enable_5073 | n1;
+  assign enable_4278 = _0068_ & _0069_;
+  assign _0069_ = enable_5073 | _0014_[0];
   assign enable_4578 = _0065_ & _0067_;
-  assign _0067_ = enable_5063 | \u_core.g_requester.u_ore.u_wbuf.fill_ofs_r [7];
-  assign _0065_ = enable_5063 | n1;
+  assign _0067_ = enable_5074 | \u_core.g_requester.u_ore.u_wbuf.fill_ofs_r [7];
+  assign _0065_ = enable_5074 | n2;
   assign enable_4793 = _0065_ & _0066_;
-  assign _0066_ = enable_5063 | _0014_[0];
-  assign enable_5062 = \u_core.g_requester.u_ore.u_wbuf.load  & \u_core.g_requester.u_ore.u_wbuf.tail_r ;
-  assign enable_5063 = \u_core.g_requester.u_ore.u_wbuf.load & _0001_[0];
+  assign _0066_ = enable_5074 | _0014_[0];
+  assign enable_5073 = \u_core.g_requester.u_ore.u_wbuf.load  & \u_core.g_requester.u_ore.u_wbuf.tail_r ;
+  assign enable_5074 = \u_core.g_requester.u_ore.u_wbuf.load & _0001_[0];
   assign _0112_ = \u_core.u_txp.u_store.tail_r [2] | \u_core.u_txp.u_store.tail_r [3];
   assign _0113_ = \u_core.u_txp.u_store.tail_r [0] | \u_core.u_txp.u_store.tail_r [1];
-  assign n40[6] = ~n45;
-  assign n40[5] = ~n39;
-  assign n40[4] = ~n51;
-  assign n40[3] = ~n50;
-  assign n40[2] = ~n49;
-  assign n40[1] = ~n48;
-  assign n40[0] = ~n47;
+  assign n11[6] = ~n50;
+  assign n11[5] = ~n41;
+  assign n11[4] = ~n49;
+  assign n11[3] = ~n48;
+  assign n11[2] = ~n47;
+  assign n11[1] = ~n46;
+  assign n11[0] = ~n45;
   assign _0021_ = ~\u_core.u_dll.u_replay.write_blank ;
   assign _0020_ = ~\u_core.u_dll.u_init.i_flit_valid ;
   assign _0019_ = ~\u_core.u_dll.u_rx.in_last_r ;
   assign _0016_ = ~\u_core.u_rxu.beat_bad ;
   assign _0004_ = ~\u_core.u_ibc.u_rsp.out_advance ;
-  assign enable_1994 = \u_core.u_dll.u_tx.u_out.out_load & \u_core.u_dll.u_tx.u_crc.b_full_r ;
-  assign enable_2044 = \u_core.u_dll.u_tx.u_crc.b_load & \u_core.u_dll.u_tx.u_frame.a_full_r ;
-  assign enable_2137 = \u_core.u_dll.u_tx.u_frame.a_load & \u_core.u_dll.u_tx.u_frame.load_full ;
-  assign enable_2182 = \u_core.u_dll.u_replay.i_write & _0021_;
-  assign enable_2186 = \u_core.u_dll.u_replay.fetch_r & \u_core.u_dll.u_replay.ram_valid_r ;
-  assign enable_2215 = \u_core.u_dll.u_rx.check_r & _0020_;
-  assign enable_2232 = \u_core.u_dll.u_rx.in_valid_r & \u_core.u_dll.u_rx.in_last_r ;
-  assign enable_2233 = \u_core.u_dll.u_rx.in_valid_r & _0019_;
-  assign enable_2284 = \u_core.u_dll.u_rx.i_rx_valid & _0018_;
-  assign enable_2319 = _0017_ & \u_core.u_rxu.over_any ;
+  assign enable_1993 = \u_core.u_dll.u_tx.u_out.out_load & \u_core.u_dll.u_tx.u_crc.b_full_r ;
+  assign enable_2022 = \u_core.u_dll.u_tx.u_crc.b_load & \u_core.u_dll.u_tx.u_frame.a_full_r ;
+  assign enable_2062 = \u_core.u_dll.u_tx.u_frame.a_load & \u_core.u_dll.u_tx.u_frame.load_full ;
+  assign enable_2118 = \u_core.u_dll.u_replay.i_write & _0021_;
+  assign enable_2124 = \u_core.u_dll.u_replay.fetch_r & \u_core.u_dll.u_replay.ram_valid_r ;
+  assign enable_2147 = \u_core.u_dll.u_rx.check_r & _0020_;
+  assign enable_2161 = \u_core.u_dll.u_rx.in_valid_r & \u_core.u_dll.u_rx.in_last_r ;
+  assign enable_2164 = \u_core.u_dll.u_rx.in_valid_r & _0019_;
+  assign enable_2211 = \u_core.u_dll.u_rx.i_rx_valid & _0018_;
+  assign enable_2245 = _0017_ & \u_core.u_rxu.over_any ;
   assign _0017_ = \u_core.u_rxu.beat_in & _0016_;
-  assign enable_2322 = \u_core.u_rxu.beat_in & \u_core.u_rxu.beat_bad ;
-  assign enable_2324 = \u_core.u_rxu.beat_ok & _0015_;
-  assign enable_2325 = \u_core.u_rxu.beat_ok & \u_core.u_rxu.hdr_any [1];
-  assign enable_2326 = \u_core.u_rxu.beat_ok & \u_core.u_rxu.hdr_any [0];
-  assign enable_2437 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0012_;
-  assign enable_2439 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0011_;
-  assign enable_2440 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0010_;
-  assign enable_2441 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0009_;
-  assign enable_2446 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0008_;
-  assign enable_2447 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0007_;
-  assign enable_2448 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0006_;
-  assign enable_2449 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0005_;
-  assign enable_2505 = \u_core.u_ibc.u_rsp.c0_go & \u_core.u_ibc.u_rsp.c0_grant [2];
-  assign enable_2507 = _0004_ & \u_core.u_ibc.u_rsp.out_load ;
-  assign n41 = \u_core.u_ibc.u_rsp.out_advance & \u_core.u_ibc.u_rsp.out_load ;
-  assign n42 = \u_core.u_ibc.u_rsp.out_advance & \u_core.u_ibc.u_rsp.spare_valid_r ;
-  assign enable_2717 = \u_core.u_ibc.u_feeder.u_wtail.take_first [3] | \u_core.u_ibc.u_feeder.u_wtail.take_second [3];
-  assign enable_2718 = \u_core.u_ibc.u_feeder.u_wtail.take_first [2] | \u_core.u_ibc.u_feeder.u_wtail.take_second [2];
-  assign enable_2719 = \u_core.u_ibc.u_feeder.u_wtail.take_first [1] | \u_core.u_ibc.u_feeder.u_wtail.take_second [1];
-  assign enable_2721 = \u_core.u_ibc.u_feeder.u_wtail.take_first [0] | \u_core.u_ibc.u_feeder.u_wtail.take_second [0];
-  assign enable_2730 = \u_core.u_ibc.u_feeder.u_wdata.take_first [3] | \u_core.u_ibc.u_feeder.u_wdata.take_second [3];
-  assign enable_2731 = \u_core.u_ibc.u_feeder.u_wdata.take_first [2] | \u_core.u_ibc.u_feeder.u_wdata.take_second [2];
-  assign enable_2733 = \u_core.u_ibc.u_feeder.u_wdata.take_first [1] | \u_core.u_ibc.u_feeder.u_wdata.take_second [1];
-  assign enable_2734 = \u_core.u_ibc.u_feeder.u_wdata.take_first [0] | \u_core.u_ibc.u_feeder.u_wdata.take_second [0];
-  assign enable_3589 = \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first [2] | \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second [2];
-  assign enable_3591 = \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first [1] | \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second [1];
-  assign enable_3593 = \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first [0] | \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second [0];
-  assign enable_3630 = \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first [2] | \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second [2];
-  assign enable_3632 = \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first [1] | \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second [1];
-  assign enable_3634 = \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first [0] | \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second [0];
-  assign n16 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_mask_hit [3];
-  assign n3 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_mask_hit [1];
-  assign n4 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [31];
-  assign n13 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [15];
-  assign n15 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [30];
-  assign n12 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [14];
-  assign n17 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [29];
-  assign n19 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [13];
-  assign n22 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [28];
-  assign n24 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [12];
-  assign n27 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [27];
-  assign n29 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [11];
-  assign n31 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [26];
-  assign n32 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [10];
-  assign n35 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [25];
-  assign n36 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [9];
-  assign n37 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [24];
-  assign n38 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [8];
-  assign n10 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_mask_hit [2];
-  assign n11 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_mask_hit [0];
-  assign n26 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [23];
-  assign n5 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [7];
-  assign n18 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [22];
-  assign n21 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [6];
-  assign n9 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [21];
-  assign n34 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [5];
-  assign n30 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [20];
-  assign n28 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [4];
-  assign n23 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [19];
-  assign n20 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [3];
-  assign n14 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [18];
-  assign n7 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [2];
-  assign n8 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [17];
-  assign n33 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [1];
-  assign n25 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [16];
-  assign n6 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [0];
-  assign enable_4968 = \u_core.g_requester.u_rob.u_intake.merge_load & _0023_;
-  assign n2 = \u_core.g_requester.u_ore.u_wbuf.write_en  & \u_core.g_requester.u_ore.u_wbuf.fill_buf_r ;
-  assign n1 = \u_core.g_requester.u_ore.u_wbuf.write_en & _0013_;
-  assign enable_5144 = \u_core.g_requester.u_ore.u_aw.u_piece.out_load & _0000_;
+  assign enable_2249 = \u_core.u_rxu.beat_in & \u_core.u_rxu.beat_bad ;
+  assign enable_2250 = \u_core.u_rxu.beat_ok & _0015_;
+  assign enable_2251 = \u_core.u_rxu.beat_ok & \u_core.u_rxu.hdr_any [1];
+  assign enable_2252 = \u_core.u_rxu.beat_ok & \u_core.u_rxu.hdr_any [0];
+  assign enable_2389 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0012_;
+  assign enable_2390 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0011_;
+  assign enable_2392 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0010_;
+  assign enable_2393 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0009_;
+  assign enable_2398 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0008_;
+  assign enable_2399 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0007_;
+  assign enable_2400 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0006_;
+  assign enable_2401 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0005_;
+  assign enable_2457 = \u_core.u_ibc.u_rsp.c0_go & \u_core.u_ibc.u_rsp.c0_grant [2];
+  assign enable_2460 = _0004_ & \u_core.u_ibc.u_rsp.out_load ;
+  assign n42 = \u_core.u_ibc.u_rsp.out_advance & \u_core.u_ibc.u_rsp.out_load ;
+  assign n43 = \u_core.u_ibc.u_rsp.out_advance & \u_core.u_ibc.u_rsp.spare_valid_r ;
+  assign enable_2659 = \u_core.u_ibc.u_feeder.u_wtail.take_first [3] | \u_core.u_ibc.u_feeder.u_wtail.take_second [3];
+  assign enable_2660 = \u_core.u_ibc.u_feeder.u_wtail.take_first [2] | \u_core.u_ibc.u_feeder.u_wtail.take_second [2];
+  assign enable_2662 = \u_core.u_ibc.u_feeder.u_wtail.take_first [1] | \u_core.u_ibc.u_feeder.u_wtail.take_second [1];
+  assign enable_2663 = \u_core.u_ibc.u_feeder.u_wtail.take_first [0] | \u_core.u_ibc.u_feeder.u_wtail.take_second [0];
+  assign enable_2672 = \u_core.u_ibc.u_feeder.u_wdata.take_first [3] | \u_core.u_ibc.u_feeder.u_wdata.take_second [3];
+  assign enable_2674 = \u_core.u_ibc.u_feeder.u_wdata.take_first [2] | \u_core.u_ibc.u_feeder.u_wdata.take_second [2];
+  assign enable_2675 = \u_core.u_ibc.u_feeder.u_wdata.take_first [1] | \u_core.u_ibc.u_feeder.u_wdata.take_second [1];
+  assign enable_2676 = \u_core.u_ibc.u_feeder.u_wdata.take_first [0] | \u_core.u_ibc.u_feeder.u_wdata.take_second [0];
+  assign enable_3482 = \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first [2] | \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second [2];
+  assign enable_3484 = \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first [1] | \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second [1];
+  assign enable_3485 = \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first [0] | \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second [0];
+  assign enable_3522 = \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first [2] | \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second [2];
+  assign enable_3524 = \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first [1] | \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second [1];
+  assign enable_3525 = \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first [0] | \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second [0];
+  assign n19 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_mask_hit [3];
+  assign n4 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_mask_hit [1];
+  assign n14 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [31];
+  assign n5 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [15];
+  assign n17 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [30];
+  assign n15 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [14];
+  assign n21 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [29];
+  assign n23 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [13];
+  assign n25 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [28];
+  assign n27 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [12];
+  assign n6 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [27];
+  assign n31 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [11];
+  assign n33 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [26];
+  assign n35 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [10];
+  assign n36 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [25];
+  assign n37 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [9];
+  assign n38 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [24];
+  assign n39 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [8];
+  assign n8 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_mask_hit [2];
+  assign n9 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_mask_hit [0];
+  assign n28 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [23];
+  assign n13 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [7];
+  assign n20 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [22];
+  assign n24 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [6];
+  assign n10 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [21];
+  assign n12 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [5];
+  assign n32 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [20];
+  assign n30 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [4];
+  assign n26 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [19];
+  assign n22 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [3];
+  assign n18 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [18];
+  assign n16 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [2];
+  assign n3 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [17];
+  assign n34 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [1];
+  assign n7 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [16];
+  assign n29 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [0];
+  assign enable_5003 = \u_core.g_requester.u_rob.u_intake.merge_load & _0023_;
+  assign n1 = \u_core.g_requester.u_ore.u_wbuf.write_en  & \u_core.g_requester.u_ore.u_wbuf.fill_buf_r ;
+  assign n2 = \u_core.g_requester.u_ore.u_wbuf.write_en & _0013_;
+  assign enable_5149 = \u_core.g_requester.u_ore.u_aw.u_piece.out_load & _0000_;
   assign _0000_ = \u_core.g_requester.u_ore.u_aw.u_piece.skid_valid_r  | \u_core.g_requester.u_ore.u_aw.burst_valid_r ;
-  assign enable_5151 = \u_core.g_requester.u_ore.u_aw.u_skid.out_valid_r  & \u_core.g_requester.u_ore.u_aw.s1_ready ;
-  assign enable_5167 = \u_core.g_requester.u_ore.u_ar.u_piece.out_load & _0024_;
+  assign enable_5155 = \u_core.g_requester.u_ore.u_aw.u_skid.out_valid_r  & \u_core.g_requester.u_ore.u_aw.s1_ready ;
+  assign enable_5169 = \u_core.g_requester.u_ore.u_ar.u_piece.out_load & _0024_;
   assign _0024_ = \u_core.g_requester.u_ore.u_ar.u_piece.skid_valid_r  | \u_core.g_requester.u_ore.u_ar.burst_valid_r ;
-  assign enable_5172 = \u_core.g_requester.u_ore.u_ar.u_skid.out_valid_r  & \u_core.g_requester.u_ore.u_ar.s1_ready ;
+  assign enable_5173 = \u_core.g_requester.u_ore.u_ar.u_skid.out_valid_r  & \u_core.g_requester.u_ore.u_ar.s1_ready ;
   assign _0002_[1536] = ~_0115_;
   assign _0002_[1280] = ~_0116_;
   assign _0002_[1024] = ~_0117_;
@@ -3568,7 +3568,7 @@ module acg_tb_power_enable (
   assign _0012_ = ~_0133_;
   assign _0008_ = ~_0130_;
   assign _0003_[1792] = ~_0122_;
-  assign n40[7] = ~n46;
+  assign n11[7] = ~n51;
   assign _0002_[1792] = ~_0114_;
   assign _0001_[0] = ~\u_core.g_requester.u_ore.u_wbuf.tail_r ;
   assign _0014_[0] = ~\u_core.g_requester.u_ore.u_wbuf.fill_ofs_r [7];

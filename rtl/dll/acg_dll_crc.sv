@@ -9,75 +9,18 @@ module acg_dll_crc
     output logic [ CRC_W-1:0] o_crc
 );
 
-  localparam logic [CRC_W-1:0] POLY = 32'hEDB8_8320;
-  localparam int unsigned CRC_BITS = 8 * (FLIT_BYTES - CRC_W / 8);
-  localparam int unsigned LAST_BITS = CRC_BITS - BEAT_W;
-
-  typedef logic [CRC_W-1:0][BEAT_W-1:0] tree_t;
-  typedef logic [CRC_W-1:0][CRC_W-1:0] square_t;
-
-  function automatic logic [CRC_W-1:0] step(input logic [CRC_W-1:0] state);
-    return (state >> 1) ^ (state[0] ? POLY : '0);
-  endfunction
-
-  function automatic logic [CRC_W-1:0] unstep(input logic [CRC_W-1:0] state);
-    logic low;
-    low = state[CRC_W-1];
-    return ((state ^ (low ? POLY : '0)) << 1) | CRC_W'(low);
-  endfunction
-
-  // row o holds the data bits that feed remainder bit o (zero initial state)
-  function automatic tree_t tree_matrix();
-    tree_t matrix;
-    logic [CRC_W-1:0] column;
-    column = POLY;
-    for (int bit_index = BEAT_W - 1; bit_index >= 0; bit_index--) begin
-      for (int unsigned row = 0; row < CRC_W; row++) matrix[row][bit_index] = column[row];
-      column = step(column);
-    end
-    return matrix;
-  endfunction
-
-  // state advance over the first beat, then back over the unused crc bytes
-  function automatic square_t advance_matrix(input int unsigned forward, input int unsigned back);
-    square_t matrix;
-    logic [CRC_W-1:0] column;
-    for (int unsigned col = 0; col < CRC_W; col++) begin
-      column      = '0;
-      column[col] = 1'b1;
-      for (int unsigned n = 0; n < forward; n++) column = step(column);
-      for (int unsigned n = 0; n < back; n++) column = unstep(column);
-      for (int unsigned row = 0; row < CRC_W; row++) matrix[row][col] = column[row];
-    end
-    return matrix;
-  endfunction
-
-  function automatic logic [CRC_W-1:0] seed_term();
-    logic [CRC_W-1:0] state;
-    state = '1;
-    for (int unsigned n = 0; n < CRC_BITS; n++) state = step(state);
-    return ~state;
-  endfunction
-
-  localparam tree_t TREE = tree_matrix();
-  localparam square_t ADVANCE = advance_matrix(LAST_BITS, 0);
-  localparam square_t REWIND = advance_matrix(0, BEAT_W - LAST_BITS);
-  localparam logic [CRC_W-1:0] SEED = seed_term();
-
-  logic [BEAT_W-1:0] covered;
-
-  // stage 1: crc field of the last beat excluded
-  assign covered = i_last ? {{(BEAT_W - LAST_BITS) {1'b0}}, i_beat[LAST_BITS-1:0]} : i_beat;
-
-  always_comb begin
-    for (int unsigned row = 0; row < CRC_W; row++) o_rem[row] = ^(covered & TREE[row]);
-  end
+  // stage 1
+  acg_dll_crc_rem u_rem (
+      .i_beat(i_beat),
+      .i_last(i_last),
+      .o_rem (o_rem)
+  );
 
   // stage 2
-  always_comb begin
-    for (int unsigned row = 0; row < CRC_W; row++) begin
-      o_crc[row] = ^(i_rem0 & ADVANCE[row]) ^ ^(i_rem1 & REWIND[row]) ^ SEED[row];
-    end
-  end
+  acg_dll_crc_fold u_fold (
+      .i_rem0(i_rem0),
+      .i_rem1(i_rem1),
+      .o_crc (o_crc)
+  );
 
 endmodule

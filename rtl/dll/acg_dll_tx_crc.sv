@@ -36,9 +36,6 @@ module acg_dll_tx_crc
   logic                     b_load;
   logic [       BEAT_W-1:0] a_beat;
   logic [        CRC_W-1:0] a_rem;
-  // verilator lint_off UNUSEDSIGNAL
-  logic [        CRC_W-1:0] unused_crc;
-  // verilator lint_on UNUSEDSIGNAL
 
   assign b_free       = !b_valid_r || i_b_ready;
   assign b_load       = i_beat_valid && b_free;
@@ -50,16 +47,13 @@ module acg_dll_tx_crc
     else if (b_free) b_valid_r <= i_beat_valid;
   end
 
-  // stage 1 only, stage 2 runs in acg_dll_tx_out
+  // stage 1 of the crc
   assign a_beat = wire_beat(i_beat_link, i_beat_full, i_beat_slots, i_beat_last, '0);
 
-  acg_dll_crc u_crc (
+  acg_dll_crc_rem u_rem (
       .i_beat(a_beat),
       .i_last(i_beat_last),
-      .o_rem (a_rem),
-      .i_rem0('0),
-      .i_rem1('0),
-      .o_crc (unused_crc)
+      .o_rem (a_rem)
   );
 
   // stage b: partial remainder of each beat

@@ -30,9 +30,6 @@ module acg_dll_tx_out
   logic                     out_free;
   logic                     out_load;
   logic [        CRC_W-1:0] flit_crc;
-  // verilator lint_off UNUSEDSIGNAL
-  logic [        CRC_W-1:0] unused_rem;
-  // verilator lint_on UNUSEDSIGNAL
 
   assign out_free  = !out_valid_r || i_tx_ready;
   assign out_load  = i_b_valid && out_free;
@@ -44,11 +41,8 @@ module acg_dll_tx_out
     else if (out_free) out_valid_r <= i_b_valid;
   end
 
-  // stage 2 only, stage 1 runs in acg_dll_tx_crc
-  acg_dll_crc u_crc (
-      .i_beat('0),
-      .i_last(1'b0),
-      .o_rem (unused_rem),
+  // stage 2 of the crc
+  acg_dll_crc_fold u_fold (
       .i_rem0(rem0_r),
       .i_rem1(i_b_rem),
       .o_crc (flit_crc)

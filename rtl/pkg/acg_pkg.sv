@@ -18,6 +18,8 @@ package acg_pkg;
   localparam int unsigned SLOT_KIND_W = 2;
   localparam int unsigned SLOT_MAP_W = PAY_SLOTS * SLOT_KIND_W;
   localparam int unsigned CRC_W = 32;
+  // ieee 802.3, reflected
+  localparam logic [CRC_W-1:0] CRC_POLY = 32'hEDB8_8320;
 
   // axi
   localparam int unsigned ADDR_W = 48;

@@ -2,6 +2,8 @@
 rtl/pkg/acg_pkg.sv
 rtl/common/acg_fifo.sv
 rtl/common/acg_ram_sp.sv
+rtl/dll/acg_dll_crc_rem.sv
+rtl/dll/acg_dll_crc_fold.sv
 rtl/dll/acg_dll_crc.sv
 rtl/dll/acg_dll_init.sv
 rtl/dll/acg_dll_rx.sv
