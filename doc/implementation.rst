@@ -199,7 +199,7 @@ module alone.
      - 18,956
    * - ``acg_dll_tx_out``
      - stage 2 of the CRC, trailer insertion, output register
-     - 6,906
+     - 6,926
 
 Apart from the reduced sizes above, the parameter values are those of the instances in the
 design. ``acg_csr_count`` counts 18 events in ``u_count`` and 64 sources in ``u_stall``. The B
