@@ -225,6 +225,12 @@ module tb_rob;
     // only a withheld response, or one sent to race the timeout, lets a tag time out
     if (piece == null || !(piece.withheld || piece.outcome == OUT_RACED)) begin
       fail($sformatf("timeout report for tag %0d that was not withheld", data[8:0]));
+    end else if (cycle - piece.alloc_cycle <= longint'(timeout_ticks) * TICK) begin
+      fail($sformatf("timeout of tag %0d taken only %0d cycles after allocation", piece.tag,
+                     cycle - piece.alloc_cycle));
+    end else if (cycle - piece.alloc_cycle > longint'(timeout_ticks + 1) * TICK + 516) begin
+      fail($sformatf("timeout of tag %0d taken %0d cycles after allocation, limit %0d", piece.tag,
+                     cycle - piece.alloc_cycle, (timeout_ticks + 1) * TICK + 516));
     end else if (data[18:16] !== GEN_W'(piece.gen) || data[29:24] !== NODE_W'(piece.dst) ||
                  data[39:32] !== ID_W'(piece.id) || data[40] !== piece.on_r ||
                  data[41] !== piece.on_b) begin
