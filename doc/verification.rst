@@ -184,7 +184,10 @@ value the history allows is carried forward. A window miss predicts DECERR with 
 on every R beat, an atomic that breaks the AXI5 size, length, burst or alignment rules
 predicts SLVERR, and everything else predicts OKAY. When the memory model fails exclusive
 writes at random, an atomic may also end in SLVERR after its retries, and then it has
-written nothing.
+written nothing. A test can make a range of 256-byte blocks of local memory answer SLVERR or
+DECERR. The model then predicts that status with zero data on every R beat of a piece in the
+range, the worst status of its pieces on the B of a burst, the status on both responses of an
+atomic, and no write to the bytes of the range.
 
 The beats of a FIXED burst are separate writes at the destination. A read accepted before
 the burst's B arrives may return the value of any beat, or an older value, and a read
@@ -202,7 +205,8 @@ requests so that only SLVERR is accepted. Every request must still be answered e
 The manager model checks the AXI rules that need no memory contents. R beats are matched to
 the oldest open read of their ID, so any reordering within one ID shows up as a data
 mismatch. RLAST must be set on exactly the last beat, and a B must arrive exactly once per
-write burst and only after its last W beat. A response with no open request of its ID is an
+write burst and only after its last W beat. The beats of one piece of a remote read must
+arrive with no R beat of another ID between them. A response with no open request of its ID is an
 error. Requests that a reset of their own node cancels are removed from the bookkeeping, and
 the writes among them stay in the history as writes that may or may not have happened.
 
@@ -244,6 +248,8 @@ Checks
      - concurrent assertions in the port models and ``tb_top``
    * - no ready or valid output, PCS request or interrupt while reset is held
      - concurrent assertions in ``tb_top``
+   * - lane mask 1111 and no lane request in the first cycle after every reset
+     - concurrent assertion in ``tb_top``
    * - ``IRQ_STATUS`` zero at the end of every test, except ``CRC_ERROR`` when the channel
        damaged a flit or a reset cut one and the events that the test provokes; ``o_irq``
        low after the clear; an unmapped address answered with PSLVERR and zero data
@@ -306,7 +312,7 @@ names that test with ``+base``, and the test's own checks and required cover poi
      - reads, writes and atomics to the disabled window and to unmapped addresses from node
        A, atomics that break the AXI5 rules on a window hit, random traffic from node B
      - DECERR with zero data for misses, SLVERR for illegal atomics, nothing changed in
-       memory
+       memory, and no request header sent by node A
    * - ``flood``
      - 2,000 single-beat requests per node (reads, writes and atomics of every size), 64
        outstanding, no backpressure, in both directions, at x4
@@ -522,6 +528,33 @@ names that test with ``+base``, and the test's own checks and required cover poi
        and duplicates 1% in each direction
      - replays at x1 during a flood of short transactions, both nodes stay at x1, and one
        header per channel per beat is checked on every beat
+   * - ``hazard_same_block``
+     - eight rounds from node A on blocks of their own: a write then a read, an AtomicLoad then
+       a read, a write then an AtomicLoad, each second request sent while node B's memory holds
+       WREADY low for the first, and an AtomicSwap then a write sent while the atomic's
+       exclusive read waits 400 cycles
+     - no read reaches node B's memory while the earlier write or atomic is open, the read
+       returns the written data or the atomic's result, the atomic sees the earlier write, and
+       the block holds the later write after an atomic
+   * - ``memory_errors``
+     - node B's memory answers one block with SLVERR and the next with DECERR; reads of each
+       block and of all four, writes over four, two and one blocks, an AtomicLoad and an
+       AtomicStore on the failing blocks, then eight reads on one ID and eight writes on
+       another that alternate failing and working blocks
+     - each R beat with the status of its block and zero data on errors, B with the worst
+       status of the burst (DECERR, SLVERR, OKAY), the atomics answered with their block's
+       status and memory unchanged, the working blocks written and read back, and the
+       statuses of one ID in request order
+   * - ``dst_limit_zero``
+     - ``DST_LIMIT`` of node B set to 0 requests on node A, a read to node B, then a write to
+       an unmapped address; the limit raised after 3,000 cycles
+     - no request header sent and the read unanswered while the limit is 0, the window miss
+       answered DECERR meanwhile, and the read answered OKAY once the limit is raised
+   * - ``reset_rx_beat0_b``, ``reset_rx_beat1_a``
+     - as ``reset_alone_b`` and ``reset_alone_a``, with the reset released so that the node
+       receives beat 0 (node B) or beat 1 (node A) of a peer flit in its first cycle after reset
+     - as ``reset_alone_b`` and ``reset_alone_a``, and the beat seen at the receive port in
+       that cycle
 
 The power test measures the width share from the PCS lanes of each node, counting the cycles
 at mask 0001 or with the transmit half idle, and a lane-count change as the old width until its
@@ -764,7 +797,7 @@ Not covered
 -----------
 
 The flood of short transactions runs at x4 only, and x2 is reached only by the collision
-test. No test aims a received beat at the first cycle after a reset. Some log causes are not
+test. Some log causes are not
 reached at the top level (CRC cause 3, NAK cause 2, LATE_RSP cause 2, SLVERR cause 2 and
 CREDIT_OVERFLOW causes 2 to 4), and counter wrap, log count saturation and same-cycle set and
 clear races are left to the register block's own testbench. The link-down record's data bytes
@@ -779,6 +812,9 @@ The link layer, the packer and unpacker pair, and the reorder unit have testbenc
 own, each with a model written in the testbench. The request engine, the completer, the
 register block and the power manager have smaller ones. They are in ``dv/unit`` and run under
 ``make test`` with the two-node tests.
+
+The reorder unit's testbench checks every timeout report against both bounds of the interface
+specification, measured from the cycle in which the testbench allocated the tag.
 
 The completer testbench's local memory spreads 256-byte blocks over four channels with
 different latencies, returns reads of different IDs out of order and interleaves their beats.

@@ -228,6 +228,11 @@ module acg_tb_axi_mem
         job.resp = RESP_EXOKAY;
       end
     end
+    // a failing range answers with its status and no reservation
+    if (model.memory_resp(NODE, i_araddr) != RESP_OKAY) begin
+      job.resp = model.memory_resp(NODE, i_araddr);
+      reservations[i_arid].valid = 0;
+    end
     job.in_hold = hold_low <= i_araddr && i_araddr <= hold_high;
     if (job.in_hold) held_reads++;
     job.ready_at = ready_time(i_arid, i_araddr);
@@ -280,6 +285,10 @@ module acg_tb_axi_mem
         end
         reservations[job.id].valid = 0;
       end
+    end
+    if (model.memory_resp(NODE, job.addr) != RESP_OKAY) begin
+      resp = model.memory_resp(NODE, job.addr);
+      perform = 0;
     end
     if (perform) begin
       for (int beat = 0; beat <= job.len; beat++) begin

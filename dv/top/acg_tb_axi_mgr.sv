@@ -83,6 +83,7 @@ module acg_tb_axi_mgr
   int unsigned illegal_atomics;
   bit keep_done;
   bit hold;
+  int piece_id;
 
   initial begin
     valid_gap_pct = 20;
@@ -112,6 +113,7 @@ module acg_tb_axi_mgr
     decerr_count = 0;
     illegal_atomics = 0;
     w_beat = 0;
+    piece_id = -1;
     foreach (id_users[i]) id_users[i] = 0;
     foreach (r_beat[i]) r_beat[i] = 0;
   end
@@ -128,6 +130,7 @@ module acg_tb_axi_mgr
       o_wvalid  <= 1'b0;
       o_rready  <= 1'b0;
       o_bready  <= 1'b0;
+      piece_id = -1;
     end else begin
       if (o_arvalid && i_arready) begin
         acg_tb_txn txn;
@@ -238,6 +241,12 @@ module acg_tb_axi_mgr
       tb_error($sformatf("node %0d: R beat for id %0d with no request outstanding", NODE, i_rid));
       return;
     end
+    // a remote piece is returned whole before a beat of another ID
+    if (piece_id >= 0 && piece_id != int'(i_rid))
+      tb_error($sformatf("node %0d: R beat of id %0d inside a piece of id %0d", NODE, i_rid,
+                         piece_id));
+    piece_id = (txn.kind == TXN_READ && txn.dst >= 0 && !txn.axi_violation &&
+                !piece_ends(txn, txn.rdata.size())) ? int'(i_rid) : -1;
     txn.rdata.push_back(i_rdata);
     txn.rresp.push_back(i_rresp);
     txn.rtime.push_back(cycle);
@@ -260,6 +269,16 @@ module acg_tb_axi_mgr
       tb_check(!i_rlast, $sformatf("%s: RLAST on beat %0d of %0d", txn.describe(),
                                    txn.rdata.size() - 1, txn.r_beats()));
     end
+  endfunction
+
+  // pieces end at 256-byte blocks, at the wrap boundary and after every FIXED beat
+  function automatic bit piece_ends(acg_tb_txn txn, int unsigned beat);
+    longint unsigned here;
+    longint unsigned next;
+    if (beat >= txn.len || txn.burst == BURST_FIXED) return 1;
+    here = beat_addr(txn.addr, txn.size, txn.len, txn.burst, beat);
+    next = beat_addr(txn.addr, txn.size, txn.len, txn.burst, beat + 1);
+    return next <= here || (next >> BLOCK_OFS_W) != (here >> BLOCK_OFS_W);
   endfunction
 
   function automatic void take_b();
@@ -337,6 +356,7 @@ module acg_tb_axi_mgr
     foreach (aw_queue[i])
       if (aw_queue[i].kind == TXN_ATOMIC) atomic_busy.delete(aw_queue[i].addr >> BLOCK_OFS_W);
     atomic_open.delete();
+    piece_id = -1;
     ar_queue = {};
     aw_queue = {};
     w_queue = {};

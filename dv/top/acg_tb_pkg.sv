@@ -242,6 +242,13 @@ package acg_tb_pkg;
     endfunction
   endclass
 
+  // a range of local memory that answers every access with an error status
+  typedef struct {
+    longint unsigned low;
+    longint unsigned high;
+    logic [AXI_RESP_W-1:0] resp;
+  } memory_error_t;
+
   class acg_tb_window;
     bit enable;
     longint unsigned base;
@@ -262,8 +269,42 @@ package acg_tb_pkg;
     int unsigned decerr_checked;
     int unsigned ambiguous_bytes;
 
+    memory_error_t memory_errors[NODES][$];
+
     function new();
       foreach (windows[node, index]) windows[node][index] = new();
+    endfunction
+
+    // status that a node's local memory gives an access at addr
+    function logic [AXI_RESP_W-1:0] memory_resp(int node, longint unsigned addr);
+      if (node < 0) return RESP_OKAY;
+      foreach (memory_errors[node][i])
+        if (memory_errors[node][i].low <= addr && addr <= memory_errors[node][i].high)
+          return memory_errors[node][i].resp;
+      return RESP_OKAY;
+    endfunction
+
+    // a response carries the worst status of its pieces
+    function logic [AXI_RESP_W-1:0] worse(logic [AXI_RESP_W-1:0] first,
+                                          logic [AXI_RESP_W-1:0] second);
+      if (first == RESP_DECERR || second == RESP_DECERR) return RESP_DECERR;
+      if (first == RESP_SLVERR || second == RESP_SLVERR) return RESP_SLVERR;
+      return RESP_OKAY;
+    endfunction
+
+    // status of one beat of a request that reaches the peer
+    function logic [AXI_RESP_W-1:0] beat_resp(acg_tb_txn txn, int unsigned beat);
+      logic [AXI_RESP_W-1:0] want;
+      want = expected_resp(txn);
+      if (want != RESP_OKAY) return want;
+      return memory_resp(txn.dst, beat_addr(txn.addr, txn.size, txn.len, txn.burst, beat));
+    endfunction
+
+    function logic [AXI_RESP_W-1:0] burst_resp(acg_tb_txn txn);
+      logic [AXI_RESP_W-1:0] want;
+      want = expected_resp(txn);
+      for (int beat = 0; beat <= int'(txn.len); beat++) want = worse(want, beat_resp(txn, beat));
+      return want;
     endfunction
 
     function void set_node_id(int node, int id);
@@ -438,6 +479,7 @@ package acg_tb_pkg;
           longint unsigned at;
           if (!txn.wstrb[beat][lane]) continue;
           at = line + lane;
+          if (memory_resp(txn.dst, at) != RESP_OKAY) continue;
           if (!record.vals.exists(at)) begin
             history[at].push_back(record);
             record.vals[at] = '{txn.wdata[beat][lane*8+:8]};
@@ -542,6 +584,7 @@ package acg_tb_pkg;
         int unsigned low;
         int unsigned high;
         longint unsigned line;
+        want = beat_resp(txn, beat);
         tb_check(resp_ok(txn, want, txn.rresp[beat]),
                  $sformatf("%s beat %0d: RRESP %0d, expected %0d", txn.describe(), beat,
                            txn.rresp[beat], want));
@@ -578,7 +621,7 @@ package acg_tb_pkg;
         return;
       end
       writes_checked++;
-      want = expected_resp(txn);
+      want = burst_resp(txn);
       if (want == RESP_DECERR) decerr_checked++;
       tb_check(resp_ok(txn, want, txn.bresp),
                $sformatf("%s: BRESP %0d, expected %0d", txn.describe(), txn.bresp, want));
@@ -591,7 +634,7 @@ package acg_tb_pkg;
           return;
         end
         record.t_done = txn.t_done;
-        if (txn.bresp != RESP_OKAY) record.no_effect = 1;
+        if (txn.bresp != RESP_OKAY && expected_resp(txn) != RESP_OKAY) record.no_effect = 1;
       end
     endfunction
 
@@ -611,6 +654,7 @@ package acg_tb_pkg;
       if (!txn.got_b || (txn.expects_r() && txn.rdata.size() == 0)) return;
       atomics_checked++;
       want = expected_resp(txn);
+      if (want == RESP_OKAY) want = memory_resp(txn.dst, txn.addr);
       if (fault_outcome(txn, txn.bresp)) begin
         fault_responses++;
         if (txn.expects_r()) begin

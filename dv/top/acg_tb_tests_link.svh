@@ -474,6 +474,54 @@
   endtask
 
   // one node is reset alone in mid-traffic and accessed in the first cycle after its reset
+  // receive beats that each node samples in its first cycle after a reset
+  bit rx_first_valid[2];
+  bit rx_first_last[2];
+
+  always @(posedge clk) begin
+    if (rst_n[0] && g_node[0].reset_seen) begin
+      rx_first_valid[0] = g_node[0].rx_valid;
+      rx_first_last[0]  = g_node[0].rx_last;
+    end
+    if (rst_n[1] && g_node[1].reset_seen) begin
+      rx_first_valid[1] = g_node[1].rx_valid;
+      rx_first_last[1]  = g_node[1].rx_last;
+    end
+  end
+
+  // arrival cycle of the next beat of the wanted kind that leaves the channel after the given one
+  function automatic longint unsigned next_beat_due(int node, bit last, longint unsigned after);
+    if (node == 0) begin
+      foreach (g_node[0].u_chan.line[i])
+        if (g_node[0].u_chan.line[i].due > after && g_node[0].u_chan.line[i].last == last)
+          return g_node[0].u_chan.line[i].due;
+    end else begin
+      foreach (g_node[1].u_chan.line[i])
+        if (g_node[1].u_chan.line[i].due > after && g_node[1].u_chan.line[i].last == last)
+          return g_node[1].u_chan.line[i].due;
+    end
+    return NEVER;
+  endfunction
+
+  // a beat leaves the channel one edge after its due cycle, so the reset ends on that edge and
+  // the node samples the beat in its first cycle out of reset
+  task automatic hold_reset_on_beat(int node, bit last, int unsigned length);
+    longint unsigned due;
+    @(posedge clk);
+    rst_n[node] <= 1'b0;
+    repeat (length - 2) @(posedge clk);
+    due = next_beat_due(node, last, cycle + 1);
+    while (due == NEVER) begin
+      @(posedge clk);
+      due = next_beat_due(node, last, cycle + 1);
+    end
+    while (cycle + 1 < due) @(posedge clk);
+    rst_release[node] <= 1'b1;
+    @(posedge clk);
+    rst_n[node] <= 1'b1;
+    rst_release[node] <= 1'b0;
+  endtask
+
   task automatic test_reset_alone();
     int node;
     int peer;
@@ -509,7 +557,9 @@
         rises[1] = link_rises[1];
         falls_peer = link_falls[peer];
         fork
-          hold_reset(node == 0, node == 1, 16);
+          if (plusarg_int("rx_first", 0) != 0)
+            hold_reset_on_beat(node, plusarg_int("rx_first", 0) == 2, 16);
+          else hold_reset(node == 0, node == 1, 16);
           begin
             // queued in reset so that AR and AW are presented in the first cycle after it
             repeat (4) @(posedge clk);
@@ -529,6 +579,12 @@
             @(posedge clk);
             tb_check(`ACG_TB_NODE_VALUE(node, s_arvalid) && `ACG_TB_NODE_VALUE(node, s_awvalid),
                      "AR and AW not presented in the first cycle after reset");
+            @(negedge clk);
+            if (plusarg_int("rx_first", 0) != 0)
+              tb_check(rx_first_valid[node] &&
+                       rx_first_last[node] == (plusarg_int("rx_first", 0) == 2),
+                       $sformatf("first cycle after reset: receive valid %0d last %0d",
+                                 rx_first_valid[node], rx_first_last[node]));
           end
         join_none
         apb_access(node, 1'b0, REG_ID, '0, value, error);

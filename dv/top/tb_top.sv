@@ -568,6 +568,12 @@ module tb_top;
     else
       tb_fault($sformatf("request_in_reset_%0d", n),
                $sformatf("node %0d: manager request during reset", n));
+    assert property (@(posedge clk) cycle > 2 && rst_n[n] && reset_seen |->
+        pcs_lane_mask == 4'b1111 && !pcs_req)
+    else
+      tb_fault($sformatf("lanes_after_reset_%0d", n),
+               $sformatf("node %0d: lane mask %b request %b leaving reset", n, pcs_lane_mask,
+                         pcs_req));
     assert property (@(posedge clk) held_in_reset |->
         !m_bready && !m_rready && !apb_pready && !pcs_req && !irq)
     else
@@ -922,6 +928,9 @@ module tb_top;
   endtask
 
   task automatic test_decerr();
+    int unsigned sent;
+    hdr_events = {};
+    record_headers = 1;
     fork
       begin
         for (int i = 0; i < 32; i++) begin
@@ -960,6 +969,14 @@ module tb_top;
       end
       g_node[1].u_mgr.random_traffic(plusarg_int("traffic", 200));
     join
+    wait_idle(0, 20000);
+    record_headers = 0;
+
+    // node A's misses and illegal atomics are answered locally, so it sends no request
+    sent = 0;
+    foreach (hdr_events[k])
+      if (hdr_events[k].monitor == 0 && hdr_events[k].opcode < OP_READ_RESP) sent++;
+    tb_check(sent == 0, $sformatf("decerr: node A sent %0d request headers", sent));
   endtask
 
   // same-id reads finish out of order behind a slow write to one block
@@ -1164,6 +1181,7 @@ module tb_top;
 
   `include "dv/top/acg_tb_tests_link.svh"
   `include "dv/top/acg_tb_tests_csr.svh"
+  `include "dv/top/acg_tb_tests_order.svh"
 
 `ifdef ACG_TB_COMPLETER_B
   `include "dv/top_completer/acg_tb_tests_completer.svh"
