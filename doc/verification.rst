@@ -727,6 +727,9 @@ local memory must stay untouched.
    * - ``registers``
      - node B's outbound registers written and read back, grants changed
      - the values read, and node B's init flits carrying the grants set
+   * - ``hazard_same_block``, ``memory_errors``
+     - as the endpoint tests of the same names, with node A's traffic only
+     - as the endpoint tests of the same names
 
 Figures
 -------
