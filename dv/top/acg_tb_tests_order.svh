@@ -170,7 +170,7 @@
       range.resp = status[block];
       model.memory_errors[1].push_back(range);
     end
-    // passed-on statuses are not the completer's own, but the text on logging them differs
+    // a status passed on from local memory may or may not set node B's error bits
     irq_allowed[1] |= (32'd1 << IRQ_DECERR) | (32'd1 << IRQ_SLVERR);
 
     // reads of each block, then one burst over all four
