@@ -237,8 +237,9 @@ and among them the write pieces in flight (writes and atomics, which carry data)
 enters its counts when its tag is allocated. It leaves them when its response header is
 received, or when the link is initialized again after a link-down or a peer reset. Each count
 is compared with its limit in ``DST_LIMIT[d]`` (see *Registers*). A piece whose destination
-has reached either limit waits before tag allocation, and the AR or AW channel that carries
-it stalls behind it. A piece on the other channel bound for another destination is not held
+has reached its limit waits before tag allocation, and the AR or AW channel that carries
+it stalls behind it. A read piece waits only at the request limit, and a write or atomic
+piece waits at either limit. A piece on the other channel bound for another destination is not held
 up. Pieces answered locally (a window miss or an AXI protocol violation) are neither counted nor
 held.
 
@@ -398,7 +399,8 @@ memory answered EXOKAY. An AtomicCompare whose compare value does not match writ
 answers OKAY with the original value. If the exclusive read is answered OKAY, local memory
 has no exclusive support. The write is then issued as a normal write and never retried,
 because a retry would apply the operation twice, and the operation is atomic only against
-other traffic through this completer.
+other traffic through this completer. If the exclusive read is answered SLVERR or DECERR,
+nothing is written and the atomic answers with that status.
 
 Buffers and admission
 ~~~~~~~~~~~~~~~~~~~~~
@@ -544,8 +546,9 @@ Errors
      - every outstanding request to the peer completes with SLVERR exactly once; a write or
        atomic answered this way may or may not have been executed at the peer
 
-Every case in the table is also reported to the error log of its class (see *Error log
-contents* in *Registers*), which keeps the first report and counts the rest.
+Every case in the table but a status passed on from local memory is also reported to the
+error log of its class (see *Error log contents* in *Registers*), which keeps the first report
+and counts the rest.
 
 AXI protocol violations
 ~~~~~~~~~~~~~~~~~~~~~~~
