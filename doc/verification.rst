@@ -175,7 +175,11 @@ overwritten by an ordered later write whose B arrived before the AR, or the init
 content when no write had completed. Order is therefore free exactly where the specification
 leaves it free: reads against writes in flight, writes from different nodes in flight
 together, and requests with different IDs. The final memory image of each node is checked
-byte by byte against the values that no ordered later write covers.
+byte by byte against the values that no ordered later write covers. For each byte the model
+first takes, from the records completed before the AR, the latest acceptance cycle and the
+latest order of each source. A record is hidden when it completed before that cycle or is
+older than that order, so a check takes time linear in the byte's history even when a test
+keeps to a small address range.
 
 An atomic is checked the same way. The original value returned by AtomicLoad, AtomicSwap
 and AtomicCompare must be a value the history allows, and the value written is computed
@@ -258,6 +262,9 @@ Checks
      - ``STATUS.LINK_UP`` polled every few cycles on both nodes, and the channel model
    * - the error events that a test provokes are set in ``IRQ_STATUS``
      - the test, after the fault
+   * - every knob given is one the test uses, and every channel impairment given a nonzero
+       rate damaged, dropped or duplicated at least one flit
+     - ``tb_top``, at the start and at the end of every test
    * - ``ERR_INFO`` and ``ERR_DATA`` after a malformed flit equal the prediction of the
        channel model
      - the malformed tests
@@ -272,6 +279,17 @@ Tests
 and random initial state. A test passes when it ends with no error and prints
 ``TEST PASSED``. A line that runs another test's stimulus on a new seed or with other knobs
 names that test with ``+base``, and the test's own checks and required cover points apply.
+
+The plusargs of a line are its knobs. The knobs of the port, memory, PCS and channel models
+apply to every test from reset on, including the field flip, init flit and credit loss
+rates (``+field``, ``+init_drop``, ``+init_dup`` and ``+credit_loss``). The shape of random
+requests (``+mix_read``, ``+mix_write``, ``+mix_atomic``, ``+mix_miss``, ``+short``,
+``+max_len``, ``+span`` and ``+ids``) applies in the tests that draw random requests. Every
+other knob belongs to the tests that read it. A test stops at its start with an error that
+names the knob when it is given a knob that it does not read, or one for a model that it
+sets itself (for example ``+mem_lat_min`` in ``tag_timeout``, or ``latency`` without
+``+rready=100`` and ``+axi_gap=0``). At the end, a knob that was given and never used fails
+the test, and so does a channel impairment with a nonzero rate that met no flit.
 
 .. list-table::
    :header-rows: 1
@@ -368,12 +386,14 @@ names that test with ``+base``, and the test's own checks and required cover poi
        ``pm.agree`` dropped; then 40 requests per node and a forced return to x4
      - the change completes after the repeat, and the time is reported
    * - ``idle_wake``
-     - predictor and idle enabled, ``PM_WINDOW`` 256, no traffic until both nodes are idle, then one 256-byte read from
-       node A; again with the read from node B
+     - predictor and idle enabled, ``PM_WINDOW`` 256, no traffic until both nodes are idle,
+       then after 0 to 1,999 more idle cycles one 256-byte read from node A of a block and ID
+       drawn from the seed; again with the read from node B
      - the read is answered, and both nodes wake with 0001 on their own
    * - ``idle_race``
-     - predictor and idle enabled, ``PM_WINDOW`` 256; ten rounds in which node A sends a read or a write 0 to 250 cycles
-       after node B requests idle
+     - predictor and idle enabled, ``PM_WINDOW`` 256; ten rounds in which node A sends a read
+       or a write of a random block 0 to 250 cycles after node B requests idle, each delay
+       drawn from the seed within 10 cycles of 0, 30, 60, 80, 90, 100, 110, 130, 160 and 250
      - every request is answered
    * - ``width_replay``
      - as ``width_change``, with the first payload flit that node B receives after node A

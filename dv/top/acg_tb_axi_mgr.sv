@@ -548,6 +548,7 @@ module acg_tb_axi_mgr
   endfunction
 
   task automatic random_traffic(int unsigned count);
+    knobs_use(RANDOM_TRAFFIC_KNOBS);
     for (int unsigned n = 0; n < count; n++) begin
       int unsigned pick;
       int unsigned id;

@@ -127,6 +127,7 @@ module acg_tb_channel
   int unsigned init_dropped;
   int unsigned init_duplicated;
   int unsigned field_flips[FIELD_COUNT];
+  int unsigned field_random_flips;
   int unsigned credit_flits_lost[2];
   int unsigned credit_blank_lost;
 
@@ -214,6 +215,7 @@ module acg_tb_channel
     init_dropped        = 0;
     init_duplicated     = 0;
     foreach (field_flips[i]) field_flips[i] = 0;
+    field_random_flips   = 0;
     credit_flits_lost[0] = 0;
     credit_flits_lost[1] = 0;
     credit_blank_lost    = 0;
@@ -986,6 +988,7 @@ module acg_tb_channel
       flip_bit(beat0, beat1, flip_beat - 1, $urandom % BEAT_W);
     end
     if (field_pct != 0 && chance(field_pct)) begin
+      field_random_flips++;
       flip_field(beat0, beat1, random_field());
       damaged = 1;
     end

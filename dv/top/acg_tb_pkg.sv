@@ -56,10 +56,95 @@ package acg_tb_pkg;
     if (!condition) tb_error(msg);
   endfunction
 
-  function automatic int unsigned plusarg_int(string name, int unsigned default_value);
+  // knobs given on the command line are checked against the ones a test uses
+  import "DPI-C" function int acg_tb_arg_count();
+  import "DPI-C" function string acg_tb_arg(input int index);
+
+  // set by the manager models only when they draw random requests
+  localparam string RANDOM_TRAFFIC_KNOBS = "span ids mix_read mix_write mix_atomic mix_miss max_len short";
+
+  bit knob_used[string];
+
+  function automatic int unsigned knob_value(string name, int unsigned default_value);
     int unsigned value;
     if ($value$plusargs({name, "=%d"}, value)) return value;
     return default_value;
+  endfunction
+
+  function automatic int unsigned plusarg_int(string name, int unsigned default_value);
+    knob_used[name] = 1;
+    return knob_value(name, default_value);
+  endfunction
+
+  function automatic void split_words(string text, ref string words[$]);
+    int start;
+    start = 0;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == " ") begin
+        if (i > start) words.push_back(text.substr(start, i - 1));
+        start = i + 1;
+      end
+    end
+  endfunction
+
+  function automatic void knobs_use(string names);
+    string words[$];
+    split_words(names, words);
+    foreach (words[i]) knob_used[words[i]] = 1;
+  endfunction
+
+  // names of the plusargs given, except simulator, test selection and trace options
+  function automatic void knobs_given(ref string names[$]);
+    int count;
+    count = acg_tb_arg_count();
+    if (count < 0) $fatal(1, "the command line could not be read to check the test's knobs");
+    for (int i = 1; i < count; i++) begin
+      string word;
+      string name;
+      word = acg_tb_arg(i);
+      if (word.len() < 2 || word[0] != "+") continue;
+      name = word.substr(1, word.len() - 1);
+      for (int k = 0; k < name.len(); k++) begin
+        if (name[k] == "=") begin
+          name = name.substr(0, k - 1);
+          break;
+        end
+      end
+      if (name.len() >= 10 && name.substr(0, 9) == "verilator+") continue;
+      if (name.len() >= 6 && name.substr(0, 5) == "trace_") continue;
+      if (name == "test" || name == "base" || name == "watch" || name == "activity_file") continue;
+      names.push_back(name);
+    end
+  endfunction
+
+  // every knob given is read by the common setup or is one the test names as its own
+  function automatic void knobs_check_start(string test, string own);
+    string words[$];
+    string given[$];
+    bit allowed[string];
+    split_words(own, words);
+    foreach (words[i]) allowed[words[i]] = 1;
+    knobs_given(given);
+    foreach (given[i])
+      if (!knob_used.exists(given[i]) && !allowed.exists(given[i]))
+        $fatal(1, "test %s has no use for +%s", test, given[i]);
+  endfunction
+
+  // a test that sets a model itself refuses the knob that would otherwise set it
+  function automatic void knobs_set_by_test(string test, string names);
+    string words[$];
+    split_words(names, words);
+    foreach (words[i])
+      if ($test$plusargs({words[i], "="}))
+        $fatal(1, "test %s sets %s itself and cannot take +%s", test, words[i], words[i]);
+  endfunction
+
+  function automatic void knobs_check_end(string test);
+    string given[$];
+    knobs_given(given);
+    foreach (given[i])
+      if (!knob_used.exists(given[i]))
+        tb_error($sformatf("+%s was given, but test %s never used it", given[i], test));
   endfunction
 
   // initial memory content
@@ -298,40 +383,49 @@ package acg_tb_pkg;
       return -1;
     endfunction
 
-    function bit after(acg_tb_wrec later, acg_tb_wrec earlier);
-      if (later.src == earlier.src && later.order > earlier.order) return 1;
-      if (earlier.t_done != NEVER && earlier.t_done < later.t_accept) return 1;
-      return 0;
-    endfunction
-
     // values a reader may see at addr when it was accepted at t_start and answered at t_end
     function byte_q_t candidates(longint unsigned addr, longint unsigned t_start,
                                  longint unsigned t_end, acg_tb_wrec self);
       byte_q_t result;
+      acg_tb_wrec records[$];
       bit init_ok;
+      bit any_finished;
+      longint unsigned latest_accept;
+      bit source_finished[2*NODES];
+      longint unsigned latest_order[2*NODES];
       init_ok = 1;
       if (history.exists(addr)) begin
-        foreach (history[addr][i]) begin
-          acg_tb_wrec record;
-          record = history[addr][i];
-          if (record == self || record.no_effect) continue;
-          if (record.t_done != NEVER && record.t_done < t_start && record.resolved)
-            init_ok = 0;
+        records = history[addr];
+
+        // a record that finished before the reader started hides an earlier record of its
+        // source and any record done before it was accepted, so two summaries of the finished
+        // records replace a search of the whole history for every record
+        any_finished = 0;
+        latest_accept = 0;
+        foreach (source_finished[src]) begin
+          source_finished[src] = 0;
+          latest_order[src] = 0;
         end
-        foreach (history[addr][i]) begin
+        foreach (records[i]) begin
           acg_tb_wrec record;
-          bit visible;
-          record = history[addr][i];
+          record = records[i];
+          if (record == self || record.no_effect || !record.resolved) continue;
+          if (record.t_done == NEVER || record.t_done >= t_start) continue;
+          init_ok = 0;
+          if (!any_finished || record.t_accept > latest_accept) latest_accept = record.t_accept;
+          any_finished = 1;
+          if (!source_finished[record.src] || record.order > latest_order[record.src])
+            latest_order[record.src] = record.order;
+          source_finished[record.src] = 1;
+        end
+
+        foreach (records[i]) begin
+          acg_tb_wrec record;
+          record = records[i];
           if (record == self || record.no_effect) continue;
           if (record.t_accept >= t_end) continue;
-          visible = 1;
-          foreach (history[addr][j]) begin
-            acg_tb_wrec other;
-            other = history[addr][j];
-            if (other == record || other == self || other.no_effect || !other.resolved) continue;
-            if (other.t_done < t_start && after(other, record)) visible = 0;
-          end
-          if (!visible) continue;
+          if (any_finished && record.t_done != NEVER && record.t_done < latest_accept) continue;
+          if (source_finished[record.src] && latest_order[record.src] > record.order) continue;
           if (!record.resolved || record.vals[addr].size() == 0) begin
             // an unresolved atomic could hold anything
             result = {};

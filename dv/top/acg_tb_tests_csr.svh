@@ -406,6 +406,7 @@
   // every flit, nak, replay and error counter against the monitors and channels at quiet points
   task automatic test_csr_counters();
     int unsigned tolerance;
+    knobs_set_by_test(test_label, "flip drop dup");
     link_knobs();
     quiet(3000);
     counters_snapshot(0);
@@ -619,6 +620,7 @@
     longint unsigned start;
     logic [SLOT_W-1:0] expected;
     int unsigned first_tag;
+    knobs_set_by_test(test_label, "mem_lat_min mem_lat_max");
     count = plusarg_int("late", 8);
     quiet(1000);
     counters_snapshot(0);
@@ -736,6 +738,7 @@
     logic [31:0] stall;
     logic [31:0] other;
     longint unsigned tolerance;
+    knobs_set_by_test(test_label, "mem_lat_min mem_lat_max");
     reads = plusarg_int("reads", 32);
     latency = plusarg_int("slow_latency", 300);
     quiet(1000);
@@ -1044,6 +1047,7 @@
     int unsigned count;
     int unsigned fails_before;
     int unsigned limit;
+    knobs_set_by_test(test_label, "excl excl_fail");
     count = plusarg_int("atomics", 3);
     limit = plusarg_int("retry_limit", 2);
     apb_write(1, REG_ATOMIC_RETRY_LIMIT, limit);
@@ -1557,22 +1561,42 @@
   endtask
 
 `ifndef ACG_TB_COMPLETER_B
-  `ACG_TB_TEST(test_name == "csr_crc_nak", link_knobs(); test_csr_crc_nak();)
-  `ACG_TB_TEST(test_name == "csr_counters", link_knobs(); test_csr_counters();)
-  `ACG_TB_TEST(test_name == "csr_first_access", link_knobs(); test_csr_first_access();)
-  `ACG_TB_TEST(test_name == "csr_link_down", link_knobs(); test_csr_link_down();)
-  `ACG_TB_TEST(test_name == "csr_timeout", link_knobs(); test_csr_timeout();)
-  `ACG_TB_TEST(test_name == "csr_malformed", link_knobs(); test_csr_malformed();)
-  `ACG_TB_TEST(test_name == "csr_admit_hold", link_knobs(); test_csr_admit_hold();)
-  `ACG_TB_TEST(test_name == "csr_decerr", link_knobs(); test_csr_decerr();)
-  `ACG_TB_TEST(test_name == "csr_decerr_same_cycle", link_knobs(); test_csr_decerr_same_cycle();)
-  `ACG_TB_TEST(test_name == "csr_slverr", link_knobs(); test_csr_slverr();)
-  `ACG_TB_TEST(test_name == "csr_slverr_retry", link_knobs(); test_csr_slverr_retry();)
-  `ACG_TB_TEST(test_name == "csr_axi_protocol", link_knobs(); test_csr_axi_protocol();)
-  `ACG_TB_TEST(test_name == "csr_isolation", link_knobs(); test_csr_isolation();)
-  `ACG_TB_TEST(test_name == "csr_credit_overflow", link_knobs(); test_csr_credit_overflow();)
-  `ACG_TB_TEST(test_name == "csr_width_errors", link_knobs(); test_csr_width_errors();)
-  `ACG_TB_TEST(test_name == "grant_write_running", link_knobs(); test_grant_write_running();)
+  `ACG_TB_TEST(test_name == "csr_crc_nak", "",
+               test_csr_crc_nak();)
+  `ACG_TB_TEST(test_name == "csr_counters",
+               {"into_b_flip into_b_drop into_b_dup into_a_dup traffic cycle_tolerance ", RANDOM_TRAFFIC_KNOBS},
+               test_csr_counters();)
+  `ACG_TB_TEST(test_name == "csr_first_access", RANDOM_TRAFFIC_KNOBS,
+               test_csr_first_access();)
+  `ACG_TB_TEST(test_name == "csr_link_down", {"replay_limit ", RANDOM_TRAFFIC_KNOBS},
+               test_csr_link_down();)
+  `ACG_TB_TEST(test_name == "csr_timeout", {"late late_gap ", RANDOM_TRAFFIC_KNOBS},
+               test_csr_timeout();)
+  `ACG_TB_TEST(test_name == "csr_malformed", {"traffic ", RANDOM_TRAFFIC_KNOBS},
+               test_csr_malformed();)
+  `ACG_TB_TEST(test_name == "csr_admit_hold", {"reads slow_latency ", RANDOM_TRAFFIC_KNOBS},
+               test_csr_admit_hold();)
+  `ACG_TB_TEST(test_name == "csr_decerr", RANDOM_TRAFFIC_KNOBS,
+               test_csr_decerr();)
+  `ACG_TB_TEST(test_name == "csr_decerr_same_cycle", {"reports ", RANDOM_TRAFFIC_KNOBS},
+               test_csr_decerr_same_cycle();)
+  `ACG_TB_TEST(test_name == "csr_slverr", {"traffic bad_opcode ", RANDOM_TRAFFIC_KNOBS},
+               test_csr_slverr();)
+  `ACG_TB_TEST(test_name == "csr_slverr_retry", {"atomics retry_limit ", RANDOM_TRAFFIC_KNOBS},
+               test_csr_slverr_retry();)
+  `ACG_TB_TEST(test_name == "csr_axi_protocol", RANDOM_TRAFFIC_KNOBS,
+               test_csr_axi_protocol();)
+  `ACG_TB_TEST(test_name == "csr_isolation",
+               {"dst_limit dst_write_limit held free_reads hold_cycles tag_timeout traffic after ", RANDOM_TRAFFIC_KNOBS},
+               test_csr_isolation();)
+  `ACG_TB_TEST(test_name == "csr_credit_overflow",
+               {"grant_headers grant_granules ", RANDOM_TRAFFIC_KNOBS},
+               test_csr_credit_overflow();)
+  `ACG_TB_TEST(test_name == "csr_width_errors", "predict_limit",
+               test_csr_width_errors();)
+  `ACG_TB_TEST(test_name == "grant_write_running",
+               {"grant_node traffic traffic_after ", RANDOM_TRAFFIC_KNOBS},
+               test_grant_write_running();)
 `endif
 
   `undef ACG_TB_ON_NODE

@@ -238,6 +238,7 @@
     int unsigned responses_before;
     longint unsigned start;
     acg_tb_txn late[$];
+    knobs_set_by_test(test_label, "mem_lat_min mem_lat_max");
     count = plusarg_int("late", 8);
     apb_write(0, REG_TAG_TIMEOUT, 1);
     g_node[1].u_mem.latency_min = plusarg_int("slow_latency", 3000);
@@ -409,6 +410,7 @@
     acg_tb_txn reads[$];
     acg_tb_txn straddled;
     int unsigned ticks;
+    knobs_set_by_test(test_label, "mem_lat_min mem_lat_max");
     ticks = plusarg_int("tag_timeout", 2);
     apb_write(0, REG_TAG_TIMEOUT, ticks);
     g_node[1].u_mem.latency_min = 20;
@@ -499,6 +501,11 @@
         fault_begin(peer);
         g_node[0].u_chan.init_epochs = {};
         g_node[1].u_chan.init_epochs = {};
+        // init flits of the first bring-up are not counted
+        for (int into = 0; into < 2; into++) begin
+          `ACG_TB_ON_NODE(into, u_chan.init_dropped = 0)
+          `ACG_TB_ON_NODE(into, u_chan.init_duplicated = 0)
+        end
         if (plusarg_int("init_drop", 0) != 0) begin
           g_node[0].u_chan.init_drop_next = 2;
           g_node[0].u_chan.init_dup_next = 2;
@@ -874,24 +881,37 @@
   endtask
 
 `ifndef ACG_TB_COMPLETER_B
-  `ACG_TB_TEST(test_name == "seq_wrap", link_knobs(); test_seq_wrap();)
+  `ACG_TB_TEST(test_name == "seq_wrap", "past_wrap",
+               test_seq_wrap();)
   `ACG_TB_TEST(test_name inside {"credit_loss", "credit_loss_payload"},
-               link_knobs(); test_credit_loss();)
-  `ACG_TB_TEST(test_name == "tag_timeout", link_knobs(); test_tag_timeout();)
+               {"rounds grant_headers grant_granules burst quiet ", RANDOM_TRAFFIC_KNOBS},
+               test_credit_loss();)
+  `ACG_TB_TEST(test_name == "tag_timeout", {"late slow_latency traffic ", RANDOM_TRAFFIC_KNOBS},
+               test_tag_timeout();)
   `ACG_TB_TEST(test_name inside {"compare_race", "compare_race_noexcl"},
-               link_knobs(); test_compare_race();)
-  `ACG_TB_TEST(test_name == "timeout_during_replay", link_knobs(); test_timeout_during_replay();)
+               {"races traffic ", RANDOM_TRAFFIC_KNOBS},
+               test_compare_race();)
+  `ACG_TB_TEST(test_name == "timeout_during_replay", "tag_timeout straddle_drops reads read_gap",
+               test_timeout_during_replay();)
   `ACG_TB_TEST(test_name inside {"reset_alone_a", "reset_alone_b", "peer_reset_init_loss"},
-               link_knobs(); test_reset_alone();)
-  `ACG_TB_TEST(test_name == "single_loss", link_knobs(); test_single_loss();)
-  `ACG_TB_TEST(test_name == "bandwidth_far", link_knobs(); test_bandwidth_far();)
+               {"reset_node traffic reset_at ", RANDOM_TRAFFIC_KNOBS},
+               test_reset_alone();)
+  `ACG_TB_TEST(test_name == "single_loss", {"losses traffic loss_gap ", RANDOM_TRAFFIC_KNOBS},
+               test_single_loss();)
+  `ACG_TB_TEST(test_name == "bandwidth_far", "traffic warmup",
+               test_bandwidth_far();)
   `ACG_TB_TEST(test_name inside {"malformed_kind", "malformed_gap", "malformed_header",
                                  "malformed_read", "malformed_no_timeout", "malformed_wready",
-                                 "malformed_link_kind"},
-               link_knobs(); test_malformed();)
-  `ACG_TB_TEST(test_name == "straddle_reset", link_knobs(); test_straddle_reset();)
-  `ACG_TB_TEST(test_name inside {"soak_1", "soak_2", "soak_3"}, link_knobs(); test_soak();)
-  `ACG_TB_TEST(test_name == "fixed_overlap", link_knobs(); test_fixed_overlap();)
+                                 "malformed_link_kind"}, {"malform_into hold_wready malform tag_timeout traffic malform_at hold_before malform_vc malform_opcode settle hold_after ", RANDOM_TRAFFIC_KNOBS},
+               test_malformed();)
+  `ACG_TB_TEST(test_name == "straddle_reset",
+               {"reads read_gap traffic reset_at cut_to_reset ", RANDOM_TRAFFIC_KNOBS},
+               test_straddle_reset();)
+  `ACG_TB_TEST(test_name inside {"soak_1", "soak_2", "soak_3"},
+               {"soak_reset traffic reset_node reset_at ", RANDOM_TRAFFIC_KNOBS},
+               test_soak();)
+  `ACG_TB_TEST(test_name == "fixed_overlap", "rounds",
+               test_fixed_overlap();)
 `endif
 
   `undef ACG_TB_ON_NODE

@@ -593,18 +593,28 @@
       int node;
       int unsigned acks_start[2];
       longint unsigned issued;
+      longint unsigned addr;
+      int unsigned id;
       node = round;
+
+      // the time spent idle, the block and the ID come from the seed
       wait_both_idle(200000, reached);
+      if (reached) begin
+        repeat ($urandom % 2000) @(posedge clk);
+        wait_both_idle(200000, reached);
+      end
       if (!reached) begin
         tb_error($sformatf("both sides not idle (lanes %b %b)", lanes_of(0), lanes_of(1)));
         return;
       end
-      $display("[%0d] both sides idle, node %0d reads", cycle, node);
+      addr = REMOTE_BASE[1-node] + 64'h100 * ($urandom % 256);
+      id = $urandom % 16;
+      $display("[%0d] both sides idle, node %0d reads %h on ID %0d", cycle, node, addr, id);
       acks_start[0] = g_node[0].u_pcs.acks.size();
       acks_start[1] = g_node[1].u_pcs.acks.size();
       issued = cycle;
-      if (node == 0) txn = g_node[0].u_mgr.make_read(3, REMOTE_BASE[1] + 64'h2000, 1, 7, BURST_INCR);
-      else txn = g_node[1].u_mgr.make_read(3, REMOTE_BASE[0] + 64'h2000, 1, 7, BURST_INCR);
+      if (node == 0) txn = g_node[0].u_mgr.make_read(id, addr, 1, 7, BURST_INCR);
+      else txn = g_node[1].u_mgr.make_read(id, addr, 1, 7, BURST_INCR);
       issue(node, txn);
       wait_idle(node, 20000);
       tb_check(txn.rtime.size() == 2, $sformatf("read from node %0d after idle not answered", node));
@@ -630,9 +640,16 @@
   // a request from node A reaches node B around the time node B asks for idle
   task automatic test_idle_race();
     int unsigned window;
+    int unsigned centres[$];
     int unsigned offsets[$];
     window = plusarg_int("pm_window", 256);
-    offsets = '{0, 30, 60, 80, 90, 100, 110, 130, 160, 250};
+
+    // each offset is drawn within 10 cycles of its centre, so every seed keeps the spread from 0
+    // to 250 cycles and the cluster around 100
+    centres = '{0, 30, 60, 80, 90, 100, 110, 130, 160, 250};
+    foreach (centres[i])
+      offsets.push_back(rand_range(centres[i] < 10 ? 0 : centres[i] - 10,
+                                   centres[i] > 240 ? 250 : centres[i] + 10));
     set_pm(pm_ctrl(1, 1, 0, WIDTH_IDLE), pm_ctrl(1, 1, 0, WIDTH_IDLE));
     fork
       apb_write(0, REG_PM_WINDOW, window);
@@ -641,6 +658,7 @@
     foreach (offsets[round]) begin
       acg_tb_txn txn;
       longint unsigned start;
+      longint unsigned addr;
       start = cycle;
       // node B asks for idle
       while (!(g_node[1].pcs_req && g_node[1].pcs_lane_mask == 4'b0000) && cycle - start < 100000)
@@ -652,11 +670,10 @@
       repeat (offsets[round]) @(posedge clk);
       $display("[%0d] round %0d: node A reads %0d cycles after node B asked for idle", cycle,
                round, offsets[round]);
+      addr = REMOTE_BASE[1] + 64'h100 * ($urandom % 256);
       if (round % 2 == 0)
-        txn = g_node[0].u_mgr.make_read(round % 8, REMOTE_BASE[1] + 64'h100 * round, 1, 7, BURST_INCR);
-      else
-        txn = g_node[0].u_mgr.make_write(round % 8, REMOTE_BASE[1] + 64'h100 * round, 1, 7,
-                                         BURST_INCR, 0);
+        txn = g_node[0].u_mgr.make_read($urandom % 8, addr, 1, 7, BURST_INCR);
+      else txn = g_node[0].u_mgr.make_write($urandom % 8, addr, 1, 7, BURST_INCR, 0);
       issue(0, txn);
       wait_idle(0, 20000);
       tb_check(txn.t_done != NEVER, $sformatf("round %0d: request not answered", round));
@@ -833,16 +850,26 @@
   endtask
 
 `ifndef ACG_TB_COMPLETER_B
-  `ACG_TB_TEST(test_name == "width_change", test_width_change(); power_test_end();)
-  `ACG_TB_TEST(test_name == "power", test_power(); power_test_end();)
-  `ACG_TB_TEST(test_name == "width_collision", test_width_collision(); power_test_end();)
-  `ACG_TB_TEST(test_name == "width_agree_lost", test_width_agree_lost(); power_test_end();)
-  `ACG_TB_TEST(test_name == "idle_wake", test_idle_wake(); power_test_end();)
-  `ACG_TB_TEST(test_name == "idle_race", test_idle_race(); power_test_end();)
-  `ACG_TB_TEST(test_name == "width_replay", test_width_replay(); power_test_end();)
-  `ACG_TB_TEST(test_name == "width_last_ack", test_width_last_ack(); power_test_end();)
-  `ACG_TB_TEST(test_name == "width_peer_reset", test_width_peer_reset(); power_test_end();)
-  `ACG_TB_TEST(test_name == "flood_x1", test_flood_x1(); power_test_end();)
+  `ACG_TB_TEST(test_name == "width_change", "settle hold",
+               test_width_change(); power_test_end();)
+  `ACG_TB_TEST(test_name == "power", "power_cycles load_permille",
+               test_power(); power_test_end();)
+  `ACG_TB_TEST(test_name == "width_collision", "",
+               test_width_collision(); power_test_end();)
+  `ACG_TB_TEST(test_name == "width_agree_lost", RANDOM_TRAFFIC_KNOBS,
+               test_width_agree_lost(); power_test_end();)
+  `ACG_TB_TEST(test_name == "idle_wake", "pm_window",
+               test_idle_wake(); power_test_end();)
+  `ACG_TB_TEST(test_name == "idle_race", "pm_window",
+               test_idle_race(); power_test_end();)
+  `ACG_TB_TEST(test_name == "width_replay", "",
+               test_width_replay(); power_test_end();)
+  `ACG_TB_TEST(test_name == "width_last_ack", RANDOM_TRAFFIC_KNOBS,
+               test_width_last_ack(); power_test_end();)
+  `ACG_TB_TEST(test_name == "width_peer_reset", RANDOM_TRAFFIC_KNOBS,
+               test_width_peer_reset(); power_test_end();)
+  `ACG_TB_TEST(test_name == "flood_x1", {"traffic ", RANDOM_TRAFFIC_KNOBS},
+               test_flood_x1(); power_test_end();)
 `endif
 
   task automatic power_test_end();

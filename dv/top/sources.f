@@ -10,3 +10,4 @@ dv/top/acg_tb_flit_mon.sv
 dv/top/acg_tb_power_probe.sv
 dv/top/tb_top.sv
 dv/common/acg_crc_dpi.c
+dv/common/acg_args_dpi.c

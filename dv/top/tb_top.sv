@@ -35,12 +35,14 @@ module tb_top;
 
   // every test body runs as a process of its own, started once bring-up is done; Verilator
   // inlines tasks into their caller, so one dispatcher calling every test would become a single
-  // C++ function too large to compile in reasonable time
-  `define ACG_TB_TEST(MATCH, BODY) \
+  // C++ function too large to compile in reasonable time. KNOBS names the plusargs that the
+  // body reads beyond the common configuration, and any other one given stops the test.
+  `define ACG_TB_TEST(MATCH, KNOBS, BODY) \
     initial begin \
       wait (test_started); \
       if (MATCH) begin \
         test_claimed = 1; \
+        knobs_check_start(test_label, KNOBS); \
         BODY \
         test_finished = 1; \
       end \
@@ -770,18 +772,18 @@ module tb_top;
       g_node[N].u_mgr.remote_base = REMOTE_BASE[1-N]; \
       g_node[N].u_mgr.atomic_base = REMOTE_BASE[1-N] + ATOMIC_OFFSET; \
       g_node[N].u_mgr.miss_base = MISS_BASE; \
-      g_node[N].u_mgr.remote_span = plusarg_int("span", 32'h1_0000); \
+      g_node[N].u_mgr.remote_span = knob_value("span", 32'h1_0000); \
       g_node[N].u_mgr.valid_gap_pct = plusarg_int("axi_gap", 20); \
       g_node[N].u_mgr.rready_pct = plusarg_int("rready", 80); \
       g_node[N].u_mgr.bready_pct = plusarg_int("bready", 80); \
       g_node[N].u_mgr.max_outstanding = plusarg_int("outstanding", 32); \
-      g_node[N].u_mgr.id_pool = plusarg_int("ids", 16); \
-      g_node[N].u_mgr.mix_read = plusarg_int("mix_read", 40); \
-      g_node[N].u_mgr.mix_write = plusarg_int("mix_write", 40); \
-      g_node[N].u_mgr.mix_atomic = plusarg_int("mix_atomic", 10); \
-      g_node[N].u_mgr.mix_miss = plusarg_int("mix_miss", 5); \
-      g_node[N].u_mgr.max_len = plusarg_int("max_len", 15); \
-      g_node[N].u_mgr.short_only = plusarg_int("short", 0); \
+      g_node[N].u_mgr.id_pool = knob_value("ids", 16); \
+      g_node[N].u_mgr.mix_read = knob_value("mix_read", 40); \
+      g_node[N].u_mgr.mix_write = knob_value("mix_write", 40); \
+      g_node[N].u_mgr.mix_atomic = knob_value("mix_atomic", 10); \
+      g_node[N].u_mgr.mix_miss = knob_value("mix_miss", 5); \
+      g_node[N].u_mgr.max_len = knob_value("max_len", 15); \
+      g_node[N].u_mgr.short_only = knob_value("short", 0); \
       g_node[N].u_mem.latency_min = plusarg_int("mem_lat_min", 10); \
       g_node[N].u_mem.latency_max = plusarg_int("mem_lat_max", 60); \
       g_node[N].u_mem.class_step = plusarg_int("mem_class_step", 0); \
@@ -804,6 +806,7 @@ module tb_top;
     `undef ACG_TB_NODE_KNOBS
     // acks from B to A take the extra delay
     g_node[0].u_chan.extra_delay = plusarg_int("ack_delay", 0);
+    link_knobs();
   endtask
 
   // test bodies
@@ -1069,8 +1072,8 @@ module tb_top;
     worst_request = 0;
     worst_response = 0;
     samples = 0;
-    g_node[0].u_mgr.rready_pct = 100;
-    g_node[0].u_mgr.valid_gap_pct = 0;
+    if (g_node[0].u_mgr.rready_pct != 100 || g_node[0].u_mgr.valid_gap_pct != 0)
+      $fatal(1, "latency is measured with +rready=100 and +axi_gap=0");
     for (int i = 0; i < 8; i++) begin
       acg_tb_txn txn;
       hdr_event_t request;
@@ -1168,15 +1171,24 @@ module tb_top;
 `ifdef ACG_TB_COMPLETER_B
   `include "dv/top_completer/acg_tb_tests_completer.svh"
 `else
-  `ACG_TB_TEST(test_name == "smoke", test_smoke();)
+  `ACG_TB_TEST(test_name == "smoke", {"traffic ", RANDOM_TRAFFIC_KNOBS},
+               test_smoke();)
   `ACG_TB_TEST(test_name inside {"random", "flood", "link_errors"},
+               {"traffic ", RANDOM_TRAFFIC_KNOBS},
                traffic_both(plusarg_int("traffic", 600));)
-  `ACG_TB_TEST(test_name inside {"atomics", "atomics_noexcl"}, test_atomics();)
-  `ACG_TB_TEST(test_name == "decerr", test_decerr();)
-  `ACG_TB_TEST(test_name == "ooo", test_ooo();)
-  `ACG_TB_TEST(test_name == "reset", test_reset();)
-  `ACG_TB_TEST(test_name == "latency", test_latency();)
-  `ACG_TB_TEST(test_name == "bandwidth", test_bandwidth();)
+  `ACG_TB_TEST(test_name inside {"atomics", "atomics_noexcl"},
+               {"races traffic ", RANDOM_TRAFFIC_KNOBS},
+               test_atomics();)
+  `ACG_TB_TEST(test_name == "decerr", {"traffic ", RANDOM_TRAFFIC_KNOBS},
+               test_decerr();)
+  `ACG_TB_TEST(test_name == "ooo", {"rounds traffic ", RANDOM_TRAFFIC_KNOBS},
+               test_ooo();)
+  `ACG_TB_TEST(test_name == "reset", {"traffic reset_at ", RANDOM_TRAFFIC_KNOBS},
+               test_reset();)
+  `ACG_TB_TEST(test_name == "latency", "",
+               test_latency();)
+  `ACG_TB_TEST(test_name == "bandwidth", "traffic warmup",
+               test_bandwidth();)
 `endif
 
   initial begin
@@ -1270,6 +1282,48 @@ module tb_top;
     foreach (needed[i])
       tb_check(cover_hits.exists(needed[i]) && cover_hits[needed[i]] != 0,
                $sformatf("cover point %s not reached", needed[i]));
+  endfunction
+
+  // a channel knob that was given must have reached at least one flit
+  function automatic void check_impairments();
+    int unsigned hits[string];
+    hits["drop"] = 0;
+    hits["dup"] = 0;
+    hits["flip"] = 0;
+    hits["fec"] = 0;
+    hits["field"] = 0;
+    hits["init_drop"] = 0;
+    hits["init_dup"] = 0;
+    hits["credit_loss"] = 0;
+    for (int into = 0; into < 2; into++) begin
+      if (into == 0) begin
+        hits["drop"] += g_node[0].u_chan.flits_dropped;
+        hits["dup"] += g_node[0].u_chan.flits_duplicated;
+        hits["flip"] += g_node[0].u_chan.flits_flipped;
+        foreach (g_node[0].u_chan.field_flips[f]) hits["flip"] -= g_node[0].u_chan.field_flips[f];
+        hits["fec"] += g_node[0].u_chan.flits_fec;
+        hits["field"] += g_node[0].u_chan.field_random_flips;
+        hits["init_drop"] += g_node[0].u_chan.init_dropped;
+        hits["init_dup"] += g_node[0].u_chan.init_duplicated;
+        hits["credit_loss"] += g_node[0].u_chan.credit_flits_lost[0] +
+            g_node[0].u_chan.credit_flits_lost[1];
+      end else begin
+        hits["drop"] += g_node[1].u_chan.flits_dropped;
+        hits["dup"] += g_node[1].u_chan.flits_duplicated;
+        hits["flip"] += g_node[1].u_chan.flits_flipped;
+        foreach (g_node[1].u_chan.field_flips[f]) hits["flip"] -= g_node[1].u_chan.field_flips[f];
+        hits["fec"] += g_node[1].u_chan.flits_fec;
+        hits["field"] += g_node[1].u_chan.field_random_flips;
+        hits["init_drop"] += g_node[1].u_chan.init_dropped;
+        hits["init_dup"] += g_node[1].u_chan.init_duplicated;
+        hits["credit_loss"] += g_node[1].u_chan.credit_flits_lost[0] +
+            g_node[1].u_chan.credit_flits_lost[1];
+      end
+    end
+    foreach (hits[name])
+      if (knob_value(name, 0) != 0)
+        tb_check(hits[name] != 0, $sformatf("+%s=%0d was given, but no flit was affected", name,
+                                            knob_value(name, 0)));
   endfunction
 
   task automatic report();
@@ -1388,6 +1442,8 @@ module tb_top;
     end
     report();
     require_covers();
+    knobs_check_end(test_label);
+    check_impairments();
     if (model.reads_checked + model.writes_checked + model.atomics_checked == 0)
       tb_error("no transaction was checked");
     if (error_count != 0) $fatal(1, "test %s: %0d errors", test_label, error_count);

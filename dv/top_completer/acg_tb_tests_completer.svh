@@ -318,6 +318,11 @@
         fault_begin(node == 1 ? 0 : 1);
         g_node[0].u_chan.init_epochs = {};
         g_node[1].u_chan.init_epochs = {};
+        // init flits of the first bring-up are not counted
+        g_node[0].u_chan.init_dropped = 0;
+        g_node[0].u_chan.init_duplicated = 0;
+        g_node[1].u_chan.init_dropped = 0;
+        g_node[1].u_chan.init_duplicated = 0;
         // the first init flits of the new session are dropped and the next ones duplicated,
         // so that both impairments meet the handshake whatever the random draws give
         if (plusarg_int("init_drop", 0) != 0) begin
@@ -784,26 +789,39 @@
     g_node[0].u_mgr.random_traffic(plusarg_int("traffic", 100));
   endtask
 
-  `ACG_TB_TEST(test_name == "smoke", completer_smoke(); completer_test_end();)
+  `ACG_TB_TEST(test_name == "smoke", {"traffic ", RANDOM_TRAFFIC_KNOBS},
+               completer_smoke(); completer_test_end();)
   `ACG_TB_TEST(test_name inside {"random", "link_errors", "soak", "flood_short", "atomics_random"},
+               {"traffic ", RANDOM_TRAFFIC_KNOBS},
                completer_random(); completer_test_end();)
-  `ACG_TB_TEST(test_name == "latency", test_latency(); completer_test_end();)
-  `ACG_TB_TEST(test_name == "bandwidth", test_bandwidth(); completer_test_end();)
-  `ACG_TB_TEST(test_name inside {"width_change", "width_change_errors"},
+  `ACG_TB_TEST(test_name == "latency", "",
+               test_latency(); completer_test_end();)
+  `ACG_TB_TEST(test_name == "bandwidth", "traffic warmup",
+               test_bandwidth(); completer_test_end();)
+  `ACG_TB_TEST(test_name inside {"width_change", "width_change_errors"}, "settle hold",
                completer_width_change(0); completer_test_end();)
-  `ACG_TB_TEST(test_name == "width_change_b", completer_width_change(1); completer_test_end();)
-  `ACG_TB_TEST(test_name == "power_idle", completer_power_idle(); completer_test_end();)
-  `ACG_TB_TEST(test_name == "reset_alone_a", completer_reset_alone(0); completer_test_end();)
+  `ACG_TB_TEST(test_name == "width_change_b", "settle hold",
+               completer_width_change(1); completer_test_end();)
+  `ACG_TB_TEST(test_name == "power_idle", "rounds load_permille narrow_limit pm_window idle_limit",
+               completer_power_idle(); completer_test_end();)
+  `ACG_TB_TEST(test_name == "reset_alone_a", {"traffic reset_at ", RANDOM_TRAFFIC_KNOBS},
+               completer_reset_alone(0); completer_test_end();)
   `ACG_TB_TEST(test_name inside {"reset_alone_b", "reset_b_init_loss"},
+               {"traffic reset_at ", RANDOM_TRAFFIC_KNOBS},
                completer_reset_alone(1); completer_test_end();)
-  `ACG_TB_TEST(test_name == "rsp_dropped", completer_rsp_dropped(); completer_test_end();)
-  `ACG_TB_TEST(test_name == "memory_stall", completer_memory_stall(); completer_test_end();)
-  `ACG_TB_TEST(test_name == "registers", completer_registers(); completer_test_end();)
-  `ACG_TB_TEST(test_name == "idle_reset_b", completer_idle_reset(); completer_test_end();)
-  `ACG_TB_TEST(test_name == "width_peer_reset_b",
+  `ACG_TB_TEST(test_name == "rsp_dropped", {"responses traffic ", RANDOM_TRAFFIC_KNOBS},
+               completer_rsp_dropped(); completer_test_end();)
+  `ACG_TB_TEST(test_name == "memory_stall",
+               {"request_limit write_limit tag_timeout traffic stall_at stall_cycles recover ", RANDOM_TRAFFIC_KNOBS},
+               completer_memory_stall(); completer_test_end();)
+  `ACG_TB_TEST(test_name == "registers", {"traffic ", RANDOM_TRAFFIC_KNOBS},
+               completer_registers(); completer_test_end();)
+  `ACG_TB_TEST(test_name == "idle_reset_b", {"pm_window traffic ", RANDOM_TRAFFIC_KNOBS},
+               completer_idle_reset(); completer_test_end();)
+  `ACG_TB_TEST(test_name == "width_peer_reset_b", {"traffic ", RANDOM_TRAFFIC_KNOBS},
                completer_width_peer_reset(); completer_test_end();)
   `ACG_TB_TEST(test_name inside {"malformed_b_kind", "malformed_b_header", "malformed_a_gap",
-                                 "malformed_b_wready"},
+                                 "malformed_b_wready"}, {"malform_into hold_wready tag_timeout traffic malform_at malform_vc malform_opcode malform hold_after ", RANDOM_TRAFFIC_KNOBS},
                completer_malformed(); completer_test_end();)
 
   task automatic completer_test_end();

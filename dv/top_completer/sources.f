@@ -28,3 +28,4 @@ dv/top/acg_tb_power_probe.sv
 dv/top/tb_top.sv
 dv/top_completer/tb_top_completer.sv
 dv/common/acg_crc_dpi.c
+dv/common/acg_args_dpi.c
