@@ -542,6 +542,12 @@ the test, and so does a channel impairment with a nonzero rate that met no flit.
        and duplicates 1% in each direction
      - replays at x1 during a flood of short transactions, both nodes stay at x1, and one
        header per channel per beat is checked on every beat
+   * - ``random_impaired``
+     - as ``random`` on seed 3, while in each direction 2% of flits get a field flip, 30% of
+       init flits are dropped, and 30% of the flits that first carry a changed credit return
+       are damaged
+     - every impairment meets a flit, and every response and the memory images are as
+       predicted
 
 The power test measures the width share from the PCS lanes of each node, counting the cycles
 at mask 0001 or with the transmit half idle, and a lane-count change as the old width until its
