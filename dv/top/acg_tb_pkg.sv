@@ -61,7 +61,8 @@ package acg_tb_pkg;
   import "DPI-C" function string acg_tb_arg(input int index);
 
   // set by the manager models only when they draw random requests
-  localparam string RANDOM_TRAFFIC_KNOBS = "span ids mix_read mix_write mix_atomic mix_miss max_len short";
+  localparam string RANDOM_TRAFFIC_KNOBS =
+      "span ids mix_read mix_write mix_atomic mix_miss max_len short";
 
   bit knob_used[string];
 

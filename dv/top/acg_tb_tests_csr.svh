@@ -1564,7 +1564,8 @@
   `ACG_TB_TEST(test_name == "csr_crc_nak", "",
                test_csr_crc_nak();)
   `ACG_TB_TEST(test_name == "csr_counters",
-               {"into_b_flip into_b_drop into_b_dup into_a_dup traffic cycle_tolerance ", RANDOM_TRAFFIC_KNOBS},
+               {"into_b_flip into_b_drop into_b_dup ",
+                "into_a_dup traffic cycle_tolerance ", RANDOM_TRAFFIC_KNOBS},
                test_csr_counters();)
   `ACG_TB_TEST(test_name == "csr_first_access", RANDOM_TRAFFIC_KNOBS,
                test_csr_first_access();)
@@ -1587,7 +1588,8 @@
   `ACG_TB_TEST(test_name == "csr_axi_protocol", RANDOM_TRAFFIC_KNOBS,
                test_csr_axi_protocol();)
   `ACG_TB_TEST(test_name == "csr_isolation",
-               {"dst_limit dst_write_limit held free_reads hold_cycles tag_timeout traffic after ", RANDOM_TRAFFIC_KNOBS},
+               {"dst_limit dst_write_limit held free_reads ",
+                "hold_cycles tag_timeout traffic after ", RANDOM_TRAFFIC_KNOBS},
                test_csr_isolation();)
   `ACG_TB_TEST(test_name == "csr_credit_overflow",
                {"grant_headers grant_granules ", RANDOM_TRAFFIC_KNOBS},

@@ -902,7 +902,9 @@
                test_bandwidth_far();)
   `ACG_TB_TEST(test_name inside {"malformed_kind", "malformed_gap", "malformed_header",
                                  "malformed_read", "malformed_no_timeout", "malformed_wready",
-                                 "malformed_link_kind"}, {"malform_into hold_wready malform tag_timeout traffic malform_at hold_before malform_vc malform_opcode settle hold_after ", RANDOM_TRAFFIC_KNOBS},
+                                 "malformed_link_kind"},
+               {"malform_into hold_wready malform tag_timeout traffic malform_at hold_before ",
+                "malform_vc malform_opcode settle hold_after ", RANDOM_TRAFFIC_KNOBS},
                test_malformed();)
   `ACG_TB_TEST(test_name == "straddle_reset",
                {"reads read_gap traffic reset_at cut_to_reset ", RANDOM_TRAFFIC_KNOBS},

@@ -812,7 +812,8 @@
   `ACG_TB_TEST(test_name == "rsp_dropped", {"responses traffic ", RANDOM_TRAFFIC_KNOBS},
                completer_rsp_dropped(); completer_test_end();)
   `ACG_TB_TEST(test_name == "memory_stall",
-               {"request_limit write_limit tag_timeout traffic stall_at stall_cycles recover ", RANDOM_TRAFFIC_KNOBS},
+               {"request_limit write_limit tag_timeout ",
+                "traffic stall_at stall_cycles recover ", RANDOM_TRAFFIC_KNOBS},
                completer_memory_stall(); completer_test_end();)
   `ACG_TB_TEST(test_name == "registers", {"traffic ", RANDOM_TRAFFIC_KNOBS},
                completer_registers(); completer_test_end();)
@@ -821,7 +822,9 @@
   `ACG_TB_TEST(test_name == "width_peer_reset_b", {"traffic ", RANDOM_TRAFFIC_KNOBS},
                completer_width_peer_reset(); completer_test_end();)
   `ACG_TB_TEST(test_name inside {"malformed_b_kind", "malformed_b_header", "malformed_a_gap",
-                                 "malformed_b_wready"}, {"malform_into hold_wready tag_timeout traffic malform_at malform_vc malform_opcode malform hold_after ", RANDOM_TRAFFIC_KNOBS},
+                                 "malformed_b_wready"},
+               {"malform_into hold_wready tag_timeout traffic ",
+                "malform_at malform_vc malform_opcode malform hold_after ", RANDOM_TRAFFIC_KNOBS},
                completer_malformed(); completer_test_end();)
 
   task automatic completer_test_end();
