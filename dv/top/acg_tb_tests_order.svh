@@ -301,6 +301,9 @@
     traffic_after(plusarg_int("traffic", 100));
   endtask
 
-  `ACG_TB_TEST(test_name == "dst_limit_zero", test_dst_limit_zero();)
-  `ACG_TB_TEST(test_name == "hazard_same_block", test_hazard_same_block();)
-  `ACG_TB_TEST(test_name == "memory_errors", test_memory_errors();)
+  `ACG_TB_TEST(test_name == "dst_limit_zero", {"hold traffic ", RANDOM_TRAFFIC_KNOBS},
+               test_dst_limit_zero();)
+  `ACG_TB_TEST(test_name == "hazard_same_block", "rounds hold",
+               test_hazard_same_block();)
+  `ACG_TB_TEST(test_name == "memory_errors", {"traffic ", RANDOM_TRAFFIC_KNOBS},
+               test_memory_errors();)
