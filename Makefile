@@ -71,7 +71,7 @@ PNR_UNITS ?= acg_lpm acg_rxu \
   acg_ore_front:IS_WRITE=0 acg_ore_front:IS_WRITE=1 acg_ore_wbuf acg_ore_limit \
   acg_csr_count:COUNT=18 acg_csr_count:COUNT=64 acg_csr_log \
   acg_txp_store:DEPTH=2 acg_txp_credit \
-  acg_ibc_intake acg_ibc_hold acg_ibc_wbuf acg_ibc_sched:SOURCES=32,ISSUED=64 \
+  acg_ibc_route acg_ibc_accept acg_ibc_hold acg_ibc_wbuf acg_ibc_sched:SOURCES=32,ISSUED=64 \
   acg_ibc_feeder acg_ibc_atomic acg_ibc_aw \
   acg_ibc_rsp \
   acg_rob_intake acg_rob_tags:TAGS=256 acg_rob_rdrain acg_rob_bdrain:RELEASE_DEPTH=4 acg_rob_list \

@@ -134,7 +134,7 @@ each as its own top, with the parameters of its instance given after a colon
    * - acg_txp
      - ``acg_txp_store:DEPTH=2``, ``acg_txp_credit``
    * - acg_ibc
-     - ``acg_ibc_intake``, ``acg_ibc_hold``, ``acg_ibc_wbuf``,
+     - ``acg_ibc_route``, ``acg_ibc_accept``, ``acg_ibc_hold``, ``acg_ibc_wbuf``,
        ``acg_ibc_sched:SOURCES=32,ISSUED=64``, ``acg_ibc_feeder``, ``acg_ibc_atomic``,
        ``acg_ibc_aw``, ``acg_ibc_rsp``
    * - acg_rob

@@ -40,6 +40,8 @@ rtl/ibc/acg_ibc_fifo2.sv
 rtl/ibc/acg_ibc_freelist.sv
 rtl/ibc/acg_ibc_hazard.sv
 rtl/ibc/acg_ibc_hold.sv
+rtl/ibc/acg_ibc_route.sv
+rtl/ibc/acg_ibc_accept.sv
 rtl/ibc/acg_ibc_intake.sv
 rtl/ibc/acg_ibc_rbuf.sv
 rtl/ibc/acg_ibc_rsp.sv

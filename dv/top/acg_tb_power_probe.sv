@@ -63,14 +63,14 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (137)
 ) u_power_probe_2 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5170)
+    .i_enable(u_power_enable.enable_5168)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_aw.s1_decode_r"),
     .BITS (131)
 ) u_power_probe_3 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5154)
+    .i_enable(u_power_enable.enable_5152)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_aw.u_piece.out_data_r"),
@@ -105,14 +105,14 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_8 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3948)
+    .i_enable(u_power_enable.enable_3952)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_wbuf.strb_r[383:256]"),
     .BITS (128)
 ) u_power_probe_9 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4277)
+    .i_enable(u_power_enable.enable_4279)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_wbuf.strb_r[255:128]"),
@@ -203,14 +203,14 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (1035)
 ) u_power_probe_22 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4788)
+    .i_enable(u_power_enable.enable_4787)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.u_rdrain.out_queue_r[1]"),
     .BITS (1035)
 ) u_power_probe_23 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3406)
+    .i_enable(u_power_enable.enable_3405)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.u_rdrain.out_queue_r[2]"),
@@ -245,7 +245,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_28 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5164)
+    .i_enable(u_power_enable.enable_5165)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[3].u_log.data_r"),
@@ -357,7 +357,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (1024)
 ) u_power_probe_44 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2210)
+    .i_enable(u_power_enable.enable_2209)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_rx.out_beat_r[895:0]"),
@@ -378,7 +378,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (896)
 ) u_power_probe_47 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2057)
+    .i_enable(u_power_enable.enable_2056)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_tx.out_slots_r"),
@@ -490,7 +490,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (256)
 ) u_power_probe_63 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3861)
+    .i_enable(u_power_enable.enable_3865)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.orig_r[1279:1024]"),
@@ -567,7 +567,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (256)
 ) u_power_probe_74 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4199)
+    .i_enable(u_power_enable.enable_4203)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.result_r[2047:1792]"),
@@ -644,7 +644,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (129)
 ) u_power_probe_85 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2660)
+    .i_enable(u_power_enable.enable_2659)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_feeder.u_wtail.store_r[128:0]"),
@@ -654,182 +654,182 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .i_enable(u_power_enable.enable_2661)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[2047:1920]"),
+    .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[2047:1920]"),
     .BITS (128)
 ) u_power_probe_87 (
     .i_clk   (i_clk),
     .i_enable(u_power_enable.enable_4798)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[1919:1792]"),
+    .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[1919:1792]"),
     .BITS (128)
 ) u_power_probe_88 (
     .i_clk   (i_clk),
     .i_enable(u_power_enable.enable_4799)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[1791:1664]"),
+    .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[1791:1664]"),
     .BITS (128)
 ) u_power_probe_89 (
     .i_clk   (i_clk),
     .i_enable(u_power_enable.enable_4800)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[1663:1536]"),
+    .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[1663:1536]"),
     .BITS (128)
 ) u_power_probe_90 (
     .i_clk   (i_clk),
     .i_enable(u_power_enable.enable_4801)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[1535:1408]"),
+    .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[1535:1408]"),
     .BITS (128)
 ) u_power_probe_91 (
     .i_clk   (i_clk),
     .i_enable(u_power_enable.enable_4802)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[1407:1280]"),
+    .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[1407:1280]"),
     .BITS (128)
 ) u_power_probe_92 (
     .i_clk   (i_clk),
     .i_enable(u_power_enable.enable_4804)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[1279:1152]"),
+    .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[1279:1152]"),
     .BITS (128)
 ) u_power_probe_93 (
     .i_clk   (i_clk),
     .i_enable(u_power_enable.enable_4805)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[1151:1024]"),
+    .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[1151:1024]"),
     .BITS (128)
 ) u_power_probe_94 (
     .i_clk   (i_clk),
     .i_enable(u_power_enable.enable_4806)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[1023:896]"),
+    .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[1023:896]"),
     .BITS (128)
 ) u_power_probe_95 (
     .i_clk   (i_clk),
     .i_enable(u_power_enable.enable_4807)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[895:768]"),
+    .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[895:768]"),
     .BITS (128)
 ) u_power_probe_96 (
     .i_clk   (i_clk),
     .i_enable(u_power_enable.enable_4808)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[767:640]"),
+    .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[767:640]"),
     .BITS (128)
 ) u_power_probe_97 (
     .i_clk   (i_clk),
     .i_enable(u_power_enable.enable_4809)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[639:512]"),
+    .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[639:512]"),
     .BITS (128)
 ) u_power_probe_98 (
     .i_clk   (i_clk),
     .i_enable(u_power_enable.enable_4810)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[511:384]"),
+    .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[511:384]"),
     .BITS (128)
 ) u_power_probe_99 (
     .i_clk   (i_clk),
     .i_enable(u_power_enable.enable_4811)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[383:256]"),
+    .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[383:256]"),
     .BITS (128)
 ) u_power_probe_100 (
     .i_clk   (i_clk),
     .i_enable(u_power_enable.enable_4813)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[255:128]"),
+    .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[255:128]"),
     .BITS (128)
 ) u_power_probe_101 (
     .i_clk   (i_clk),
     .i_enable(u_power_enable.enable_4814)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[127:0]"),
+    .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[127:0]"),
     .BITS (128)
 ) u_power_probe_102 (
     .i_clk   (i_clk),
     .i_enable(u_power_enable.enable_4815)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_mask_r[255:128]"),
+    .LABEL("u_core.u_ibc.u_intake.u_accept.asm_mask_r[255:128]"),
     .BITS (128)
 ) u_power_probe_103 (
     .i_clk   (i_clk),
     .i_enable(u_power_enable.enable_4796)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_mask_r[127:0]"),
+    .LABEL("u_core.u_ibc.u_intake.u_accept.asm_mask_r[127:0]"),
     .BITS (128)
 ) u_power_probe_104 (
     .i_clk   (i_clk),
     .i_enable(u_power_enable.enable_4797)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.req_hdr_r"),
+    .LABEL("u_core.u_ibc.u_intake.u_accept.req_hdr_r"),
     .BITS (128)
 ) u_power_probe_105 (
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_rxu.hdr_valid_r >> 0))
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.slots_r[255:128]"),
+    .LABEL("u_core.u_ibc.u_intake.u_route.slots_r[255:128]"),
     .BITS (128)
 ) u_power_probe_106 (
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_rxu.info_r >> 15))
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.slots_r[383:256]"),
+    .LABEL("u_core.u_ibc.u_intake.u_route.slots_r[383:256]"),
     .BITS (128)
 ) u_power_probe_107 (
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_rxu.info_r >> 23))
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.slots_r[511:384]"),
+    .LABEL("u_core.u_ibc.u_intake.u_route.slots_r[511:384]"),
     .BITS (128)
 ) u_power_probe_108 (
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_rxu.info_r >> 31))
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.slots_r[639:512]"),
+    .LABEL("u_core.u_ibc.u_intake.u_route.slots_r[639:512]"),
     .BITS (128)
 ) u_power_probe_109 (
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_rxu.info_r >> 39))
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.slots_r[767:640]"),
+    .LABEL("u_core.u_ibc.u_intake.u_route.slots_r[767:640]"),
     .BITS (128)
 ) u_power_probe_110 (
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_rxu.info_r >> 47))
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.slots_r[895:768]"),
+    .LABEL("u_core.u_ibc.u_intake.u_route.slots_r[895:768]"),
     .BITS (128)
 ) u_power_probe_111 (
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_rxu.info_r >> 55))
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.slots_r[127:0]"),
+    .LABEL("u_core.u_ibc.u_intake.u_route.slots_r[127:0]"),
     .BITS (128)
 ) u_power_probe_112 (
     .i_clk   (i_clk),
@@ -868,63 +868,63 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (1168)
 ) u_power_probe_117 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3521)
+    .i_enable(u_power_enable.enable_3520)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_wbuf.g_bank[0].u_stage.store_r[2335:1168]"),
     .BITS (1168)
 ) u_power_probe_118 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3523)
+    .i_enable(u_power_enable.enable_3522)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_wbuf.g_bank[0].u_stage.store_r[1167:0]"),
     .BITS (1168)
 ) u_power_probe_119 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3525)
+    .i_enable(u_power_enable.enable_3524)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_wbuf.g_bank[1].u_stage.store_r[3503:2336]"),
     .BITS (1168)
 ) u_power_probe_120 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3481)
+    .i_enable(u_power_enable.enable_3480)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_wbuf.g_bank[1].u_stage.store_r[2335:1168]"),
     .BITS (1168)
 ) u_power_probe_121 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3483)
+    .i_enable(u_power_enable.enable_3482)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_wbuf.g_bank[1].u_stage.store_r[1167:0]"),
     .BITS (1168)
 ) u_power_probe_122 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3485)
+    .i_enable(u_power_enable.enable_3484)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_rxu.credit_report_r[135:0]"),
     .BITS (136)
 ) u_power_probe_123 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2244)
+    .i_enable(u_power_enable.enable_2243)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_rxu.error_r[135:0]"),
     .BITS (136)
 ) u_power_probe_124 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2247)
+    .i_enable(u_power_enable.enable_2246)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_rxu.hdr_r[255:128]"),
     .BITS (128)
 ) u_power_probe_125 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2250)
+    .i_enable(u_power_enable.enable_2249)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_rxu.hdr_r[127:0]"),
@@ -1029,7 +1029,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (2304)
 ) u_power_probe_140 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2401)
+    .i_enable(u_power_enable.enable_2400)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.g_head[1].u_body.mem_r[9215:7168]"),
@@ -1050,7 +1050,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (2048)
 ) u_power_probe_143 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2391)
+    .i_enable(u_power_enable.enable_2390)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.g_head[1].u_body.mem_r[2303:256]"),
@@ -1106,14 +1106,14 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_151 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3902)
+    .i_enable(u_power_enable.enable_3906)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.hdr_r[127:0]"),
     .BITS (128)
 ) u_power_probe_152 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4223)
+    .i_enable(u_power_enable.enable_4227)
 );
 bind acg_link_endpoint acg_tb_power_enable u_power_enable (
     .\i_rst_n (i_rst_n),
@@ -1145,10 +1145,10 @@ bind acg_link_endpoint acg_tb_power_enable u_power_enable (
     .\u_core.u_ibc.opnd_valid (u_core.u_ibc.opnd_valid),
     .\u_core.u_ibc.atomic_r_valid (u_core.u_ibc.atomic_r_valid),
     .\u_core.u_ibc.m_r_id_r (u_core.u_ibc.m_r_id_r),
-    .\u_core.u_ibc.u_intake.beat_lanes (u_core.u_ibc.u_intake.beat_lanes),
-    .\u_core.u_ibc.u_intake.beat_mask_hit (u_core.u_ibc.u_intake.beat_mask_hit),
-    .\u_core.u_ibc.u_intake.old_continues (u_core.u_ibc.u_intake.old_continues),
-    .\u_core.u_ibc.u_intake.new_opens (u_core.u_ibc.u_intake.new_opens),
+    .\u_core.u_ibc.u_intake.u_accept.i_lanes (u_core.u_ibc.u_intake.u_accept.i_lanes),
+    .\u_core.u_ibc.u_intake.u_accept.i_mask_hit (u_core.u_ibc.u_intake.u_accept.i_mask_hit),
+    .\u_core.u_ibc.u_intake.u_accept.old_continues (u_core.u_ibc.u_intake.u_accept.old_continues),
+    .\u_core.u_ibc.u_intake.u_accept.new_opens (u_core.u_ibc.u_intake.u_accept.new_opens),
     .\u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first (u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first),
     .\u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second (u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second),
     .\u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first (u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first),
@@ -1249,10 +1249,10 @@ module acg_tb_power_enable (
     \u_core.u_ibc.opnd_valid ,
     \u_core.u_ibc.atomic_r_valid ,
     \u_core.u_ibc.m_r_id_r ,
-    \u_core.u_ibc.u_intake.beat_lanes ,
-    \u_core.u_ibc.u_intake.beat_mask_hit ,
-    \u_core.u_ibc.u_intake.old_continues ,
-    \u_core.u_ibc.u_intake.new_opens ,
+    \u_core.u_ibc.u_intake.u_accept.i_lanes ,
+    \u_core.u_ibc.u_intake.u_accept.i_mask_hit ,
+    \u_core.u_ibc.u_intake.u_accept.old_continues ,
+    \u_core.u_ibc.u_intake.u_accept.new_opens ,
     \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first ,
     \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second ,
     \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first ,
@@ -1381,10 +1381,10 @@ module acg_tb_power_enable (
     enable_5187,
     enable_5184,
     enable_5171,
-    enable_5170,
-    enable_5164,
+    enable_5168,
+    enable_5165,
     enable_5158,
-    enable_5154,
+    enable_5152,
     enable_5147,
     enable_5145,
     enable_5138
@@ -1418,7 +1418,7 @@ module acg_tb_power_enable (
     enable_4797,
     enable_4796,
     enable_4791,
-    enable_4788,
+    enable_4787,
     enable_4584,
     enable_4578,
     enable_4568,
@@ -1426,22 +1426,22 @@ module acg_tb_power_enable (
     enable_4503,
     enable_4458,
     enable_4286,
-    enable_4277,
-    enable_4223,
-    enable_4199,
-    enable_3948
-    , enable_3902,
-    enable_3861,
+    enable_4279,
+    enable_4227,
+    enable_4203,
+    enable_3952
+    , enable_3906,
+    enable_3865,
     enable_3778,
     enable_3719,
-    enable_3525,
-    enable_3523,
-    enable_3521,
-    enable_3485,
-    enable_3483,
-    enable_3481,
+    enable_3524,
+    enable_3522,
+    enable_3520,
+    enable_3484,
+    enable_3482,
+    enable_3480,
     enable_3411,
-    enable_3406,
+    enable_3405,
     enable_3179,
     enable_3153,
     enable_2892,
@@ -1451,38 +1451,38 @@ module acg_tb_power_enable (
     enable_2673,
     enable_2672,
     enable_2661
-    , enable_2660,
+    , enable_2659,
     enable_2658,
     enable_2657,
     enable_2624,
     enable_2579,
     enable_2459,
     enable_2455,
-    enable_2401,
+    enable_2400,
     enable_2399,
     enable_2398,
     enable_2397,
     enable_2392,
-    enable_2391,
+    enable_2390,
     enable_2389,
     enable_2388,
     enable_2333,
     enable_2328,
     enable_2298,
     enable_2251,
-    enable_2250,
+    enable_2249,
     enable_2248
-    , enable_2247,
-    enable_2244,
+    , enable_2246,
+    enable_2243,
     enable_2223,
-    enable_2210,
+    enable_2209,
     enable_2163,
     enable_2162,
     enable_2146,
     enable_2122,
     enable_2117,
     enable_2060,
-    enable_2057,
+    enable_2056,
     enable_2052,
     enable_2045,
     enable_1948,
@@ -1561,14 +1561,14 @@ module acg_tb_power_enable (
   wire \u_core.u_ibc.atomic_r_valid ;
   input [7:0] \u_core.u_ibc.m_r_id_r ;
   wire [7:0] \u_core.u_ibc.m_r_id_r ;
-  input [31:0] \u_core.u_ibc.u_intake.beat_lanes ;
-  wire [31:0] \u_core.u_ibc.u_intake.beat_lanes ;
-  input [3:0] \u_core.u_ibc.u_intake.beat_mask_hit ;
-  wire [3:0] \u_core.u_ibc.u_intake.beat_mask_hit ;
-  input \u_core.u_ibc.u_intake.old_continues ;
-  wire \u_core.u_ibc.u_intake.old_continues ;
-  input \u_core.u_ibc.u_intake.new_opens ;
-  wire \u_core.u_ibc.u_intake.new_opens ;
+  input [31:0] \u_core.u_ibc.u_intake.u_accept.i_lanes ;
+  wire [31:0] \u_core.u_ibc.u_intake.u_accept.i_lanes ;
+  input [3:0] \u_core.u_ibc.u_intake.u_accept.i_mask_hit ;
+  wire [3:0] \u_core.u_ibc.u_intake.u_accept.i_mask_hit ;
+  input \u_core.u_ibc.u_intake.u_accept.old_continues ;
+  wire \u_core.u_ibc.u_intake.u_accept.old_continues ;
+  input \u_core.u_ibc.u_intake.u_accept.new_opens ;
+  wire \u_core.u_ibc.u_intake.u_accept.new_opens ;
   input [2:0] \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first ;
   wire [2:0] \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first ;
   input [2:0] \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second ;
@@ -1735,8 +1735,8 @@ module acg_tb_power_enable (
   wire n43;
   output n42;
   wire n42;
-  output [7:0] n41;
-  wire [7:0] n41;
+  output n41;
+  wire n41;
   output n40;
   wire n40;
   output n39;
@@ -1799,8 +1799,8 @@ module acg_tb_power_enable (
   wire n11;
   output n10;
   wire n10;
-  output n9;
-  wire n9;
+  output [7:0] n9;
+  wire [7:0] n9;
   output n8;
   wire n8;
   output n7;
@@ -1825,14 +1825,14 @@ module acg_tb_power_enable (
   wire enable_5184;
   output enable_5171;
   wire enable_5171;
-  output enable_5170;
-  wire enable_5170;
-  output enable_5164;
-  wire enable_5164;
+  output enable_5168;
+  wire enable_5168;
+  output enable_5165;
+  wire enable_5165;
   output enable_5158;
   wire enable_5158;
-  output enable_5154;
-  wire enable_5154;
+  output enable_5152;
+  wire enable_5152;
   output enable_5147;
   wire enable_5147;
   output enable_5145;
@@ -1899,8 +1899,8 @@ module acg_tb_power_enable (
   wire enable_4796;
   output enable_4791;
   wire enable_4791;
-  output enable_4788;
-  wire enable_4788;
+  output enable_4787;
+  wire enable_4787;
   output enable_4584;
   wire enable_4584;
   output enable_4578;
@@ -1915,38 +1915,38 @@ module acg_tb_power_enable (
   wire enable_4458;
   output enable_4286;
   wire enable_4286;
-  output enable_4277;
-  wire enable_4277;
-  output enable_4223;
-  wire enable_4223;
-  output enable_4199;
-  wire enable_4199;
-  output enable_3948;
-  wire enable_3948;
-  output enable_3902;
-  wire enable_3902;
-  output enable_3861;
-  wire enable_3861;
+  output enable_4279;
+  wire enable_4279;
+  output enable_4227;
+  wire enable_4227;
+  output enable_4203;
+  wire enable_4203;
+  output enable_3952;
+  wire enable_3952;
+  output enable_3906;
+  wire enable_3906;
+  output enable_3865;
+  wire enable_3865;
   output enable_3778;
   wire enable_3778;
   output enable_3719;
   wire enable_3719;
-  output enable_3525;
-  wire enable_3525;
-  output enable_3523;
-  wire enable_3523;
-  output enable_3521;
-  wire enable_3521;
-  output enable_3485;
-  wire enable_3485;
-  output enable_3483;
-  wire enable_3483;
-  output enable_3481;
-  wire enable_3481;
+  output enable_3524;
+  wire enable_3524;
+  output enable_3522;
+  wire enable_3522;
+  output enable_3520;
+  wire enable_3520;
+  output enable_3484;
+  wire enable_3484;
+  output enable_3482;
+  wire enable_3482;
+  output enable_3480;
+  wire enable_3480;
   output enable_3411;
   wire enable_3411;
-  output enable_3406;
-  wire enable_3406;
+  output enable_3405;
+  wire enable_3405;
   output enable_3179;
   wire enable_3179;
   output enable_3153;
@@ -1965,8 +1965,8 @@ module acg_tb_power_enable (
   wire enable_2672;
   output enable_2661;
   wire enable_2661;
-  output enable_2660;
-  wire enable_2660;
+  output enable_2659;
+  wire enable_2659;
   output enable_2658;
   wire enable_2658;
   output enable_2657;
@@ -1979,8 +1979,8 @@ module acg_tb_power_enable (
   wire enable_2459;
   output enable_2455;
   wire enable_2455;
-  output enable_2401;
-  wire enable_2401;
+  output enable_2400;
+  wire enable_2400;
   output enable_2399;
   wire enable_2399;
   output enable_2398;
@@ -1989,8 +1989,8 @@ module acg_tb_power_enable (
   wire enable_2397;
   output enable_2392;
   wire enable_2392;
-  output enable_2391;
-  wire enable_2391;
+  output enable_2390;
+  wire enable_2390;
   output enable_2389;
   wire enable_2389;
   output enable_2388;
@@ -2003,18 +2003,18 @@ module acg_tb_power_enable (
   wire enable_2298;
   output enable_2251;
   wire enable_2251;
-  output enable_2250;
-  wire enable_2250;
+  output enable_2249;
+  wire enable_2249;
   output enable_2248;
   wire enable_2248;
-  output enable_2247;
-  wire enable_2247;
-  output enable_2244;
-  wire enable_2244;
+  output enable_2246;
+  wire enable_2246;
+  output enable_2243;
+  wire enable_2243;
   output enable_2223;
   wire enable_2223;
-  output enable_2210;
-  wire enable_2210;
+  output enable_2209;
+  wire enable_2209;
   output enable_2163;
   wire enable_2163;
   output enable_2162;
@@ -2027,8 +2027,8 @@ module acg_tb_power_enable (
   wire enable_2117;
   output enable_2060;
   wire enable_2060;
-  output enable_2057;
-  wire enable_2057;
+  output enable_2056;
+  wire enable_2056;
   output enable_2052;
   wire enable_2052;
   output enable_2045;
@@ -2081,9 +2081,9 @@ module acg_tb_power_enable (
   wire _0011_;
   wire _0012_;
   wire _0013_;
-  wire _0014_;
+  wire [255:0] _0014_;
   wire _0015_;
-  wire [255:0] _0016_;
+  wire _0016_;
   wire _0017_;
   wire _0018_;
   wire _0019_;
@@ -2226,8 +2226,8 @@ module acg_tb_power_enable (
   assign _0054_ = ~\u_core.u_ibc.u_feeder.f1_slot_r [0];
   assign _0053_ = ~\u_core.u_ibc.u_feeder.f1_slot_r [1];
   assign _0055_ = ~\u_core.u_ibc.u_feeder.f1_slot_r [2];
-  assign n39 = ~i_rst_n;
-  assign _0063_ = ~n43;
+  assign n43 = ~i_rst_n;
+  assign _0063_ = ~n42;
   assign _0064_ = ~enable_2459;
   assign n44[1] = _0039_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [1];
   assign _0039_ = _0048_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr [3];
@@ -2255,9 +2255,9 @@ module acg_tb_power_enable (
   assign _0028_ = _0042_ & _0043_;
   assign enable_2298 = _0027_ & \u_core.g_requester.u_rob.u_rdrain.out_valid_r ;
   assign _0027_ = _0040_ & \u_core.g_requester.u_rob.u_rdrain.out_wr_ptr_r [1];
-  assign enable_3406 = _0026_ & \u_core.g_requester.u_rob.u_rdrain.out_valid_r ;
+  assign enable_3405 = _0026_ & \u_core.g_requester.u_rob.u_rdrain.out_valid_r ;
   assign _0026_ = \u_core.g_requester.u_rob.u_rdrain.out_wr_ptr_r [0] & _0041_;
-  assign enable_4788 = _0025_ & \u_core.g_requester.u_rob.u_rdrain.out_valid_r ;
+  assign enable_4787 = _0025_ & \u_core.g_requester.u_rob.u_rdrain.out_valid_r ;
   assign _0025_ = _0040_ & _0041_;
   assign _0114_ = _0078_ | _0055_;
   assign _0115_ = _0079_ | _0055_;
@@ -3331,7 +3331,7 @@ module acg_tb_power_enable (
   assign _0096_[2] = _0095_[4] | _0095_[5];
   assign _0097_[0] = _0096_[0] | _0096_[1];
   assign _0097_[1] = _0096_[2] | _0095_[6];
-  assign _0014_ = _0097_[0] | _0097_[1];
+  assign _0015_ = _0097_[0] | _0097_[1];
   assign _0133_ = _0061_ | _0062_;
   assign _0134_ = \u_core.u_txp.u_store.tail_r [2] | _0062_;
   assign _0135_ = _0061_ | \u_core.u_txp.u_store.tail_r [3];
@@ -3351,27 +3351,27 @@ module acg_tb_power_enable (
   assign enable_40 = n52[0] | n52[1];
   assign enable_5187 = n55[0] | n55[1];
   assign enable_464 = n54[0] | n54[1];
-  assign _0100_ = n39 | \u_core.u_csr.g_log[10].u_log.i_clear ;
+  assign _0100_ = n43 | \u_core.u_csr.g_log[10].u_log.i_clear ;
   assign enable_5083 = _0100_ | \u_core.u_csr.g_log[10].u_log.capture ;
-  assign _0101_ = n39 | \u_core.u_csr.g_log[9].u_log.i_clear ;
+  assign _0101_ = n43 | \u_core.u_csr.g_log[9].u_log.i_clear ;
   assign enable_5095 = _0101_ | \u_core.u_csr.g_log[9].u_log.capture ;
-  assign _0102_ = n39 | \u_core.u_csr.g_log[8].u_log.i_clear ;
+  assign _0102_ = n43 | \u_core.u_csr.g_log[8].u_log.i_clear ;
   assign enable_5106 = _0102_ | \u_core.u_csr.g_log[8].u_log.capture ;
-  assign _0103_ = n39 | \u_core.u_csr.g_log[7].u_log.i_clear ;
+  assign _0103_ = n43 | \u_core.u_csr.g_log[7].u_log.i_clear ;
   assign enable_5119 = _0103_ | \u_core.u_csr.g_log[7].u_log.capture ;
-  assign _0104_ = n39 | \u_core.u_csr.g_log[6].u_log.i_clear ;
+  assign _0104_ = n43 | \u_core.u_csr.g_log[6].u_log.i_clear ;
   assign enable_5127 = _0104_ | \u_core.u_csr.g_log[6].u_log.capture ;
-  assign _0105_ = n39 | \u_core.u_csr.g_log[5].u_log.i_clear ;
+  assign _0105_ = n43 | \u_core.u_csr.g_log[5].u_log.i_clear ;
   assign enable_5138 = _0105_ | \u_core.u_csr.g_log[5].u_log.capture ;
-  assign _0106_ = n39 | \u_core.u_csr.g_log[4].u_log.i_clear ;
+  assign _0106_ = n43 | \u_core.u_csr.g_log[4].u_log.i_clear ;
   assign enable_5145 = _0106_ | \u_core.u_csr.g_log[4].u_log.capture ;
-  assign _0107_ = n39 | \u_core.u_csr.g_log[3].u_log.i_clear ;
+  assign _0107_ = n43 | \u_core.u_csr.g_log[3].u_log.i_clear ;
   assign enable_5158 = _0107_ | \u_core.u_csr.g_log[3].u_log.capture ;
-  assign _0108_ = n39 | \u_core.u_csr.g_log[2].u_log.i_clear ;
-  assign enable_5164 = _0108_ | \u_core.u_csr.g_log[2].u_log.capture ;
-  assign _0109_ = n39 | \u_core.u_csr.g_log[1].u_log.i_clear ;
+  assign _0108_ = n43 | \u_core.u_csr.g_log[2].u_log.i_clear ;
+  assign enable_5165 = _0108_ | \u_core.u_csr.g_log[2].u_log.capture ;
+  assign _0109_ = n43 | \u_core.u_csr.g_log[1].u_log.i_clear ;
   assign enable_5184 = _0109_ | \u_core.u_csr.g_log[1].u_log.capture ;
-  assign _0110_ = n39 | \u_core.u_csr.g_log[0].u_log.i_clear ;
+  assign _0110_ = n43 | \u_core.u_csr.g_log[0].u_log.i_clear ;
   assign enable_5190 = _0110_ | \u_core.u_csr.g_log[0].u_log.capture ;
   assign enable_2892 = \u_core.u_dll.u_tx.u_pay_queue.push  & \u_core.u_dll.u_tx.u_pay_queue.wr_ptr_r ;
   assign enable_503 = \u_core.u_dll.u_tx.u_pay_queue.push & _0022_[0];
@@ -3381,14 +3381,14 @@ module acg_tb_power_enable (
   assign enable_2624 = \u_core.u_txp.u_store.hdr_write [1] & _0009_;
   assign enable_3153 = \u_core.u_txp.u_store.hdr_write [0] & _0008_;
   assign enable_3719 = \u_core.u_txp.u_store.hdr_write [0] & _0007_;
-  assign enable_3902 = \u_core.u_txp.u_store.hdr_write [0] & _0006_;
-  assign enable_4223 = \u_core.u_txp.u_store.hdr_write [0] & _0005_;
+  assign enable_3906 = \u_core.u_txp.u_store.hdr_write [0] & _0006_;
+  assign enable_4227 = \u_core.u_txp.u_store.hdr_write [0] & _0005_;
   assign enable_4458 = _0073_ & enable_2459;
   assign _0073_ = \u_core.u_ibc.u_rsp.rsp_hdr [93] | _0064_;
   assign enable_4545 = _0111_ & enable_4568;
-  assign enable_4568 = n43 | n42;
+  assign enable_4568 = n42 | n41;
   assign _0072_ = \u_core.u_ibc.u_rsp.spare_hdr_r [93] | _0063_;
-  assign _0071_ = \u_core.u_ibc.u_rsp.rsp_hdr [93] | n43;
+  assign _0071_ = \u_core.u_ibc.u_rsp.rsp_hdr [93] | n42;
   assign _0111_ = _0071_ & _0072_;
   assign enable_616 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[1792];
   assign enable_1403 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[1536];
@@ -3397,7 +3397,7 @@ module acg_tb_power_enable (
   assign enable_2579 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[768];
   assign enable_3179 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[512];
   assign enable_3778 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[256];
-  assign enable_4199 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[0];
+  assign enable_4203 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[0];
   assign enable_4503 = \u_core.u_ibc.opnd_valid & _0002_[1792];
   assign enable_4817 = \u_core.u_ibc.opnd_valid & _0002_[1536];
   assign enable_7 = \u_core.u_ibc.opnd_valid & _0002_[1280];
@@ -3406,142 +3406,142 @@ module acg_tb_power_enable (
   assign enable_1517 = \u_core.u_ibc.opnd_valid & _0002_[512];
   assign enable_1948 = \u_core.u_ibc.opnd_valid & _0002_[256];
   assign enable_2328 = \u_core.u_ibc.opnd_valid & _0002_[0];
-  assign enable_2683 = \u_core.u_ibc.atomic_r_valid & n41[7];
-  assign enable_3411 = \u_core.u_ibc.atomic_r_valid & n41[6];
-  assign enable_3861 = \u_core.u_ibc.atomic_r_valid & n41[5];
-  assign enable_4286 = \u_core.u_ibc.atomic_r_valid & n41[4];
-  assign enable_4584 = \u_core.u_ibc.atomic_r_valid & n41[3];
-  assign enable_4891 = \u_core.u_ibc.atomic_r_valid & n41[2];
-  assign enable_79 = \u_core.u_ibc.atomic_r_valid & n41[1];
-  assign enable_359 = \u_core.u_ibc.atomic_r_valid & n41[0];
-  assign enable_4796 = n4 | n14;
-  assign enable_4797 = n7 | n6;
-  assign enable_4798 = n5 | n9;
-  assign enable_4799 = n10 | n12;
-  assign enable_4800 = n18 | n16;
-  assign enable_4801 = n22 | n20;
-  assign enable_4802 = n28 | n26;
-  assign enable_4804 = n32 | n30;
-  assign enable_4805 = n35 | n34;
-  assign enable_4806 = n38 | n37;
-  assign enable_4807 = n8 | n25;
-  assign enable_4808 = n19 | n15;
-  assign enable_4809 = n23 | n36;
-  assign enable_4810 = n27 | n29;
-  assign enable_4811 = n17 | n21;
-  assign enable_4813 = n11 | n13;
-  assign enable_4814 = n33 | n3;
-  assign enable_4815 = n31 | n24;
-  assign enable_3948 = _0068_ & _0070_;
+  assign enable_2683 = \u_core.u_ibc.atomic_r_valid & n9[7];
+  assign enable_3411 = \u_core.u_ibc.atomic_r_valid & n9[6];
+  assign enable_3865 = \u_core.u_ibc.atomic_r_valid & n9[5];
+  assign enable_4286 = \u_core.u_ibc.atomic_r_valid & n9[4];
+  assign enable_4584 = \u_core.u_ibc.atomic_r_valid & n9[3];
+  assign enable_4891 = \u_core.u_ibc.atomic_r_valid & n9[2];
+  assign enable_79 = \u_core.u_ibc.atomic_r_valid & n9[1];
+  assign enable_359 = \u_core.u_ibc.atomic_r_valid & n9[0];
+  assign enable_4796 = n35 | n34;
+  assign enable_4797 = n26 | n28;
+  assign enable_4798 = n27 | n39;
+  assign enable_4799 = n22 | n37;
+  assign enable_4800 = n13 | n25;
+  assign enable_4801 = n5 | n29;
+  assign enable_4802 = n17 | n24;
+  assign enable_4804 = n14 | n3;
+  assign enable_4805 = n7 | n8;
+  assign enable_4806 = n10 | n31;
+  assign enable_4807 = n32 | n33;
+  assign enable_4808 = n6 | n11;
+  assign enable_4809 = n12 | n4;
+  assign enable_4810 = n19 | n18;
+  assign enable_4811 = n21 | n20;
+  assign enable_4813 = n38 | n16;
+  assign enable_4814 = n23 | n36;
+  assign enable_4815 = n30 | n15;
+  assign enable_3952 = _0068_ & _0070_;
   assign _0070_ = enable_5072 | \u_core.g_requester.u_ore.u_wbuf.fill_ofs_r [7];
-  assign _0068_ = enable_5072 | n2;
-  assign enable_4277 = _0068_ & _0069_;
-  assign _0069_ = enable_5072 | _0016_[0];
+  assign _0068_ = enable_5072 | n1;
+  assign enable_4279 = _0068_ & _0069_;
+  assign _0069_ = enable_5072 | _0014_[0];
   assign enable_4578 = _0065_ & _0067_;
   assign _0067_ = enable_5073 | \u_core.g_requester.u_ore.u_wbuf.fill_ofs_r [7];
-  assign _0065_ = enable_5073 | n1;
+  assign _0065_ = enable_5073 | n2;
   assign enable_4791 = _0065_ & _0066_;
-  assign _0066_ = enable_5073 | _0016_[0];
+  assign _0066_ = enable_5073 | _0014_[0];
   assign enable_5072 = \u_core.g_requester.u_ore.u_wbuf.load  & \u_core.g_requester.u_ore.u_wbuf.tail_r ;
   assign enable_5073 = \u_core.g_requester.u_ore.u_wbuf.load & _0001_[0];
   assign _0112_ = \u_core.u_txp.u_store.tail_r [2] | \u_core.u_txp.u_store.tail_r [3];
   assign _0113_ = \u_core.u_txp.u_store.tail_r [0] | \u_core.u_txp.u_store.tail_r [1];
-  assign n41[6] = ~n45;
-  assign n41[5] = ~n40;
-  assign n41[4] = ~n50;
-  assign n41[3] = ~n49;
-  assign n41[2] = ~n48;
-  assign n41[1] = ~n47;
-  assign n41[0] = ~n46;
+  assign n9[6] = ~n45;
+  assign n9[5] = ~n40;
+  assign n9[4] = ~n50;
+  assign n9[3] = ~n49;
+  assign n9[2] = ~n48;
+  assign n9[1] = ~n47;
+  assign n9[0] = ~n46;
   assign _0021_ = ~\u_core.u_dll.u_replay.write_blank ;
   assign _0020_ = ~\u_core.u_dll.u_init.i_flit_valid ;
   assign _0019_ = ~\u_core.u_dll.u_rx.in_last_r ;
-  assign _0015_ = ~\u_core.u_rxu.beat_bad ;
+  assign _0016_ = ~\u_core.u_rxu.beat_bad ;
   assign _0004_ = ~\u_core.u_ibc.u_rsp.out_advance ;
   assign enable_2052 = \u_core.u_dll.u_tx.out_load & \u_core.u_dll.u_tx.b_full_r ;
-  assign enable_2057 = \u_core.u_dll.u_tx.b_load & \u_core.u_dll.u_tx.a_full_r ;
+  assign enable_2056 = \u_core.u_dll.u_tx.b_load & \u_core.u_dll.u_tx.a_full_r ;
   assign enable_2060 = \u_core.u_dll.u_tx.a_load & \u_core.u_dll.u_tx.load_full ;
   assign enable_2117 = \u_core.u_dll.u_replay.i_write & _0021_;
   assign enable_2122 = \u_core.u_dll.u_replay.fetch_r & \u_core.u_dll.u_replay.ram_valid_r ;
   assign enable_2146 = \u_core.u_dll.u_rx.check_r & _0020_;
   assign enable_2162 = \u_core.u_dll.u_rx.in_valid_r & \u_core.u_dll.u_rx.in_last_r ;
   assign enable_2163 = \u_core.u_dll.u_rx.in_valid_r & _0019_;
-  assign enable_2210 = \u_core.u_dll.u_rx.i_rx_valid & _0018_;
-  assign enable_2244 = _0017_ & \u_core.u_rxu.over_any ;
-  assign _0017_ = \u_core.u_rxu.beat_in & _0015_;
-  assign enable_2247 = \u_core.u_rxu.beat_in & \u_core.u_rxu.beat_bad ;
-  assign enable_2248 = \u_core.u_rxu.beat_ok & _0014_;
-  assign enable_2250 = \u_core.u_rxu.beat_ok & \u_core.u_rxu.hdr_any [1];
+  assign enable_2209 = \u_core.u_dll.u_rx.i_rx_valid & _0018_;
+  assign enable_2243 = _0017_ & \u_core.u_rxu.over_any ;
+  assign _0017_ = \u_core.u_rxu.beat_in & _0016_;
+  assign enable_2246 = \u_core.u_rxu.beat_in & \u_core.u_rxu.beat_bad ;
+  assign enable_2248 = \u_core.u_rxu.beat_ok & _0015_;
+  assign enable_2249 = \u_core.u_rxu.beat_ok & \u_core.u_rxu.hdr_any [1];
   assign enable_2251 = \u_core.u_rxu.beat_ok & \u_core.u_rxu.hdr_any [0];
   assign enable_2388 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0012_;
   assign enable_2389 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0011_;
-  assign enable_2391 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0010_;
+  assign enable_2390 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0010_;
   assign enable_2392 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0009_;
   assign enable_2397 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0008_;
   assign enable_2398 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0007_;
   assign enable_2399 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0006_;
-  assign enable_2401 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0005_;
+  assign enable_2400 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0005_;
   assign enable_2455 = \u_core.u_ibc.u_rsp.c0_go & \u_core.u_ibc.u_rsp.c0_grant [2];
   assign enable_2459 = _0004_ & \u_core.u_ibc.u_rsp.out_load ;
-  assign n42 = \u_core.u_ibc.u_rsp.out_advance & \u_core.u_ibc.u_rsp.out_load ;
-  assign n43 = \u_core.u_ibc.u_rsp.out_advance & \u_core.u_ibc.u_rsp.spare_valid_r ;
+  assign n41 = \u_core.u_ibc.u_rsp.out_advance & \u_core.u_ibc.u_rsp.out_load ;
+  assign n42 = \u_core.u_ibc.u_rsp.out_advance & \u_core.u_ibc.u_rsp.spare_valid_r ;
   assign enable_2657 = \u_core.u_ibc.u_feeder.u_wtail.take_first [3] | \u_core.u_ibc.u_feeder.u_wtail.take_second [3];
   assign enable_2658 = \u_core.u_ibc.u_feeder.u_wtail.take_first [2] | \u_core.u_ibc.u_feeder.u_wtail.take_second [2];
-  assign enable_2660 = \u_core.u_ibc.u_feeder.u_wtail.take_first [1] | \u_core.u_ibc.u_feeder.u_wtail.take_second [1];
+  assign enable_2659 = \u_core.u_ibc.u_feeder.u_wtail.take_first [1] | \u_core.u_ibc.u_feeder.u_wtail.take_second [1];
   assign enable_2661 = \u_core.u_ibc.u_feeder.u_wtail.take_first [0] | \u_core.u_ibc.u_feeder.u_wtail.take_second [0];
   assign enable_2672 = \u_core.u_ibc.u_feeder.u_wdata.take_first [3] | \u_core.u_ibc.u_feeder.u_wdata.take_second [3];
   assign enable_2673 = \u_core.u_ibc.u_feeder.u_wdata.take_first [2] | \u_core.u_ibc.u_feeder.u_wdata.take_second [2];
   assign enable_2674 = \u_core.u_ibc.u_feeder.u_wdata.take_first [1] | \u_core.u_ibc.u_feeder.u_wdata.take_second [1];
   assign enable_2675 = \u_core.u_ibc.u_feeder.u_wdata.take_first [0] | \u_core.u_ibc.u_feeder.u_wdata.take_second [0];
-  assign enable_3481 = \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first [2] | \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second [2];
-  assign enable_3483 = \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first [1] | \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second [1];
-  assign enable_3485 = \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first [0] | \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second [0];
-  assign enable_3521 = \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first [2] | \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second [2];
-  assign enable_3523 = \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first [1] | \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second [1];
-  assign enable_3525 = \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first [0] | \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second [0];
-  assign n14 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_mask_hit [3];
-  assign n4 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_mask_hit [1];
-  assign n9 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [31];
-  assign n5 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [15];
-  assign n12 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [30];
-  assign n10 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [14];
-  assign n16 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [29];
-  assign n18 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [13];
-  assign n20 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [28];
-  assign n22 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [12];
-  assign n26 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [27];
-  assign n28 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [11];
-  assign n30 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [26];
-  assign n32 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [10];
-  assign n34 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [25];
-  assign n35 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [9];
-  assign n37 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [24];
-  assign n38 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [8];
-  assign n6 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_mask_hit [2];
-  assign n7 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_mask_hit [0];
-  assign n25 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [23];
-  assign n8 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [7];
-  assign n15 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [22];
-  assign n19 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [6];
-  assign n36 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [21];
-  assign n23 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [5];
-  assign n29 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [20];
-  assign n27 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [4];
-  assign n21 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [19];
-  assign n17 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [3];
-  assign n13 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [18];
-  assign n11 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [2];
-  assign n3 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [17];
-  assign n33 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [1];
-  assign n24 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [16];
-  assign n31 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [0];
+  assign enable_3480 = \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first [2] | \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second [2];
+  assign enable_3482 = \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first [1] | \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second [1];
+  assign enable_3484 = \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first [0] | \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second [0];
+  assign enable_3520 = \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first [2] | \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second [2];
+  assign enable_3522 = \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first [1] | \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second [1];
+  assign enable_3524 = \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first [0] | \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second [0];
+  assign n34 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_mask_hit [3];
+  assign n35 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_mask_hit [1];
+  assign n39 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [31];
+  assign n27 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [15];
+  assign n37 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [30];
+  assign n22 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [14];
+  assign n25 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [29];
+  assign n13 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [13];
+  assign n29 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [28];
+  assign n5 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [12];
+  assign n24 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [27];
+  assign n17 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [11];
+  assign n3 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [26];
+  assign n14 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [10];
+  assign n8 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [25];
+  assign n7 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [9];
+  assign n31 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [24];
+  assign n10 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [8];
+  assign n28 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_mask_hit [2];
+  assign n26 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_mask_hit [0];
+  assign n33 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [23];
+  assign n32 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [7];
+  assign n11 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [22];
+  assign n6 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [6];
+  assign n4 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [21];
+  assign n12 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [5];
+  assign n18 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [20];
+  assign n19 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [4];
+  assign n20 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [19];
+  assign n21 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [3];
+  assign n16 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [18];
+  assign n38 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [2];
+  assign n36 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [17];
+  assign n23 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [1];
+  assign n15 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [16];
+  assign n30 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [0];
   assign enable_5003 = \u_core.g_requester.u_rob.u_intake.merge_load & _0023_;
-  assign n2 = \u_core.g_requester.u_ore.u_wbuf.write_en  & \u_core.g_requester.u_ore.u_wbuf.fill_buf_r ;
-  assign n1 = \u_core.g_requester.u_ore.u_wbuf.write_en & _0013_;
+  assign n1 = \u_core.g_requester.u_ore.u_wbuf.write_en  & \u_core.g_requester.u_ore.u_wbuf.fill_buf_r ;
+  assign n2 = \u_core.g_requester.u_ore.u_wbuf.write_en & _0013_;
   assign enable_5147 = \u_core.g_requester.u_ore.u_aw.u_piece.out_load & _0000_;
   assign _0000_ = \u_core.g_requester.u_ore.u_aw.u_piece.skid_valid_r  | \u_core.g_requester.u_ore.u_aw.burst_valid_r ;
-  assign enable_5154 = \u_core.g_requester.u_ore.u_aw.u_skid.out_valid_r  & \u_core.g_requester.u_ore.u_aw.s1_ready ;
-  assign enable_5170 = \u_core.g_requester.u_ore.u_ar.u_piece.out_load & _0024_;
+  assign enable_5152 = \u_core.g_requester.u_ore.u_aw.u_skid.out_valid_r  & \u_core.g_requester.u_ore.u_aw.s1_ready ;
+  assign enable_5168 = \u_core.g_requester.u_ore.u_ar.u_piece.out_load & _0024_;
   assign _0024_ = \u_core.g_requester.u_ore.u_ar.u_piece.skid_valid_r  | \u_core.g_requester.u_ore.u_ar.burst_valid_r ;
   assign enable_5171 = \u_core.g_requester.u_ore.u_ar.u_skid.out_valid_r  & \u_core.g_requester.u_ore.u_ar.s1_ready ;
   assign _0002_[1536] = ~_0115_;
@@ -3568,9 +3568,9 @@ module acg_tb_power_enable (
   assign _0012_ = ~_0133_;
   assign _0008_ = ~_0130_;
   assign _0003_[1792] = ~_0122_;
-  assign n41[7] = ~n51;
+  assign n9[7] = ~n51;
   assign _0002_[1792] = ~_0114_;
   assign _0001_[0] = ~\u_core.g_requester.u_ore.u_wbuf.tail_r ;
-  assign _0016_[0] = ~\u_core.g_requester.u_ore.u_wbuf.fill_ofs_r [7];
+  assign _0014_[0] = ~\u_core.g_requester.u_ore.u_wbuf.fill_ofs_r [7];
   assign _0013_ = ~\u_core.g_requester.u_ore.u_wbuf.fill_buf_r ;
 endmodule

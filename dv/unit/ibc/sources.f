@@ -8,6 +8,8 @@ rtl/common/acg_ram_1r1w.sv
 rtl/ibc/acg_ibc_freelist.sv
 rtl/ibc/acg_ibc_fifo2.sv
 rtl/ibc/acg_ibc_wbuf.sv
+rtl/ibc/acg_ibc_route.sv
+rtl/ibc/acg_ibc_accept.sv
 rtl/ibc/acg_ibc_intake.sv
 rtl/ibc/acg_ibc_hazard.sv
 rtl/ibc/acg_ibc_hold.sv
