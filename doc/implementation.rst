@@ -263,6 +263,13 @@ The clock tree of that larger die puts the read side's inputs 168 ps short of ho
 attempt, with the tool's 20% buffer limit, stopped 6.5 ps short after 3,115 buffers. The write
 side, at the 40% limit, passed.
 
+The completer's intake is laid out as its two parts, ``acg_ibc_route`` (slot register, routing
+and lane rotation, 18,577 cells and 3,552 ports) and ``acg_ibc_accept`` (header check, free
+lists, header buffer and word assembly, 25,118 cells and 5,797 ports), both at the full size.
+Neither fits its ports at 40% core utilization. Pin placement passes at 30% for acg_ibc_route
+and at 35% for acg_ibc_accept (``CORE_UTILIZATION=30 make pnr UNITS=acg_ibc_route``). The rest
+of those two runs has not been made.
+
 Gate-level simulation
 ---------------------
 
