@@ -135,7 +135,7 @@ each as its own top, with the parameters of its instance given after a colon
    * - acg_txp
      - ``acg_txp_store:DEPTH=2``, ``acg_txp_credit``
    * - acg_ibc
-     - ``acg_ibc_intake``, ``acg_ibc_hold``, ``acg_ibc_wbuf``,
+     - ``acg_ibc_route``, ``acg_ibc_accept``, ``acg_ibc_hold``, ``acg_ibc_wbuf``,
        ``acg_ibc_sched:SOURCES=32,ISSUED=64``, ``acg_ibc_feeder``, ``acg_ibc_atomic``,
        ``acg_ibc_aw``, ``acg_ibc_rsp``
    * - acg_rob
@@ -284,6 +284,13 @@ placer asks for 506 µm, so these runs are made at 7% core utilization (``CORE_U
 The clock tree of that larger die puts the read side's inputs 168 ps short of hold. Its second
 attempt, with the tool's 20% buffer limit, stopped 6.5 ps short after 3,115 buffers. The write
 side, at the 40% limit, passed.
+
+The completer's intake is laid out as its two parts, ``acg_ibc_route`` (slot register, routing
+and lane rotation, 18,577 cells and 3,552 ports) and ``acg_ibc_accept`` (header check, free
+lists, header buffer and word assembly, 25,118 cells and 5,797 ports), both at the full size.
+Neither fits its ports at 40% core utilization. Pin placement passes at 30% for acg_ibc_route
+and at 35% for acg_ibc_accept (``CORE_UTILIZATION=30 make pnr UNITS=acg_ibc_route``). The rest
+of those two runs has not been made.
 
 Gate-level simulation
 ---------------------

@@ -56,28 +56,28 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (131)
 ) u_power_probe_1 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5173)
+    .i_enable(u_power_enable.enable_5133)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_ar.u_piece.out_data_r"),
     .BITS (137)
 ) u_power_probe_2 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5169)
+    .i_enable(u_power_enable.enable_5122)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_aw.s1_decode_r"),
     .BITS (131)
 ) u_power_probe_3 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5155)
+    .i_enable(u_power_enable.enable_5094)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_aw.u_piece.out_data_r"),
     .BITS (137)
 ) u_power_probe_4 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5149)
+    .i_enable(u_power_enable.enable_5081)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_aw.u_piece.skid_data_r[136:2], u_core.g_requester.u_ore.u_aw.u_piece.skid_data_r[0]"),
@@ -91,84 +91,84 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (137)
 ) u_power_probe_6 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5073)
+    .i_enable(u_power_enable.enable_4890)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_wbuf.desc_r[136:0]"),
     .BITS (137)
 ) u_power_probe_7 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5074)
+    .i_enable(u_power_enable.enable_4891)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_wbuf.strb_r[511:384]"),
     .BITS (128)
 ) u_power_probe_8 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3949)
+    .i_enable(u_power_enable.enable_1424)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_wbuf.strb_r[383:256]"),
     .BITS (128)
 ) u_power_probe_9 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4278)
+    .i_enable(u_power_enable.enable_1759)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_wbuf.strb_r[255:128]"),
     .BITS (128)
 ) u_power_probe_10 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4578)
+    .i_enable(u_power_enable.enable_1946)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_wbuf.strb_r[127:0]"),
     .BITS (128)
 ) u_power_probe_11 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4793)
+    .i_enable(u_power_enable.enable_2141)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.g_bank[0].u_bank.stage_r[0]"),
     .BITS (1040)
 ) u_power_probe_12 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_71)
+    .i_enable(u_power_enable.enable_3159)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.g_bank[0].u_bank.stage_r[1]"),
     .BITS (1040)
 ) u_power_probe_13 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_91)
+    .i_enable(u_power_enable.enable_3039)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.g_bank[0].u_bank.stage_r[2]"),
     .BITS (1040)
 ) u_power_probe_14 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_95)
+    .i_enable(u_power_enable.enable_2943)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.g_bank[1].u_bank.stage_r[0]"),
     .BITS (1040)
 ) u_power_probe_15 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_472)
+    .i_enable(u_power_enable.enable_3899)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.g_bank[1].u_bank.stage_r[1]"),
     .BITS (1040)
 ) u_power_probe_16 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5190)
+    .i_enable(u_power_enable.enable_2995)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.g_bank[1].u_bank.stage_r[2]"),
     .BITS (1040)
 ) u_power_probe_17 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_42)
+    .i_enable(u_power_enable.enable_3056)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.late_report_r[135:132], u_core.g_requester.u_rob.late_report_r[127:0]"),
@@ -189,112 +189,112 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (1024)
 ) u_power_probe_20 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5003)
+    .i_enable(u_power_enable.enable_4762)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.u_intake.slots_r"),
     .BITS (896)
 ) u_power_probe_21 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5020)
+    .i_enable(u_power_enable.enable_4801)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.u_rdrain.out_queue_r[0]"),
     .BITS (1035)
 ) u_power_probe_22 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4788)
+    .i_enable(u_power_enable.enable_3166)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.u_rdrain.out_queue_r[1]"),
     .BITS (1035)
 ) u_power_probe_23 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3405)
+    .i_enable(u_power_enable.enable_3919)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.u_rdrain.out_queue_r[2]"),
     .BITS (1035)
 ) u_power_probe_24 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2297)
+    .i_enable(u_power_enable.enable_437)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[0].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_25 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_0)
+    .i_enable(u_power_enable.enable_2997)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[10].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_26 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5085)
+    .i_enable(u_power_enable.enable_2948)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[1].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_27 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5186)
+    .i_enable(u_power_enable.enable_2992)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[2].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_28 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5166)
+    .i_enable(u_power_enable.enable_2989)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[3].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_29 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5160)
+    .i_enable(u_power_enable.enable_2984)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[4].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_30 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5147)
+    .i_enable(u_power_enable.enable_2979)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[5].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_31 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5140)
+    .i_enable(u_power_enable.enable_2971)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[6].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_32 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5129)
+    .i_enable(u_power_enable.enable_2969)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[7].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_33 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5121)
+    .i_enable(u_power_enable.enable_2964)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[8].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_34 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5108)
+    .i_enable(u_power_enable.enable_2958)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[9].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_35 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5097)
+    .i_enable(u_power_enable.enable_2953)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.error_r[135:0]"),
@@ -315,21 +315,21 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (910)
 ) u_power_probe_38 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2118)
+    .i_enable(u_power_enable.enable_2378)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_replay.skid_r"),
     .BITS (910)
 ) u_power_probe_39 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2124)
+    .i_enable(u_power_enable.enable_2381)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_rx.crc_report_r[135:132], u_core.u_dll.u_rx.crc_report_r[127:0]"),
     .BITS (132)
 ) u_power_probe_40 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2147)
+    .i_enable(u_power_enable.enable_2397)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_rx.hdr_r"),
@@ -343,21 +343,21 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (1024)
 ) u_power_probe_42 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2164)
+    .i_enable(u_power_enable.enable_2410)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_rx.hold1_r"),
     .BITS (1024)
 ) u_power_probe_43 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2161)
+    .i_enable(u_power_enable.enable_2408)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_rx.in_rest_r"),
     .BITS (1024)
 ) u_power_probe_44 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2211)
+    .i_enable(u_power_enable.enable_2439)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_rx.out_beat_r[895:0]"),
@@ -371,35 +371,35 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (896)
 ) u_power_probe_46 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2022)
+    .i_enable(u_power_enable.enable_2326)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_tx.u_frame.a_slots_r"),
     .BITS (896)
 ) u_power_probe_47 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2062)
+    .i_enable(u_power_enable.enable_2348)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_tx.u_frame.u_pay_queue.store_r[1821:911]"),
     .BITS (911)
 ) u_power_probe_48 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2896)
+    .i_enable(u_power_enable.enable_1400)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_tx.u_frame.u_pay_queue.store_r[910:0]"),
     .BITS (911)
 ) u_power_probe_49 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_506)
+    .i_enable(u_power_enable.enable_4443)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_tx.u_out.out_slots_r"),
     .BITS (896)
 ) u_power_probe_50 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_1993)
+    .i_enable(u_power_enable.enable_2300)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.m_r_data_r"),
@@ -409,172 +409,172 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .i_enable(i_m_rvalid)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_atomic.opnd_r[1535:1280]"),
+    .LABEL("u_core.u_ibc.u_atomic.opnd_r[1023:768]"),
     .BITS (256)
 ) u_power_probe_52 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_10)
+    .i_enable(u_power_enable.enable_1100)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.opnd_r[767:512]"),
     .BITS (256)
 ) u_power_probe_53 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_1520)
+    .i_enable(u_power_enable.enable_1668)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.opnd_r[511:256]"),
     .BITS (256)
 ) u_power_probe_54 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_1950)
+    .i_enable(u_power_enable.enable_2290)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.opnd_r[255:0]"),
     .BITS (256)
 ) u_power_probe_55 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2330)
+    .i_enable(u_power_enable.enable_2665)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_atomic.opnd_r[1279:1024]"),
+    .LABEL("u_core.u_ibc.u_atomic.opnd_r[1535:1280]"),
     .BITS (256)
 ) u_power_probe_56 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_308)
+    .i_enable(u_power_enable.enable_287)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.opnd_r[2047:1792]"),
     .BITS (256)
 ) u_power_probe_57 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4504)
+    .i_enable(u_power_enable.enable_4569)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.opnd_r[1791:1536]"),
     .BITS (256)
 ) u_power_probe_58 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4819)
+    .i_enable(u_power_enable.enable_4952)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_atomic.opnd_r[1023:768]"),
+    .LABEL("u_core.u_ibc.u_atomic.opnd_r[1279:1024]"),
     .BITS (256)
 ) u_power_probe_59 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_848)
+    .i_enable(u_power_enable.enable_681)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.orig_r[2047:1792]"),
     .BITS (256)
 ) u_power_probe_60 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2685)
+    .i_enable(u_power_enable.enable_3019)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.orig_r[1791:1536]"),
     .BITS (256)
 ) u_power_probe_61 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3413)
-);
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_atomic.orig_r[255:0]"),
-    .BITS (256)
-) u_power_probe_62 (
-    .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_361)
+    .i_enable(u_power_enable.enable_3784)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.orig_r[1535:1280]"),
     .BITS (256)
-) u_power_probe_63 (
+) u_power_probe_62 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3862)
+    .i_enable(u_power_enable.enable_4015)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.orig_r[1279:1024]"),
     .BITS (256)
-) u_power_probe_64 (
+) u_power_probe_63 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4287)
+    .i_enable(u_power_enable.enable_4494)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.orig_r[1023:768]"),
     .BITS (256)
-) u_power_probe_65 (
+) u_power_probe_64 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4586)
-);
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_atomic.orig_r[767:512]"),
-    .BITS (256)
-) u_power_probe_66 (
-    .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4893)
+    .i_enable(u_power_enable.enable_4855)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.orig_r[511:256]"),
     .BITS (256)
+) u_power_probe_65 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_586)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_ibc.u_atomic.orig_r[255:0]"),
+    .BITS (256)
+) u_power_probe_66 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_922)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_ibc.u_atomic.orig_r[767:512]"),
+    .BITS (256)
 ) u_power_probe_67 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_81)
+    .i_enable(u_power_enable.enable_97)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.result_r[1791:1536]"),
     .BITS (256)
 ) u_power_probe_68 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_1405)
+    .i_enable(u_power_enable.enable_1173)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.result_r[1535:1280]"),
     .BITS (256)
 ) u_power_probe_69 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_1830)
+    .i_enable(u_power_enable.enable_1812)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.result_r[1279:1024]"),
     .BITS (256)
 ) u_power_probe_70 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2225)
+    .i_enable(u_power_enable.enable_2386)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.result_r[1023:768]"),
     .BITS (256)
 ) u_power_probe_71 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2581)
+    .i_enable(u_power_enable.enable_2772)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.result_r[767:512]"),
     .BITS (256)
 ) u_power_probe_72 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3182)
+    .i_enable(u_power_enable.enable_3083)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.result_r[511:256]"),
     .BITS (256)
 ) u_power_probe_73 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3780)
+    .i_enable(u_power_enable.enable_3824)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.result_r[255:0]"),
     .BITS (256)
 ) u_power_probe_74 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4200)
+    .i_enable(u_power_enable.enable_4079)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.result_r[2047:1792]"),
     .BITS (256)
 ) u_power_probe_75 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_619)
+    .i_enable(u_power_enable.enable_659)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.u_alu.s1_opnd_r"),
@@ -602,234 +602,234 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (1024)
 ) u_power_probe_79 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2672)
+    .i_enable(u_power_enable.enable_2635)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_feeder.u_wdata.store_r[3071:2048]"),
     .BITS (1024)
 ) u_power_probe_80 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2674)
+    .i_enable(u_power_enable.enable_2636)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_feeder.u_wdata.store_r[2047:1024]"),
     .BITS (1024)
 ) u_power_probe_81 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2675)
+    .i_enable(u_power_enable.enable_2637)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_feeder.u_wdata.store_r[1023:0]"),
     .BITS (1024)
 ) u_power_probe_82 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2676)
+    .i_enable(u_power_enable.enable_2638)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_feeder.u_wtail.store_r[515:387]"),
     .BITS (129)
 ) u_power_probe_83 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2659)
+    .i_enable(u_power_enable.enable_2627)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_feeder.u_wtail.store_r[386:258]"),
     .BITS (129)
 ) u_power_probe_84 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2660)
+    .i_enable(u_power_enable.enable_2628)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_feeder.u_wtail.store_r[257:129]"),
     .BITS (129)
 ) u_power_probe_85 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2662)
+    .i_enable(u_power_enable.enable_2629)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_feeder.u_wtail.store_r[128:0]"),
     .BITS (129)
 ) u_power_probe_86 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2663)
+    .i_enable(u_power_enable.enable_2631)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[2047:1920]"),
+    .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[2047:1920]"),
     .BITS (128)
 ) u_power_probe_87 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4800)
+    .i_enable(u_power_enable.enable_5167)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[1919:1792]"),
+    .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[1919:1792]"),
     .BITS (128)
 ) u_power_probe_88 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4801)
+    .i_enable(u_power_enable.enable_5169)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[1791:1664]"),
+    .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[1791:1664]"),
     .BITS (128)
 ) u_power_probe_89 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4802)
+    .i_enable(u_power_enable.enable_5170)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[1663:1536]"),
+    .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[1663:1536]"),
     .BITS (128)
 ) u_power_probe_90 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4803)
+    .i_enable(u_power_enable.enable_5172)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[1535:1408]"),
+    .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[1535:1408]"),
     .BITS (128)
 ) u_power_probe_91 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4804)
+    .i_enable(u_power_enable.enable_5173)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[1407:1280]"),
+    .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[1407:1280]"),
     .BITS (128)
 ) u_power_probe_92 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4806)
+    .i_enable(u_power_enable.enable_5174)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[1279:1152]"),
+    .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[1279:1152]"),
     .BITS (128)
 ) u_power_probe_93 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4807)
+    .i_enable(u_power_enable.enable_5175)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[1151:1024]"),
+    .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[1151:1024]"),
     .BITS (128)
 ) u_power_probe_94 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4808)
+    .i_enable(u_power_enable.enable_5176)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[1023:896]"),
+    .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[1023:896]"),
     .BITS (128)
 ) u_power_probe_95 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4809)
+    .i_enable(u_power_enable.enable_5178)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[895:768]"),
+    .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[895:768]"),
     .BITS (128)
 ) u_power_probe_96 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4810)
+    .i_enable(u_power_enable.enable_5179)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[767:640]"),
+    .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[767:640]"),
     .BITS (128)
 ) u_power_probe_97 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4811)
+    .i_enable(u_power_enable.enable_5180)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[639:512]"),
+    .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[639:512]"),
     .BITS (128)
 ) u_power_probe_98 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4812)
+    .i_enable(u_power_enable.enable_5182)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[511:384]"),
+    .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[511:384]"),
     .BITS (128)
 ) u_power_probe_99 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4813)
+    .i_enable(u_power_enable.enable_5183)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[383:256]"),
+    .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[383:256]"),
     .BITS (128)
 ) u_power_probe_100 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4815)
+    .i_enable(u_power_enable.enable_5184)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[255:128]"),
+    .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[255:128]"),
     .BITS (128)
 ) u_power_probe_101 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4816)
+    .i_enable(u_power_enable.enable_5185)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_data_r[127:0]"),
+    .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[127:0]"),
     .BITS (128)
 ) u_power_probe_102 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4817)
+    .i_enable(u_power_enable.enable_5187)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_mask_r[255:128]"),
+    .LABEL("u_core.u_ibc.u_intake.u_accept.asm_mask_r[255:128]"),
     .BITS (128)
 ) u_power_probe_103 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4798)
+    .i_enable(u_power_enable.enable_5165)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.asm_mask_r[127:0]"),
+    .LABEL("u_core.u_ibc.u_intake.u_accept.asm_mask_r[127:0]"),
     .BITS (128)
 ) u_power_probe_104 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4799)
+    .i_enable(u_power_enable.enable_5166)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.req_hdr_r"),
+    .LABEL("u_core.u_ibc.u_intake.u_accept.req_hdr_r"),
     .BITS (128)
 ) u_power_probe_105 (
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_rxu.hdr_valid_r >> 0))
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.slots_r[255:128]"),
+    .LABEL("u_core.u_ibc.u_intake.u_route.slots_r[255:128]"),
     .BITS (128)
 ) u_power_probe_106 (
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_rxu.info_r >> 15))
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.slots_r[383:256]"),
+    .LABEL("u_core.u_ibc.u_intake.u_route.slots_r[383:256]"),
     .BITS (128)
 ) u_power_probe_107 (
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_rxu.info_r >> 23))
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.slots_r[511:384]"),
+    .LABEL("u_core.u_ibc.u_intake.u_route.slots_r[511:384]"),
     .BITS (128)
 ) u_power_probe_108 (
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_rxu.info_r >> 31))
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.slots_r[639:512]"),
+    .LABEL("u_core.u_ibc.u_intake.u_route.slots_r[639:512]"),
     .BITS (128)
 ) u_power_probe_109 (
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_rxu.info_r >> 39))
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.slots_r[767:640]"),
+    .LABEL("u_core.u_ibc.u_intake.u_route.slots_r[767:640]"),
     .BITS (128)
 ) u_power_probe_110 (
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_rxu.info_r >> 47))
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.slots_r[895:768]"),
+    .LABEL("u_core.u_ibc.u_intake.u_route.slots_r[895:768]"),
     .BITS (128)
 ) u_power_probe_111 (
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_rxu.info_r >> 55))
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_intake.slots_r[127:0]"),
+    .LABEL("u_core.u_ibc.u_intake.u_route.slots_r[127:0]"),
     .BITS (128)
 ) u_power_probe_112 (
     .i_clk   (i_clk),
@@ -840,105 +840,105 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_113 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2457)
+    .i_enable(u_power_enable.enable_2583)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_rsp.out_data_r"),
     .BITS (2048)
 ) u_power_probe_114 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4546)
+    .i_enable(u_power_enable.enable_3930)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_rsp.out_hdr_r"),
     .BITS (128)
 ) u_power_probe_115 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4570)
+    .i_enable(u_power_enable.enable_3959)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_rsp.spare_data_r"),
     .BITS (2048)
 ) u_power_probe_116 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4459)
+    .i_enable(u_power_enable.enable_3864)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_wbuf.g_bank[0].u_stage.store_r[3503:2336]"),
     .BITS (1168)
 ) u_power_probe_117 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3522)
+    .i_enable(u_power_enable.enable_2854)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_wbuf.g_bank[0].u_stage.store_r[2335:1168]"),
     .BITS (1168)
 ) u_power_probe_118 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3524)
+    .i_enable(u_power_enable.enable_2855)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_wbuf.g_bank[0].u_stage.store_r[1167:0]"),
     .BITS (1168)
 ) u_power_probe_119 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3525)
+    .i_enable(u_power_enable.enable_2856)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_wbuf.g_bank[1].u_stage.store_r[3503:2336]"),
     .BITS (1168)
 ) u_power_probe_120 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3482)
+    .i_enable(u_power_enable.enable_2849)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_wbuf.g_bank[1].u_stage.store_r[2335:1168]"),
     .BITS (1168)
 ) u_power_probe_121 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3484)
+    .i_enable(u_power_enable.enable_2850)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_wbuf.g_bank[1].u_stage.store_r[1167:0]"),
     .BITS (1168)
 ) u_power_probe_122 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3485)
+    .i_enable(u_power_enable.enable_2851)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_rxu.credit_report_r[135:0]"),
     .BITS (136)
 ) u_power_probe_123 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2245)
+    .i_enable(u_power_enable.enable_2460)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_rxu.error_r[135:0]"),
     .BITS (136)
 ) u_power_probe_124 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2249)
+    .i_enable(u_power_enable.enable_2462)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_rxu.hdr_r[255:128]"),
     .BITS (128)
 ) u_power_probe_125 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2251)
+    .i_enable(u_power_enable.enable_2465)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_rxu.hdr_r[127:0]"),
     .BITS (128)
 ) u_power_probe_126 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2252)
+    .i_enable(u_power_enable.enable_2466)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_rxu.slots_r"),
     .BITS (896)
 ) u_power_probe_127 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2250)
+    .i_enable(u_power_enable.enable_2464)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.cur_data_r"),
@@ -1008,112 +1008,112 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (2304)
 ) u_power_probe_137 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2398)
+    .i_enable(u_power_enable.enable_2542)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.g_head[0].u_body.mem_r[6911:4608]"),
     .BITS (2304)
 ) u_power_probe_138 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2399)
+    .i_enable(u_power_enable.enable_2543)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.g_head[0].u_body.mem_r[4607:2304]"),
     .BITS (2304)
 ) u_power_probe_139 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2400)
+    .i_enable(u_power_enable.enable_2544)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.g_head[0].u_body.mem_r[2303:0]"),
     .BITS (2304)
 ) u_power_probe_140 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2401)
+    .i_enable(u_power_enable.enable_2545)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.g_head[1].u_body.mem_r[9215:7168]"),
     .BITS (2048)
 ) u_power_probe_141 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2389)
+    .i_enable(u_power_enable.enable_2536)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.g_head[1].u_body.mem_r[6911:4864]"),
     .BITS (2048)
 ) u_power_probe_142 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2390)
+    .i_enable(u_power_enable.enable_2537)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.g_head[1].u_body.mem_r[4607:2560]"),
     .BITS (2048)
 ) u_power_probe_143 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2392)
+    .i_enable(u_power_enable.enable_2538)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.g_head[1].u_body.mem_r[2303:256]"),
     .BITS (2048)
 ) u_power_probe_144 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2393)
-);
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_txp.u_store.hdr_r[1023:896]"),
-    .BITS (128)
-) u_power_probe_145 (
-    .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_1803)
-);
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_txp.u_store.hdr_r[895:768]"),
-    .BITS (128)
-) u_power_probe_146 (
-    .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2052)
-);
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_txp.u_store.hdr_r[767:640]"),
-    .BITS (128)
-) u_power_probe_147 (
-    .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2335)
+    .i_enable(u_power_enable.enable_2539)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.hdr_r[639:512]"),
     .BITS (128)
-) u_power_probe_148 (
+) u_power_probe_145 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2626)
+    .i_enable(u_power_enable.enable_1350)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.hdr_r[511:384]"),
     .BITS (128)
-) u_power_probe_149 (
+) u_power_probe_146 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3154)
+    .i_enable(u_power_enable.enable_1736)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.hdr_r[383:256]"),
     .BITS (128)
-) u_power_probe_150 (
+) u_power_probe_147 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3721)
+    .i_enable(u_power_enable.enable_2254)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.hdr_r[255:128]"),
     .BITS (128)
-) u_power_probe_151 (
+) u_power_probe_148 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3903)
+    .i_enable(u_power_enable.enable_2562)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.hdr_r[127:0]"),
     .BITS (128)
+) u_power_probe_149 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_2907)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_txp.u_store.hdr_r[1023:896]"),
+    .BITS (128)
+) u_power_probe_150 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_423)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_txp.u_store.hdr_r[895:768]"),
+    .BITS (128)
+) u_power_probe_151 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_669)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_txp.u_store.hdr_r[767:640]"),
+    .BITS (128)
 ) u_power_probe_152 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4225)
+    .i_enable(u_power_enable.enable_953)
 );
 bind acg_link_endpoint acg_tb_power_enable u_power_enable (
     .\i_rst_n (i_rst_n),
@@ -1145,10 +1145,10 @@ bind acg_link_endpoint acg_tb_power_enable u_power_enable (
     .\u_core.u_ibc.opnd_valid (u_core.u_ibc.opnd_valid),
     .\u_core.u_ibc.atomic_r_valid (u_core.u_ibc.atomic_r_valid),
     .\u_core.u_ibc.m_r_id_r (u_core.u_ibc.m_r_id_r),
-    .\u_core.u_ibc.u_intake.beat_lanes (u_core.u_ibc.u_intake.beat_lanes),
-    .\u_core.u_ibc.u_intake.beat_mask_hit (u_core.u_ibc.u_intake.beat_mask_hit),
-    .\u_core.u_ibc.u_intake.old_continues (u_core.u_ibc.u_intake.old_continues),
-    .\u_core.u_ibc.u_intake.new_opens (u_core.u_ibc.u_intake.new_opens),
+    .\u_core.u_ibc.u_intake.u_accept.i_lanes (u_core.u_ibc.u_intake.u_accept.i_lanes),
+    .\u_core.u_ibc.u_intake.u_accept.i_mask_hit (u_core.u_ibc.u_intake.u_accept.i_mask_hit),
+    .\u_core.u_ibc.u_intake.u_accept.old_continues (u_core.u_ibc.u_intake.u_accept.old_continues),
+    .\u_core.u_ibc.u_intake.u_accept.new_opens (u_core.u_ibc.u_intake.u_accept.new_opens),
     .\u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first (u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first),
     .\u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second (u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second),
     .\u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first (u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first),
@@ -1249,10 +1249,10 @@ module acg_tb_power_enable (
     \u_core.u_ibc.opnd_valid ,
     \u_core.u_ibc.atomic_r_valid ,
     \u_core.u_ibc.m_r_id_r ,
-    \u_core.u_ibc.u_intake.beat_lanes ,
-    \u_core.u_ibc.u_intake.beat_mask_hit ,
-    \u_core.u_ibc.u_intake.old_continues ,
-    \u_core.u_ibc.u_intake.new_opens ,
+    \u_core.u_ibc.u_intake.u_accept.i_lanes ,
+    \u_core.u_ibc.u_intake.u_accept.i_mask_hit ,
+    \u_core.u_ibc.u_intake.u_accept.old_continues ,
+    \u_core.u_ibc.u_intake.u_accept.new_opens ,
     \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first ,
     \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second ,
     \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first ,
@@ -1377,131 +1377,131 @@ module acg_tb_power_enable (
     n3,
     n2,
     n1,
-    enable_5190,
-    enable_5186,
-    enable_5173,
+    enable_5187,
+    enable_5185,
+    enable_5184,
+    enable_5183,
+    enable_5182,
+    enable_5180,
+    enable_5179,
+    enable_5178,
+    enable_5176,
+    enable_5175,
+    enable_5174
+    , enable_5173,
+    enable_5172,
+    enable_5170,
     enable_5169,
+    enable_5167,
     enable_5166,
-    enable_5160,
-    enable_5155,
-    enable_5149,
-    enable_5147,
-    enable_5140,
-    enable_5129
-    , enable_5121,
-    enable_5108,
-    enable_5097,
-    enable_5085,
-    enable_5074,
-    enable_5073,
-    enable_5020,
-    enable_5003,
-    enable_4893,
-    enable_4819,
-    enable_4817,
-    enable_4816,
-    enable_4815,
-    enable_4813,
-    enable_4812,
-    enable_4811,
-    enable_4810,
-    enable_4809,
-    enable_4808,
-    enable_4807,
-    enable_4806
-    , enable_4804,
-    enable_4803,
-    enable_4802,
+    enable_5165,
+    enable_5133,
+    enable_5122,
+    enable_5094,
+    enable_5081,
+    enable_4952,
+    enable_4891,
+    enable_4890,
+    enable_4855,
     enable_4801,
-    enable_4800,
-    enable_4799,
-    enable_4798,
-    enable_4793,
-    enable_4788,
-    enable_4586,
-    enable_4578,
-    enable_4570,
-    enable_4546,
-    enable_4504,
-    enable_4459,
-    enable_4287,
-    enable_4278,
-    enable_4225,
-    enable_4200,
-    enable_3949,
-    enable_3903
-    , enable_3862,
-    enable_3780,
-    enable_3721,
-    enable_3525,
-    enable_3524,
-    enable_3522,
-    enable_3485,
-    enable_3484,
-    enable_3482,
-    enable_3413,
-    enable_3405,
-    enable_3182,
-    enable_3154,
-    enable_2896,
-    enable_2685,
-    enable_2676,
-    enable_2675,
-    enable_2674,
-    enable_2672,
-    enable_2663,
-    enable_2662
-    , enable_2660,
-    enable_2659,
-    enable_2626,
-    enable_2581,
+    enable_4762,
+    enable_4569,
+    enable_4494,
+    enable_4443,
+    enable_4079
+    , enable_4015,
+    enable_3959,
+    enable_3930,
+    enable_3919,
+    enable_3899,
+    enable_3864,
+    enable_3824,
+    enable_3784,
+    enable_3166,
+    enable_3159,
+    enable_3083,
+    enable_3056,
+    enable_3039,
+    enable_3019,
+    enable_2997,
+    enable_2995,
+    enable_2992,
+    enable_2989,
+    enable_2984,
+    enable_2979,
+    enable_2971
+    , enable_2969,
+    enable_2964,
+    enable_2958,
+    enable_2953,
+    enable_2948,
+    enable_2943,
+    enable_2907,
+    enable_2856,
+    enable_2855,
+    enable_2854,
+    enable_2851,
+    enable_2850,
+    enable_2849,
+    enable_2772,
+    enable_2665,
+    enable_2638,
+    enable_2637,
+    enable_2636,
+    enable_2635,
+    enable_2631,
+    enable_2629
+    , enable_2628,
+    enable_2627,
+    enable_2586,
+    enable_2583,
+    enable_2562,
+    enable_2545,
+    enable_2544,
+    enable_2543,
+    enable_2542,
+    enable_2539,
+    enable_2538,
+    enable_2537,
+    enable_2536,
+    enable_2466,
+    enable_2465,
+    enable_2464,
+    enable_2462,
     enable_2460,
-    enable_2457,
-    enable_2401,
-    enable_2400,
-    enable_2399,
-    enable_2398,
-    enable_2393,
-    enable_2392,
-    enable_2390,
-    enable_2389,
-    enable_2335,
-    enable_2330,
-    enable_2297,
-    enable_2252,
-    enable_2251,
-    enable_2250,
-    enable_2249
-    , enable_2245,
-    enable_2225,
-    enable_2211,
-    enable_2164,
-    enable_2161,
-    enable_2147,
-    enable_2124,
-    enable_2118,
-    enable_2062,
-    enable_2052,
-    enable_2022,
-    enable_1993,
-    enable_1950,
-    enable_1830,
-    enable_1803,
-    enable_1520,
-    enable_1405,
-    enable_848,
-    enable_619,
-    enable_506,
-    enable_472
-    , enable_361,
-    enable_308,
-    enable_95,
-    enable_91,
-    enable_81,
-    enable_71,
-    enable_42,
-    enable_10,
-    enable_0
+    enable_2439,
+    enable_2410,
+    enable_2408
+    , enable_2397,
+    enable_2386,
+    enable_2381,
+    enable_2378,
+    enable_2348,
+    enable_2326,
+    enable_2300,
+    enable_2290,
+    enable_2254,
+    enable_2141,
+    enable_1946,
+    enable_1812,
+    enable_1759,
+    enable_1736,
+    enable_1668,
+    enable_1424,
+    enable_1400,
+    enable_1350,
+    enable_1173,
+    enable_1100,
+    enable_953
+    , enable_922,
+    enable_681,
+    enable_669,
+    enable_659,
+    enable_586,
+    enable_437,
+    enable_423,
+    enable_287,
+    enable_97
 );
   input i_rst_n;
   wire i_rst_n;
@@ -1561,14 +1561,14 @@ module acg_tb_power_enable (
   wire \u_core.u_ibc.atomic_r_valid ;
   input [7:0] \u_core.u_ibc.m_r_id_r ;
   wire [7:0] \u_core.u_ibc.m_r_id_r ;
-  input [31:0] \u_core.u_ibc.u_intake.beat_lanes ;
-  wire [31:0] \u_core.u_ibc.u_intake.beat_lanes ;
-  input [3:0] \u_core.u_ibc.u_intake.beat_mask_hit ;
-  wire [3:0] \u_core.u_ibc.u_intake.beat_mask_hit ;
-  input \u_core.u_ibc.u_intake.old_continues ;
-  wire \u_core.u_ibc.u_intake.old_continues ;
-  input \u_core.u_ibc.u_intake.new_opens ;
-  wire \u_core.u_ibc.u_intake.new_opens ;
+  input [31:0] \u_core.u_ibc.u_intake.u_accept.i_lanes ;
+  wire [31:0] \u_core.u_ibc.u_intake.u_accept.i_lanes ;
+  input [3:0] \u_core.u_ibc.u_intake.u_accept.i_mask_hit ;
+  wire [3:0] \u_core.u_ibc.u_intake.u_accept.i_mask_hit ;
+  input \u_core.u_ibc.u_intake.u_accept.old_continues ;
+  wire \u_core.u_ibc.u_intake.u_accept.old_continues ;
+  input \u_core.u_ibc.u_intake.u_accept.new_opens ;
+  wire \u_core.u_ibc.u_intake.u_accept.new_opens ;
   input [2:0] \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first ;
   wire [2:0] \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first ;
   input [2:0] \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second ;
@@ -1711,26 +1711,26 @@ module acg_tb_power_enable (
   wire [1:0] n55;
   output [1:0] n54;
   wire [1:0] n54;
-  output [1:0] n53;
-  wire [1:0] n53;
+  output n53;
+  wire n53;
   output [1:0] n52;
   wire [1:0] n52;
-  output n51;
-  wire n51;
+  output [1:0] n51;
+  wire [1:0] n51;
   output n50;
   wire n50;
   output n49;
   wire n49;
-  output n48;
-  wire n48;
+  output [7:0] n48;
+  wire [7:0] n48;
   output n47;
   wire n47;
   output n46;
   wire n46;
   output n45;
   wire n45;
-  output [1:0] n44;
-  wire [1:0] n44;
+  output n44;
+  wire n44;
   output n43;
   wire n43;
   output n42;
@@ -1775,8 +1775,8 @@ module acg_tb_power_enable (
   wire n23;
   output n22;
   wire n22;
-  output n21;
-  wire n21;
+  output [1:0] n21;
+  wire [1:0] n21;
   output n20;
   wire n20;
   output n19;
@@ -1795,8 +1795,8 @@ module acg_tb_power_enable (
   wire n13;
   output n12;
   wire n12;
-  output [7:0] n11;
-  wire [7:0] n11;
+  output n11;
+  wire n11;
   output n10;
   wire n10;
   output n9;
@@ -1817,263 +1817,263 @@ module acg_tb_power_enable (
   wire n2;
   output n1;
   wire n1;
-  output enable_5190;
-  wire enable_5190;
-  output enable_5186;
-  wire enable_5186;
+  output enable_5187;
+  wire enable_5187;
+  output enable_5185;
+  wire enable_5185;
+  output enable_5184;
+  wire enable_5184;
+  output enable_5183;
+  wire enable_5183;
+  output enable_5182;
+  wire enable_5182;
+  output enable_5180;
+  wire enable_5180;
+  output enable_5179;
+  wire enable_5179;
+  output enable_5178;
+  wire enable_5178;
+  output enable_5176;
+  wire enable_5176;
+  output enable_5175;
+  wire enable_5175;
+  output enable_5174;
+  wire enable_5174;
   output enable_5173;
   wire enable_5173;
+  output enable_5172;
+  wire enable_5172;
+  output enable_5170;
+  wire enable_5170;
   output enable_5169;
   wire enable_5169;
+  output enable_5167;
+  wire enable_5167;
   output enable_5166;
   wire enable_5166;
-  output enable_5160;
-  wire enable_5160;
-  output enable_5155;
-  wire enable_5155;
-  output enable_5149;
-  wire enable_5149;
-  output enable_5147;
-  wire enable_5147;
-  output enable_5140;
-  wire enable_5140;
-  output enable_5129;
-  wire enable_5129;
-  output enable_5121;
-  wire enable_5121;
-  output enable_5108;
-  wire enable_5108;
-  output enable_5097;
-  wire enable_5097;
-  output enable_5085;
-  wire enable_5085;
-  output enable_5074;
-  wire enable_5074;
-  output enable_5073;
-  wire enable_5073;
-  output enable_5020;
-  wire enable_5020;
-  output enable_5003;
-  wire enable_5003;
-  output enable_4893;
-  wire enable_4893;
-  output enable_4819;
-  wire enable_4819;
-  output enable_4817;
-  wire enable_4817;
-  output enable_4816;
-  wire enable_4816;
-  output enable_4815;
-  wire enable_4815;
-  output enable_4813;
-  wire enable_4813;
-  output enable_4812;
-  wire enable_4812;
-  output enable_4811;
-  wire enable_4811;
-  output enable_4810;
-  wire enable_4810;
-  output enable_4809;
-  wire enable_4809;
-  output enable_4808;
-  wire enable_4808;
-  output enable_4807;
-  wire enable_4807;
-  output enable_4806;
-  wire enable_4806;
-  output enable_4804;
-  wire enable_4804;
-  output enable_4803;
-  wire enable_4803;
-  output enable_4802;
-  wire enable_4802;
+  output enable_5165;
+  wire enable_5165;
+  output enable_5133;
+  wire enable_5133;
+  output enable_5122;
+  wire enable_5122;
+  output enable_5094;
+  wire enable_5094;
+  output enable_5081;
+  wire enable_5081;
+  output enable_4952;
+  wire enable_4952;
+  output enable_4891;
+  wire enable_4891;
+  output enable_4890;
+  wire enable_4890;
+  output enable_4855;
+  wire enable_4855;
   output enable_4801;
   wire enable_4801;
-  output enable_4800;
-  wire enable_4800;
-  output enable_4799;
-  wire enable_4799;
-  output enable_4798;
-  wire enable_4798;
-  output enable_4793;
-  wire enable_4793;
-  output enable_4788;
-  wire enable_4788;
-  output enable_4586;
-  wire enable_4586;
-  output enable_4578;
-  wire enable_4578;
-  output enable_4570;
-  wire enable_4570;
-  output enable_4546;
-  wire enable_4546;
-  output enable_4504;
-  wire enable_4504;
-  output enable_4459;
-  wire enable_4459;
-  output enable_4287;
-  wire enable_4287;
-  output enable_4278;
-  wire enable_4278;
-  output enable_4225;
-  wire enable_4225;
-  output enable_4200;
-  wire enable_4200;
-  output enable_3949;
-  wire enable_3949;
-  output enable_3903;
-  wire enable_3903;
-  output enable_3862;
-  wire enable_3862;
-  output enable_3780;
-  wire enable_3780;
-  output enable_3721;
-  wire enable_3721;
-  output enable_3525;
-  wire enable_3525;
-  output enable_3524;
-  wire enable_3524;
-  output enable_3522;
-  wire enable_3522;
-  output enable_3485;
-  wire enable_3485;
-  output enable_3484;
-  wire enable_3484;
-  output enable_3482;
-  wire enable_3482;
-  output enable_3413;
-  wire enable_3413;
-  output enable_3405;
-  wire enable_3405;
-  output enable_3182;
-  wire enable_3182;
-  output enable_3154;
-  wire enable_3154;
-  output enable_2896;
-  wire enable_2896;
-  output enable_2685;
-  wire enable_2685;
-  output enable_2676;
-  wire enable_2676;
-  output enable_2675;
-  wire enable_2675;
-  output enable_2674;
-  wire enable_2674;
-  output enable_2672;
-  wire enable_2672;
-  output enable_2663;
-  wire enable_2663;
-  output enable_2662;
-  wire enable_2662;
-  output enable_2660;
-  wire enable_2660;
-  output enable_2659;
-  wire enable_2659;
-  output enable_2626;
-  wire enable_2626;
-  output enable_2581;
-  wire enable_2581;
+  output enable_4762;
+  wire enable_4762;
+  output enable_4569;
+  wire enable_4569;
+  output enable_4494;
+  wire enable_4494;
+  output enable_4443;
+  wire enable_4443;
+  output enable_4079;
+  wire enable_4079;
+  output enable_4015;
+  wire enable_4015;
+  output enable_3959;
+  wire enable_3959;
+  output enable_3930;
+  wire enable_3930;
+  output enable_3919;
+  wire enable_3919;
+  output enable_3899;
+  wire enable_3899;
+  output enable_3864;
+  wire enable_3864;
+  output enable_3824;
+  wire enable_3824;
+  output enable_3784;
+  wire enable_3784;
+  output enable_3166;
+  wire enable_3166;
+  output enable_3159;
+  wire enable_3159;
+  output enable_3083;
+  wire enable_3083;
+  output enable_3056;
+  wire enable_3056;
+  output enable_3039;
+  wire enable_3039;
+  output enable_3019;
+  wire enable_3019;
+  output enable_2997;
+  wire enable_2997;
+  output enable_2995;
+  wire enable_2995;
+  output enable_2992;
+  wire enable_2992;
+  output enable_2989;
+  wire enable_2989;
+  output enable_2984;
+  wire enable_2984;
+  output enable_2979;
+  wire enable_2979;
+  output enable_2971;
+  wire enable_2971;
+  output enable_2969;
+  wire enable_2969;
+  output enable_2964;
+  wire enable_2964;
+  output enable_2958;
+  wire enable_2958;
+  output enable_2953;
+  wire enable_2953;
+  output enable_2948;
+  wire enable_2948;
+  output enable_2943;
+  wire enable_2943;
+  output enable_2907;
+  wire enable_2907;
+  output enable_2856;
+  wire enable_2856;
+  output enable_2855;
+  wire enable_2855;
+  output enable_2854;
+  wire enable_2854;
+  output enable_2851;
+  wire enable_2851;
+  output enable_2850;
+  wire enable_2850;
+  output enable_2849;
+  wire enable_2849;
+  output enable_2772;
+  wire enable_2772;
+  output enable_2665;
+  wire enable_2665;
+  output enable_2638;
+  wire enable_2638;
+  output enable_2637;
+  wire enable_2637;
+  output enable_2636;
+  wire enable_2636;
+  output enable_2635;
+  wire enable_2635;
+  output enable_2631;
+  wire enable_2631;
+  output enable_2629;
+  wire enable_2629;
+  output enable_2628;
+  wire enable_2628;
+  output enable_2627;
+  wire enable_2627;
+  output enable_2586;
+  wire enable_2586;
+  output enable_2583;
+  wire enable_2583;
+  output enable_2562;
+  wire enable_2562;
+  output enable_2545;
+  wire enable_2545;
+  output enable_2544;
+  wire enable_2544;
+  output enable_2543;
+  wire enable_2543;
+  output enable_2542;
+  wire enable_2542;
+  output enable_2539;
+  wire enable_2539;
+  output enable_2538;
+  wire enable_2538;
+  output enable_2537;
+  wire enable_2537;
+  output enable_2536;
+  wire enable_2536;
+  output enable_2466;
+  wire enable_2466;
+  output enable_2465;
+  wire enable_2465;
+  output enable_2464;
+  wire enable_2464;
+  output enable_2462;
+  wire enable_2462;
   output enable_2460;
   wire enable_2460;
-  output enable_2457;
-  wire enable_2457;
-  output enable_2401;
-  wire enable_2401;
-  output enable_2400;
-  wire enable_2400;
-  output enable_2399;
-  wire enable_2399;
-  output enable_2398;
-  wire enable_2398;
-  output enable_2393;
-  wire enable_2393;
-  output enable_2392;
-  wire enable_2392;
-  output enable_2390;
-  wire enable_2390;
-  output enable_2389;
-  wire enable_2389;
-  output enable_2335;
-  wire enable_2335;
-  output enable_2330;
-  wire enable_2330;
-  output enable_2297;
-  wire enable_2297;
-  output enable_2252;
-  wire enable_2252;
-  output enable_2251;
-  wire enable_2251;
-  output enable_2250;
-  wire enable_2250;
-  output enable_2249;
-  wire enable_2249;
-  output enable_2245;
-  wire enable_2245;
-  output enable_2225;
-  wire enable_2225;
-  output enable_2211;
-  wire enable_2211;
-  output enable_2164;
-  wire enable_2164;
-  output enable_2161;
-  wire enable_2161;
-  output enable_2147;
-  wire enable_2147;
-  output enable_2124;
-  wire enable_2124;
-  output enable_2118;
-  wire enable_2118;
-  output enable_2062;
-  wire enable_2062;
-  output enable_2052;
-  wire enable_2052;
-  output enable_2022;
-  wire enable_2022;
-  output enable_1993;
-  wire enable_1993;
-  output enable_1950;
-  wire enable_1950;
-  output enable_1830;
-  wire enable_1830;
-  output enable_1803;
-  wire enable_1803;
-  output enable_1520;
-  wire enable_1520;
-  output enable_1405;
-  wire enable_1405;
-  output enable_848;
-  wire enable_848;
-  output enable_619;
-  wire enable_619;
-  output enable_506;
-  wire enable_506;
-  output enable_472;
-  wire enable_472;
-  output enable_361;
-  wire enable_361;
-  output enable_308;
-  wire enable_308;
-  output enable_95;
-  wire enable_95;
-  output enable_91;
-  wire enable_91;
-  output enable_81;
-  wire enable_81;
-  output enable_71;
-  wire enable_71;
-  output enable_42;
-  wire enable_42;
-  output enable_10;
-  wire enable_10;
-  output enable_0;
-  wire enable_0;
+  output enable_2439;
+  wire enable_2439;
+  output enable_2410;
+  wire enable_2410;
+  output enable_2408;
+  wire enable_2408;
+  output enable_2397;
+  wire enable_2397;
+  output enable_2386;
+  wire enable_2386;
+  output enable_2381;
+  wire enable_2381;
+  output enable_2378;
+  wire enable_2378;
+  output enable_2348;
+  wire enable_2348;
+  output enable_2326;
+  wire enable_2326;
+  output enable_2300;
+  wire enable_2300;
+  output enable_2290;
+  wire enable_2290;
+  output enable_2254;
+  wire enable_2254;
+  output enable_2141;
+  wire enable_2141;
+  output enable_1946;
+  wire enable_1946;
+  output enable_1812;
+  wire enable_1812;
+  output enable_1759;
+  wire enable_1759;
+  output enable_1736;
+  wire enable_1736;
+  output enable_1668;
+  wire enable_1668;
+  output enable_1424;
+  wire enable_1424;
+  output enable_1400;
+  wire enable_1400;
+  output enable_1350;
+  wire enable_1350;
+  output enable_1173;
+  wire enable_1173;
+  output enable_1100;
+  wire enable_1100;
+  output enable_953;
+  wire enable_953;
+  output enable_922;
+  wire enable_922;
+  output enable_681;
+  wire enable_681;
+  output enable_669;
+  wire enable_669;
+  output enable_659;
+  wire enable_659;
+  output enable_586;
+  wire enable_586;
+  output enable_437;
+  wire enable_437;
+  output enable_423;
+  wire enable_423;
+  output enable_287;
+  wire enable_287;
+  output enable_97;
+  wire enable_97;
   wire _0000_;
   wire [273:0] _0001_;
-  wire [2047:0] _0002_;
-  wire [2047:0] _0003_;
+  wire _0002_;
+  wire [255:0] _0003_;
   wire _0004_;
-  wire _0005_;
-  wire _0006_;
+  wire [2047:0] _0005_;
+  wire [2047:0] _0006_;
   wire _0007_;
   wire _0008_;
   wire _0009_;
@@ -2081,7 +2081,7 @@ module acg_tb_power_enable (
   wire _0011_;
   wire _0012_;
   wire _0013_;
-  wire [255:0] _0014_;
+  wire _0014_;
   wire _0015_;
   wire _0016_;
   wire _0017_;
@@ -2089,9 +2089,9 @@ module acg_tb_power_enable (
   wire _0019_;
   wire _0020_;
   wire _0021_;
-  wire [1821:0] _0022_;
+  wire _0022_;
   wire _0023_;
-  wire _0024_;
+  wire [1821:0] _0024_;
   wire _0025_;
   wire _0026_;
   wire _0027_;
@@ -2226,39 +2226,49 @@ module acg_tb_power_enable (
   assign _0054_ = ~\u_core.u_ibc.u_feeder.f1_slot_r [0];
   assign _0053_ = ~\u_core.u_ibc.u_feeder.f1_slot_r [1];
   assign _0055_ = ~\u_core.u_ibc.u_feeder.f1_slot_r [2];
-  assign n40 = ~i_rst_n;
-  assign _0063_ = ~n43;
-  assign _0064_ = ~enable_2460;
-  assign n44[1] = _0039_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [1];
+  assign n50 = ~i_rst_n;
+  assign _0063_ = ~n45;
+  assign _0064_ = ~enable_2586;
+  assign n51[1] = _0039_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [1];
   assign _0039_ = _0048_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr [3];
-  assign n44[0] = _0038_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [0];
+  assign n51[0] = _0038_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [0];
   assign _0038_ = _0046_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr [1];
-  assign n56[1] = _0037_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [1];
+  assign n21[1] = _0037_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [1];
   assign _0037_ = \u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr [2] & _0049_;
-  assign n56[0] = _0036_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [0];
+  assign n21[0] = _0036_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [0];
   assign _0036_ = \u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr [0] & _0047_;
-  assign n53[1] = _0035_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [1];
+  assign n56[1] = _0035_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [1];
   assign _0035_ = _0048_ & _0049_;
-  assign n53[0] = _0034_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [0];
+  assign n56[0] = _0034_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [0];
   assign _0034_ = _0046_ & _0047_;
-  assign n52[1] = _0033_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push [1];
+  assign n55[1] = _0033_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push [1];
   assign _0033_ = _0044_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr [3];
-  assign n52[0] = _0032_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push [0];
+  assign n55[0] = _0032_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push [0];
   assign _0032_ = _0042_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr [1];
-  assign n55[1] = _0031_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push [1];
+  assign n52[1] = _0031_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push [1];
   assign _0031_ = \u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr [2] & _0045_;
-  assign n55[0] = _0030_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push [0];
+  assign n52[0] = _0030_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push [0];
   assign _0030_ = \u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr [0] & _0043_;
   assign n54[1] = _0029_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push [1];
   assign _0029_ = _0044_ & _0045_;
   assign n54[0] = _0028_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push [0];
   assign _0028_ = _0042_ & _0043_;
-  assign enable_2297 = _0027_ & \u_core.g_requester.u_rob.u_rdrain.out_valid_r ;
+  assign enable_437 = _0027_ & \u_core.g_requester.u_rob.u_rdrain.out_valid_r ;
   assign _0027_ = _0040_ & \u_core.g_requester.u_rob.u_rdrain.out_wr_ptr_r [1];
-  assign enable_3405 = _0026_ & \u_core.g_requester.u_rob.u_rdrain.out_valid_r ;
+  assign enable_3919 = _0026_ & \u_core.g_requester.u_rob.u_rdrain.out_valid_r ;
   assign _0026_ = \u_core.g_requester.u_rob.u_rdrain.out_wr_ptr_r [0] & _0041_;
-  assign enable_4788 = _0025_ & \u_core.g_requester.u_rob.u_rdrain.out_valid_r ;
+  assign enable_3166 = _0025_ & \u_core.g_requester.u_rob.u_rdrain.out_valid_r ;
   assign _0025_ = _0040_ & _0041_;
+  assign n53 = _0074_ | _0052_;
+  assign n49 = _0075_ | _0052_;
+  assign n5 = _0076_ | _0052_;
+  assign _0077_ = _0051_ | _0050_;
+  assign n4 = _0077_ | \u_core.u_ibc.m_r_id_r [2];
+  assign _0074_ = \u_core.u_ibc.m_r_id_r [0] | _0050_;
+  assign n3 = _0074_ | \u_core.u_ibc.m_r_id_r [2];
+  assign _0075_ = _0051_ | \u_core.u_ibc.m_r_id_r [1];
+  assign n2 = _0075_ | \u_core.u_ibc.m_r_id_r [2];
+  assign n1 = _0076_ | \u_core.u_ibc.m_r_id_r [2];
   assign _0114_ = _0078_ | _0055_;
   assign _0115_ = _0079_ | _0055_;
   assign _0116_ = _0080_ | _0055_;
@@ -2271,16 +2281,7 @@ module acg_tb_power_enable (
   assign _0120_ = _0080_ | \u_core.u_ibc.u_feeder.f1_slot_r [2];
   assign _0081_ = \u_core.u_ibc.u_feeder.f1_slot_r [0] | \u_core.u_ibc.u_feeder.f1_slot_r [1];
   assign _0121_ = _0081_ | \u_core.u_ibc.u_feeder.f1_slot_r [2];
-  assign n50 = _0074_ | _0052_;
-  assign n41 = _0075_ | _0052_;
-  assign n49 = _0076_ | _0052_;
-  assign n48 = _0077_ | \u_core.u_ibc.m_r_id_r [2];
-  assign _0074_ = \u_core.u_ibc.m_r_id_r [0] | _0050_;
-  assign n47 = _0074_ | \u_core.u_ibc.m_r_id_r [2];
-  assign _0075_ = _0051_ | \u_core.u_ibc.m_r_id_r [1];
-  assign n46 = _0075_ | \u_core.u_ibc.m_r_id_r [2];
   assign _0076_ = \u_core.u_ibc.m_r_id_r [0] | \u_core.u_ibc.m_r_id_r [1];
-  assign n45 = _0076_ | \u_core.u_ibc.m_r_id_r [2];
   assign _0122_ = _0082_ | _0058_;
   assign _0123_ = _0083_ | _0058_;
   assign _0124_ = _0084_ | _0058_;
@@ -2293,9 +2294,6 @@ module acg_tb_power_enable (
   assign _0128_ = _0084_ | \u_core.u_ibc.u_atomic.u_alu.s2_slot_r [2];
   assign _0085_ = \u_core.u_ibc.u_atomic.u_alu.s2_slot_r [0] | \u_core.u_ibc.u_atomic.u_alu.s2_slot_r [1];
   assign _0129_ = _0085_ | \u_core.u_ibc.u_atomic.u_alu.s2_slot_r [2];
-  assign _0130_ = _0059_ | _0060_;
-  assign _0131_ = \u_core.u_txp.u_store.tail_r [0] | _0060_;
-  assign _0132_ = _0059_ | \u_core.u_txp.u_store.tail_r [1];
   assign _0086_[0] = \u_core.u_dll.u_rx.rx_rest [0] | \u_core.u_dll.u_rx.rx_rest [1];
   assign _0086_[1] = \u_core.u_dll.u_rx.rx_rest [2] | \u_core.u_dll.u_rx.rx_rest [3];
   assign _0086_[2] = \u_core.u_dll.u_rx.rx_rest [4] | \u_core.u_dll.u_rx.rx_rest [5];
@@ -3318,7 +3316,7 @@ module acg_tb_power_enable (
   assign _0093_[3] = _0092_[6] | _0092_[7];
   assign _0094_[0] = _0093_[0] | _0093_[1];
   assign _0094_[1] = _0093_[2] | _0093_[3];
-  assign _0018_ = _0094_[0] | _0094_[1];
+  assign _0020_ = _0094_[0] | _0094_[1];
   assign _0095_[0] = \u_core.u_dll.u_rx.out_beat_r [896] | \u_core.u_dll.u_rx.out_beat_r [897];
   assign _0095_[1] = \u_core.u_dll.u_rx.out_beat_r [898] | \u_core.u_dll.u_rx.out_beat_r [899];
   assign _0095_[2] = \u_core.u_dll.u_rx.out_beat_r [900] | \u_core.u_dll.u_rx.out_beat_r [901];
@@ -3331,246 +3329,248 @@ module acg_tb_power_enable (
   assign _0096_[2] = _0095_[4] | _0095_[5];
   assign _0097_[0] = _0096_[0] | _0096_[1];
   assign _0097_[1] = _0096_[2] | _0095_[6];
-  assign _0015_ = _0097_[0] | _0097_[1];
+  assign _0016_ = _0097_[0] | _0097_[1];
   assign _0133_ = _0061_ | _0062_;
   assign _0134_ = \u_core.u_txp.u_store.tail_r [2] | _0062_;
   assign _0135_ = _0061_ | \u_core.u_txp.u_store.tail_r [3];
-  assign _0077_ = _0051_ | _0050_;
-  assign n51 = _0077_ | _0052_;
+  assign _0130_ = _0059_ | _0060_;
+  assign _0131_ = \u_core.u_txp.u_store.tail_r [0] | _0060_;
+  assign _0132_ = _0059_ | \u_core.u_txp.u_store.tail_r [1];
+  assign n47 = _0077_ | _0052_;
   assign _0098_[0] = \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [0] | \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [1];
   assign _0098_[1] = \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [2] | \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [3];
   assign _0098_[2] = \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [4] | \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [5];
   assign _0098_[3] = \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [6] | \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [7];
   assign _0099_[0] = _0098_[0] | _0098_[1];
   assign _0099_[1] = _0098_[2] | _0098_[3];
-  assign _0023_ = _0099_[0] | _0099_[1];
-  assign enable_5020 = \u_core.g_requester.u_rob.u_intake.any_in [0] | \u_core.g_requester.u_rob.u_intake.any_in [1];
-  assign enable_95 = n44[0] | n44[1];
-  assign enable_91 = n56[0] | n56[1];
-  assign enable_71 = n53[0] | n53[1];
-  assign enable_42 = n52[0] | n52[1];
-  assign enable_5190 = n55[0] | n55[1];
-  assign enable_472 = n54[0] | n54[1];
-  assign _0100_ = n40 | \u_core.u_csr.g_log[10].u_log.i_clear ;
-  assign enable_5085 = _0100_ | \u_core.u_csr.g_log[10].u_log.capture ;
-  assign _0101_ = n40 | \u_core.u_csr.g_log[9].u_log.i_clear ;
-  assign enable_5097 = _0101_ | \u_core.u_csr.g_log[9].u_log.capture ;
-  assign _0102_ = n40 | \u_core.u_csr.g_log[8].u_log.i_clear ;
-  assign enable_5108 = _0102_ | \u_core.u_csr.g_log[8].u_log.capture ;
-  assign _0103_ = n40 | \u_core.u_csr.g_log[7].u_log.i_clear ;
-  assign enable_5121 = _0103_ | \u_core.u_csr.g_log[7].u_log.capture ;
-  assign _0104_ = n40 | \u_core.u_csr.g_log[6].u_log.i_clear ;
-  assign enable_5129 = _0104_ | \u_core.u_csr.g_log[6].u_log.capture ;
-  assign _0105_ = n40 | \u_core.u_csr.g_log[5].u_log.i_clear ;
-  assign enable_5140 = _0105_ | \u_core.u_csr.g_log[5].u_log.capture ;
-  assign _0106_ = n40 | \u_core.u_csr.g_log[4].u_log.i_clear ;
-  assign enable_5147 = _0106_ | \u_core.u_csr.g_log[4].u_log.capture ;
-  assign _0107_ = n40 | \u_core.u_csr.g_log[3].u_log.i_clear ;
-  assign enable_5160 = _0107_ | \u_core.u_csr.g_log[3].u_log.capture ;
-  assign _0108_ = n40 | \u_core.u_csr.g_log[2].u_log.i_clear ;
-  assign enable_5166 = _0108_ | \u_core.u_csr.g_log[2].u_log.capture ;
-  assign _0109_ = n40 | \u_core.u_csr.g_log[1].u_log.i_clear ;
-  assign enable_5186 = _0109_ | \u_core.u_csr.g_log[1].u_log.capture ;
-  assign _0110_ = n40 | \u_core.u_csr.g_log[0].u_log.i_clear ;
-  assign enable_0 = _0110_ | \u_core.u_csr.g_log[0].u_log.capture ;
-  assign enable_2896 = \u_core.u_dll.u_tx.u_frame.u_pay_queue.push  & \u_core.u_dll.u_tx.u_frame.u_pay_queue.wr_ptr_r ;
-  assign enable_506 = \u_core.u_dll.u_tx.u_frame.u_pay_queue.push & _0022_[0];
-  assign enable_1803 = \u_core.u_txp.u_store.hdr_write [1] & _0012_;
-  assign enable_2052 = \u_core.u_txp.u_store.hdr_write [1] & _0011_;
-  assign enable_2335 = \u_core.u_txp.u_store.hdr_write [1] & _0010_;
-  assign enable_2626 = \u_core.u_txp.u_store.hdr_write [1] & _0009_;
-  assign enable_3154 = \u_core.u_txp.u_store.hdr_write [0] & _0008_;
-  assign enable_3721 = \u_core.u_txp.u_store.hdr_write [0] & _0007_;
-  assign enable_3903 = \u_core.u_txp.u_store.hdr_write [0] & _0006_;
-  assign enable_4225 = \u_core.u_txp.u_store.hdr_write [0] & _0005_;
-  assign enable_4459 = _0073_ & enable_2460;
+  assign _0004_ = _0099_[0] | _0099_[1];
+  assign enable_4801 = \u_core.g_requester.u_rob.u_intake.any_in [0] | \u_core.g_requester.u_rob.u_intake.any_in [1];
+  assign enable_2943 = n51[0] | n51[1];
+  assign enable_3039 = n21[0] | n21[1];
+  assign enable_3159 = n56[0] | n56[1];
+  assign enable_3056 = n55[0] | n55[1];
+  assign enable_2995 = n52[0] | n52[1];
+  assign enable_3899 = n54[0] | n54[1];
+  assign _0100_ = n50 | \u_core.u_csr.g_log[10].u_log.i_clear ;
+  assign enable_2948 = _0100_ | \u_core.u_csr.g_log[10].u_log.capture ;
+  assign _0101_ = n50 | \u_core.u_csr.g_log[9].u_log.i_clear ;
+  assign enable_2953 = _0101_ | \u_core.u_csr.g_log[9].u_log.capture ;
+  assign _0102_ = n50 | \u_core.u_csr.g_log[8].u_log.i_clear ;
+  assign enable_2958 = _0102_ | \u_core.u_csr.g_log[8].u_log.capture ;
+  assign _0103_ = n50 | \u_core.u_csr.g_log[7].u_log.i_clear ;
+  assign enable_2964 = _0103_ | \u_core.u_csr.g_log[7].u_log.capture ;
+  assign _0104_ = n50 | \u_core.u_csr.g_log[6].u_log.i_clear ;
+  assign enable_2969 = _0104_ | \u_core.u_csr.g_log[6].u_log.capture ;
+  assign _0105_ = n50 | \u_core.u_csr.g_log[5].u_log.i_clear ;
+  assign enable_2971 = _0105_ | \u_core.u_csr.g_log[5].u_log.capture ;
+  assign _0106_ = n50 | \u_core.u_csr.g_log[4].u_log.i_clear ;
+  assign enable_2979 = _0106_ | \u_core.u_csr.g_log[4].u_log.capture ;
+  assign _0107_ = n50 | \u_core.u_csr.g_log[3].u_log.i_clear ;
+  assign enable_2984 = _0107_ | \u_core.u_csr.g_log[3].u_log.capture ;
+  assign _0108_ = n50 | \u_core.u_csr.g_log[2].u_log.i_clear ;
+  assign enable_2989 = _0108_ | \u_core.u_csr.g_log[2].u_log.capture ;
+  assign _0109_ = n50 | \u_core.u_csr.g_log[1].u_log.i_clear ;
+  assign enable_2992 = _0109_ | \u_core.u_csr.g_log[1].u_log.capture ;
+  assign _0110_ = n50 | \u_core.u_csr.g_log[0].u_log.i_clear ;
+  assign enable_2997 = _0110_ | \u_core.u_csr.g_log[0].u_log.capture ;
+  assign enable_1400 = \u_core.u_dll.u_tx.u_frame.u_pay_queue.push  & \u_core.u_dll.u_tx.u_frame.u_pay_queue.wr_ptr_r ;
+  assign enable_4443 = \u_core.u_dll.u_tx.u_frame.u_pay_queue.push & _0024_[0];
+  assign enable_423 = \u_core.u_txp.u_store.hdr_write [1] & _0015_;
+  assign enable_669 = \u_core.u_txp.u_store.hdr_write [1] & _0014_;
+  assign enable_953 = \u_core.u_txp.u_store.hdr_write [1] & _0013_;
+  assign enable_1350 = \u_core.u_txp.u_store.hdr_write [1] & _0012_;
+  assign enable_1736 = \u_core.u_txp.u_store.hdr_write [0] & _0011_;
+  assign enable_2254 = \u_core.u_txp.u_store.hdr_write [0] & _0010_;
+  assign enable_2562 = \u_core.u_txp.u_store.hdr_write [0] & _0009_;
+  assign enable_2907 = \u_core.u_txp.u_store.hdr_write [0] & _0008_;
+  assign enable_3864 = _0073_ & enable_2586;
   assign _0073_ = \u_core.u_ibc.u_rsp.rsp_hdr [93] | _0064_;
-  assign enable_4546 = _0111_ & enable_4570;
-  assign enable_4570 = n43 | n42;
+  assign enable_3930 = _0111_ & enable_3959;
+  assign enable_3959 = n45 | n44;
   assign _0072_ = \u_core.u_ibc.u_rsp.spare_hdr_r [93] | _0063_;
-  assign _0071_ = \u_core.u_ibc.u_rsp.rsp_hdr [93] | n43;
+  assign _0071_ = \u_core.u_ibc.u_rsp.rsp_hdr [93] | n45;
   assign _0111_ = _0071_ & _0072_;
-  assign enable_619 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[1792];
-  assign enable_1405 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[1536];
-  assign enable_1830 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[1280];
-  assign enable_2225 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[1024];
-  assign enable_2581 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[768];
-  assign enable_3182 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[512];
-  assign enable_3780 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[256];
-  assign enable_4200 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[0];
-  assign enable_4504 = \u_core.u_ibc.opnd_valid & _0002_[1792];
-  assign enable_4819 = \u_core.u_ibc.opnd_valid & _0002_[1536];
-  assign enable_10 = \u_core.u_ibc.opnd_valid & _0002_[1280];
-  assign enable_308 = \u_core.u_ibc.opnd_valid & _0002_[1024];
-  assign enable_848 = \u_core.u_ibc.opnd_valid & _0002_[768];
-  assign enable_1520 = \u_core.u_ibc.opnd_valid & _0002_[512];
-  assign enable_1950 = \u_core.u_ibc.opnd_valid & _0002_[256];
-  assign enable_2330 = \u_core.u_ibc.opnd_valid & _0002_[0];
-  assign enable_2685 = \u_core.u_ibc.atomic_r_valid & n11[7];
-  assign enable_3413 = \u_core.u_ibc.atomic_r_valid & n11[6];
-  assign enable_3862 = \u_core.u_ibc.atomic_r_valid & n11[5];
-  assign enable_4287 = \u_core.u_ibc.atomic_r_valid & n11[4];
-  assign enable_4586 = \u_core.u_ibc.atomic_r_valid & n11[3];
-  assign enable_4893 = \u_core.u_ibc.atomic_r_valid & n11[2];
-  assign enable_81 = \u_core.u_ibc.atomic_r_valid & n11[1];
-  assign enable_361 = \u_core.u_ibc.atomic_r_valid & n11[0];
-  assign enable_4798 = n4 | n19;
-  assign enable_4799 = n9 | n8;
-  assign enable_4800 = n5 | n14;
-  assign enable_4801 = n15 | n17;
-  assign enable_4802 = n23 | n21;
-  assign enable_4803 = n27 | n25;
-  assign enable_4804 = n31 | n6;
-  assign enable_4806 = n35 | n33;
-  assign enable_4807 = n37 | n36;
-  assign enable_4808 = n39 | n38;
-  assign enable_4809 = n13 | n28;
-  assign enable_4810 = n24 | n20;
-  assign enable_4811 = n12 | n10;
-  assign enable_4812 = n30 | n32;
-  assign enable_4813 = n22 | n26;
-  assign enable_4815 = n16 | n18;
-  assign enable_4816 = n34 | n3;
-  assign enable_4817 = n29 | n7;
-  assign enable_3949 = _0068_ & _0070_;
-  assign _0070_ = enable_5073 | \u_core.g_requester.u_ore.u_wbuf.fill_ofs_r [7];
-  assign _0068_ = enable_5073 | n1;
-  assign enable_4278 = _0068_ & _0069_;
-  assign _0069_ = enable_5073 | _0014_[0];
-  assign enable_4578 = _0065_ & _0067_;
-  assign _0067_ = enable_5074 | \u_core.g_requester.u_ore.u_wbuf.fill_ofs_r [7];
-  assign _0065_ = enable_5074 | n2;
-  assign enable_4793 = _0065_ & _0066_;
-  assign _0066_ = enable_5074 | _0014_[0];
-  assign enable_5073 = \u_core.g_requester.u_ore.u_wbuf.load  & \u_core.g_requester.u_ore.u_wbuf.tail_r ;
-  assign enable_5074 = \u_core.g_requester.u_ore.u_wbuf.load & _0001_[0];
+  assign enable_659 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0006_[1792];
+  assign enable_1173 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0006_[1536];
+  assign enable_1812 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0006_[1280];
+  assign enable_2386 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0006_[1024];
+  assign enable_2772 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0006_[768];
+  assign enable_3083 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0006_[512];
+  assign enable_3824 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0006_[256];
+  assign enable_4079 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0006_[0];
+  assign enable_4569 = \u_core.u_ibc.opnd_valid & _0005_[1792];
+  assign enable_4952 = \u_core.u_ibc.opnd_valid & _0005_[1536];
+  assign enable_287 = \u_core.u_ibc.opnd_valid & _0005_[1280];
+  assign enable_681 = \u_core.u_ibc.opnd_valid & _0005_[1024];
+  assign enable_1100 = \u_core.u_ibc.opnd_valid & _0005_[768];
+  assign enable_1668 = \u_core.u_ibc.opnd_valid & _0005_[512];
+  assign enable_2290 = \u_core.u_ibc.opnd_valid & _0005_[256];
+  assign enable_2665 = \u_core.u_ibc.opnd_valid & _0005_[0];
+  assign enable_3019 = \u_core.u_ibc.atomic_r_valid & n48[7];
+  assign enable_3784 = \u_core.u_ibc.atomic_r_valid & n48[6];
+  assign enable_4015 = \u_core.u_ibc.atomic_r_valid & n48[5];
+  assign enable_4494 = \u_core.u_ibc.atomic_r_valid & n48[4];
+  assign enable_4855 = \u_core.u_ibc.atomic_r_valid & n48[3];
+  assign enable_97 = \u_core.u_ibc.atomic_r_valid & n48[2];
+  assign enable_586 = \u_core.u_ibc.atomic_r_valid & n48[1];
+  assign enable_922 = \u_core.u_ibc.atomic_r_valid & n48[0];
+  assign enable_5165 = n42 | n43;
+  assign enable_5166 = n10 | n20;
+  assign enable_5167 = n11 | n39;
+  assign enable_5169 = n37 | n38;
+  assign enable_5170 = n46 | n36;
+  assign enable_5172 = n34 | n35;
+  assign enable_5173 = n32 | n33;
+  assign enable_5174 = n22 | n25;
+  assign enable_5175 = n30 | n31;
+  assign enable_5176 = n19 | n29;
+  assign enable_5178 = n12 | n8;
+  assign enable_5179 = n16 | n14;
+  assign enable_5180 = n13 | n15;
+  assign enable_5182 = n7 | n28;
+  assign enable_5183 = n23 | n24;
+  assign enable_5184 = n40 | n17;
+  assign enable_5185 = n27 | n18;
+  assign enable_5187 = n41 | n26;
+  assign enable_1424 = _0068_ & _0070_;
+  assign _0070_ = enable_4890 | \u_core.g_requester.u_ore.u_wbuf.fill_ofs_r [7];
+  assign _0068_ = enable_4890 | n9;
+  assign enable_1759 = _0068_ & _0069_;
+  assign _0069_ = enable_4890 | _0003_[0];
+  assign enable_1946 = _0065_ & _0067_;
+  assign _0067_ = enable_4891 | \u_core.g_requester.u_ore.u_wbuf.fill_ofs_r [7];
+  assign _0065_ = enable_4891 | n6;
+  assign enable_2141 = _0065_ & _0066_;
+  assign _0066_ = enable_4891 | _0003_[0];
+  assign enable_4890 = \u_core.g_requester.u_ore.u_wbuf.load  & \u_core.g_requester.u_ore.u_wbuf.tail_r ;
+  assign enable_4891 = \u_core.g_requester.u_ore.u_wbuf.load & _0001_[0];
   assign _0112_ = \u_core.u_txp.u_store.tail_r [2] | \u_core.u_txp.u_store.tail_r [3];
   assign _0113_ = \u_core.u_txp.u_store.tail_r [0] | \u_core.u_txp.u_store.tail_r [1];
-  assign n11[6] = ~n50;
-  assign n11[5] = ~n41;
-  assign n11[4] = ~n49;
-  assign n11[3] = ~n48;
-  assign n11[2] = ~n47;
-  assign n11[1] = ~n46;
-  assign n11[0] = ~n45;
-  assign _0021_ = ~\u_core.u_dll.u_replay.write_blank ;
-  assign _0020_ = ~\u_core.u_dll.u_init.i_flit_valid ;
-  assign _0019_ = ~\u_core.u_dll.u_rx.in_last_r ;
-  assign _0016_ = ~\u_core.u_rxu.beat_bad ;
-  assign _0004_ = ~\u_core.u_ibc.u_rsp.out_advance ;
-  assign enable_1993 = \u_core.u_dll.u_tx.u_out.out_load & \u_core.u_dll.u_tx.u_crc.b_full_r ;
-  assign enable_2022 = \u_core.u_dll.u_tx.u_crc.b_load & \u_core.u_dll.u_tx.u_frame.a_full_r ;
-  assign enable_2062 = \u_core.u_dll.u_tx.u_frame.a_load & \u_core.u_dll.u_tx.u_frame.load_full ;
-  assign enable_2118 = \u_core.u_dll.u_replay.i_write & _0021_;
-  assign enable_2124 = \u_core.u_dll.u_replay.fetch_r & \u_core.u_dll.u_replay.ram_valid_r ;
-  assign enable_2147 = \u_core.u_dll.u_rx.check_r & _0020_;
-  assign enable_2161 = \u_core.u_dll.u_rx.in_valid_r & \u_core.u_dll.u_rx.in_last_r ;
-  assign enable_2164 = \u_core.u_dll.u_rx.in_valid_r & _0019_;
-  assign enable_2211 = \u_core.u_dll.u_rx.i_rx_valid & _0018_;
-  assign enable_2245 = _0017_ & \u_core.u_rxu.over_any ;
-  assign _0017_ = \u_core.u_rxu.beat_in & _0016_;
-  assign enable_2249 = \u_core.u_rxu.beat_in & \u_core.u_rxu.beat_bad ;
-  assign enable_2250 = \u_core.u_rxu.beat_ok & _0015_;
-  assign enable_2251 = \u_core.u_rxu.beat_ok & \u_core.u_rxu.hdr_any [1];
-  assign enable_2252 = \u_core.u_rxu.beat_ok & \u_core.u_rxu.hdr_any [0];
-  assign enable_2389 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0012_;
-  assign enable_2390 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0011_;
-  assign enable_2392 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0010_;
-  assign enable_2393 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0009_;
-  assign enable_2398 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0008_;
-  assign enable_2399 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0007_;
-  assign enable_2400 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0006_;
-  assign enable_2401 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0005_;
-  assign enable_2457 = \u_core.u_ibc.u_rsp.c0_go & \u_core.u_ibc.u_rsp.c0_grant [2];
-  assign enable_2460 = _0004_ & \u_core.u_ibc.u_rsp.out_load ;
-  assign n42 = \u_core.u_ibc.u_rsp.out_advance & \u_core.u_ibc.u_rsp.out_load ;
-  assign n43 = \u_core.u_ibc.u_rsp.out_advance & \u_core.u_ibc.u_rsp.spare_valid_r ;
-  assign enable_2659 = \u_core.u_ibc.u_feeder.u_wtail.take_first [3] | \u_core.u_ibc.u_feeder.u_wtail.take_second [3];
-  assign enable_2660 = \u_core.u_ibc.u_feeder.u_wtail.take_first [2] | \u_core.u_ibc.u_feeder.u_wtail.take_second [2];
-  assign enable_2662 = \u_core.u_ibc.u_feeder.u_wtail.take_first [1] | \u_core.u_ibc.u_feeder.u_wtail.take_second [1];
-  assign enable_2663 = \u_core.u_ibc.u_feeder.u_wtail.take_first [0] | \u_core.u_ibc.u_feeder.u_wtail.take_second [0];
-  assign enable_2672 = \u_core.u_ibc.u_feeder.u_wdata.take_first [3] | \u_core.u_ibc.u_feeder.u_wdata.take_second [3];
-  assign enable_2674 = \u_core.u_ibc.u_feeder.u_wdata.take_first [2] | \u_core.u_ibc.u_feeder.u_wdata.take_second [2];
-  assign enable_2675 = \u_core.u_ibc.u_feeder.u_wdata.take_first [1] | \u_core.u_ibc.u_feeder.u_wdata.take_second [1];
-  assign enable_2676 = \u_core.u_ibc.u_feeder.u_wdata.take_first [0] | \u_core.u_ibc.u_feeder.u_wdata.take_second [0];
-  assign enable_3482 = \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first [2] | \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second [2];
-  assign enable_3484 = \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first [1] | \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second [1];
-  assign enable_3485 = \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first [0] | \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second [0];
-  assign enable_3522 = \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first [2] | \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second [2];
-  assign enable_3524 = \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first [1] | \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second [1];
-  assign enable_3525 = \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first [0] | \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second [0];
-  assign n19 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_mask_hit [3];
-  assign n4 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_mask_hit [1];
-  assign n14 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [31];
-  assign n5 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [15];
-  assign n17 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [30];
-  assign n15 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [14];
-  assign n21 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [29];
-  assign n23 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [13];
-  assign n25 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [28];
-  assign n27 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [12];
-  assign n6 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [27];
-  assign n31 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [11];
-  assign n33 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [26];
-  assign n35 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [10];
-  assign n36 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [25];
-  assign n37 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [9];
-  assign n38 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [24];
-  assign n39 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [8];
-  assign n8 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_mask_hit [2];
-  assign n9 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_mask_hit [0];
-  assign n28 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [23];
-  assign n13 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [7];
-  assign n20 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [22];
-  assign n24 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [6];
-  assign n10 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [21];
-  assign n12 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [5];
-  assign n32 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [20];
-  assign n30 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [4];
-  assign n26 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [19];
-  assign n22 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [3];
-  assign n18 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [18];
-  assign n16 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [2];
-  assign n3 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [17];
-  assign n34 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [1];
-  assign n7 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [16];
-  assign n29 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [0];
-  assign enable_5003 = \u_core.g_requester.u_rob.u_intake.merge_load & _0023_;
-  assign n1 = \u_core.g_requester.u_ore.u_wbuf.write_en  & \u_core.g_requester.u_ore.u_wbuf.fill_buf_r ;
-  assign n2 = \u_core.g_requester.u_ore.u_wbuf.write_en & _0013_;
-  assign enable_5149 = \u_core.g_requester.u_ore.u_aw.u_piece.out_load & _0000_;
+  assign n48[6] = ~n53;
+  assign n48[5] = ~n49;
+  assign n48[4] = ~n5;
+  assign n48[3] = ~n4;
+  assign n48[2] = ~n3;
+  assign n48[1] = ~n2;
+  assign n48[0] = ~n1;
+  assign _0023_ = ~\u_core.u_dll.u_replay.write_blank ;
+  assign _0022_ = ~\u_core.u_dll.u_init.i_flit_valid ;
+  assign _0021_ = ~\u_core.u_dll.u_rx.in_last_r ;
+  assign _0017_ = ~\u_core.u_rxu.beat_bad ;
+  assign _0007_ = ~\u_core.u_ibc.u_rsp.out_advance ;
+  assign enable_2300 = \u_core.u_dll.u_tx.u_out.out_load & \u_core.u_dll.u_tx.u_crc.b_full_r ;
+  assign enable_2326 = \u_core.u_dll.u_tx.u_crc.b_load & \u_core.u_dll.u_tx.u_frame.a_full_r ;
+  assign enable_2348 = \u_core.u_dll.u_tx.u_frame.a_load & \u_core.u_dll.u_tx.u_frame.load_full ;
+  assign enable_2378 = \u_core.u_dll.u_replay.i_write & _0023_;
+  assign enable_2381 = \u_core.u_dll.u_replay.fetch_r & \u_core.u_dll.u_replay.ram_valid_r ;
+  assign enable_2397 = \u_core.u_dll.u_rx.check_r & _0022_;
+  assign enable_2408 = \u_core.u_dll.u_rx.in_valid_r & \u_core.u_dll.u_rx.in_last_r ;
+  assign enable_2410 = \u_core.u_dll.u_rx.in_valid_r & _0021_;
+  assign enable_2439 = \u_core.u_dll.u_rx.i_rx_valid & _0020_;
+  assign enable_2460 = _0018_ & \u_core.u_rxu.over_any ;
+  assign _0018_ = \u_core.u_rxu.beat_in & _0017_;
+  assign enable_2462 = \u_core.u_rxu.beat_in & \u_core.u_rxu.beat_bad ;
+  assign enable_2464 = \u_core.u_rxu.beat_ok & _0016_;
+  assign enable_2465 = \u_core.u_rxu.beat_ok & \u_core.u_rxu.hdr_any [1];
+  assign enable_2466 = \u_core.u_rxu.beat_ok & \u_core.u_rxu.hdr_any [0];
+  assign enable_2536 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0015_;
+  assign enable_2537 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0014_;
+  assign enable_2538 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0013_;
+  assign enable_2539 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0012_;
+  assign enable_2542 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0011_;
+  assign enable_2543 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0010_;
+  assign enable_2544 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0009_;
+  assign enable_2545 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0008_;
+  assign enable_2583 = \u_core.u_ibc.u_rsp.c0_go & \u_core.u_ibc.u_rsp.c0_grant [2];
+  assign enable_2586 = _0007_ & \u_core.u_ibc.u_rsp.out_load ;
+  assign n44 = \u_core.u_ibc.u_rsp.out_advance & \u_core.u_ibc.u_rsp.out_load ;
+  assign n45 = \u_core.u_ibc.u_rsp.out_advance & \u_core.u_ibc.u_rsp.spare_valid_r ;
+  assign enable_2627 = \u_core.u_ibc.u_feeder.u_wtail.take_first [3] | \u_core.u_ibc.u_feeder.u_wtail.take_second [3];
+  assign enable_2628 = \u_core.u_ibc.u_feeder.u_wtail.take_first [2] | \u_core.u_ibc.u_feeder.u_wtail.take_second [2];
+  assign enable_2629 = \u_core.u_ibc.u_feeder.u_wtail.take_first [1] | \u_core.u_ibc.u_feeder.u_wtail.take_second [1];
+  assign enable_2631 = \u_core.u_ibc.u_feeder.u_wtail.take_first [0] | \u_core.u_ibc.u_feeder.u_wtail.take_second [0];
+  assign enable_2635 = \u_core.u_ibc.u_feeder.u_wdata.take_first [3] | \u_core.u_ibc.u_feeder.u_wdata.take_second [3];
+  assign enable_2636 = \u_core.u_ibc.u_feeder.u_wdata.take_first [2] | \u_core.u_ibc.u_feeder.u_wdata.take_second [2];
+  assign enable_2637 = \u_core.u_ibc.u_feeder.u_wdata.take_first [1] | \u_core.u_ibc.u_feeder.u_wdata.take_second [1];
+  assign enable_2638 = \u_core.u_ibc.u_feeder.u_wdata.take_first [0] | \u_core.u_ibc.u_feeder.u_wdata.take_second [0];
+  assign enable_2849 = \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first [2] | \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second [2];
+  assign enable_2850 = \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first [1] | \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second [1];
+  assign enable_2851 = \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first [0] | \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second [0];
+  assign enable_2854 = \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first [2] | \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second [2];
+  assign enable_2855 = \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first [1] | \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second [1];
+  assign enable_2856 = \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first [0] | \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second [0];
+  assign n43 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_mask_hit [3];
+  assign n42 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_mask_hit [1];
+  assign n39 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [31];
+  assign n11 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [15];
+  assign n38 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [30];
+  assign n37 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [14];
+  assign n36 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [29];
+  assign n46 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [13];
+  assign n35 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [28];
+  assign n34 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [12];
+  assign n33 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [27];
+  assign n32 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [11];
+  assign n25 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [26];
+  assign n22 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [10];
+  assign n31 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [25];
+  assign n30 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [9];
+  assign n29 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [24];
+  assign n19 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [8];
+  assign n20 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_mask_hit [2];
+  assign n10 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_mask_hit [0];
+  assign n8 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [23];
+  assign n12 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [7];
+  assign n14 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [22];
+  assign n16 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [6];
+  assign n15 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [21];
+  assign n13 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [5];
+  assign n28 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [20];
+  assign n7 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [4];
+  assign n24 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [19];
+  assign n23 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [3];
+  assign n17 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [18];
+  assign n40 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [2];
+  assign n18 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [17];
+  assign n27 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [1];
+  assign n26 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [16];
+  assign n41 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [0];
+  assign enable_4762 = \u_core.g_requester.u_rob.u_intake.merge_load & _0004_;
+  assign n9 = \u_core.g_requester.u_ore.u_wbuf.write_en  & \u_core.g_requester.u_ore.u_wbuf.fill_buf_r ;
+  assign n6 = \u_core.g_requester.u_ore.u_wbuf.write_en & _0002_;
+  assign enable_5081 = \u_core.g_requester.u_ore.u_aw.u_piece.out_load & _0000_;
   assign _0000_ = \u_core.g_requester.u_ore.u_aw.u_piece.skid_valid_r  | \u_core.g_requester.u_ore.u_aw.burst_valid_r ;
-  assign enable_5155 = \u_core.g_requester.u_ore.u_aw.u_skid.out_valid_r  & \u_core.g_requester.u_ore.u_aw.s1_ready ;
-  assign enable_5169 = \u_core.g_requester.u_ore.u_ar.u_piece.out_load & _0024_;
-  assign _0024_ = \u_core.g_requester.u_ore.u_ar.u_piece.skid_valid_r  | \u_core.g_requester.u_ore.u_ar.burst_valid_r ;
-  assign enable_5173 = \u_core.g_requester.u_ore.u_ar.u_skid.out_valid_r  & \u_core.g_requester.u_ore.u_ar.s1_ready ;
-  assign _0002_[1536] = ~_0115_;
-  assign _0002_[1280] = ~_0116_;
-  assign _0002_[1024] = ~_0117_;
-  assign _0002_[768] = ~_0118_;
-  assign _0002_[512] = ~_0119_;
-  assign _0002_[256] = ~_0120_;
-  assign _0002_[0] = ~_0121_;
-  assign _0003_[1536] = ~_0123_;
-  assign _0003_[1280] = ~_0124_;
-  assign _0003_[1024] = ~_0125_;
-  assign _0003_[768] = ~_0126_;
-  assign _0003_[512] = ~_0127_;
-  assign _0003_[256] = ~_0128_;
-  assign _0003_[0] = ~_0129_;
-  assign _0007_ = ~_0131_;
-  assign _0006_ = ~_0132_;
-  assign _0005_ = ~_0113_;
-  assign _0011_ = ~_0134_;
-  assign _0010_ = ~_0135_;
-  assign _0009_ = ~_0112_;
-  assign _0022_[0] = ~\u_core.u_dll.u_tx.u_frame.u_pay_queue.wr_ptr_r ;
-  assign _0012_ = ~_0133_;
-  assign _0008_ = ~_0130_;
-  assign _0003_[1792] = ~_0122_;
-  assign n11[7] = ~n51;
-  assign _0002_[1792] = ~_0114_;
+  assign enable_5094 = \u_core.g_requester.u_ore.u_aw.u_skid.out_valid_r  & \u_core.g_requester.u_ore.u_aw.s1_ready ;
+  assign enable_5122 = \u_core.g_requester.u_ore.u_ar.u_piece.out_load & _0019_;
+  assign _0019_ = \u_core.g_requester.u_ore.u_ar.u_piece.skid_valid_r  | \u_core.g_requester.u_ore.u_ar.burst_valid_r ;
+  assign enable_5133 = \u_core.g_requester.u_ore.u_ar.u_skid.out_valid_r  & \u_core.g_requester.u_ore.u_ar.s1_ready ;
+  assign _0005_[1536] = ~_0115_;
+  assign _0005_[1280] = ~_0116_;
+  assign _0005_[1024] = ~_0117_;
+  assign _0005_[768] = ~_0118_;
+  assign _0005_[512] = ~_0119_;
+  assign _0005_[256] = ~_0120_;
+  assign _0005_[0] = ~_0121_;
+  assign _0006_[1536] = ~_0123_;
+  assign _0006_[1280] = ~_0124_;
+  assign _0006_[1024] = ~_0125_;
+  assign _0006_[768] = ~_0126_;
+  assign _0006_[512] = ~_0127_;
+  assign _0006_[256] = ~_0128_;
+  assign _0006_[0] = ~_0129_;
+  assign _0010_ = ~_0131_;
+  assign _0009_ = ~_0132_;
+  assign _0008_ = ~_0113_;
+  assign _0014_ = ~_0134_;
+  assign _0013_ = ~_0135_;
+  assign _0012_ = ~_0112_;
+  assign _0024_[0] = ~\u_core.u_dll.u_tx.u_frame.u_pay_queue.wr_ptr_r ;
+  assign _0015_ = ~_0133_;
+  assign _0011_ = ~_0130_;
+  assign _0006_[1792] = ~_0122_;
+  assign n48[7] = ~n47;
+  assign _0005_[1792] = ~_0114_;
   assign _0001_[0] = ~\u_core.g_requester.u_ore.u_wbuf.tail_r ;
-  assign _0014_[0] = ~\u_core.g_requester.u_ore.u_wbuf.fill_ofs_r [7];
-  assign _0013_ = ~\u_core.g_requester.u_ore.u_wbuf.fill_buf_r ;
+  assign _0003_[0] = ~\u_core.g_requester.u_ore.u_wbuf.fill_ofs_r [7];
+  assign _0002_ = ~\u_core.g_requester.u_ore.u_wbuf.fill_buf_r ;
 endmodule
