@@ -73,7 +73,7 @@ PNR_UNITS ?= acg_lpm acg_rxu \
   acg_txp_store:DEPTH=2 acg_txp_credit \
   acg_ibc_intake acg_ibc_hold acg_ibc_wbuf acg_ibc_sched:SOURCES=32,ISSUED=64 \
   acg_ibc_feeder acg_ibc_atomic acg_ibc_aw \
-  acg_ibc_rsp \
+  acg_ibc_rsp_select acg_ibc_rsp_wlist acg_ibc_rsp_data \
   acg_rob_intake acg_rob_tags:TAGS=256 acg_rob_rdrain acg_rob_bdrain:RELEASE_DEPTH=4 acg_rob_list \
   acg_rob_bank acg_rob_ready_queue acg_rob_free_list:ENTRIES=512,WIDTH=12 \
   acg_rob_free_list:ENTRIES=256,WIDTH=8

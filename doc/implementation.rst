@@ -136,7 +136,7 @@ each as its own top, with the parameters of its instance given after a colon
    * - acg_ibc
      - ``acg_ibc_intake``, ``acg_ibc_hold``, ``acg_ibc_wbuf``,
        ``acg_ibc_sched:SOURCES=32,ISSUED=64``, ``acg_ibc_feeder``, ``acg_ibc_atomic``,
-       ``acg_ibc_aw``, ``acg_ibc_rsp``
+       ``acg_ibc_aw``, ``acg_ibc_rsp_select``, ``acg_ibc_rsp_wlist``, ``acg_ibc_rsp_data``
    * - acg_rob
      - ``acg_rob_intake``, ``acg_rob_tags:TAGS=256``, ``acg_rob_rdrain``,
        ``acg_rob_bdrain:RELEASE_DEPTH=4``, ``acg_rob_list``, ``acg_rob_bank``,
@@ -178,6 +178,33 @@ sizes are parameters that default to the full sizes, and they are laid out reduc
 The reduced counts come from synthesis of the sub-module alone (``syn/synth.sh`` with
 ``VERILOG_TOP_PARAMS``). Logic in a unit's own top module, outside its sub-modules, is laid out
 only when the unit runs whole. The full-size design is synthesized and timed by ``make synth``.
+
+The completer's response generator, ``acg_ibc_rsp``, has 54,982 cells when synthesized flat.
+It contains only the connections of three sub-modules, which are laid out at full size. The
+read-return data banks are placed with the response words, so that the two 1,024-bit words of a
+read do not cross a port. With the banks beside their control instead, the response-word
+sub-module would have about 4,750 port bits on a die of about 20,000 cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sub-module
+     - Contents
+     - Cells flat
+     - Port bits
+   * - ``acg_ibc_rsp_select``
+     - issued-request free list and table, B and error queues, read-return control, completion
+       select, stale flags, atomic failure report
+     - 17,316 and 2 register-file macros
+     - 796
+   * - ``acg_ibc_rsp_wlist``
+     - write list of each source
+     - 15,399
+     - 30
+   * - ``acg_ibc_rsp_data``
+     - read-return data banks, response header and data, output and spare words
+     - 20,780 and 32 register-file macros
+     - 3,742
 
 Apart from the reduced sizes above, the parameter values are those of the instances in the
 design. ``acg_csr_count`` counts 18 events in ``u_count`` and 64 sources in ``u_stall``. The B

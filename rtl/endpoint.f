@@ -42,6 +42,9 @@ rtl/ibc/acg_ibc_hazard.sv
 rtl/ibc/acg_ibc_hold.sv
 rtl/ibc/acg_ibc_intake.sv
 rtl/ibc/acg_ibc_rbuf.sv
+rtl/ibc/acg_ibc_rsp_select.sv
+rtl/ibc/acg_ibc_rsp_wlist.sv
+rtl/ibc/acg_ibc_rsp_data.sv
 rtl/ibc/acg_ibc_rsp.sv
 rtl/ibc/acg_ibc_sched.sv
 rtl/ibc/acg_ibc_wbuf.sv

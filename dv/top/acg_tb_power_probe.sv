@@ -56,28 +56,28 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (131)
 ) u_power_probe_1 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5171)
+    .i_enable(u_power_enable.enable_5173)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_ar.u_piece.out_data_r"),
     .BITS (137)
 ) u_power_probe_2 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5170)
+    .i_enable(u_power_enable.enable_5171)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_aw.s1_decode_r"),
     .BITS (131)
 ) u_power_probe_3 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5154)
+    .i_enable(u_power_enable.enable_5153)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_aw.u_piece.out_data_r"),
     .BITS (137)
 ) u_power_probe_4 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5147)
+    .i_enable(u_power_enable.enable_5146)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_aw.u_piece.skid_data_r[136:2], u_core.g_requester.u_ore.u_aw.u_piece.skid_data_r[0]"),
@@ -91,84 +91,84 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (137)
 ) u_power_probe_6 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5072)
+    .i_enable(u_power_enable.enable_5071)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_wbuf.desc_r[136:0]"),
     .BITS (137)
 ) u_power_probe_7 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5073)
+    .i_enable(u_power_enable.enable_5072)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_wbuf.strb_r[511:384]"),
     .BITS (128)
 ) u_power_probe_8 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3948)
+    .i_enable(u_power_enable.enable_3958)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_wbuf.strb_r[383:256]"),
     .BITS (128)
 ) u_power_probe_9 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4277)
+    .i_enable(u_power_enable.enable_4284)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_wbuf.strb_r[255:128]"),
     .BITS (128)
 ) u_power_probe_10 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4578)
+    .i_enable(u_power_enable.enable_4580)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_wbuf.strb_r[127:0]"),
     .BITS (128)
 ) u_power_probe_11 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4791)
+    .i_enable(u_power_enable.enable_4796)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.g_bank[0].u_bank.stage_r[0]"),
     .BITS (1040)
 ) u_power_probe_12 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_69)
+    .i_enable(u_power_enable.enable_57)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.g_bank[0].u_bank.stage_r[1]"),
     .BITS (1040)
 ) u_power_probe_13 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_89)
+    .i_enable(u_power_enable.enable_76)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.g_bank[0].u_bank.stage_r[2]"),
     .BITS (1040)
 ) u_power_probe_14 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_93)
+    .i_enable(u_power_enable.enable_80)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.g_bank[1].u_bank.stage_r[0]"),
     .BITS (1040)
 ) u_power_probe_15 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_464)
+    .i_enable(u_power_enable.enable_433)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.g_bank[1].u_bank.stage_r[1]"),
     .BITS (1040)
 ) u_power_probe_16 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5187)
+    .i_enable(u_power_enable.enable_5152)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.g_bank[1].u_bank.stage_r[2]"),
     .BITS (1040)
 ) u_power_probe_17 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_40)
+    .i_enable(u_power_enable.enable_30)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.late_report_r[135:132], u_core.g_requester.u_rob.late_report_r[127:0]"),
@@ -189,112 +189,112 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (1024)
 ) u_power_probe_20 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5003)
+    .i_enable(u_power_enable.enable_5008)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.u_intake.slots_r"),
     .BITS (896)
 ) u_power_probe_21 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5019)
+    .i_enable(u_power_enable.enable_5024)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.u_rdrain.out_queue_r[0]"),
     .BITS (1035)
 ) u_power_probe_22 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4788)
+    .i_enable(u_power_enable.enable_4792)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.u_rdrain.out_queue_r[1]"),
     .BITS (1035)
 ) u_power_probe_23 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3406)
+    .i_enable(u_power_enable.enable_3415)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.u_rdrain.out_queue_r[2]"),
     .BITS (1035)
 ) u_power_probe_24 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2298)
+    .i_enable(u_power_enable.enable_2309)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[0].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_25 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5190)
+    .i_enable(u_power_enable.enable_5160)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[10].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_26 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5083)
+    .i_enable(u_power_enable.enable_5052)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[1].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_27 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5184)
+    .i_enable(u_power_enable.enable_5148)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[2].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_28 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5164)
+    .i_enable(u_power_enable.enable_5140)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[3].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_29 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5158)
+    .i_enable(u_power_enable.enable_5128)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[4].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_30 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5145)
+    .i_enable(u_power_enable.enable_5122)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[5].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_31 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5138)
+    .i_enable(u_power_enable.enable_5108)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[6].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_32 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5127)
+    .i_enable(u_power_enable.enable_5100)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[7].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_33 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5119)
+    .i_enable(u_power_enable.enable_5086)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[8].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_34 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5106)
+    .i_enable(u_power_enable.enable_5075)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[9].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_35 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5095)
+    .i_enable(u_power_enable.enable_5061)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.error_r[135:0]"),
@@ -315,21 +315,21 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (910)
 ) u_power_probe_38 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2117)
+    .i_enable(u_power_enable.enable_2128)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_replay.skid_r"),
     .BITS (910)
 ) u_power_probe_39 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2122)
+    .i_enable(u_power_enable.enable_2132)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_rx.crc_report_r[135:132], u_core.u_dll.u_rx.crc_report_r[127:0]"),
     .BITS (132)
 ) u_power_probe_40 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2146)
+    .i_enable(u_power_enable.enable_2157)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_rx.hdr_r"),
@@ -343,21 +343,21 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (1024)
 ) u_power_probe_42 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2163)
+    .i_enable(u_power_enable.enable_2174)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_rx.hold1_r"),
     .BITS (1024)
 ) u_power_probe_43 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2162)
+    .i_enable(u_power_enable.enable_2173)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_rx.in_rest_r"),
     .BITS (1024)
 ) u_power_probe_44 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2210)
+    .i_enable(u_power_enable.enable_2220)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_rx.out_beat_r[895:0]"),
@@ -371,35 +371,35 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (896)
 ) u_power_probe_46 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2060)
+    .i_enable(u_power_enable.enable_2070)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_tx.b_slots_r"),
     .BITS (896)
 ) u_power_probe_47 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2057)
+    .i_enable(u_power_enable.enable_2068)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_tx.out_slots_r"),
     .BITS (896)
 ) u_power_probe_48 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2052)
+    .i_enable(u_power_enable.enable_2062)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_tx.u_pay_queue.store_r[1821:911]"),
     .BITS (911)
 ) u_power_probe_49 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2892)
+    .i_enable(u_power_enable.enable_2885)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_tx.u_pay_queue.store_r[910:0]"),
     .BITS (911)
 ) u_power_probe_50 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_503)
+    .i_enable(u_power_enable.enable_472)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.m_r_data_r"),
@@ -413,168 +413,168 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (256)
 ) u_power_probe_52 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_1517)
+    .i_enable(u_power_enable.enable_1525)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.opnd_r[511:256]"),
     .BITS (256)
 ) u_power_probe_53 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_1948)
+    .i_enable(u_power_enable.enable_1958)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.opnd_r[255:0]"),
     .BITS (256)
 ) u_power_probe_54 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2328)
+    .i_enable(u_power_enable.enable_2339)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.opnd_r[1279:1024]"),
     .BITS (256)
 ) u_power_probe_55 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_306)
+    .i_enable(u_power_enable.enable_302)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.opnd_r[2047:1792]"),
     .BITS (256)
 ) u_power_probe_56 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4503)
+    .i_enable(u_power_enable.enable_4506)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.opnd_r[1791:1536]"),
     .BITS (256)
 ) u_power_probe_57 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4817)
+    .i_enable(u_power_enable.enable_4822)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.opnd_r[1535:1280]"),
     .BITS (256)
 ) u_power_probe_58 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_7)
+    .i_enable(u_power_enable.enable_8)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.opnd_r[1023:768]"),
     .BITS (256)
 ) u_power_probe_59 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_845)
+    .i_enable(u_power_enable.enable_848)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.orig_r[2047:1792]"),
     .BITS (256)
 ) u_power_probe_60 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2683)
+    .i_enable(u_power_enable.enable_2694)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.orig_r[1791:1536]"),
     .BITS (256)
 ) u_power_probe_61 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3411)
+    .i_enable(u_power_enable.enable_3422)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.orig_r[255:0]"),
     .BITS (256)
 ) u_power_probe_62 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_359)
+    .i_enable(u_power_enable.enable_356)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.orig_r[1535:1280]"),
     .BITS (256)
 ) u_power_probe_63 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3861)
+    .i_enable(u_power_enable.enable_3870)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.orig_r[1279:1024]"),
     .BITS (256)
 ) u_power_probe_64 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4286)
+    .i_enable(u_power_enable.enable_4293)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.orig_r[1023:768]"),
     .BITS (256)
 ) u_power_probe_65 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4584)
+    .i_enable(u_power_enable.enable_4587)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.orig_r[767:512]"),
     .BITS (256)
 ) u_power_probe_66 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4891)
+    .i_enable(u_power_enable.enable_4896)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.orig_r[511:256]"),
     .BITS (256)
 ) u_power_probe_67 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_79)
+    .i_enable(u_power_enable.enable_81)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.result_r[1791:1536]"),
     .BITS (256)
 ) u_power_probe_68 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_1403)
+    .i_enable(u_power_enable.enable_1405)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.result_r[1535:1280]"),
     .BITS (256)
 ) u_power_probe_69 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_1827)
+    .i_enable(u_power_enable.enable_1837)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.result_r[1279:1024]"),
     .BITS (256)
 ) u_power_probe_70 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2223)
+    .i_enable(u_power_enable.enable_2233)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.result_r[1023:768]"),
     .BITS (256)
 ) u_power_probe_71 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2579)
+    .i_enable(u_power_enable.enable_2589)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.result_r[767:512]"),
     .BITS (256)
 ) u_power_probe_72 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3179)
+    .i_enable(u_power_enable.enable_3189)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.result_r[511:256]"),
     .BITS (256)
 ) u_power_probe_73 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3778)
+    .i_enable(u_power_enable.enable_3788)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.result_r[255:0]"),
     .BITS (256)
 ) u_power_probe_74 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4199)
+    .i_enable(u_power_enable.enable_4208)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.result_r[2047:1792]"),
     .BITS (256)
 ) u_power_probe_75 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_616)
+    .i_enable(u_power_enable.enable_618)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.u_alu.s1_opnd_r"),
@@ -602,182 +602,182 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (1024)
 ) u_power_probe_79 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2672)
+    .i_enable(u_power_enable.enable_2682)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_feeder.u_wdata.store_r[3071:2048]"),
     .BITS (1024)
 ) u_power_probe_80 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2673)
+    .i_enable(u_power_enable.enable_2683)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_feeder.u_wdata.store_r[2047:1024]"),
     .BITS (1024)
 ) u_power_probe_81 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2674)
+    .i_enable(u_power_enable.enable_2684)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_feeder.u_wdata.store_r[1023:0]"),
     .BITS (1024)
 ) u_power_probe_82 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2675)
+    .i_enable(u_power_enable.enable_2685)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_feeder.u_wtail.store_r[515:387]"),
     .BITS (129)
 ) u_power_probe_83 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2657)
+    .i_enable(u_power_enable.enable_2668)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_feeder.u_wtail.store_r[386:258]"),
     .BITS (129)
 ) u_power_probe_84 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2658)
+    .i_enable(u_power_enable.enable_2669)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_feeder.u_wtail.store_r[257:129]"),
     .BITS (129)
 ) u_power_probe_85 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2660)
+    .i_enable(u_power_enable.enable_2671)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_feeder.u_wtail.store_r[128:0]"),
     .BITS (129)
 ) u_power_probe_86 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2661)
+    .i_enable(u_power_enable.enable_2672)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.asm_data_r[2047:1920]"),
     .BITS (128)
 ) u_power_probe_87 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4798)
+    .i_enable(u_power_enable.enable_4803)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.asm_data_r[1919:1792]"),
     .BITS (128)
 ) u_power_probe_88 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4799)
+    .i_enable(u_power_enable.enable_4804)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.asm_data_r[1791:1664]"),
     .BITS (128)
 ) u_power_probe_89 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4800)
+    .i_enable(u_power_enable.enable_4805)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.asm_data_r[1663:1536]"),
     .BITS (128)
 ) u_power_probe_90 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4801)
+    .i_enable(u_power_enable.enable_4806)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.asm_data_r[1535:1408]"),
     .BITS (128)
 ) u_power_probe_91 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4802)
+    .i_enable(u_power_enable.enable_4807)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.asm_data_r[1407:1280]"),
     .BITS (128)
 ) u_power_probe_92 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4804)
+    .i_enable(u_power_enable.enable_4809)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.asm_data_r[1279:1152]"),
     .BITS (128)
 ) u_power_probe_93 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4805)
+    .i_enable(u_power_enable.enable_4810)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.asm_data_r[1151:1024]"),
     .BITS (128)
 ) u_power_probe_94 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4806)
+    .i_enable(u_power_enable.enable_4811)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.asm_data_r[1023:896]"),
     .BITS (128)
 ) u_power_probe_95 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4807)
+    .i_enable(u_power_enable.enable_4812)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.asm_data_r[895:768]"),
     .BITS (128)
 ) u_power_probe_96 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4808)
+    .i_enable(u_power_enable.enable_4813)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.asm_data_r[767:640]"),
     .BITS (128)
 ) u_power_probe_97 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4809)
+    .i_enable(u_power_enable.enable_4814)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.asm_data_r[639:512]"),
     .BITS (128)
 ) u_power_probe_98 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4810)
+    .i_enable(u_power_enable.enable_4815)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.asm_data_r[511:384]"),
     .BITS (128)
 ) u_power_probe_99 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4811)
+    .i_enable(u_power_enable.enable_4816)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.asm_data_r[383:256]"),
     .BITS (128)
 ) u_power_probe_100 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4813)
+    .i_enable(u_power_enable.enable_4818)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.asm_data_r[255:128]"),
     .BITS (128)
 ) u_power_probe_101 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4814)
+    .i_enable(u_power_enable.enable_4819)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.asm_data_r[127:0]"),
     .BITS (128)
 ) u_power_probe_102 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4815)
+    .i_enable(u_power_enable.enable_4820)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.asm_mask_r[255:128]"),
     .BITS (128)
 ) u_power_probe_103 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4796)
+    .i_enable(u_power_enable.enable_4801)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.asm_mask_r[127:0]"),
     .BITS (128)
 ) u_power_probe_104 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4797)
+    .i_enable(u_power_enable.enable_4802)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.req_hdr_r"),
@@ -836,109 +836,109 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .i_enable(1'(u_core.u_rxu.info_r >> 7))
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_rsp.c1_chunk_r"),
-    .BITS (128)
+    .LABEL("u_core.u_ibc.u_rsp.u_data.out_data_r"),
+    .BITS (2048)
 ) u_power_probe_113 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2455)
+    .i_enable(u_power_enable.enable_4371)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_rsp.out_data_r"),
-    .BITS (2048)
+    .LABEL("u_core.u_ibc.u_rsp.u_data.out_hdr_r"),
+    .BITS (128)
 ) u_power_probe_114 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4545)
+    .i_enable(u_power_enable.enable_4398)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_rsp.out_hdr_r"),
-    .BITS (128)
+    .LABEL("u_core.u_ibc.u_rsp.u_data.spare_data_r"),
+    .BITS (2048)
 ) u_power_probe_115 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4568)
+    .i_enable(u_power_enable.enable_4275)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_rsp.spare_data_r"),
-    .BITS (2048)
+    .LABEL("u_core.u_ibc.u_rsp.u_select.c1_chunk_r"),
+    .BITS (128)
 ) u_power_probe_116 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4458)
+    .i_enable(u_power_enable.enable_2517)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_wbuf.g_bank[0].u_stage.store_r[3503:2336]"),
     .BITS (1168)
 ) u_power_probe_117 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3521)
+    .i_enable(u_power_enable.enable_3532)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_wbuf.g_bank[0].u_stage.store_r[2335:1168]"),
     .BITS (1168)
 ) u_power_probe_118 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3523)
+    .i_enable(u_power_enable.enable_3534)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_wbuf.g_bank[0].u_stage.store_r[1167:0]"),
     .BITS (1168)
 ) u_power_probe_119 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3525)
+    .i_enable(u_power_enable.enable_3535)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_wbuf.g_bank[1].u_stage.store_r[3503:2336]"),
     .BITS (1168)
 ) u_power_probe_120 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3481)
+    .i_enable(u_power_enable.enable_3493)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_wbuf.g_bank[1].u_stage.store_r[2335:1168]"),
     .BITS (1168)
 ) u_power_probe_121 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3483)
+    .i_enable(u_power_enable.enable_3495)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_wbuf.g_bank[1].u_stage.store_r[1167:0]"),
     .BITS (1168)
 ) u_power_probe_122 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3485)
+    .i_enable(u_power_enable.enable_3497)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_rxu.credit_report_r[135:0]"),
     .BITS (136)
 ) u_power_probe_123 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2244)
+    .i_enable(u_power_enable.enable_2255)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_rxu.error_r[135:0]"),
     .BITS (136)
 ) u_power_probe_124 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2247)
+    .i_enable(u_power_enable.enable_2257)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_rxu.hdr_r[255:128]"),
     .BITS (128)
 ) u_power_probe_125 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2250)
+    .i_enable(u_power_enable.enable_2260)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_rxu.hdr_r[127:0]"),
     .BITS (128)
 ) u_power_probe_126 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2251)
+    .i_enable(u_power_enable.enable_2262)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_rxu.slots_r"),
     .BITS (896)
 ) u_power_probe_127 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2248)
+    .i_enable(u_power_enable.enable_2259)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.cur_data_r"),
@@ -1008,112 +1008,112 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (2304)
 ) u_power_probe_137 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2397)
+    .i_enable(u_power_enable.enable_2407)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.g_head[0].u_body.mem_r[6911:4608]"),
     .BITS (2304)
 ) u_power_probe_138 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2398)
+    .i_enable(u_power_enable.enable_2408)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.g_head[0].u_body.mem_r[4607:2304]"),
     .BITS (2304)
 ) u_power_probe_139 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2399)
+    .i_enable(u_power_enable.enable_2409)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.g_head[0].u_body.mem_r[2303:0]"),
     .BITS (2304)
 ) u_power_probe_140 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2401)
+    .i_enable(u_power_enable.enable_2410)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.g_head[1].u_body.mem_r[9215:7168]"),
     .BITS (2048)
 ) u_power_probe_141 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2388)
+    .i_enable(u_power_enable.enable_2398)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.g_head[1].u_body.mem_r[6911:4864]"),
     .BITS (2048)
 ) u_power_probe_142 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2389)
+    .i_enable(u_power_enable.enable_2399)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.g_head[1].u_body.mem_r[4607:2560]"),
     .BITS (2048)
 ) u_power_probe_143 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2391)
+    .i_enable(u_power_enable.enable_2400)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.g_head[1].u_body.mem_r[2303:256]"),
     .BITS (2048)
 ) u_power_probe_144 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2392)
+    .i_enable(u_power_enable.enable_2402)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.hdr_r[1023:896]"),
     .BITS (128)
 ) u_power_probe_145 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_1801)
+    .i_enable(u_power_enable.enable_1806)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.hdr_r[895:768]"),
     .BITS (128)
 ) u_power_probe_146 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2045)
+    .i_enable(u_power_enable.enable_2051)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.hdr_r[767:640]"),
     .BITS (128)
 ) u_power_probe_147 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2333)
+    .i_enable(u_power_enable.enable_2336)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.hdr_r[639:512]"),
     .BITS (128)
 ) u_power_probe_148 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2624)
+    .i_enable(u_power_enable.enable_2630)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.hdr_r[511:384]"),
     .BITS (128)
 ) u_power_probe_149 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3153)
+    .i_enable(u_power_enable.enable_3148)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.hdr_r[383:256]"),
     .BITS (128)
 ) u_power_probe_150 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3719)
+    .i_enable(u_power_enable.enable_3721)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.hdr_r[255:128]"),
     .BITS (128)
 ) u_power_probe_151 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3902)
+    .i_enable(u_power_enable.enable_3908)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.hdr_r[127:0]"),
     .BITS (128)
 ) u_power_probe_152 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4223)
+    .i_enable(u_power_enable.enable_4230)
 );
 bind acg_link_endpoint acg_tb_power_enable u_power_enable (
     .\i_rst_n (i_rst_n),
@@ -1160,13 +1160,13 @@ bind acg_link_endpoint acg_tb_power_enable u_power_enable (
     .\u_core.u_ibc.u_feeder.u_wtail.take_second (u_core.u_ibc.u_feeder.u_wtail.take_second),
     .\u_core.u_ibc.u_atomic.u_alu.s2_valid_r (u_core.u_ibc.u_atomic.u_alu.s2_valid_r),
     .\u_core.u_ibc.u_atomic.u_alu.s2_slot_r (u_core.u_ibc.u_atomic.u_alu.s2_slot_r),
-    .\u_core.u_ibc.u_rsp.c0_grant (u_core.u_ibc.u_rsp.c0_grant),
-    .\u_core.u_ibc.u_rsp.out_advance (u_core.u_ibc.u_rsp.out_advance),
-    .\u_core.u_ibc.u_rsp.spare_valid_r (u_core.u_ibc.u_rsp.spare_valid_r),
-    .\u_core.u_ibc.u_rsp.c0_go (u_core.u_ibc.u_rsp.c0_go),
-    .\u_core.u_ibc.u_rsp.rsp_hdr (u_core.u_ibc.u_rsp.rsp_hdr),
-    .\u_core.u_ibc.u_rsp.out_load (u_core.u_ibc.u_rsp.out_load),
-    .\u_core.u_ibc.u_rsp.spare_hdr_r (u_core.u_ibc.u_rsp.spare_hdr_r),
+    .\u_core.u_ibc.u_rsp.u_select.c0_grant (u_core.u_ibc.u_rsp.u_select.c0_grant),
+    .\u_core.u_ibc.u_rsp.u_select.c0_go (u_core.u_ibc.u_rsp.u_select.c0_go),
+    .\u_core.u_ibc.u_rsp.u_data.i_load (u_core.u_ibc.u_rsp.u_data.i_load),
+    .\u_core.u_ibc.u_rsp.u_data.rsp_hdr (u_core.u_ibc.u_rsp.u_data.rsp_hdr),
+    .\u_core.u_ibc.u_rsp.u_data.out_advance (u_core.u_ibc.u_rsp.u_data.out_advance),
+    .\u_core.u_ibc.u_rsp.u_data.spare_valid_r (u_core.u_ibc.u_rsp.u_data.spare_valid_r),
+    .\u_core.u_ibc.u_rsp.u_data.spare_hdr_r (u_core.u_ibc.u_rsp.u_data.spare_hdr_r),
     .\u_core.u_txp.u_store.tail_r (u_core.u_txp.u_store.tail_r),
     .\u_core.u_txp.u_store.hdr_write (u_core.u_txp.u_store.hdr_write),
     .\u_core.u_txp.u_store.g_head[0].u_body.i_wen (u_core.u_txp.u_store.g_head[0].u_body.i_wen),
@@ -1264,13 +1264,13 @@ module acg_tb_power_enable (
     \u_core.u_ibc.u_feeder.u_wtail.take_second
     , \u_core.u_ibc.u_atomic.u_alu.s2_valid_r ,
     \u_core.u_ibc.u_atomic.u_alu.s2_slot_r ,
-    \u_core.u_ibc.u_rsp.c0_grant ,
-    \u_core.u_ibc.u_rsp.out_advance ,
-    \u_core.u_ibc.u_rsp.spare_valid_r ,
-    \u_core.u_ibc.u_rsp.c0_go ,
-    \u_core.u_ibc.u_rsp.rsp_hdr ,
-    \u_core.u_ibc.u_rsp.out_load ,
-    \u_core.u_ibc.u_rsp.spare_hdr_r ,
+    \u_core.u_ibc.u_rsp.u_select.c0_grant ,
+    \u_core.u_ibc.u_rsp.u_select.c0_go ,
+    \u_core.u_ibc.u_rsp.u_data.i_load ,
+    \u_core.u_ibc.u_rsp.u_data.rsp_hdr ,
+    \u_core.u_ibc.u_rsp.u_data.out_advance ,
+    \u_core.u_ibc.u_rsp.u_data.spare_valid_r ,
+    \u_core.u_ibc.u_rsp.u_data.spare_hdr_r ,
     \u_core.u_txp.u_store.tail_r ,
     \u_core.u_txp.u_store.hdr_write ,
     \u_core.u_txp.u_store.g_head[0].u_body.i_wen ,
@@ -1377,131 +1377,131 @@ module acg_tb_power_enable (
     n3,
     n2,
     n1,
-    enable_5190,
-    enable_5187,
-    enable_5184,
+    enable_5173,
     enable_5171,
-    enable_5170,
-    enable_5164,
-    enable_5158,
-    enable_5154,
-    enable_5147,
-    enable_5145,
-    enable_5138
-    , enable_5127,
-    enable_5119,
-    enable_5106,
-    enable_5095,
-    enable_5083,
-    enable_5073,
+    enable_5160,
+    enable_5153,
+    enable_5152,
+    enable_5148,
+    enable_5146,
+    enable_5140,
+    enable_5128,
+    enable_5122,
+    enable_5108
+    , enable_5100,
+    enable_5086,
+    enable_5075,
     enable_5072,
-    enable_5019,
-    enable_5003,
-    enable_4891,
-    enable_4817,
+    enable_5071,
+    enable_5061,
+    enable_5052,
+    enable_5024,
+    enable_5008,
+    enable_4896,
+    enable_4822,
+    enable_4820,
+    enable_4819,
+    enable_4818,
+    enable_4816,
     enable_4815,
     enable_4814,
     enable_4813,
+    enable_4812,
     enable_4811,
-    enable_4810,
-    enable_4809,
-    enable_4808,
+    enable_4810
+    , enable_4809,
     enable_4807,
     enable_4806,
-    enable_4805
-    , enable_4804,
+    enable_4805,
+    enable_4804,
+    enable_4803,
     enable_4802,
     enable_4801,
-    enable_4800,
-    enable_4799,
-    enable_4798,
-    enable_4797,
     enable_4796,
-    enable_4791,
-    enable_4788,
-    enable_4584,
-    enable_4578,
-    enable_4568,
-    enable_4545,
-    enable_4503,
-    enable_4458,
-    enable_4286,
-    enable_4277,
-    enable_4223,
-    enable_4199,
-    enable_3948
-    , enable_3902,
-    enable_3861,
-    enable_3778,
-    enable_3719,
-    enable_3525,
-    enable_3523,
-    enable_3521,
-    enable_3485,
-    enable_3483,
-    enable_3481,
-    enable_3411,
-    enable_3406,
-    enable_3179,
-    enable_3153,
-    enable_2892,
+    enable_4792,
+    enable_4587,
+    enable_4580,
+    enable_4506,
+    enable_4398,
+    enable_4371,
+    enable_4293,
+    enable_4284,
+    enable_4275,
+    enable_4230,
+    enable_4208,
+    enable_3958
+    , enable_3908,
+    enable_3870,
+    enable_3788,
+    enable_3721,
+    enable_3535,
+    enable_3534,
+    enable_3532,
+    enable_3497,
+    enable_3495,
+    enable_3493,
+    enable_3422,
+    enable_3415,
+    enable_3189,
+    enable_3148,
+    enable_2885,
+    enable_2694,
+    enable_2685,
+    enable_2684,
     enable_2683,
-    enable_2675,
-    enable_2674,
-    enable_2673,
-    enable_2672,
-    enable_2661
-    , enable_2660,
-    enable_2658,
-    enable_2657,
-    enable_2624,
-    enable_2579,
-    enable_2459,
-    enable_2455,
-    enable_2401,
+    enable_2682,
+    enable_2672
+    , enable_2671,
+    enable_2669,
+    enable_2668,
+    enable_2630,
+    enable_2589,
+    enable_2517,
+    enable_2415,
+    enable_2410,
+    enable_2409,
+    enable_2408,
+    enable_2407,
+    enable_2402,
+    enable_2400,
     enable_2399,
     enable_2398,
-    enable_2397,
-    enable_2392,
-    enable_2391,
-    enable_2389,
-    enable_2388,
-    enable_2333,
-    enable_2328,
-    enable_2298,
-    enable_2251,
-    enable_2250,
-    enable_2248
-    , enable_2247,
-    enable_2244,
-    enable_2223,
-    enable_2210,
-    enable_2163,
-    enable_2162,
-    enable_2146,
-    enable_2122,
-    enable_2117,
-    enable_2060,
-    enable_2057,
-    enable_2052,
-    enable_2045,
-    enable_1948,
-    enable_1827,
-    enable_1801,
-    enable_1517,
-    enable_1403,
-    enable_845,
-    enable_616,
-    enable_503
-    , enable_464,
-    enable_359,
-    enable_306,
-    enable_93,
-    enable_89,
-    enable_79,
-    enable_69,
-    enable_40,
-    enable_7
+    enable_2339,
+    enable_2336,
+    enable_2309,
+    enable_2262,
+    enable_2260,
+    enable_2259
+    , enable_2257,
+    enable_2255,
+    enable_2233,
+    enable_2220,
+    enable_2174,
+    enable_2173,
+    enable_2157,
+    enable_2132,
+    enable_2128,
+    enable_2070,
+    enable_2068,
+    enable_2062,
+    enable_2051,
+    enable_1958,
+    enable_1837,
+    enable_1806,
+    enable_1525,
+    enable_1405,
+    enable_848,
+    enable_618,
+    enable_472
+    , enable_433,
+    enable_356,
+    enable_302,
+    enable_81,
+    enable_80,
+    enable_76,
+    enable_57,
+    enable_30,
+    enable_8
 );
   input i_rst_n;
   wire i_rst_n;
@@ -1591,20 +1591,20 @@ module acg_tb_power_enable (
   wire \u_core.u_ibc.u_atomic.u_alu.s2_valid_r ;
   input [2:0] \u_core.u_ibc.u_atomic.u_alu.s2_slot_r ;
   wire [2:0] \u_core.u_ibc.u_atomic.u_alu.s2_slot_r ;
-  input [3:0] \u_core.u_ibc.u_rsp.c0_grant ;
-  wire [3:0] \u_core.u_ibc.u_rsp.c0_grant ;
-  input \u_core.u_ibc.u_rsp.out_advance ;
-  wire \u_core.u_ibc.u_rsp.out_advance ;
-  input \u_core.u_ibc.u_rsp.spare_valid_r ;
-  wire \u_core.u_ibc.u_rsp.spare_valid_r ;
-  input \u_core.u_ibc.u_rsp.c0_go ;
-  wire \u_core.u_ibc.u_rsp.c0_go ;
-  input [127:0] \u_core.u_ibc.u_rsp.rsp_hdr ;
-  wire [127:0] \u_core.u_ibc.u_rsp.rsp_hdr ;
-  input \u_core.u_ibc.u_rsp.out_load ;
-  wire \u_core.u_ibc.u_rsp.out_load ;
-  input [127:0] \u_core.u_ibc.u_rsp.spare_hdr_r ;
-  wire [127:0] \u_core.u_ibc.u_rsp.spare_hdr_r ;
+  input [3:0] \u_core.u_ibc.u_rsp.u_select.c0_grant ;
+  wire [3:0] \u_core.u_ibc.u_rsp.u_select.c0_grant ;
+  input \u_core.u_ibc.u_rsp.u_select.c0_go ;
+  wire \u_core.u_ibc.u_rsp.u_select.c0_go ;
+  input \u_core.u_ibc.u_rsp.u_data.i_load ;
+  wire \u_core.u_ibc.u_rsp.u_data.i_load ;
+  input [127:0] \u_core.u_ibc.u_rsp.u_data.rsp_hdr ;
+  wire [127:0] \u_core.u_ibc.u_rsp.u_data.rsp_hdr ;
+  input \u_core.u_ibc.u_rsp.u_data.out_advance ;
+  wire \u_core.u_ibc.u_rsp.u_data.out_advance ;
+  input \u_core.u_ibc.u_rsp.u_data.spare_valid_r ;
+  wire \u_core.u_ibc.u_rsp.u_data.spare_valid_r ;
+  input [127:0] \u_core.u_ibc.u_rsp.u_data.spare_hdr_r ;
+  wire [127:0] \u_core.u_ibc.u_rsp.u_data.spare_hdr_r ;
   input [3:0] \u_core.u_txp.u_store.tail_r ;
   wire [3:0] \u_core.u_txp.u_store.tail_r ;
   input [1:0] \u_core.u_txp.u_store.hdr_write ;
@@ -1733,10 +1733,10 @@ module acg_tb_power_enable (
   wire [1:0] n44;
   output n43;
   wire n43;
-  output n42;
-  wire n42;
-  output [7:0] n41;
-  wire [7:0] n41;
+  output [7:0] n42;
+  wire [7:0] n42;
+  output n41;
+  wire n41;
   output n40;
   wire n40;
   output n39;
@@ -1817,64 +1817,72 @@ module acg_tb_power_enable (
   wire n2;
   output n1;
   wire n1;
-  output enable_5190;
-  wire enable_5190;
-  output enable_5187;
-  wire enable_5187;
-  output enable_5184;
-  wire enable_5184;
+  output enable_5173;
+  wire enable_5173;
   output enable_5171;
   wire enable_5171;
-  output enable_5170;
-  wire enable_5170;
-  output enable_5164;
-  wire enable_5164;
-  output enable_5158;
-  wire enable_5158;
-  output enable_5154;
-  wire enable_5154;
-  output enable_5147;
-  wire enable_5147;
-  output enable_5145;
-  wire enable_5145;
-  output enable_5138;
-  wire enable_5138;
-  output enable_5127;
-  wire enable_5127;
-  output enable_5119;
-  wire enable_5119;
-  output enable_5106;
-  wire enable_5106;
-  output enable_5095;
-  wire enable_5095;
-  output enable_5083;
-  wire enable_5083;
-  output enable_5073;
-  wire enable_5073;
+  output enable_5160;
+  wire enable_5160;
+  output enable_5153;
+  wire enable_5153;
+  output enable_5152;
+  wire enable_5152;
+  output enable_5148;
+  wire enable_5148;
+  output enable_5146;
+  wire enable_5146;
+  output enable_5140;
+  wire enable_5140;
+  output enable_5128;
+  wire enable_5128;
+  output enable_5122;
+  wire enable_5122;
+  output enable_5108;
+  wire enable_5108;
+  output enable_5100;
+  wire enable_5100;
+  output enable_5086;
+  wire enable_5086;
+  output enable_5075;
+  wire enable_5075;
   output enable_5072;
   wire enable_5072;
-  output enable_5019;
-  wire enable_5019;
-  output enable_5003;
-  wire enable_5003;
-  output enable_4891;
-  wire enable_4891;
-  output enable_4817;
-  wire enable_4817;
+  output enable_5071;
+  wire enable_5071;
+  output enable_5061;
+  wire enable_5061;
+  output enable_5052;
+  wire enable_5052;
+  output enable_5024;
+  wire enable_5024;
+  output enable_5008;
+  wire enable_5008;
+  output enable_4896;
+  wire enable_4896;
+  output enable_4822;
+  wire enable_4822;
+  output enable_4820;
+  wire enable_4820;
+  output enable_4819;
+  wire enable_4819;
+  output enable_4818;
+  wire enable_4818;
+  output enable_4816;
+  wire enable_4816;
   output enable_4815;
   wire enable_4815;
   output enable_4814;
   wire enable_4814;
   output enable_4813;
   wire enable_4813;
+  output enable_4812;
+  wire enable_4812;
   output enable_4811;
   wire enable_4811;
   output enable_4810;
   wire enable_4810;
   output enable_4809;
   wire enable_4809;
-  output enable_4808;
-  wire enable_4808;
   output enable_4807;
   wire enable_4807;
   output enable_4806;
@@ -1883,190 +1891,182 @@ module acg_tb_power_enable (
   wire enable_4805;
   output enable_4804;
   wire enable_4804;
+  output enable_4803;
+  wire enable_4803;
   output enable_4802;
   wire enable_4802;
   output enable_4801;
   wire enable_4801;
-  output enable_4800;
-  wire enable_4800;
-  output enable_4799;
-  wire enable_4799;
-  output enable_4798;
-  wire enable_4798;
-  output enable_4797;
-  wire enable_4797;
   output enable_4796;
   wire enable_4796;
-  output enable_4791;
-  wire enable_4791;
-  output enable_4788;
-  wire enable_4788;
-  output enable_4584;
-  wire enable_4584;
-  output enable_4578;
-  wire enable_4578;
-  output enable_4568;
-  wire enable_4568;
-  output enable_4545;
-  wire enable_4545;
-  output enable_4503;
-  wire enable_4503;
-  output enable_4458;
-  wire enable_4458;
-  output enable_4286;
-  wire enable_4286;
-  output enable_4277;
-  wire enable_4277;
-  output enable_4223;
-  wire enable_4223;
-  output enable_4199;
-  wire enable_4199;
-  output enable_3948;
-  wire enable_3948;
-  output enable_3902;
-  wire enable_3902;
-  output enable_3861;
-  wire enable_3861;
-  output enable_3778;
-  wire enable_3778;
-  output enable_3719;
-  wire enable_3719;
-  output enable_3525;
-  wire enable_3525;
-  output enable_3523;
-  wire enable_3523;
-  output enable_3521;
-  wire enable_3521;
-  output enable_3485;
-  wire enable_3485;
-  output enable_3483;
-  wire enable_3483;
-  output enable_3481;
-  wire enable_3481;
-  output enable_3411;
-  wire enable_3411;
-  output enable_3406;
-  wire enable_3406;
-  output enable_3179;
-  wire enable_3179;
-  output enable_3153;
-  wire enable_3153;
-  output enable_2892;
-  wire enable_2892;
+  output enable_4792;
+  wire enable_4792;
+  output enable_4587;
+  wire enable_4587;
+  output enable_4580;
+  wire enable_4580;
+  output enable_4506;
+  wire enable_4506;
+  output enable_4398;
+  wire enable_4398;
+  output enable_4371;
+  wire enable_4371;
+  output enable_4293;
+  wire enable_4293;
+  output enable_4284;
+  wire enable_4284;
+  output enable_4275;
+  wire enable_4275;
+  output enable_4230;
+  wire enable_4230;
+  output enable_4208;
+  wire enable_4208;
+  output enable_3958;
+  wire enable_3958;
+  output enable_3908;
+  wire enable_3908;
+  output enable_3870;
+  wire enable_3870;
+  output enable_3788;
+  wire enable_3788;
+  output enable_3721;
+  wire enable_3721;
+  output enable_3535;
+  wire enable_3535;
+  output enable_3534;
+  wire enable_3534;
+  output enable_3532;
+  wire enable_3532;
+  output enable_3497;
+  wire enable_3497;
+  output enable_3495;
+  wire enable_3495;
+  output enable_3493;
+  wire enable_3493;
+  output enable_3422;
+  wire enable_3422;
+  output enable_3415;
+  wire enable_3415;
+  output enable_3189;
+  wire enable_3189;
+  output enable_3148;
+  wire enable_3148;
+  output enable_2885;
+  wire enable_2885;
+  output enable_2694;
+  wire enable_2694;
+  output enable_2685;
+  wire enable_2685;
+  output enable_2684;
+  wire enable_2684;
   output enable_2683;
   wire enable_2683;
-  output enable_2675;
-  wire enable_2675;
-  output enable_2674;
-  wire enable_2674;
-  output enable_2673;
-  wire enable_2673;
+  output enable_2682;
+  wire enable_2682;
   output enable_2672;
   wire enable_2672;
-  output enable_2661;
-  wire enable_2661;
-  output enable_2660;
-  wire enable_2660;
-  output enable_2658;
-  wire enable_2658;
-  output enable_2657;
-  wire enable_2657;
-  output enable_2624;
-  wire enable_2624;
-  output enable_2579;
-  wire enable_2579;
-  output enable_2459;
-  wire enable_2459;
-  output enable_2455;
-  wire enable_2455;
-  output enable_2401;
-  wire enable_2401;
+  output enable_2671;
+  wire enable_2671;
+  output enable_2669;
+  wire enable_2669;
+  output enable_2668;
+  wire enable_2668;
+  output enable_2630;
+  wire enable_2630;
+  output enable_2589;
+  wire enable_2589;
+  output enable_2517;
+  wire enable_2517;
+  output enable_2415;
+  wire enable_2415;
+  output enable_2410;
+  wire enable_2410;
+  output enable_2409;
+  wire enable_2409;
+  output enable_2408;
+  wire enable_2408;
+  output enable_2407;
+  wire enable_2407;
+  output enable_2402;
+  wire enable_2402;
+  output enable_2400;
+  wire enable_2400;
   output enable_2399;
   wire enable_2399;
   output enable_2398;
   wire enable_2398;
-  output enable_2397;
-  wire enable_2397;
-  output enable_2392;
-  wire enable_2392;
-  output enable_2391;
-  wire enable_2391;
-  output enable_2389;
-  wire enable_2389;
-  output enable_2388;
-  wire enable_2388;
-  output enable_2333;
-  wire enable_2333;
-  output enable_2328;
-  wire enable_2328;
-  output enable_2298;
-  wire enable_2298;
-  output enable_2251;
-  wire enable_2251;
-  output enable_2250;
-  wire enable_2250;
-  output enable_2248;
-  wire enable_2248;
-  output enable_2247;
-  wire enable_2247;
-  output enable_2244;
-  wire enable_2244;
-  output enable_2223;
-  wire enable_2223;
-  output enable_2210;
-  wire enable_2210;
-  output enable_2163;
-  wire enable_2163;
-  output enable_2162;
-  wire enable_2162;
-  output enable_2146;
-  wire enable_2146;
-  output enable_2122;
-  wire enable_2122;
-  output enable_2117;
-  wire enable_2117;
-  output enable_2060;
-  wire enable_2060;
-  output enable_2057;
-  wire enable_2057;
-  output enable_2052;
-  wire enable_2052;
-  output enable_2045;
-  wire enable_2045;
-  output enable_1948;
-  wire enable_1948;
-  output enable_1827;
-  wire enable_1827;
-  output enable_1801;
-  wire enable_1801;
-  output enable_1517;
-  wire enable_1517;
-  output enable_1403;
-  wire enable_1403;
-  output enable_845;
-  wire enable_845;
-  output enable_616;
-  wire enable_616;
-  output enable_503;
-  wire enable_503;
-  output enable_464;
-  wire enable_464;
-  output enable_359;
-  wire enable_359;
-  output enable_306;
-  wire enable_306;
-  output enable_93;
-  wire enable_93;
-  output enable_89;
-  wire enable_89;
-  output enable_79;
-  wire enable_79;
-  output enable_69;
-  wire enable_69;
-  output enable_40;
-  wire enable_40;
-  output enable_7;
-  wire enable_7;
+  output enable_2339;
+  wire enable_2339;
+  output enable_2336;
+  wire enable_2336;
+  output enable_2309;
+  wire enable_2309;
+  output enable_2262;
+  wire enable_2262;
+  output enable_2260;
+  wire enable_2260;
+  output enable_2259;
+  wire enable_2259;
+  output enable_2257;
+  wire enable_2257;
+  output enable_2255;
+  wire enable_2255;
+  output enable_2233;
+  wire enable_2233;
+  output enable_2220;
+  wire enable_2220;
+  output enable_2174;
+  wire enable_2174;
+  output enable_2173;
+  wire enable_2173;
+  output enable_2157;
+  wire enable_2157;
+  output enable_2132;
+  wire enable_2132;
+  output enable_2128;
+  wire enable_2128;
+  output enable_2070;
+  wire enable_2070;
+  output enable_2068;
+  wire enable_2068;
+  output enable_2062;
+  wire enable_2062;
+  output enable_2051;
+  wire enable_2051;
+  output enable_1958;
+  wire enable_1958;
+  output enable_1837;
+  wire enable_1837;
+  output enable_1806;
+  wire enable_1806;
+  output enable_1525;
+  wire enable_1525;
+  output enable_1405;
+  wire enable_1405;
+  output enable_848;
+  wire enable_848;
+  output enable_618;
+  wire enable_618;
+  output enable_472;
+  wire enable_472;
+  output enable_433;
+  wire enable_433;
+  output enable_356;
+  wire enable_356;
+  output enable_302;
+  wire enable_302;
+  output enable_81;
+  wire enable_81;
+  output enable_80;
+  wire enable_80;
+  output enable_76;
+  wire enable_76;
+  output enable_57;
+  wire enable_57;
+  output enable_30;
+  wire enable_30;
+  output enable_8;
+  wire enable_8;
   wire _0000_;
   wire [273:0] _0001_;
   wire [2047:0] _0002_;
@@ -2081,9 +2081,9 @@ module acg_tb_power_enable (
   wire _0011_;
   wire _0012_;
   wire _0013_;
-  wire _0014_;
+  wire [255:0] _0014_;
   wire _0015_;
-  wire [255:0] _0016_;
+  wire _0016_;
   wire _0017_;
   wire _0018_;
   wire _0019_;
@@ -2226,9 +2226,9 @@ module acg_tb_power_enable (
   assign _0054_ = ~\u_core.u_ibc.u_feeder.f1_slot_r [0];
   assign _0053_ = ~\u_core.u_ibc.u_feeder.f1_slot_r [1];
   assign _0055_ = ~\u_core.u_ibc.u_feeder.f1_slot_r [2];
-  assign n39 = ~i_rst_n;
-  assign _0063_ = ~n43;
-  assign _0064_ = ~enable_2459;
+  assign n43 = ~i_rst_n;
+  assign _0063_ = ~n10;
+  assign _0064_ = ~enable_2415;
   assign n44[1] = _0039_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [1];
   assign _0039_ = _0048_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr [3];
   assign n44[0] = _0038_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [0];
@@ -2253,11 +2253,11 @@ module acg_tb_power_enable (
   assign _0029_ = _0044_ & _0045_;
   assign n54[0] = _0028_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push [0];
   assign _0028_ = _0042_ & _0043_;
-  assign enable_2298 = _0027_ & \u_core.g_requester.u_rob.u_rdrain.out_valid_r ;
+  assign enable_2309 = _0027_ & \u_core.g_requester.u_rob.u_rdrain.out_valid_r ;
   assign _0027_ = _0040_ & \u_core.g_requester.u_rob.u_rdrain.out_wr_ptr_r [1];
-  assign enable_3406 = _0026_ & \u_core.g_requester.u_rob.u_rdrain.out_valid_r ;
+  assign enable_3415 = _0026_ & \u_core.g_requester.u_rob.u_rdrain.out_valid_r ;
   assign _0026_ = \u_core.g_requester.u_rob.u_rdrain.out_wr_ptr_r [0] & _0041_;
-  assign enable_4788 = _0025_ & \u_core.g_requester.u_rob.u_rdrain.out_valid_r ;
+  assign enable_4792 = _0025_ & \u_core.g_requester.u_rob.u_rdrain.out_valid_r ;
   assign _0025_ = _0040_ & _0041_;
   assign _0114_ = _0078_ | _0055_;
   assign _0115_ = _0079_ | _0055_;
@@ -2272,7 +2272,7 @@ module acg_tb_power_enable (
   assign _0081_ = \u_core.u_ibc.u_feeder.f1_slot_r [0] | \u_core.u_ibc.u_feeder.f1_slot_r [1];
   assign _0121_ = _0081_ | \u_core.u_ibc.u_feeder.f1_slot_r [2];
   assign n45 = _0074_ | _0052_;
-  assign n40 = _0075_ | _0052_;
+  assign n41 = _0075_ | _0052_;
   assign n50 = _0076_ | _0052_;
   assign n49 = _0077_ | \u_core.u_ibc.m_r_id_r [2];
   assign _0074_ = \u_core.u_ibc.m_r_id_r [0] | _0050_;
@@ -3331,7 +3331,7 @@ module acg_tb_power_enable (
   assign _0096_[2] = _0095_[4] | _0095_[5];
   assign _0097_[0] = _0096_[0] | _0096_[1];
   assign _0097_[1] = _0096_[2] | _0095_[6];
-  assign _0014_ = _0097_[0] | _0097_[1];
+  assign _0015_ = _0097_[0] | _0097_[1];
   assign _0133_ = _0061_ | _0062_;
   assign _0134_ = \u_core.u_txp.u_store.tail_r [2] | _0062_;
   assign _0135_ = _0061_ | \u_core.u_txp.u_store.tail_r [3];
@@ -3344,206 +3344,206 @@ module acg_tb_power_enable (
   assign _0099_[0] = _0098_[0] | _0098_[1];
   assign _0099_[1] = _0098_[2] | _0098_[3];
   assign _0023_ = _0099_[0] | _0099_[1];
-  assign enable_5019 = \u_core.g_requester.u_rob.u_intake.any_in [0] | \u_core.g_requester.u_rob.u_intake.any_in [1];
-  assign enable_93 = n44[0] | n44[1];
-  assign enable_89 = n56[0] | n56[1];
-  assign enable_69 = n53[0] | n53[1];
-  assign enable_40 = n52[0] | n52[1];
-  assign enable_5187 = n55[0] | n55[1];
-  assign enable_464 = n54[0] | n54[1];
-  assign _0100_ = n39 | \u_core.u_csr.g_log[10].u_log.i_clear ;
-  assign enable_5083 = _0100_ | \u_core.u_csr.g_log[10].u_log.capture ;
-  assign _0101_ = n39 | \u_core.u_csr.g_log[9].u_log.i_clear ;
-  assign enable_5095 = _0101_ | \u_core.u_csr.g_log[9].u_log.capture ;
-  assign _0102_ = n39 | \u_core.u_csr.g_log[8].u_log.i_clear ;
-  assign enable_5106 = _0102_ | \u_core.u_csr.g_log[8].u_log.capture ;
-  assign _0103_ = n39 | \u_core.u_csr.g_log[7].u_log.i_clear ;
-  assign enable_5119 = _0103_ | \u_core.u_csr.g_log[7].u_log.capture ;
-  assign _0104_ = n39 | \u_core.u_csr.g_log[6].u_log.i_clear ;
-  assign enable_5127 = _0104_ | \u_core.u_csr.g_log[6].u_log.capture ;
-  assign _0105_ = n39 | \u_core.u_csr.g_log[5].u_log.i_clear ;
-  assign enable_5138 = _0105_ | \u_core.u_csr.g_log[5].u_log.capture ;
-  assign _0106_ = n39 | \u_core.u_csr.g_log[4].u_log.i_clear ;
-  assign enable_5145 = _0106_ | \u_core.u_csr.g_log[4].u_log.capture ;
-  assign _0107_ = n39 | \u_core.u_csr.g_log[3].u_log.i_clear ;
-  assign enable_5158 = _0107_ | \u_core.u_csr.g_log[3].u_log.capture ;
-  assign _0108_ = n39 | \u_core.u_csr.g_log[2].u_log.i_clear ;
-  assign enable_5164 = _0108_ | \u_core.u_csr.g_log[2].u_log.capture ;
-  assign _0109_ = n39 | \u_core.u_csr.g_log[1].u_log.i_clear ;
-  assign enable_5184 = _0109_ | \u_core.u_csr.g_log[1].u_log.capture ;
-  assign _0110_ = n39 | \u_core.u_csr.g_log[0].u_log.i_clear ;
-  assign enable_5190 = _0110_ | \u_core.u_csr.g_log[0].u_log.capture ;
-  assign enable_2892 = \u_core.u_dll.u_tx.u_pay_queue.push  & \u_core.u_dll.u_tx.u_pay_queue.wr_ptr_r ;
-  assign enable_503 = \u_core.u_dll.u_tx.u_pay_queue.push & _0022_[0];
-  assign enable_1801 = \u_core.u_txp.u_store.hdr_write [1] & _0012_;
-  assign enable_2045 = \u_core.u_txp.u_store.hdr_write [1] & _0011_;
-  assign enable_2333 = \u_core.u_txp.u_store.hdr_write [1] & _0010_;
-  assign enable_2624 = \u_core.u_txp.u_store.hdr_write [1] & _0009_;
-  assign enable_3153 = \u_core.u_txp.u_store.hdr_write [0] & _0008_;
-  assign enable_3719 = \u_core.u_txp.u_store.hdr_write [0] & _0007_;
-  assign enable_3902 = \u_core.u_txp.u_store.hdr_write [0] & _0006_;
-  assign enable_4223 = \u_core.u_txp.u_store.hdr_write [0] & _0005_;
-  assign enable_4458 = _0073_ & enable_2459;
-  assign _0073_ = \u_core.u_ibc.u_rsp.rsp_hdr [93] | _0064_;
-  assign enable_4545 = _0111_ & enable_4568;
-  assign enable_4568 = n43 | n42;
-  assign _0072_ = \u_core.u_ibc.u_rsp.spare_hdr_r [93] | _0063_;
-  assign _0071_ = \u_core.u_ibc.u_rsp.rsp_hdr [93] | n43;
+  assign enable_5024 = \u_core.g_requester.u_rob.u_intake.any_in [0] | \u_core.g_requester.u_rob.u_intake.any_in [1];
+  assign enable_80 = n44[0] | n44[1];
+  assign enable_76 = n56[0] | n56[1];
+  assign enable_57 = n53[0] | n53[1];
+  assign enable_30 = n52[0] | n52[1];
+  assign enable_5152 = n55[0] | n55[1];
+  assign enable_433 = n54[0] | n54[1];
+  assign _0100_ = n43 | \u_core.u_csr.g_log[10].u_log.i_clear ;
+  assign enable_5052 = _0100_ | \u_core.u_csr.g_log[10].u_log.capture ;
+  assign _0101_ = n43 | \u_core.u_csr.g_log[9].u_log.i_clear ;
+  assign enable_5061 = _0101_ | \u_core.u_csr.g_log[9].u_log.capture ;
+  assign _0102_ = n43 | \u_core.u_csr.g_log[8].u_log.i_clear ;
+  assign enable_5075 = _0102_ | \u_core.u_csr.g_log[8].u_log.capture ;
+  assign _0103_ = n43 | \u_core.u_csr.g_log[7].u_log.i_clear ;
+  assign enable_5086 = _0103_ | \u_core.u_csr.g_log[7].u_log.capture ;
+  assign _0104_ = n43 | \u_core.u_csr.g_log[6].u_log.i_clear ;
+  assign enable_5100 = _0104_ | \u_core.u_csr.g_log[6].u_log.capture ;
+  assign _0105_ = n43 | \u_core.u_csr.g_log[5].u_log.i_clear ;
+  assign enable_5108 = _0105_ | \u_core.u_csr.g_log[5].u_log.capture ;
+  assign _0106_ = n43 | \u_core.u_csr.g_log[4].u_log.i_clear ;
+  assign enable_5122 = _0106_ | \u_core.u_csr.g_log[4].u_log.capture ;
+  assign _0107_ = n43 | \u_core.u_csr.g_log[3].u_log.i_clear ;
+  assign enable_5128 = _0107_ | \u_core.u_csr.g_log[3].u_log.capture ;
+  assign _0108_ = n43 | \u_core.u_csr.g_log[2].u_log.i_clear ;
+  assign enable_5140 = _0108_ | \u_core.u_csr.g_log[2].u_log.capture ;
+  assign _0109_ = n43 | \u_core.u_csr.g_log[1].u_log.i_clear ;
+  assign enable_5148 = _0109_ | \u_core.u_csr.g_log[1].u_log.capture ;
+  assign _0110_ = n43 | \u_core.u_csr.g_log[0].u_log.i_clear ;
+  assign enable_5160 = _0110_ | \u_core.u_csr.g_log[0].u_log.capture ;
+  assign enable_2885 = \u_core.u_dll.u_tx.u_pay_queue.push  & \u_core.u_dll.u_tx.u_pay_queue.wr_ptr_r ;
+  assign enable_472 = \u_core.u_dll.u_tx.u_pay_queue.push & _0022_[0];
+  assign enable_1806 = \u_core.u_txp.u_store.hdr_write [1] & _0012_;
+  assign enable_2051 = \u_core.u_txp.u_store.hdr_write [1] & _0011_;
+  assign enable_2336 = \u_core.u_txp.u_store.hdr_write [1] & _0010_;
+  assign enable_2630 = \u_core.u_txp.u_store.hdr_write [1] & _0009_;
+  assign enable_3148 = \u_core.u_txp.u_store.hdr_write [0] & _0008_;
+  assign enable_3721 = \u_core.u_txp.u_store.hdr_write [0] & _0007_;
+  assign enable_3908 = \u_core.u_txp.u_store.hdr_write [0] & _0006_;
+  assign enable_4230 = \u_core.u_txp.u_store.hdr_write [0] & _0005_;
+  assign enable_4275 = _0073_ & enable_2415;
+  assign _0073_ = \u_core.u_ibc.u_rsp.u_data.rsp_hdr [93] | _0064_;
+  assign enable_4371 = _0111_ & enable_4398;
+  assign enable_4398 = n10 | n11;
+  assign _0072_ = \u_core.u_ibc.u_rsp.u_data.spare_hdr_r [93] | _0063_;
+  assign _0071_ = \u_core.u_ibc.u_rsp.u_data.rsp_hdr [93] | n10;
   assign _0111_ = _0071_ & _0072_;
-  assign enable_616 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[1792];
-  assign enable_1403 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[1536];
-  assign enable_1827 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[1280];
-  assign enable_2223 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[1024];
-  assign enable_2579 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[768];
-  assign enable_3179 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[512];
-  assign enable_3778 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[256];
-  assign enable_4199 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[0];
-  assign enable_4503 = \u_core.u_ibc.opnd_valid & _0002_[1792];
-  assign enable_4817 = \u_core.u_ibc.opnd_valid & _0002_[1536];
-  assign enable_7 = \u_core.u_ibc.opnd_valid & _0002_[1280];
-  assign enable_306 = \u_core.u_ibc.opnd_valid & _0002_[1024];
-  assign enable_845 = \u_core.u_ibc.opnd_valid & _0002_[768];
-  assign enable_1517 = \u_core.u_ibc.opnd_valid & _0002_[512];
-  assign enable_1948 = \u_core.u_ibc.opnd_valid & _0002_[256];
-  assign enable_2328 = \u_core.u_ibc.opnd_valid & _0002_[0];
-  assign enable_2683 = \u_core.u_ibc.atomic_r_valid & n41[7];
-  assign enable_3411 = \u_core.u_ibc.atomic_r_valid & n41[6];
-  assign enable_3861 = \u_core.u_ibc.atomic_r_valid & n41[5];
-  assign enable_4286 = \u_core.u_ibc.atomic_r_valid & n41[4];
-  assign enable_4584 = \u_core.u_ibc.atomic_r_valid & n41[3];
-  assign enable_4891 = \u_core.u_ibc.atomic_r_valid & n41[2];
-  assign enable_79 = \u_core.u_ibc.atomic_r_valid & n41[1];
-  assign enable_359 = \u_core.u_ibc.atomic_r_valid & n41[0];
-  assign enable_4796 = n4 | n14;
-  assign enable_4797 = n7 | n6;
-  assign enable_4798 = n5 | n9;
-  assign enable_4799 = n10 | n12;
-  assign enable_4800 = n18 | n16;
-  assign enable_4801 = n22 | n20;
-  assign enable_4802 = n28 | n26;
-  assign enable_4804 = n32 | n30;
-  assign enable_4805 = n35 | n34;
-  assign enable_4806 = n38 | n37;
-  assign enable_4807 = n8 | n25;
-  assign enable_4808 = n19 | n15;
-  assign enable_4809 = n23 | n36;
-  assign enable_4810 = n27 | n29;
-  assign enable_4811 = n17 | n21;
-  assign enable_4813 = n11 | n13;
-  assign enable_4814 = n33 | n3;
-  assign enable_4815 = n31 | n24;
-  assign enable_3948 = _0068_ & _0070_;
-  assign _0070_ = enable_5072 | \u_core.g_requester.u_ore.u_wbuf.fill_ofs_r [7];
-  assign _0068_ = enable_5072 | n2;
-  assign enable_4277 = _0068_ & _0069_;
-  assign _0069_ = enable_5072 | _0016_[0];
-  assign enable_4578 = _0065_ & _0067_;
-  assign _0067_ = enable_5073 | \u_core.g_requester.u_ore.u_wbuf.fill_ofs_r [7];
-  assign _0065_ = enable_5073 | n1;
-  assign enable_4791 = _0065_ & _0066_;
-  assign _0066_ = enable_5073 | _0016_[0];
-  assign enable_5072 = \u_core.g_requester.u_ore.u_wbuf.load  & \u_core.g_requester.u_ore.u_wbuf.tail_r ;
-  assign enable_5073 = \u_core.g_requester.u_ore.u_wbuf.load & _0001_[0];
+  assign enable_618 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[1792];
+  assign enable_1405 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[1536];
+  assign enable_1837 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[1280];
+  assign enable_2233 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[1024];
+  assign enable_2589 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[768];
+  assign enable_3189 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[512];
+  assign enable_3788 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[256];
+  assign enable_4208 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0003_[0];
+  assign enable_4506 = \u_core.u_ibc.opnd_valid & _0002_[1792];
+  assign enable_4822 = \u_core.u_ibc.opnd_valid & _0002_[1536];
+  assign enable_8 = \u_core.u_ibc.opnd_valid & _0002_[1280];
+  assign enable_302 = \u_core.u_ibc.opnd_valid & _0002_[1024];
+  assign enable_848 = \u_core.u_ibc.opnd_valid & _0002_[768];
+  assign enable_1525 = \u_core.u_ibc.opnd_valid & _0002_[512];
+  assign enable_1958 = \u_core.u_ibc.opnd_valid & _0002_[256];
+  assign enable_2339 = \u_core.u_ibc.opnd_valid & _0002_[0];
+  assign enable_2694 = \u_core.u_ibc.atomic_r_valid & n42[7];
+  assign enable_3422 = \u_core.u_ibc.atomic_r_valid & n42[6];
+  assign enable_3870 = \u_core.u_ibc.atomic_r_valid & n42[5];
+  assign enable_4293 = \u_core.u_ibc.atomic_r_valid & n42[4];
+  assign enable_4587 = \u_core.u_ibc.atomic_r_valid & n42[3];
+  assign enable_4896 = \u_core.u_ibc.atomic_r_valid & n42[2];
+  assign enable_81 = \u_core.u_ibc.atomic_r_valid & n42[1];
+  assign enable_356 = \u_core.u_ibc.atomic_r_valid & n42[0];
+  assign enable_4801 = n3 | n31;
+  assign enable_4802 = n8 | n7;
+  assign enable_4803 = n14 | n5;
+  assign enable_4804 = n12 | n16;
+  assign enable_4805 = n20 | n18;
+  assign enable_4806 = n25 | n23;
+  assign enable_4807 = n30 | n29;
+  assign enable_4809 = n35 | n34;
+  assign enable_4810 = n38 | n37;
+  assign enable_4811 = n40 | n39;
+  assign enable_4812 = n6 | n27;
+  assign enable_4813 = n22 | n19;
+  assign enable_4814 = n33 | n9;
+  assign enable_4815 = n28 | n32;
+  assign enable_4816 = n21 | n24;
+  assign enable_4818 = n13 | n15;
+  assign enable_4819 = n36 | n4;
+  assign enable_4820 = n17 | n26;
+  assign enable_3958 = _0068_ & _0070_;
+  assign _0070_ = enable_5071 | \u_core.g_requester.u_ore.u_wbuf.fill_ofs_r [7];
+  assign _0068_ = enable_5071 | n2;
+  assign enable_4284 = _0068_ & _0069_;
+  assign _0069_ = enable_5071 | _0014_[0];
+  assign enable_4580 = _0065_ & _0067_;
+  assign _0067_ = enable_5072 | \u_core.g_requester.u_ore.u_wbuf.fill_ofs_r [7];
+  assign _0065_ = enable_5072 | n1;
+  assign enable_4796 = _0065_ & _0066_;
+  assign _0066_ = enable_5072 | _0014_[0];
+  assign enable_5071 = \u_core.g_requester.u_ore.u_wbuf.load  & \u_core.g_requester.u_ore.u_wbuf.tail_r ;
+  assign enable_5072 = \u_core.g_requester.u_ore.u_wbuf.load & _0001_[0];
   assign _0112_ = \u_core.u_txp.u_store.tail_r [2] | \u_core.u_txp.u_store.tail_r [3];
   assign _0113_ = \u_core.u_txp.u_store.tail_r [0] | \u_core.u_txp.u_store.tail_r [1];
-  assign n41[6] = ~n45;
-  assign n41[5] = ~n40;
-  assign n41[4] = ~n50;
-  assign n41[3] = ~n49;
-  assign n41[2] = ~n48;
-  assign n41[1] = ~n47;
-  assign n41[0] = ~n46;
+  assign n42[6] = ~n45;
+  assign n42[5] = ~n41;
+  assign n42[4] = ~n50;
+  assign n42[3] = ~n49;
+  assign n42[2] = ~n48;
+  assign n42[1] = ~n47;
+  assign n42[0] = ~n46;
   assign _0021_ = ~\u_core.u_dll.u_replay.write_blank ;
   assign _0020_ = ~\u_core.u_dll.u_init.i_flit_valid ;
   assign _0019_ = ~\u_core.u_dll.u_rx.in_last_r ;
-  assign _0015_ = ~\u_core.u_rxu.beat_bad ;
-  assign _0004_ = ~\u_core.u_ibc.u_rsp.out_advance ;
-  assign enable_2052 = \u_core.u_dll.u_tx.out_load & \u_core.u_dll.u_tx.b_full_r ;
-  assign enable_2057 = \u_core.u_dll.u_tx.b_load & \u_core.u_dll.u_tx.a_full_r ;
-  assign enable_2060 = \u_core.u_dll.u_tx.a_load & \u_core.u_dll.u_tx.load_full ;
-  assign enable_2117 = \u_core.u_dll.u_replay.i_write & _0021_;
-  assign enable_2122 = \u_core.u_dll.u_replay.fetch_r & \u_core.u_dll.u_replay.ram_valid_r ;
-  assign enable_2146 = \u_core.u_dll.u_rx.check_r & _0020_;
-  assign enable_2162 = \u_core.u_dll.u_rx.in_valid_r & \u_core.u_dll.u_rx.in_last_r ;
-  assign enable_2163 = \u_core.u_dll.u_rx.in_valid_r & _0019_;
-  assign enable_2210 = \u_core.u_dll.u_rx.i_rx_valid & _0018_;
-  assign enable_2244 = _0017_ & \u_core.u_rxu.over_any ;
-  assign _0017_ = \u_core.u_rxu.beat_in & _0015_;
-  assign enable_2247 = \u_core.u_rxu.beat_in & \u_core.u_rxu.beat_bad ;
-  assign enable_2248 = \u_core.u_rxu.beat_ok & _0014_;
-  assign enable_2250 = \u_core.u_rxu.beat_ok & \u_core.u_rxu.hdr_any [1];
-  assign enable_2251 = \u_core.u_rxu.beat_ok & \u_core.u_rxu.hdr_any [0];
-  assign enable_2388 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0012_;
-  assign enable_2389 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0011_;
-  assign enable_2391 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0010_;
-  assign enable_2392 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0009_;
-  assign enable_2397 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0008_;
-  assign enable_2398 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0007_;
-  assign enable_2399 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0006_;
-  assign enable_2401 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0005_;
-  assign enable_2455 = \u_core.u_ibc.u_rsp.c0_go & \u_core.u_ibc.u_rsp.c0_grant [2];
-  assign enable_2459 = _0004_ & \u_core.u_ibc.u_rsp.out_load ;
-  assign n42 = \u_core.u_ibc.u_rsp.out_advance & \u_core.u_ibc.u_rsp.out_load ;
-  assign n43 = \u_core.u_ibc.u_rsp.out_advance & \u_core.u_ibc.u_rsp.spare_valid_r ;
-  assign enable_2657 = \u_core.u_ibc.u_feeder.u_wtail.take_first [3] | \u_core.u_ibc.u_feeder.u_wtail.take_second [3];
-  assign enable_2658 = \u_core.u_ibc.u_feeder.u_wtail.take_first [2] | \u_core.u_ibc.u_feeder.u_wtail.take_second [2];
-  assign enable_2660 = \u_core.u_ibc.u_feeder.u_wtail.take_first [1] | \u_core.u_ibc.u_feeder.u_wtail.take_second [1];
-  assign enable_2661 = \u_core.u_ibc.u_feeder.u_wtail.take_first [0] | \u_core.u_ibc.u_feeder.u_wtail.take_second [0];
-  assign enable_2672 = \u_core.u_ibc.u_feeder.u_wdata.take_first [3] | \u_core.u_ibc.u_feeder.u_wdata.take_second [3];
-  assign enable_2673 = \u_core.u_ibc.u_feeder.u_wdata.take_first [2] | \u_core.u_ibc.u_feeder.u_wdata.take_second [2];
-  assign enable_2674 = \u_core.u_ibc.u_feeder.u_wdata.take_first [1] | \u_core.u_ibc.u_feeder.u_wdata.take_second [1];
-  assign enable_2675 = \u_core.u_ibc.u_feeder.u_wdata.take_first [0] | \u_core.u_ibc.u_feeder.u_wdata.take_second [0];
-  assign enable_3481 = \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first [2] | \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second [2];
-  assign enable_3483 = \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first [1] | \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second [1];
-  assign enable_3485 = \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first [0] | \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second [0];
-  assign enable_3521 = \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first [2] | \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second [2];
-  assign enable_3523 = \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first [1] | \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second [1];
-  assign enable_3525 = \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first [0] | \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second [0];
-  assign n14 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_mask_hit [3];
-  assign n4 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_mask_hit [1];
-  assign n9 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [31];
-  assign n5 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [15];
-  assign n12 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [30];
-  assign n10 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [14];
-  assign n16 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [29];
-  assign n18 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [13];
-  assign n20 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [28];
-  assign n22 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [12];
-  assign n26 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [27];
-  assign n28 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [11];
-  assign n30 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [26];
-  assign n32 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [10];
-  assign n34 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [25];
-  assign n35 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [9];
-  assign n37 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [24];
-  assign n38 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [8];
-  assign n6 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_mask_hit [2];
-  assign n7 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_mask_hit [0];
-  assign n25 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [23];
-  assign n8 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [7];
-  assign n15 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [22];
-  assign n19 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [6];
-  assign n36 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [21];
-  assign n23 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [5];
-  assign n29 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [20];
-  assign n27 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [4];
-  assign n21 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [19];
-  assign n17 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [3];
-  assign n13 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [18];
-  assign n11 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [2];
-  assign n3 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [17];
-  assign n33 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [1];
-  assign n24 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [16];
-  assign n31 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [0];
-  assign enable_5003 = \u_core.g_requester.u_rob.u_intake.merge_load & _0023_;
+  assign _0016_ = ~\u_core.u_rxu.beat_bad ;
+  assign _0004_ = ~\u_core.u_ibc.u_rsp.u_data.out_advance ;
+  assign enable_2062 = \u_core.u_dll.u_tx.out_load & \u_core.u_dll.u_tx.b_full_r ;
+  assign enable_2068 = \u_core.u_dll.u_tx.b_load & \u_core.u_dll.u_tx.a_full_r ;
+  assign enable_2070 = \u_core.u_dll.u_tx.a_load & \u_core.u_dll.u_tx.load_full ;
+  assign enable_2128 = \u_core.u_dll.u_replay.i_write & _0021_;
+  assign enable_2132 = \u_core.u_dll.u_replay.fetch_r & \u_core.u_dll.u_replay.ram_valid_r ;
+  assign enable_2157 = \u_core.u_dll.u_rx.check_r & _0020_;
+  assign enable_2173 = \u_core.u_dll.u_rx.in_valid_r & \u_core.u_dll.u_rx.in_last_r ;
+  assign enable_2174 = \u_core.u_dll.u_rx.in_valid_r & _0019_;
+  assign enable_2220 = \u_core.u_dll.u_rx.i_rx_valid & _0018_;
+  assign enable_2255 = _0017_ & \u_core.u_rxu.over_any ;
+  assign _0017_ = \u_core.u_rxu.beat_in & _0016_;
+  assign enable_2257 = \u_core.u_rxu.beat_in & \u_core.u_rxu.beat_bad ;
+  assign enable_2259 = \u_core.u_rxu.beat_ok & _0015_;
+  assign enable_2260 = \u_core.u_rxu.beat_ok & \u_core.u_rxu.hdr_any [1];
+  assign enable_2262 = \u_core.u_rxu.beat_ok & \u_core.u_rxu.hdr_any [0];
+  assign enable_2398 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0012_;
+  assign enable_2399 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0011_;
+  assign enable_2400 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0010_;
+  assign enable_2402 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0009_;
+  assign enable_2407 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0008_;
+  assign enable_2408 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0007_;
+  assign enable_2409 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0006_;
+  assign enable_2410 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0005_;
+  assign enable_2415 = _0004_ & \u_core.u_ibc.u_rsp.u_data.i_load ;
+  assign n11 = \u_core.u_ibc.u_rsp.u_data.out_advance & \u_core.u_ibc.u_rsp.u_data.i_load ;
+  assign n10 = \u_core.u_ibc.u_rsp.u_data.out_advance & \u_core.u_ibc.u_rsp.u_data.spare_valid_r ;
+  assign enable_2517 = \u_core.u_ibc.u_rsp.u_select.c0_go  & \u_core.u_ibc.u_rsp.u_select.c0_grant [2];
+  assign enable_2668 = \u_core.u_ibc.u_feeder.u_wtail.take_first [3] | \u_core.u_ibc.u_feeder.u_wtail.take_second [3];
+  assign enable_2669 = \u_core.u_ibc.u_feeder.u_wtail.take_first [2] | \u_core.u_ibc.u_feeder.u_wtail.take_second [2];
+  assign enable_2671 = \u_core.u_ibc.u_feeder.u_wtail.take_first [1] | \u_core.u_ibc.u_feeder.u_wtail.take_second [1];
+  assign enable_2672 = \u_core.u_ibc.u_feeder.u_wtail.take_first [0] | \u_core.u_ibc.u_feeder.u_wtail.take_second [0];
+  assign enable_2682 = \u_core.u_ibc.u_feeder.u_wdata.take_first [3] | \u_core.u_ibc.u_feeder.u_wdata.take_second [3];
+  assign enable_2683 = \u_core.u_ibc.u_feeder.u_wdata.take_first [2] | \u_core.u_ibc.u_feeder.u_wdata.take_second [2];
+  assign enable_2684 = \u_core.u_ibc.u_feeder.u_wdata.take_first [1] | \u_core.u_ibc.u_feeder.u_wdata.take_second [1];
+  assign enable_2685 = \u_core.u_ibc.u_feeder.u_wdata.take_first [0] | \u_core.u_ibc.u_feeder.u_wdata.take_second [0];
+  assign enable_3493 = \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first [2] | \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second [2];
+  assign enable_3495 = \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first [1] | \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second [1];
+  assign enable_3497 = \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first [0] | \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second [0];
+  assign enable_3532 = \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first [2] | \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second [2];
+  assign enable_3534 = \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first [1] | \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second [1];
+  assign enable_3535 = \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first [0] | \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second [0];
+  assign n31 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_mask_hit [3];
+  assign n3 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_mask_hit [1];
+  assign n5 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [31];
+  assign n14 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [15];
+  assign n16 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [30];
+  assign n12 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [14];
+  assign n18 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [29];
+  assign n20 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [13];
+  assign n23 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [28];
+  assign n25 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [12];
+  assign n29 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [27];
+  assign n30 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [11];
+  assign n34 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [26];
+  assign n35 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [10];
+  assign n37 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [25];
+  assign n38 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [9];
+  assign n39 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [24];
+  assign n40 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [8];
+  assign n7 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_mask_hit [2];
+  assign n8 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_mask_hit [0];
+  assign n27 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [23];
+  assign n6 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [7];
+  assign n19 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [22];
+  assign n22 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [6];
+  assign n9 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [21];
+  assign n33 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [5];
+  assign n32 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [20];
+  assign n28 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [4];
+  assign n24 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [19];
+  assign n21 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [3];
+  assign n15 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [18];
+  assign n13 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [2];
+  assign n4 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [17];
+  assign n36 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [1];
+  assign n26 = \u_core.u_ibc.u_intake.new_opens & \u_core.u_ibc.u_intake.beat_lanes [16];
+  assign n17 = \u_core.u_ibc.u_intake.old_continues & \u_core.u_ibc.u_intake.beat_lanes [0];
+  assign enable_5008 = \u_core.g_requester.u_rob.u_intake.merge_load & _0023_;
   assign n2 = \u_core.g_requester.u_ore.u_wbuf.write_en  & \u_core.g_requester.u_ore.u_wbuf.fill_buf_r ;
   assign n1 = \u_core.g_requester.u_ore.u_wbuf.write_en & _0013_;
-  assign enable_5147 = \u_core.g_requester.u_ore.u_aw.u_piece.out_load & _0000_;
+  assign enable_5146 = \u_core.g_requester.u_ore.u_aw.u_piece.out_load & _0000_;
   assign _0000_ = \u_core.g_requester.u_ore.u_aw.u_piece.skid_valid_r  | \u_core.g_requester.u_ore.u_aw.burst_valid_r ;
-  assign enable_5154 = \u_core.g_requester.u_ore.u_aw.u_skid.out_valid_r  & \u_core.g_requester.u_ore.u_aw.s1_ready ;
-  assign enable_5170 = \u_core.g_requester.u_ore.u_ar.u_piece.out_load & _0024_;
+  assign enable_5153 = \u_core.g_requester.u_ore.u_aw.u_skid.out_valid_r  & \u_core.g_requester.u_ore.u_aw.s1_ready ;
+  assign enable_5171 = \u_core.g_requester.u_ore.u_ar.u_piece.out_load & _0024_;
   assign _0024_ = \u_core.g_requester.u_ore.u_ar.u_piece.skid_valid_r  | \u_core.g_requester.u_ore.u_ar.burst_valid_r ;
-  assign enable_5171 = \u_core.g_requester.u_ore.u_ar.u_skid.out_valid_r  & \u_core.g_requester.u_ore.u_ar.s1_ready ;
+  assign enable_5173 = \u_core.g_requester.u_ore.u_ar.u_skid.out_valid_r  & \u_core.g_requester.u_ore.u_ar.s1_ready ;
   assign _0002_[1536] = ~_0115_;
   assign _0002_[1280] = ~_0116_;
   assign _0002_[1024] = ~_0117_;
@@ -3568,9 +3568,9 @@ module acg_tb_power_enable (
   assign _0012_ = ~_0133_;
   assign _0008_ = ~_0130_;
   assign _0003_[1792] = ~_0122_;
-  assign n41[7] = ~n51;
+  assign n42[7] = ~n51;
   assign _0002_[1792] = ~_0114_;
   assign _0001_[0] = ~\u_core.g_requester.u_ore.u_wbuf.tail_r ;
-  assign _0016_[0] = ~\u_core.g_requester.u_ore.u_wbuf.fill_ofs_r [7];
+  assign _0014_[0] = ~\u_core.g_requester.u_ore.u_wbuf.fill_ofs_r [7];
   assign _0013_ = ~\u_core.g_requester.u_ore.u_wbuf.fill_buf_r ;
 endmodule

@@ -2,24 +2,21 @@ module acg_ibc_rbuf
   import acg_pkg::*;
   import acg_ibc_pkg::*;
 (
-    input  logic                                  i_clk,
-    input  logic                                  i_rst_n,
-    input  logic                                  i_open,
-    input  logic [     IRT_W-1:0]                 i_open_idx,
-    input  logic                                  i_open_len,
-    output logic                                  o_m_rready,
-    input  logic                                  i_r_valid,
-    input  logic [     IRT_W-1:0]                 i_r_idx,
-    input  logic [AXI_DATA_W-1:0]                 i_r_data,
-    input  logic [AXI_RESP_W-1:0]                 i_r_resp,
-    input  logic                                  i_r_last,
-    output logic                                  o_done_valid,
-    output logic [     IRT_W-1:0]                 o_done_idx,
-    output logic [AXI_RESP_W-1:0]                 o_done_resp,
-    input  logic                                  i_done_pop,
-    input  logic                                  i_read,
-    input  logic [     IRT_W-1:0]                 i_read_idx,
-    output logic [           1:0][AXI_DATA_W-1:0] o_read_data
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic                  i_open,
+    input  logic [     IRT_W-1:0] i_open_idx,
+    input  logic                  i_open_len,
+    output logic                  o_m_rready,
+    input  logic                  i_r_valid,
+    input  logic [     IRT_W-1:0] i_r_idx,
+    input  logic [AXI_RESP_W-1:0] i_r_resp,
+    input  logic                  i_r_last,
+    output logic                  o_r_beat,
+    output logic                  o_done_valid,
+    output logic [     IRT_W-1:0] o_done_idx,
+    output logic [AXI_RESP_W-1:0] o_done_resp,
+    input  logic                  i_done_pop
 );
 
   typedef enum logic [1:0] {
@@ -86,24 +83,10 @@ module acg_ibc_rbuf
   // R data goes into the banks as it arrives, and only the beat's control is registered. Beat 1
   // of an entry can arrive while its beat 0 is still in that register, so the beat is forwarded.
   assign r_beat      = beat_r[i_r_idx] || (in_valid_r && (in_idx_r == i_r_idx));
+  assign o_r_beat    = r_beat;
   assign in_beat     = beat_r[in_idx_r];
   assign in_resp_sum = in_beat ? worst_resp(resp_r[in_idx_r], in_resp_r) : in_resp_r;
   assign push        = in_valid_r && in_last_r;
-
-  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
-    acg_ram_1r1w #(
-        .DEPTH(IBC_IRT_ENTRIES),
-        .WIDTH(AXI_DATA_W)
-    ) u_ram (
-        .i_clk  (i_clk),
-        .i_ren  (i_read),
-        .i_raddr(i_read_idx),
-        .o_rdata(o_read_data[bank]),
-        .i_wen  (i_r_valid && (r_beat == 1'(bank))),
-        .i_waddr(i_r_idx),
-        .i_wdata(i_r_data)
-    );
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -211,9 +194,6 @@ module acg_ibc_rbuf
       i_done_pop |-> o_done_valid && state_r[o_done_idx] == RB_QUEUED);
   a_done_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(done_count) <= IBC_IRT_ENTRIES);
-  a_read_queued :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_read |-> state_r[i_read_idx] == RB_QUEUED);
   c_interleaved :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       in_valid_r && mid_r && (in_idx_r != mid_idx_r));

@@ -52,473 +52,120 @@ module acg_ibc_rsp
     output err_report_t                   o_err_atomic
 );
 
-  localparam int unsigned B_DEPTH = 4;
-  localparam int unsigned ERR_DEPTH = 4;
-  localparam int unsigned LIST_COUNT_W = $clog2(IBC_IRT_ENTRIES + 1);
+  logic                  write_pop;
+  logic [     SRC_W-1:0] write_pop_src;
+  logic [     IRT_W-1:0] write_head;
+  logic                  load;
+  ctx_t                  ctx;
+  logic [AXI_RESP_W-1:0] status;
+  logic                  is_read;
+  logic [    SLOT_W-1:0] chunk;
+  logic                  beat_valid;
+  logic                  beat_bank;
+  logic                  fetch;
+  logic [     IRT_W-1:0] fetch_idx;
+  logic                  out_free;
 
-  typedef enum logic [1:0] {
-    C_READ   = 2'd0,
-    C_WRITE  = 2'd1,
-    C_ATOMIC = 2'd2,
-    C_ERROR  = 2'd3
-  } done_kind_e;
-
-  // completion select
-  logic        [                3:0] c0_req;
-  logic        [                3:0] c0_grant;
-  logic        [                1:0] c0_kind;
-  logic                              c0_any;
-  logic                              c1_valid_r;
-  done_kind_e                        c1_kind_r;
-  logic        [          IRT_W-1:0] c1_idx_r;
-  logic        [     AXI_RESP_W-1:0] c1_resp_r;
-  logic        [         SLOT_W-1:0] c1_chunk_r;
-  logic                              c1_fail_r;
-  txn_hdr_t                          req_hdr;
-  err_report_t                       atomic_report_r;
-  logic                              atomic_fail;
-  logic                              c1_keep;
-  logic                              c1_stale_r;
-  logic                              out_free;
-  logic                              out_advance;
-  logic                              spare_valid_r;
-
-  // stale entries, so no epoch compare sits on the completion path
-  logic        [        EPOCH_W-1:0] epoch_seen_r;
-  logic                              epoch_moved;
-  logic        [IBC_IRT_ENTRIES-1:0] stale_r;
-
-  // issued-request table
-  logic                              c0_go;
-  logic        [          IRT_W-1:0] c0_idx;
-  ctx_t                              ctx;
-  logic                              c1_finish;
-  logic                              c1_release;
-
-  acg_ibc_freelist #(
-      .DEPTH(IBC_IRT_ENTRIES)
-  ) u_irt_free (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .o_valid      (o_irt_valid),
-      .o_idx        (o_irt_idx),
-      .i_alloc      (i_irt_alloc),
-      .i_release    (c1_release),
-      .i_release_idx(c1_idx_r),
-      .o_used       (o_irt_used)
+  acg_ibc_rsp_select u_select (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_node_id          (i_node_id),
+      .i_epoch            (i_epoch),
+      .i_link_reset       (i_link_reset),
+      .o_irt_valid        (o_irt_valid),
+      .o_irt_idx          (o_irt_idx),
+      .i_irt_alloc        (i_irt_alloc),
+      .i_irt_ctx          (i_irt_ctx),
+      .i_read_issue       (i_read_issue),
+      .i_read_len         (i_read_len),
+      .i_err_valid        (i_err_valid),
+      .i_err_resp         (i_err_resp),
+      .o_err_ready        (o_err_ready),
+      .o_m_rready         (o_m_rready),
+      .i_r_valid          (i_r_valid),
+      .i_r_id             (i_r_id),
+      .i_r_resp           (i_r_resp),
+      .i_r_last           (i_r_last),
+      .i_m_bvalid         (i_m_bvalid),
+      .o_m_bready         (o_m_bready),
+      .i_m_bid            (i_m_bid),
+      .i_m_bresp          (i_m_bresp),
+      .o_atomic_r_valid   (o_atomic_r_valid),
+      .o_atomic_r_slot    (o_atomic_r_slot),
+      .o_atomic_b_valid   (o_atomic_b_valid),
+      .o_atomic_b_slot    (o_atomic_b_slot),
+      .o_atomic_b_resp    (o_atomic_b_resp),
+      .i_atomic_done_valid(i_atomic_done_valid),
+      .i_atomic_done_irt  (i_atomic_done_irt),
+      .i_atomic_done_resp (i_atomic_done_resp),
+      .i_atomic_done_fail (i_atomic_done_fail),
+      .i_atomic_done_data (i_atomic_done_data),
+      .o_atomic_done_ready(o_atomic_done_ready),
+      .o_done_valid       (o_done_valid),
+      .o_done_src         (o_done_src),
+      .o_done_hz          (o_done_hz),
+      .o_done_tag         (o_done_tag),
+      .o_done_idx         (o_done_idx),
+      .o_irt_used         (o_irt_used),
+      .o_atomic_fail      (o_atomic_fail),
+      .o_err_atomic       (o_err_atomic),
+      .o_write_pop        (write_pop),
+      .o_write_pop_src    (write_pop_src),
+      .i_write_head       (write_head),
+      .o_load             (load),
+      .o_ctx              (ctx),
+      .o_status           (status),
+      .o_is_read          (is_read),
+      .o_chunk            (chunk),
+      .o_beat_valid       (beat_valid),
+      .o_beat_bank        (beat_bank),
+      .o_fetch            (fetch),
+      .o_fetch_idx        (fetch_idx),
+      .i_out_free         (out_free)
   );
-
-  acg_ram_1r1w #(
-      .DEPTH(IBC_IRT_ENTRIES),
-      .WIDTH($bits(ctx_t))
-  ) u_irt_ram (
-      .i_clk  (i_clk),
-      .i_ren  (c0_go),
-      .i_raddr(c0_idx),
-      .o_rdata(ctx),
-      .i_wen  (i_irt_alloc),
-      .i_waddr(o_irt_idx),
-      .i_wdata(i_irt_ctx)
-  );
-
-  logic [  $clog2(B_DEPTH+1)-1:0]                   b_count;
-  logic [$clog2(ERR_DEPTH+1)-1:0]                   err_count;
 
   // writes of one source share one id, so each source keeps its own list
-  logic [        NUM_SOURCES-1:0][       IRT_W-1:0] whead_r;
-  logic [        NUM_SOURCES-1:0][       IRT_W-1:0] wtail_r;
-  logic [        NUM_SOURCES-1:0][LIST_COUNT_W-1:0] wcount_r;
-  logic [    IBC_IRT_ENTRIES-1:0][       IRT_W-1:0] wnext_r;
-  logic                                             wlist_pop;
-  logic [              SRC_W-1:0]                   wlist_pop_src;
-
-  // b channel
-  logic                                             b_valid;
-  logic [             M_ID_W-1:0]                   b_id;
-  logic [         AXI_RESP_W-1:0]                   b_resp;
-  logic                                             b_atomic;
-  logic                                             b_pop;
-
-  acg_fifo #(
-      .WIDTH(M_ID_W + AXI_RESP_W),
-      .DEPTH(B_DEPTH)
-  ) u_bq (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_flush(1'b0),
-      .i_valid(i_m_bvalid),
-      .o_ready(o_m_bready),
-      .i_data ({i_m_bid, i_m_bresp}),
-      .o_valid(b_valid),
-      .i_ready(b_pop),
-      .o_data ({b_id, b_resp}),
-      .o_count(b_count)
+  acg_ibc_rsp_wlist u_wlist (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_push    (i_write_issue),
+      .i_push_src(i_write_src),
+      .i_push_idx(o_irt_idx),
+      .i_pop     (write_pop),
+      .i_pop_src (write_pop_src),
+      .o_head    (write_head)
   );
 
-  assign b_atomic         = b_id[M_ID_W-1];
-  assign o_atomic_b_valid = b_valid && b_atomic;
-  assign o_atomic_b_slot  = b_id[SLOT_IDX_W-1:0];
-  assign o_atomic_b_resp  = b_resp;
-  assign wlist_pop_src    = b_id[SRC_W-1:0];
-
-  // error responses
-  logic                  err_valid;
-  logic [     IRT_W-1:0] err_idx;
-  logic [AXI_RESP_W-1:0] err_resp;
-  logic                  err_pop;
-
-  acg_fifo #(
-      .WIDTH(IRT_W + AXI_RESP_W),
-      .DEPTH(ERR_DEPTH)
-  ) u_errq (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_flush(1'b0),
-      .i_valid(i_err_valid),
-      .o_ready(o_err_ready),
-      .i_data ({o_irt_idx, i_err_resp}),
-      .o_valid(err_valid),
-      .i_ready(err_pop),
-      .o_data ({err_idx, err_resp}),
-      .o_count(err_count)
-  );
-
-  // read data, one buffer entry per issued-request entry, which is also the read's id
-  logic                                  r_take;
-  logic                                  r_is_read;
-  logic                                  r_read;
-  logic                                  r_atomic;
-  logic                                  rb_valid;
-  logic [     IRT_W-1:0]                 rb_idx;
-  logic [AXI_RESP_W-1:0]                 rb_resp;
-  logic                                  rb_pop;
-  logic [           1:0][AXI_DATA_W-1:0] rb_data;
-
-  assign r_take           = i_r_valid;
-  assign r_is_read        = i_r_id[M_ID_W-1:IRT_W] == MID_READ_BASE[M_ID_W-1:IRT_W];
-  assign r_read           = r_take && r_is_read;
-  assign r_atomic         = r_take && !r_is_read;
-  assign o_atomic_r_valid = r_atomic;
-  assign o_atomic_r_slot  = i_r_id[SLOT_IDX_W-1:0];
-
-  acg_ibc_rbuf u_rbuf (
+  acg_ibc_rsp_data u_data (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_open      (i_read_issue),
-      .i_open_idx  (o_irt_idx),
-      .i_open_len  (i_read_len),
-      .o_m_rready  (o_m_rready),
-      .i_r_valid   (r_read),
-      .i_r_idx     (i_r_id[IRT_W-1:0]),
-      .i_r_data    (i_r_data),
-      .i_r_resp    (i_r_resp),
-      .i_r_last    (i_r_last),
-      .o_done_valid(rb_valid),
-      .o_done_idx  (rb_idx),
-      .o_done_resp (rb_resp),
-      .i_done_pop  (rb_pop),
-      .i_read      (rb_pop),
-      .i_read_idx  (rb_idx),
-      .o_read_data (rb_data)
+      .i_node_id   (i_node_id),
+      .i_link_reset(i_link_reset),
+      .i_beat_valid(beat_valid),
+      .i_beat_idx  (i_r_id[IRT_W-1:0]),
+      .i_beat_bank (beat_bank),
+      .i_beat_data (i_r_data),
+      .i_fetch     (fetch),
+      .i_fetch_idx (fetch_idx),
+      .i_load      (load),
+      .i_ctx       (ctx),
+      .i_status    (status),
+      .i_is_read   (is_read),
+      .i_chunk     (chunk),
+      .o_free      (out_free),
+      .o_rsp_valid (o_rsp_valid),
+      .i_rsp_ready (i_rsp_ready),
+      .o_rsp_txn   (o_rsp_txn)
   );
-
-  assign c0_req[C_READ]   = rb_valid;
-  assign c0_req[C_WRITE]  = b_valid && !b_atomic;
-  assign c0_req[C_ATOMIC] = i_atomic_done_valid;
-  assign c0_req[C_ERROR]  = err_valid;
-
-  acg_rr_arb #(
-      .N(4)
-  ) u_done_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (c0_req),
-      .i_advance  (c0_go),
-      .o_valid    (c0_any),
-      .o_grant    (c0_grant),
-      .o_grant_idx(c0_kind)
-  );
-
-  assign c0_go = c0_any && (!c1_valid_r || c1_finish);
-
-  always_comb begin
-    case (done_kind_e'(c0_kind))
-      C_READ:   c0_idx = rb_idx;
-      C_WRITE:  c0_idx = whead_r[wlist_pop_src];
-      C_ATOMIC: c0_idx = i_atomic_done_irt;
-      default:  c0_idx = err_idx;
-    endcase
-  end
-
-  assign rb_pop              = c0_go && c0_grant[C_READ];
-  assign wlist_pop           = c0_go && c0_grant[C_WRITE];
-  assign b_pop               = wlist_pop || o_atomic_b_valid;
-  assign o_atomic_done_ready = c0_go && c0_grant[C_ATOMIC];
-  assign err_pop             = c0_go && c0_grant[C_ERROR];
-
-  // An entry turns stale when the link epoch moves, and a stale entry is released without a
-  // response. In the first cycle of a new epoch the flag is not yet set, and the link reset of
-  // that cycle clears the output register instead.
-  assign epoch_moved         = (i_epoch != epoch_seen_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      epoch_seen_r <= '0;
-      stale_r      <= '1;
-    end else begin
-      epoch_seen_r <= i_epoch;
-      if (epoch_moved) stale_r <= '1;
-      else if (i_irt_alloc) stale_r[o_irt_idx] <= (i_irt_ctx.epoch != i_epoch);
-    end
-  end
-
-  // response build
-  assign out_free     = !spare_valid_r;
-  assign c1_keep      = !c1_stale_r;
-  assign c1_finish    = c1_valid_r && (!c1_keep || out_free);
-  assign c1_release   = c1_finish;
-
-  assign o_done_valid = c1_finish;
-  assign o_done_src   = ctx.src;
-  assign o_done_hz    = ctx.hz;
-  assign o_done_tag   = ctx.block_tag;
-  assign o_done_idx   = c1_idx_r;
-
-  txn_hdr_t                                rsp_hdr;
-  logic     [BLOCK_CHUNKS-1:0][SLOT_W-1:0] rsp_data;
-  logic                                    out_load;
-  logic                                    out_valid_r;
-  txn_hdr_t                                out_hdr_r;
-  logic     [BLOCK_CHUNKS-1:0][SLOT_W-1:0] out_data_r;
-  txn_hdr_t                                spare_hdr_r;
-  logic     [BLOCK_CHUNKS-1:0][SLOT_W-1:0] spare_data_r;
-
-  always_comb begin
-    logic is_atomic_op;
-    logic [AXI_RESP_W-1:0] status;
-    is_atomic_op = opcode_e'(ctx.opcode) inside {OP_ATOMIC_STORE, OP_ATOMIC_LOAD, OP_ATOMIC_SWAP,
-                                      OP_ATOMIC_COMPARE};
-    status = c1_resp_r;
-    rsp_hdr = '0;
-    rsp_hdr.vc = VC_RSP;
-    case (opcode_e'(ctx.opcode))
-      OP_READ: rsp_hdr.opcode = OP_READ_RESP;
-      OP_ATOMIC_LOAD, OP_ATOMIC_SWAP, OP_ATOMIC_COMPARE: rsp_hdr.opcode = OP_ATOMIC_RESP;
-      default: rsp_hdr.opcode = OP_WRITE_RESP;
-    endcase
-    rsp_hdr.src    = i_node_id;
-    rsp_hdr.dst    = ctx.src;
-    rsp_hdr.tag    = ctx.tag;
-    rsp_hdr.gen    = ctx.gen;
-    rsp_hdr.addr   = ctx.addr;
-    rsp_hdr.len_m1 = ctx.len_m1;
-    if (is_atomic_op) begin
-      rsp_hdr.first_chunk = ctx.addr[BLOCK_OFS_W-1-:CHUNK_W];
-      rsp_hdr.last_chunk  = ctx.addr[BLOCK_OFS_W-1-:CHUNK_W];
-    end else begin
-      rsp_hdr.first_chunk = ctx.first_chunk;
-      rsp_hdr.last_chunk  = ctx.last_chunk;
-    end
-    rsp_hdr.has_data = (rsp_hdr.opcode != OP_WRITE_RESP) &&
-        (status == RESP_OKAY || status == RESP_EXOKAY);
-    rsp_hdr.has_mask = 1'b0;
-    rsp_hdr.size = ctx.size;
-    rsp_hdr.atop = ctx.atop;
-    rsp_hdr.resp = status;
-  end
-
-  // An atomic's chunk is repeated at every position, because only the chunk inside the
-  // response's range is sent.
-  always_comb begin
-    logic first_word;
-    first_word = ctx.first_chunk[CHUNK_W-1];
-    if (c1_kind_r == C_READ) begin
-      rsp_data[WORD_GROUPS-1:0]            = rb_data[0];
-      rsp_data[BLOCK_CHUNKS-1:WORD_GROUPS] = first_word ? rb_data[0] : rb_data[1];
-    end else begin
-      rsp_data = {BLOCK_CHUNKS{c1_chunk_r}};
-    end
-  end
-
-  assign out_load = c1_finish && c1_keep;
-
-  // an atomic past its retry limit is reported with its request header
-  always_comb begin
-    req_hdr             = '0;
-    req_hdr.vc          = VC_REQ;
-    req_hdr.opcode      = ctx.opcode;
-    req_hdr.src         = ctx.src;
-    req_hdr.dst         = i_node_id;
-    req_hdr.tag         = ctx.tag;
-    req_hdr.gen         = ctx.gen;
-    req_hdr.addr        = ctx.addr;
-    req_hdr.len_m1      = ctx.len_m1;
-    req_hdr.first_chunk = ctx.first_chunk;
-    req_hdr.last_chunk  = ctx.last_chunk;
-    req_hdr.has_data    = 1'b1;
-    req_hdr.size        = ctx.size;
-    req_hdr.atop        = ctx.atop;
-  end
-
-  assign atomic_fail = out_load && c1_fail_r && !i_link_reset;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) atomic_report_r.valid <= 1'b0;
-    else atomic_report_r.valid <= atomic_fail;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (atomic_fail) begin
-      atomic_report_r.cause <= 4'd3;
-      atomic_report_r.slot  <= '0;
-      atomic_report_r.data  <= req_hdr;
-    end
-  end
-
-  assign o_atomic_fail = atomic_report_r.valid;
-  assign o_err_atomic  = atomic_report_r;
-
-  // output word and spare
-  // A response is built only while the spare is empty, and the spare takes it when the output
-  // stalls. The packer's ready then reaches only these two words and not the completion path.
-  assign out_advance   = !out_valid_r || i_rsp_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      out_valid_r   <= 1'b0;
-      spare_valid_r <= 1'b0;
-    end else if (i_link_reset) begin
-      out_valid_r   <= 1'b0;
-      spare_valid_r <= 1'b0;
-    end else if (out_advance) begin
-      out_valid_r   <= spare_valid_r || out_load;
-      spare_valid_r <= 1'b0;
-    end else if (out_load) begin
-      spare_valid_r <= 1'b1;
-    end
-  end
-
-  // each word loads only with a response, its data only when it carries data
-  always_ff @(posedge i_clk) begin
-    if (out_advance && spare_valid_r) begin
-      out_hdr_r <= spare_hdr_r;
-      if (spare_hdr_r.has_data) out_data_r <= spare_data_r;
-    end else if (out_advance && out_load) begin
-      out_hdr_r <= rsp_hdr;
-      if (rsp_hdr.has_data) out_data_r <= rsp_data;
-    end
-    if (!out_advance && out_load) begin
-      spare_hdr_r <= rsp_hdr;
-      if (rsp_hdr.has_data) spare_data_r <= rsp_data;
-    end
-  end
-
-  assign o_rsp_valid    = out_valid_r;
-  assign o_rsp_txn.hdr  = out_hdr_r;
-  assign o_rsp_txn.mask = '0;
-  assign o_rsp_txn.data = out_data_r;
-
-  // completion registers
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      c1_valid_r <= 1'b0;
-      c1_kind_r  <= C_READ;
-      c1_idx_r   <= '0;
-      c1_resp_r  <= '0;
-      c1_fail_r  <= 1'b0;
-      c1_stale_r <= 1'b0;
-    end else begin
-      if (c0_go) begin
-        c1_valid_r <= 1'b1;
-        c1_stale_r <= stale_r[c0_idx] || epoch_moved;
-        c1_fail_r  <= c0_grant[C_ATOMIC] && i_atomic_done_fail;
-        c1_kind_r  <= done_kind_e'(c0_kind);
-        c1_idx_r   <= c0_idx;
-        case (done_kind_e'(c0_kind))
-          C_READ:   c1_resp_r <= rb_resp;
-          C_WRITE:  c1_resp_r <= b_resp;
-          C_ATOMIC: c1_resp_r <= i_atomic_done_resp;
-          default:  c1_resp_r <= err_resp;
-        endcase
-      end else begin
-        if (c1_finish) c1_valid_r <= 1'b0;
-        if (epoch_moved) c1_stale_r <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (c0_go && c0_grant[C_ATOMIC]) c1_chunk_r <= i_atomic_done_data;
-  end
-
-  // write lists
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      whead_r  <= '0;
-      wtail_r  <= '0;
-      wcount_r <= '0;
-    end else begin
-      logic [LIST_COUNT_W-1:0] pop_count;
-      if (wlist_pop) begin
-        whead_r[wlist_pop_src] <= wnext_r[whead_r[wlist_pop_src]];
-      end
-      if (i_write_issue) begin
-        wtail_r[i_write_src] <= o_irt_idx;
-        pop_count = wcount_r[i_write_src] -
-            LIST_COUNT_W'(wlist_pop && wlist_pop_src == i_write_src);
-        if (pop_count == '0) whead_r[i_write_src] <= o_irt_idx;
-      end
-      for (int unsigned src = 0; src < NUM_SOURCES; src++) begin
-        logic up;
-        logic down;
-        up   = i_write_issue && (i_write_src == SRC_W'(src));
-        down = wlist_pop && (wlist_pop_src == SRC_W'(src));
-        if (up && !down) wcount_r[src] <= wcount_r[src] + 1'b1;
-        else if (down && !up) wcount_r[src] <= wcount_r[src] - 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_write_issue && wcount_r[i_write_src] != '0) wnext_r[wtail_r[i_write_src]] <= o_irt_idx;
-  end
 
 `ifndef SYNTHESIS
-  a_r_known_id :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_r_valid |-> r_is_read ||
-      (i_r_id >= MID_ATOMIC_BASE && i_r_id < MID_ATOMIC_BASE + M_ID_W'(ATOMIC_POOL)));
-  a_r_atomic_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_atomic |-> i_r_last);
-  a_b_known_id :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_m_bvalid |-> i_m_bid[M_ID_W-1-:2] == 2'b01 ||
-      (i_m_bid >= MID_ATOMIC_BASE && i_m_bid < MID_ATOMIC_BASE + M_ID_W'(ATOMIC_POOL)));
-  a_b_write_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wlist_pop |-> wcount_r[wlist_pop_src] != '0);
-  a_out_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rsp_valid && !i_rsp_ready && !i_link_reset |=> o_rsp_valid && $stable(
-      o_rsp_txn
+  // the table entry that a write completion reads must belong to the source of its B
+  a_write_head_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      write_pop
+  ) |-> ctx.src == $past(
+      write_pop_src
   ));
-  a_queue_counts :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(b_count) <= B_DEPTH && 32'(err_count) <= ERR_DEPTH);
-  a_err_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_err_valid |-> o_err_ready);
-  c_atomic_beside_read :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) r_atomic && rb_valid);
-  a_stale_matches_epoch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) c1_valid_r && !epoch_moved && !$past(
-      epoch_moved
-  ) |-> c1_stale_r == (ctx.epoch != i_epoch));
-  a_spare_behind_output :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) spare_valid_r |-> out_valid_r);
-  c_spare_used :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) spare_valid_r && !i_rsp_ready);
-  c_discard_old_epoch :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) c1_finish && !c1_keep);
 `endif
 
 endmodule

@@ -16,6 +16,9 @@ rtl/ibc/acg_ibc_feeder.sv
 rtl/ibc/acg_ibc_alu.sv
 rtl/ibc/acg_ibc_atomic.sv
 rtl/ibc/acg_ibc_rbuf.sv
+rtl/ibc/acg_ibc_rsp_select.sv
+rtl/ibc/acg_ibc_rsp_wlist.sv
+rtl/ibc/acg_ibc_rsp_data.sv
 rtl/ibc/acg_ibc_rsp.sv
 rtl/ibc/acg_ibc_aw.sv
 rtl/ibc/acg_ibc.sv

@@ -1303,7 +1303,8 @@ module tb_ibc;
   // counted, may show one over. Checked between edges, after both counts have moved.
   function automatic int unsigned built_unseen(int unsigned source);
     built_unseen = 0;
-    if (dut.u_rsp.spare_valid_r && dut.u_rsp.spare_hdr_r.dst == source) built_unseen++;
+    if (dut.u_rsp.u_data.spare_valid_r && dut.u_rsp.u_data.spare_hdr_r.dst == source)
+      built_unseen++;
     if (rsp_valid && (!rsp_seen_valid || rsp_seen_taken) && rsp_txn.hdr.dst == source)
       built_unseen++;
   endfunction
