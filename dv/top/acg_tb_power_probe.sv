@@ -56,7 +56,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (131)
 ) u_power_probe_1 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5133)
+    .i_enable(u_power_enable.enable_5132)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_ar.u_piece.out_data_r"),
@@ -70,14 +70,14 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (131)
 ) u_power_probe_3 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5094)
+    .i_enable(u_power_enable.enable_5092)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_aw.u_piece.out_data_r"),
     .BITS (137)
 ) u_power_probe_4 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5081)
+    .i_enable(u_power_enable.enable_5082)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_aw.u_piece.skid_data_r[136:2], u_core.g_requester.u_ore.u_aw.u_piece.skid_data_r[0]"),
@@ -91,84 +91,84 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (137)
 ) u_power_probe_6 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4890)
+    .i_enable(u_power_enable.enable_4889)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_wbuf.desc_r[136:0]"),
     .BITS (137)
 ) u_power_probe_7 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4891)
+    .i_enable(u_power_enable.enable_4890)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_wbuf.strb_r[511:384]"),
     .BITS (128)
 ) u_power_probe_8 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_1424)
+    .i_enable(u_power_enable.enable_1430)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_wbuf.strb_r[383:256]"),
     .BITS (128)
 ) u_power_probe_9 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_1759)
+    .i_enable(u_power_enable.enable_1764)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_wbuf.strb_r[255:128]"),
     .BITS (128)
 ) u_power_probe_10 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_1946)
+    .i_enable(u_power_enable.enable_1952)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_wbuf.strb_r[127:0]"),
     .BITS (128)
 ) u_power_probe_11 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2141)
+    .i_enable(u_power_enable.enable_2146)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.g_bank[0].u_bank.stage_r[0]"),
     .BITS (1040)
 ) u_power_probe_12 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3159)
+    .i_enable(u_power_enable.enable_3062)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.g_bank[0].u_bank.stage_r[1]"),
     .BITS (1040)
 ) u_power_probe_13 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3039)
+    .i_enable(u_power_enable.enable_3041)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.g_bank[0].u_bank.stage_r[2]"),
     .BITS (1040)
 ) u_power_probe_14 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2943)
+    .i_enable(u_power_enable.enable_2993)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.g_bank[1].u_bank.stage_r[0]"),
     .BITS (1040)
 ) u_power_probe_15 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3899)
+    .i_enable(u_power_enable.enable_3880)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.g_bank[1].u_bank.stage_r[1]"),
     .BITS (1040)
 ) u_power_probe_16 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2995)
+    .i_enable(u_power_enable.enable_2982)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.g_bank[1].u_bank.stage_r[2]"),
     .BITS (1040)
 ) u_power_probe_17 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3056)
+    .i_enable(u_power_enable.enable_3033)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.late_report_r[135:132], u_core.g_requester.u_rob.late_report_r[127:0]"),
@@ -189,21 +189,21 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (1024)
 ) u_power_probe_20 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4762)
+    .i_enable(u_power_enable.enable_4761)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.u_intake.slots_r"),
     .BITS (896)
 ) u_power_probe_21 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4801)
+    .i_enable(u_power_enable.enable_4800)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.u_rdrain.out_queue_r[0]"),
     .BITS (1035)
 ) u_power_probe_22 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3166)
+    .i_enable(u_power_enable.enable_3153)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.u_rdrain.out_queue_r[1]"),
@@ -217,84 +217,84 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (1035)
 ) u_power_probe_24 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_437)
+    .i_enable(u_power_enable.enable_439)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[0].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_25 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2997)
+    .i_enable(u_power_enable.enable_2984)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[10].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_26 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2948)
+    .i_enable(u_power_enable.enable_2942)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[1].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_27 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2992)
+    .i_enable(u_power_enable.enable_2978)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[2].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_28 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2989)
+    .i_enable(u_power_enable.enable_2976)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[3].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_29 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2984)
+    .i_enable(u_power_enable.enable_2972)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[4].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_30 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2979)
+    .i_enable(u_power_enable.enable_2969)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[5].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_31 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2971)
+    .i_enable(u_power_enable.enable_2966)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[6].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_32 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2969)
+    .i_enable(u_power_enable.enable_2958)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[7].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_33 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2964)
+    .i_enable(u_power_enable.enable_2953)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[8].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_34 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2958)
+    .i_enable(u_power_enable.enable_2950)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[9].u_log.data_r"),
     .BITS (128)
 ) u_power_probe_35 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2953)
+    .i_enable(u_power_enable.enable_2946)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.error_r[135:0]"),
@@ -315,21 +315,21 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (910)
 ) u_power_probe_38 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2378)
+    .i_enable(u_power_enable.enable_2383)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_replay.skid_r"),
     .BITS (910)
 ) u_power_probe_39 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2381)
+    .i_enable(u_power_enable.enable_2386)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_rx.crc_report_r[135:132], u_core.u_dll.u_rx.crc_report_r[127:0]"),
     .BITS (132)
 ) u_power_probe_40 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2397)
+    .i_enable(u_power_enable.enable_2403)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_rx.hdr_r"),
@@ -343,21 +343,21 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (1024)
 ) u_power_probe_42 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2410)
+    .i_enable(u_power_enable.enable_2414)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_rx.hold1_r"),
     .BITS (1024)
 ) u_power_probe_43 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2408)
+    .i_enable(u_power_enable.enable_2412)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_rx.in_rest_r"),
     .BITS (1024)
 ) u_power_probe_44 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2439)
+    .i_enable(u_power_enable.enable_2445)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_rx.out_beat_r[895:0]"),
@@ -371,35 +371,35 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (896)
 ) u_power_probe_46 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2326)
+    .i_enable(u_power_enable.enable_2330)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_tx.u_frame.a_slots_r"),
     .BITS (896)
 ) u_power_probe_47 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2348)
+    .i_enable(u_power_enable.enable_2354)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_tx.u_frame.u_pay_queue.store_r[1821:911]"),
     .BITS (911)
 ) u_power_probe_48 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_1400)
+    .i_enable(u_power_enable.enable_1401)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_tx.u_frame.u_pay_queue.store_r[910:0]"),
     .BITS (911)
 ) u_power_probe_49 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4443)
+    .i_enable(u_power_enable.enable_4397)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_tx.u_out.out_slots_r"),
     .BITS (896)
 ) u_power_probe_50 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2300)
+    .i_enable(u_power_enable.enable_2305)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.m_r_data_r"),
@@ -413,28 +413,28 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (256)
 ) u_power_probe_52 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_1100)
+    .i_enable(u_power_enable.enable_1105)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.opnd_r[767:512]"),
     .BITS (256)
 ) u_power_probe_53 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_1668)
+    .i_enable(u_power_enable.enable_1673)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.opnd_r[511:256]"),
     .BITS (256)
 ) u_power_probe_54 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2290)
+    .i_enable(u_power_enable.enable_2296)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.opnd_r[255:0]"),
     .BITS (256)
 ) u_power_probe_55 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2665)
+    .i_enable(u_power_enable.enable_2672)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.opnd_r[1535:1280]"),
@@ -448,7 +448,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (256)
 ) u_power_probe_57 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4569)
+    .i_enable(u_power_enable.enable_4568)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.opnd_r[1791:1536]"),
@@ -462,21 +462,21 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (256)
 ) u_power_probe_59 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_681)
+    .i_enable(u_power_enable.enable_686)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.orig_r[2047:1792]"),
     .BITS (256)
 ) u_power_probe_60 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3019)
+    .i_enable(u_power_enable.enable_3018)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.orig_r[1791:1536]"),
     .BITS (256)
 ) u_power_probe_61 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3784)
+    .i_enable(u_power_enable.enable_3775)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.orig_r[1535:1280]"),
@@ -490,7 +490,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (256)
 ) u_power_probe_63 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4494)
+    .i_enable(u_power_enable.enable_4493)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.orig_r[1023:768]"),
@@ -504,14 +504,14 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (256)
 ) u_power_probe_65 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_586)
+    .i_enable(u_power_enable.enable_591)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.orig_r[255:0]"),
     .BITS (256)
 ) u_power_probe_66 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_922)
+    .i_enable(u_power_enable.enable_927)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.orig_r[767:512]"),
@@ -525,42 +525,42 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (256)
 ) u_power_probe_68 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_1173)
+    .i_enable(u_power_enable.enable_1178)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.result_r[1535:1280]"),
     .BITS (256)
 ) u_power_probe_69 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_1812)
+    .i_enable(u_power_enable.enable_1817)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.result_r[1279:1024]"),
     .BITS (256)
 ) u_power_probe_70 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2386)
+    .i_enable(u_power_enable.enable_2391)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.result_r[1023:768]"),
     .BITS (256)
 ) u_power_probe_71 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2772)
+    .i_enable(u_power_enable.enable_2778)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.result_r[767:512]"),
     .BITS (256)
 ) u_power_probe_72 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3083)
+    .i_enable(u_power_enable.enable_3080)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.result_r[511:256]"),
     .BITS (256)
 ) u_power_probe_73 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3824)
+    .i_enable(u_power_enable.enable_3816)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.result_r[255:0]"),
@@ -574,7 +574,7 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (256)
 ) u_power_probe_75 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_659)
+    .i_enable(u_power_enable.enable_665)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.u_alu.s1_opnd_r"),
@@ -602,56 +602,56 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (1024)
 ) u_power_probe_79 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2635)
+    .i_enable(u_power_enable.enable_2639)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_feeder.u_wdata.store_r[3071:2048]"),
     .BITS (1024)
 ) u_power_probe_80 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2636)
+    .i_enable(u_power_enable.enable_2640)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_feeder.u_wdata.store_r[2047:1024]"),
     .BITS (1024)
 ) u_power_probe_81 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2637)
+    .i_enable(u_power_enable.enable_2641)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_feeder.u_wdata.store_r[1023:0]"),
     .BITS (1024)
 ) u_power_probe_82 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2638)
+    .i_enable(u_power_enable.enable_2642)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_feeder.u_wtail.store_r[515:387]"),
     .BITS (129)
 ) u_power_probe_83 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2627)
+    .i_enable(u_power_enable.enable_2631)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_feeder.u_wtail.store_r[386:258]"),
     .BITS (129)
 ) u_power_probe_84 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2628)
+    .i_enable(u_power_enable.enable_2633)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_feeder.u_wtail.store_r[257:129]"),
     .BITS (129)
 ) u_power_probe_85 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2629)
+    .i_enable(u_power_enable.enable_2634)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_feeder.u_wtail.store_r[128:0]"),
     .BITS (129)
 ) u_power_probe_86 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2631)
+    .i_enable(u_power_enable.enable_2635)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[2047:1920]"),
@@ -836,109 +836,109 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .i_enable(1'(u_core.u_rxu.info_r >> 7))
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_rsp.c1_chunk_r"),
-    .BITS (128)
+    .LABEL("u_core.u_ibc.u_rsp.u_data.out_data_r"),
+    .BITS (2048)
 ) u_power_probe_113 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2583)
+    .i_enable(u_power_enable.enable_3053)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_rsp.out_data_r"),
-    .BITS (2048)
+    .LABEL("u_core.u_ibc.u_rsp.u_data.out_hdr_r"),
+    .BITS (128)
 ) u_power_probe_114 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3930)
+    .i_enable(u_power_enable.enable_3169)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_rsp.out_hdr_r"),
-    .BITS (128)
+    .LABEL("u_core.u_ibc.u_rsp.u_data.spare_data_r"),
+    .BITS (2048)
 ) u_power_probe_115 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3959)
+    .i_enable(u_power_enable.enable_2955)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_rsp.spare_data_r"),
-    .BITS (2048)
+    .LABEL("u_core.u_ibc.u_rsp.u_select.c1_chunk_r"),
+    .BITS (128)
 ) u_power_probe_116 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3864)
+    .i_enable(u_power_enable.enable_2603)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_wbuf.g_bank[0].u_stage.store_r[3503:2336]"),
     .BITS (1168)
 ) u_power_probe_117 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2854)
+    .i_enable(u_power_enable.enable_2859)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_wbuf.g_bank[0].u_stage.store_r[2335:1168]"),
     .BITS (1168)
 ) u_power_probe_118 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2855)
+    .i_enable(u_power_enable.enable_2860)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_wbuf.g_bank[0].u_stage.store_r[1167:0]"),
     .BITS (1168)
 ) u_power_probe_119 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2856)
+    .i_enable(u_power_enable.enable_2861)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_wbuf.g_bank[1].u_stage.store_r[3503:2336]"),
     .BITS (1168)
 ) u_power_probe_120 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2849)
+    .i_enable(u_power_enable.enable_2853)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_wbuf.g_bank[1].u_stage.store_r[2335:1168]"),
     .BITS (1168)
 ) u_power_probe_121 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2850)
+    .i_enable(u_power_enable.enable_2854)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_wbuf.g_bank[1].u_stage.store_r[1167:0]"),
     .BITS (1168)
 ) u_power_probe_122 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2851)
+    .i_enable(u_power_enable.enable_2855)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_rxu.credit_report_r[135:0]"),
     .BITS (136)
 ) u_power_probe_123 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2460)
+    .i_enable(u_power_enable.enable_2465)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_rxu.error_r[135:0]"),
     .BITS (136)
 ) u_power_probe_124 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2462)
+    .i_enable(u_power_enable.enable_2467)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_rxu.hdr_r[255:128]"),
     .BITS (128)
 ) u_power_probe_125 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2465)
+    .i_enable(u_power_enable.enable_2470)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_rxu.hdr_r[127:0]"),
     .BITS (128)
 ) u_power_probe_126 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2466)
+    .i_enable(u_power_enable.enable_2471)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_rxu.slots_r"),
     .BITS (896)
 ) u_power_probe_127 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2464)
+    .i_enable(u_power_enable.enable_2468)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.cur_data_r"),
@@ -1008,56 +1008,56 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (2304)
 ) u_power_probe_137 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2542)
+    .i_enable(u_power_enable.enable_2547)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.g_head[0].u_body.mem_r[6911:4608]"),
     .BITS (2304)
 ) u_power_probe_138 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2543)
+    .i_enable(u_power_enable.enable_2548)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.g_head[0].u_body.mem_r[4607:2304]"),
     .BITS (2304)
 ) u_power_probe_139 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2544)
+    .i_enable(u_power_enable.enable_2549)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.g_head[0].u_body.mem_r[2303:0]"),
     .BITS (2304)
 ) u_power_probe_140 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2545)
+    .i_enable(u_power_enable.enable_2550)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.g_head[1].u_body.mem_r[9215:7168]"),
     .BITS (2048)
 ) u_power_probe_141 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2536)
+    .i_enable(u_power_enable.enable_2541)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.g_head[1].u_body.mem_r[6911:4864]"),
     .BITS (2048)
 ) u_power_probe_142 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2537)
+    .i_enable(u_power_enable.enable_2542)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.g_head[1].u_body.mem_r[4607:2560]"),
     .BITS (2048)
 ) u_power_probe_143 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2538)
+    .i_enable(u_power_enable.enable_2543)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.g_head[1].u_body.mem_r[2303:256]"),
     .BITS (2048)
 ) u_power_probe_144 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2539)
+    .i_enable(u_power_enable.enable_2544)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.hdr_r[639:512]"),
@@ -1071,49 +1071,49 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .BITS (128)
 ) u_power_probe_146 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_1736)
+    .i_enable(u_power_enable.enable_1731)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.hdr_r[383:256]"),
     .BITS (128)
 ) u_power_probe_147 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2254)
+    .i_enable(u_power_enable.enable_2250)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.hdr_r[255:128]"),
     .BITS (128)
 ) u_power_probe_148 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2562)
+    .i_enable(u_power_enable.enable_2561)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.hdr_r[127:0]"),
     .BITS (128)
 ) u_power_probe_149 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2907)
+    .i_enable(u_power_enable.enable_2905)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.hdr_r[1023:896]"),
     .BITS (128)
 ) u_power_probe_150 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_423)
+    .i_enable(u_power_enable.enable_296)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.hdr_r[895:768]"),
     .BITS (128)
 ) u_power_probe_151 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_669)
+    .i_enable(u_power_enable.enable_667)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.hdr_r[767:640]"),
     .BITS (128)
 ) u_power_probe_152 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_953)
+    .i_enable(u_power_enable.enable_948)
 );
 bind acg_link_endpoint acg_tb_power_enable u_power_enable (
     .\i_rst_n (i_rst_n),
@@ -1160,13 +1160,13 @@ bind acg_link_endpoint acg_tb_power_enable u_power_enable (
     .\u_core.u_ibc.u_feeder.u_wtail.take_second (u_core.u_ibc.u_feeder.u_wtail.take_second),
     .\u_core.u_ibc.u_atomic.u_alu.s2_valid_r (u_core.u_ibc.u_atomic.u_alu.s2_valid_r),
     .\u_core.u_ibc.u_atomic.u_alu.s2_slot_r (u_core.u_ibc.u_atomic.u_alu.s2_slot_r),
-    .\u_core.u_ibc.u_rsp.c0_grant (u_core.u_ibc.u_rsp.c0_grant),
-    .\u_core.u_ibc.u_rsp.out_advance (u_core.u_ibc.u_rsp.out_advance),
-    .\u_core.u_ibc.u_rsp.spare_valid_r (u_core.u_ibc.u_rsp.spare_valid_r),
-    .\u_core.u_ibc.u_rsp.c0_go (u_core.u_ibc.u_rsp.c0_go),
-    .\u_core.u_ibc.u_rsp.rsp_hdr (u_core.u_ibc.u_rsp.rsp_hdr),
-    .\u_core.u_ibc.u_rsp.out_load (u_core.u_ibc.u_rsp.out_load),
-    .\u_core.u_ibc.u_rsp.spare_hdr_r (u_core.u_ibc.u_rsp.spare_hdr_r),
+    .\u_core.u_ibc.u_rsp.u_select.c0_grant (u_core.u_ibc.u_rsp.u_select.c0_grant),
+    .\u_core.u_ibc.u_rsp.u_select.c0_go (u_core.u_ibc.u_rsp.u_select.c0_go),
+    .\u_core.u_ibc.u_rsp.u_data.i_load (u_core.u_ibc.u_rsp.u_data.i_load),
+    .\u_core.u_ibc.u_rsp.u_data.rsp_hdr (u_core.u_ibc.u_rsp.u_data.rsp_hdr),
+    .\u_core.u_ibc.u_rsp.u_data.out_advance (u_core.u_ibc.u_rsp.u_data.out_advance),
+    .\u_core.u_ibc.u_rsp.u_data.spare_valid_r (u_core.u_ibc.u_rsp.u_data.spare_valid_r),
+    .\u_core.u_ibc.u_rsp.u_data.spare_hdr_r (u_core.u_ibc.u_rsp.u_data.spare_hdr_r),
     .\u_core.u_txp.u_store.tail_r (u_core.u_txp.u_store.tail_r),
     .\u_core.u_txp.u_store.hdr_write (u_core.u_txp.u_store.hdr_write),
     .\u_core.u_txp.u_store.g_head[0].u_body.i_wen (u_core.u_txp.u_store.g_head[0].u_body.i_wen),
@@ -1264,13 +1264,13 @@ module acg_tb_power_enable (
     \u_core.u_ibc.u_feeder.u_wtail.take_second
     , \u_core.u_ibc.u_atomic.u_alu.s2_valid_r ,
     \u_core.u_ibc.u_atomic.u_alu.s2_slot_r ,
-    \u_core.u_ibc.u_rsp.c0_grant ,
-    \u_core.u_ibc.u_rsp.out_advance ,
-    \u_core.u_ibc.u_rsp.spare_valid_r ,
-    \u_core.u_ibc.u_rsp.c0_go ,
-    \u_core.u_ibc.u_rsp.rsp_hdr ,
-    \u_core.u_ibc.u_rsp.out_load ,
-    \u_core.u_ibc.u_rsp.spare_hdr_r ,
+    \u_core.u_ibc.u_rsp.u_select.c0_grant ,
+    \u_core.u_ibc.u_rsp.u_select.c0_go ,
+    \u_core.u_ibc.u_rsp.u_data.i_load ,
+    \u_core.u_ibc.u_rsp.u_data.rsp_hdr ,
+    \u_core.u_ibc.u_rsp.u_data.out_advance ,
+    \u_core.u_ibc.u_rsp.u_data.spare_valid_r ,
+    \u_core.u_ibc.u_rsp.u_data.spare_hdr_r ,
     \u_core.u_txp.u_store.tail_r ,
     \u_core.u_txp.u_store.hdr_write ,
     \u_core.u_txp.u_store.g_head[0].u_body.i_wen ,
@@ -1395,111 +1395,111 @@ module acg_tb_power_enable (
     enable_5167,
     enable_5166,
     enable_5165,
-    enable_5133,
+    enable_5132,
     enable_5122,
-    enable_5094,
-    enable_5081,
+    enable_5092,
+    enable_5082,
     enable_4952,
-    enable_4891,
     enable_4890,
+    enable_4889,
     enable_4855,
-    enable_4801,
-    enable_4762,
-    enable_4569,
-    enable_4494,
-    enable_4443,
+    enable_4800,
+    enable_4761,
+    enable_4568,
+    enable_4493,
+    enable_4397,
     enable_4079
     , enable_4015,
-    enable_3959,
-    enable_3930,
     enable_3919,
-    enable_3899,
-    enable_3864,
-    enable_3824,
-    enable_3784,
-    enable_3166,
-    enable_3159,
-    enable_3083,
-    enable_3056,
-    enable_3039,
-    enable_3019,
-    enable_2997,
-    enable_2995,
-    enable_2992,
-    enable_2989,
+    enable_3880,
+    enable_3816,
+    enable_3775,
+    enable_3169,
+    enable_3153,
+    enable_3080,
+    enable_3062,
+    enable_3053,
+    enable_3041,
+    enable_3033,
+    enable_3018,
+    enable_2993,
     enable_2984,
-    enable_2979,
-    enable_2971
-    , enable_2969,
-    enable_2964,
-    enable_2958,
+    enable_2982,
+    enable_2978,
+    enable_2976,
+    enable_2972,
+    enable_2969,
+    enable_2966
+    , enable_2958,
+    enable_2955,
     enable_2953,
-    enable_2948,
-    enable_2943,
-    enable_2907,
-    enable_2856,
+    enable_2950,
+    enable_2946,
+    enable_2942,
+    enable_2905,
+    enable_2861,
+    enable_2860,
+    enable_2859,
     enable_2855,
     enable_2854,
-    enable_2851,
-    enable_2850,
-    enable_2849,
-    enable_2772,
-    enable_2665,
-    enable_2638,
-    enable_2637,
-    enable_2636,
+    enable_2853,
+    enable_2778,
+    enable_2672,
+    enable_2642,
+    enable_2641,
+    enable_2640,
+    enable_2639,
     enable_2635,
+    enable_2634
+    , enable_2633,
     enable_2631,
-    enable_2629
-    , enable_2628,
-    enable_2627,
-    enable_2586,
-    enable_2583,
-    enable_2562,
-    enable_2545,
+    enable_2603,
+    enable_2561,
+    enable_2558,
+    enable_2550,
+    enable_2549,
+    enable_2548,
+    enable_2547,
     enable_2544,
     enable_2543,
     enable_2542,
-    enable_2539,
-    enable_2538,
-    enable_2537,
-    enable_2536,
-    enable_2466,
+    enable_2541,
+    enable_2471,
+    enable_2470,
+    enable_2468,
+    enable_2467,
     enable_2465,
-    enable_2464,
-    enable_2462,
-    enable_2460,
-    enable_2439,
-    enable_2410,
-    enable_2408
-    , enable_2397,
+    enable_2445,
+    enable_2414,
+    enable_2412
+    , enable_2403,
+    enable_2391,
     enable_2386,
-    enable_2381,
-    enable_2378,
-    enable_2348,
-    enable_2326,
-    enable_2300,
-    enable_2290,
-    enable_2254,
-    enable_2141,
-    enable_1946,
-    enable_1812,
-    enable_1759,
-    enable_1736,
-    enable_1668,
-    enable_1424,
-    enable_1400,
+    enable_2383,
+    enable_2354,
+    enable_2330,
+    enable_2305,
+    enable_2296,
+    enable_2250,
+    enable_2146,
+    enable_1952,
+    enable_1817,
+    enable_1764,
+    enable_1731,
+    enable_1673,
+    enable_1430,
+    enable_1401,
     enable_1350,
-    enable_1173,
-    enable_1100,
-    enable_953
-    , enable_922,
-    enable_681,
-    enable_669,
-    enable_659,
-    enable_586,
-    enable_437,
-    enable_423,
+    enable_1178,
+    enable_1105,
+    enable_948
+    , enable_927,
+    enable_686,
+    enable_667,
+    enable_665,
+    enable_591,
+    enable_439,
+    enable_296,
     enable_287,
     enable_97
 );
@@ -1591,20 +1591,20 @@ module acg_tb_power_enable (
   wire \u_core.u_ibc.u_atomic.u_alu.s2_valid_r ;
   input [2:0] \u_core.u_ibc.u_atomic.u_alu.s2_slot_r ;
   wire [2:0] \u_core.u_ibc.u_atomic.u_alu.s2_slot_r ;
-  input [3:0] \u_core.u_ibc.u_rsp.c0_grant ;
-  wire [3:0] \u_core.u_ibc.u_rsp.c0_grant ;
-  input \u_core.u_ibc.u_rsp.out_advance ;
-  wire \u_core.u_ibc.u_rsp.out_advance ;
-  input \u_core.u_ibc.u_rsp.spare_valid_r ;
-  wire \u_core.u_ibc.u_rsp.spare_valid_r ;
-  input \u_core.u_ibc.u_rsp.c0_go ;
-  wire \u_core.u_ibc.u_rsp.c0_go ;
-  input [127:0] \u_core.u_ibc.u_rsp.rsp_hdr ;
-  wire [127:0] \u_core.u_ibc.u_rsp.rsp_hdr ;
-  input \u_core.u_ibc.u_rsp.out_load ;
-  wire \u_core.u_ibc.u_rsp.out_load ;
-  input [127:0] \u_core.u_ibc.u_rsp.spare_hdr_r ;
-  wire [127:0] \u_core.u_ibc.u_rsp.spare_hdr_r ;
+  input [3:0] \u_core.u_ibc.u_rsp.u_select.c0_grant ;
+  wire [3:0] \u_core.u_ibc.u_rsp.u_select.c0_grant ;
+  input \u_core.u_ibc.u_rsp.u_select.c0_go ;
+  wire \u_core.u_ibc.u_rsp.u_select.c0_go ;
+  input \u_core.u_ibc.u_rsp.u_data.i_load ;
+  wire \u_core.u_ibc.u_rsp.u_data.i_load ;
+  input [127:0] \u_core.u_ibc.u_rsp.u_data.rsp_hdr ;
+  wire [127:0] \u_core.u_ibc.u_rsp.u_data.rsp_hdr ;
+  input \u_core.u_ibc.u_rsp.u_data.out_advance ;
+  wire \u_core.u_ibc.u_rsp.u_data.out_advance ;
+  input \u_core.u_ibc.u_rsp.u_data.spare_valid_r ;
+  wire \u_core.u_ibc.u_rsp.u_data.spare_valid_r ;
+  input [127:0] \u_core.u_ibc.u_rsp.u_data.spare_hdr_r ;
+  wire [127:0] \u_core.u_ibc.u_rsp.u_data.spare_hdr_r ;
   input [3:0] \u_core.u_txp.u_store.tail_r ;
   wire [3:0] \u_core.u_txp.u_store.tail_r ;
   input [1:0] \u_core.u_txp.u_store.hdr_write ;
@@ -1711,30 +1711,30 @@ module acg_tb_power_enable (
   wire [1:0] n55;
   output [1:0] n54;
   wire [1:0] n54;
-  output n53;
-  wire n53;
-  output [1:0] n52;
-  wire [1:0] n52;
-  output [1:0] n51;
-  wire [1:0] n51;
+  output [1:0] n53;
+  wire [1:0] n53;
+  output n52;
+  wire n52;
+  output n51;
+  wire n51;
   output n50;
   wire n50;
   output n49;
   wire n49;
-  output [7:0] n48;
-  wire [7:0] n48;
+  output n48;
+  wire n48;
   output n47;
   wire n47;
   output n46;
   wire n46;
-  output n45;
-  wire n45;
-  output n44;
-  wire n44;
+  output [1:0] n45;
+  wire [1:0] n45;
+  output [1:0] n44;
+  wire [1:0] n44;
   output n43;
   wire n43;
-  output n42;
-  wire n42;
+  output [7:0] n42;
+  wire [7:0] n42;
   output n41;
   wire n41;
   output n40;
@@ -1775,8 +1775,8 @@ module acg_tb_power_enable (
   wire n23;
   output n22;
   wire n22;
-  output [1:0] n21;
-  wire [1:0] n21;
+  output n21;
+  wire n21;
   output n20;
   wire n20;
   output n19;
@@ -1853,216 +1853,216 @@ module acg_tb_power_enable (
   wire enable_5166;
   output enable_5165;
   wire enable_5165;
-  output enable_5133;
-  wire enable_5133;
+  output enable_5132;
+  wire enable_5132;
   output enable_5122;
   wire enable_5122;
-  output enable_5094;
-  wire enable_5094;
-  output enable_5081;
-  wire enable_5081;
+  output enable_5092;
+  wire enable_5092;
+  output enable_5082;
+  wire enable_5082;
   output enable_4952;
   wire enable_4952;
-  output enable_4891;
-  wire enable_4891;
   output enable_4890;
   wire enable_4890;
+  output enable_4889;
+  wire enable_4889;
   output enable_4855;
   wire enable_4855;
-  output enable_4801;
-  wire enable_4801;
-  output enable_4762;
-  wire enable_4762;
-  output enable_4569;
-  wire enable_4569;
-  output enable_4494;
-  wire enable_4494;
-  output enable_4443;
-  wire enable_4443;
+  output enable_4800;
+  wire enable_4800;
+  output enable_4761;
+  wire enable_4761;
+  output enable_4568;
+  wire enable_4568;
+  output enable_4493;
+  wire enable_4493;
+  output enable_4397;
+  wire enable_4397;
   output enable_4079;
   wire enable_4079;
   output enable_4015;
   wire enable_4015;
-  output enable_3959;
-  wire enable_3959;
-  output enable_3930;
-  wire enable_3930;
   output enable_3919;
   wire enable_3919;
-  output enable_3899;
-  wire enable_3899;
-  output enable_3864;
-  wire enable_3864;
-  output enable_3824;
-  wire enable_3824;
-  output enable_3784;
-  wire enable_3784;
-  output enable_3166;
-  wire enable_3166;
-  output enable_3159;
-  wire enable_3159;
-  output enable_3083;
-  wire enable_3083;
-  output enable_3056;
-  wire enable_3056;
-  output enable_3039;
-  wire enable_3039;
-  output enable_3019;
-  wire enable_3019;
-  output enable_2997;
-  wire enable_2997;
-  output enable_2995;
-  wire enable_2995;
-  output enable_2992;
-  wire enable_2992;
-  output enable_2989;
-  wire enable_2989;
+  output enable_3880;
+  wire enable_3880;
+  output enable_3816;
+  wire enable_3816;
+  output enable_3775;
+  wire enable_3775;
+  output enable_3169;
+  wire enable_3169;
+  output enable_3153;
+  wire enable_3153;
+  output enable_3080;
+  wire enable_3080;
+  output enable_3062;
+  wire enable_3062;
+  output enable_3053;
+  wire enable_3053;
+  output enable_3041;
+  wire enable_3041;
+  output enable_3033;
+  wire enable_3033;
+  output enable_3018;
+  wire enable_3018;
+  output enable_2993;
+  wire enable_2993;
   output enable_2984;
   wire enable_2984;
-  output enable_2979;
-  wire enable_2979;
-  output enable_2971;
-  wire enable_2971;
+  output enable_2982;
+  wire enable_2982;
+  output enable_2978;
+  wire enable_2978;
+  output enable_2976;
+  wire enable_2976;
+  output enable_2972;
+  wire enable_2972;
   output enable_2969;
   wire enable_2969;
-  output enable_2964;
-  wire enable_2964;
+  output enable_2966;
+  wire enable_2966;
   output enable_2958;
   wire enable_2958;
+  output enable_2955;
+  wire enable_2955;
   output enable_2953;
   wire enable_2953;
-  output enable_2948;
-  wire enable_2948;
-  output enable_2943;
-  wire enable_2943;
-  output enable_2907;
-  wire enable_2907;
-  output enable_2856;
-  wire enable_2856;
+  output enable_2950;
+  wire enable_2950;
+  output enable_2946;
+  wire enable_2946;
+  output enable_2942;
+  wire enable_2942;
+  output enable_2905;
+  wire enable_2905;
+  output enable_2861;
+  wire enable_2861;
+  output enable_2860;
+  wire enable_2860;
+  output enable_2859;
+  wire enable_2859;
   output enable_2855;
   wire enable_2855;
   output enable_2854;
   wire enable_2854;
-  output enable_2851;
-  wire enable_2851;
-  output enable_2850;
-  wire enable_2850;
-  output enable_2849;
-  wire enable_2849;
-  output enable_2772;
-  wire enable_2772;
-  output enable_2665;
-  wire enable_2665;
-  output enable_2638;
-  wire enable_2638;
-  output enable_2637;
-  wire enable_2637;
-  output enable_2636;
-  wire enable_2636;
+  output enable_2853;
+  wire enable_2853;
+  output enable_2778;
+  wire enable_2778;
+  output enable_2672;
+  wire enable_2672;
+  output enable_2642;
+  wire enable_2642;
+  output enable_2641;
+  wire enable_2641;
+  output enable_2640;
+  wire enable_2640;
+  output enable_2639;
+  wire enable_2639;
   output enable_2635;
   wire enable_2635;
+  output enable_2634;
+  wire enable_2634;
+  output enable_2633;
+  wire enable_2633;
   output enable_2631;
   wire enable_2631;
-  output enable_2629;
-  wire enable_2629;
-  output enable_2628;
-  wire enable_2628;
-  output enable_2627;
-  wire enable_2627;
-  output enable_2586;
-  wire enable_2586;
-  output enable_2583;
-  wire enable_2583;
-  output enable_2562;
-  wire enable_2562;
-  output enable_2545;
-  wire enable_2545;
+  output enable_2603;
+  wire enable_2603;
+  output enable_2561;
+  wire enable_2561;
+  output enable_2558;
+  wire enable_2558;
+  output enable_2550;
+  wire enable_2550;
+  output enable_2549;
+  wire enable_2549;
+  output enable_2548;
+  wire enable_2548;
+  output enable_2547;
+  wire enable_2547;
   output enable_2544;
   wire enable_2544;
   output enable_2543;
   wire enable_2543;
   output enable_2542;
   wire enable_2542;
-  output enable_2539;
-  wire enable_2539;
-  output enable_2538;
-  wire enable_2538;
-  output enable_2537;
-  wire enable_2537;
-  output enable_2536;
-  wire enable_2536;
-  output enable_2466;
-  wire enable_2466;
+  output enable_2541;
+  wire enable_2541;
+  output enable_2471;
+  wire enable_2471;
+  output enable_2470;
+  wire enable_2470;
+  output enable_2468;
+  wire enable_2468;
+  output enable_2467;
+  wire enable_2467;
   output enable_2465;
   wire enable_2465;
-  output enable_2464;
-  wire enable_2464;
-  output enable_2462;
-  wire enable_2462;
-  output enable_2460;
-  wire enable_2460;
-  output enable_2439;
-  wire enable_2439;
-  output enable_2410;
-  wire enable_2410;
-  output enable_2408;
-  wire enable_2408;
-  output enable_2397;
-  wire enable_2397;
+  output enable_2445;
+  wire enable_2445;
+  output enable_2414;
+  wire enable_2414;
+  output enable_2412;
+  wire enable_2412;
+  output enable_2403;
+  wire enable_2403;
+  output enable_2391;
+  wire enable_2391;
   output enable_2386;
   wire enable_2386;
-  output enable_2381;
-  wire enable_2381;
-  output enable_2378;
-  wire enable_2378;
-  output enable_2348;
-  wire enable_2348;
-  output enable_2326;
-  wire enable_2326;
-  output enable_2300;
-  wire enable_2300;
-  output enable_2290;
-  wire enable_2290;
-  output enable_2254;
-  wire enable_2254;
-  output enable_2141;
-  wire enable_2141;
-  output enable_1946;
-  wire enable_1946;
-  output enable_1812;
-  wire enable_1812;
-  output enable_1759;
-  wire enable_1759;
-  output enable_1736;
-  wire enable_1736;
-  output enable_1668;
-  wire enable_1668;
-  output enable_1424;
-  wire enable_1424;
-  output enable_1400;
-  wire enable_1400;
+  output enable_2383;
+  wire enable_2383;
+  output enable_2354;
+  wire enable_2354;
+  output enable_2330;
+  wire enable_2330;
+  output enable_2305;
+  wire enable_2305;
+  output enable_2296;
+  wire enable_2296;
+  output enable_2250;
+  wire enable_2250;
+  output enable_2146;
+  wire enable_2146;
+  output enable_1952;
+  wire enable_1952;
+  output enable_1817;
+  wire enable_1817;
+  output enable_1764;
+  wire enable_1764;
+  output enable_1731;
+  wire enable_1731;
+  output enable_1673;
+  wire enable_1673;
+  output enable_1430;
+  wire enable_1430;
+  output enable_1401;
+  wire enable_1401;
   output enable_1350;
   wire enable_1350;
-  output enable_1173;
-  wire enable_1173;
-  output enable_1100;
-  wire enable_1100;
-  output enable_953;
-  wire enable_953;
-  output enable_922;
-  wire enable_922;
-  output enable_681;
-  wire enable_681;
-  output enable_669;
-  wire enable_669;
-  output enable_659;
-  wire enable_659;
-  output enable_586;
-  wire enable_586;
-  output enable_437;
-  wire enable_437;
-  output enable_423;
-  wire enable_423;
+  output enable_1178;
+  wire enable_1178;
+  output enable_1105;
+  wire enable_1105;
+  output enable_948;
+  wire enable_948;
+  output enable_927;
+  wire enable_927;
+  output enable_686;
+  wire enable_686;
+  output enable_667;
+  wire enable_667;
+  output enable_665;
+  wire enable_665;
+  output enable_591;
+  wire enable_591;
+  output enable_439;
+  wire enable_439;
+  output enable_296;
+  wire enable_296;
   output enable_287;
   wire enable_287;
   output enable_97;
@@ -2226,16 +2226,16 @@ module acg_tb_power_enable (
   assign _0054_ = ~\u_core.u_ibc.u_feeder.f1_slot_r [0];
   assign _0053_ = ~\u_core.u_ibc.u_feeder.f1_slot_r [1];
   assign _0055_ = ~\u_core.u_ibc.u_feeder.f1_slot_r [2];
-  assign n50 = ~i_rst_n;
-  assign _0063_ = ~n45;
-  assign _0064_ = ~enable_2586;
-  assign n51[1] = _0039_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [1];
+  assign n43 = ~i_rst_n;
+  assign _0063_ = ~n40;
+  assign _0064_ = ~enable_2558;
+  assign n44[1] = _0039_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [1];
   assign _0039_ = _0048_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr [3];
-  assign n51[0] = _0038_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [0];
+  assign n44[0] = _0038_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [0];
   assign _0038_ = _0046_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr [1];
-  assign n21[1] = _0037_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [1];
+  assign n53[1] = _0037_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [1];
   assign _0037_ = \u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr [2] & _0049_;
-  assign n21[0] = _0036_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [0];
+  assign n53[0] = _0036_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [0];
   assign _0036_ = \u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr [0] & _0047_;
   assign n56[1] = _0035_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [1];
   assign _0035_ = _0048_ & _0049_;
@@ -2245,30 +2245,30 @@ module acg_tb_power_enable (
   assign _0033_ = _0044_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr [3];
   assign n55[0] = _0032_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push [0];
   assign _0032_ = _0042_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr [1];
-  assign n52[1] = _0031_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push [1];
+  assign n45[1] = _0031_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push [1];
   assign _0031_ = \u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr [2] & _0045_;
-  assign n52[0] = _0030_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push [0];
+  assign n45[0] = _0030_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push [0];
   assign _0030_ = \u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr [0] & _0043_;
   assign n54[1] = _0029_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push [1];
   assign _0029_ = _0044_ & _0045_;
   assign n54[0] = _0028_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push [0];
   assign _0028_ = _0042_ & _0043_;
-  assign enable_437 = _0027_ & \u_core.g_requester.u_rob.u_rdrain.out_valid_r ;
+  assign enable_439 = _0027_ & \u_core.g_requester.u_rob.u_rdrain.out_valid_r ;
   assign _0027_ = _0040_ & \u_core.g_requester.u_rob.u_rdrain.out_wr_ptr_r [1];
   assign enable_3919 = _0026_ & \u_core.g_requester.u_rob.u_rdrain.out_valid_r ;
   assign _0026_ = \u_core.g_requester.u_rob.u_rdrain.out_wr_ptr_r [0] & _0041_;
-  assign enable_3166 = _0025_ & \u_core.g_requester.u_rob.u_rdrain.out_valid_r ;
+  assign enable_3153 = _0025_ & \u_core.g_requester.u_rob.u_rdrain.out_valid_r ;
   assign _0025_ = _0040_ & _0041_;
-  assign n53 = _0074_ | _0052_;
-  assign n49 = _0075_ | _0052_;
-  assign n5 = _0076_ | _0052_;
+  assign n46 = _0074_ | _0052_;
+  assign n41 = _0075_ | _0052_;
+  assign n51 = _0076_ | _0052_;
   assign _0077_ = _0051_ | _0050_;
-  assign n4 = _0077_ | \u_core.u_ibc.m_r_id_r [2];
+  assign n50 = _0077_ | \u_core.u_ibc.m_r_id_r [2];
   assign _0074_ = \u_core.u_ibc.m_r_id_r [0] | _0050_;
-  assign n3 = _0074_ | \u_core.u_ibc.m_r_id_r [2];
+  assign n49 = _0074_ | \u_core.u_ibc.m_r_id_r [2];
   assign _0075_ = _0051_ | \u_core.u_ibc.m_r_id_r [1];
-  assign n2 = _0075_ | \u_core.u_ibc.m_r_id_r [2];
-  assign n1 = _0076_ | \u_core.u_ibc.m_r_id_r [2];
+  assign n48 = _0075_ | \u_core.u_ibc.m_r_id_r [2];
+  assign n47 = _0076_ | \u_core.u_ibc.m_r_id_r [2];
   assign _0114_ = _0078_ | _0055_;
   assign _0115_ = _0079_ | _0055_;
   assign _0116_ = _0080_ | _0055_;
@@ -3336,7 +3336,7 @@ module acg_tb_power_enable (
   assign _0130_ = _0059_ | _0060_;
   assign _0131_ = \u_core.u_txp.u_store.tail_r [0] | _0060_;
   assign _0132_ = _0059_ | \u_core.u_txp.u_store.tail_r [1];
-  assign n47 = _0077_ | _0052_;
+  assign n52 = _0077_ | _0052_;
   assign _0098_[0] = \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [0] | \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [1];
   assign _0098_[1] = \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [2] | \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [3];
   assign _0098_[2] = \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [4] | \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [5];
@@ -3344,206 +3344,206 @@ module acg_tb_power_enable (
   assign _0099_[0] = _0098_[0] | _0098_[1];
   assign _0099_[1] = _0098_[2] | _0098_[3];
   assign _0004_ = _0099_[0] | _0099_[1];
-  assign enable_4801 = \u_core.g_requester.u_rob.u_intake.any_in [0] | \u_core.g_requester.u_rob.u_intake.any_in [1];
-  assign enable_2943 = n51[0] | n51[1];
-  assign enable_3039 = n21[0] | n21[1];
-  assign enable_3159 = n56[0] | n56[1];
-  assign enable_3056 = n55[0] | n55[1];
-  assign enable_2995 = n52[0] | n52[1];
-  assign enable_3899 = n54[0] | n54[1];
-  assign _0100_ = n50 | \u_core.u_csr.g_log[10].u_log.i_clear ;
-  assign enable_2948 = _0100_ | \u_core.u_csr.g_log[10].u_log.capture ;
-  assign _0101_ = n50 | \u_core.u_csr.g_log[9].u_log.i_clear ;
-  assign enable_2953 = _0101_ | \u_core.u_csr.g_log[9].u_log.capture ;
-  assign _0102_ = n50 | \u_core.u_csr.g_log[8].u_log.i_clear ;
-  assign enable_2958 = _0102_ | \u_core.u_csr.g_log[8].u_log.capture ;
-  assign _0103_ = n50 | \u_core.u_csr.g_log[7].u_log.i_clear ;
-  assign enable_2964 = _0103_ | \u_core.u_csr.g_log[7].u_log.capture ;
-  assign _0104_ = n50 | \u_core.u_csr.g_log[6].u_log.i_clear ;
-  assign enable_2969 = _0104_ | \u_core.u_csr.g_log[6].u_log.capture ;
-  assign _0105_ = n50 | \u_core.u_csr.g_log[5].u_log.i_clear ;
-  assign enable_2971 = _0105_ | \u_core.u_csr.g_log[5].u_log.capture ;
-  assign _0106_ = n50 | \u_core.u_csr.g_log[4].u_log.i_clear ;
-  assign enable_2979 = _0106_ | \u_core.u_csr.g_log[4].u_log.capture ;
-  assign _0107_ = n50 | \u_core.u_csr.g_log[3].u_log.i_clear ;
-  assign enable_2984 = _0107_ | \u_core.u_csr.g_log[3].u_log.capture ;
-  assign _0108_ = n50 | \u_core.u_csr.g_log[2].u_log.i_clear ;
-  assign enable_2989 = _0108_ | \u_core.u_csr.g_log[2].u_log.capture ;
-  assign _0109_ = n50 | \u_core.u_csr.g_log[1].u_log.i_clear ;
-  assign enable_2992 = _0109_ | \u_core.u_csr.g_log[1].u_log.capture ;
-  assign _0110_ = n50 | \u_core.u_csr.g_log[0].u_log.i_clear ;
-  assign enable_2997 = _0110_ | \u_core.u_csr.g_log[0].u_log.capture ;
-  assign enable_1400 = \u_core.u_dll.u_tx.u_frame.u_pay_queue.push  & \u_core.u_dll.u_tx.u_frame.u_pay_queue.wr_ptr_r ;
-  assign enable_4443 = \u_core.u_dll.u_tx.u_frame.u_pay_queue.push & _0024_[0];
-  assign enable_423 = \u_core.u_txp.u_store.hdr_write [1] & _0015_;
-  assign enable_669 = \u_core.u_txp.u_store.hdr_write [1] & _0014_;
-  assign enable_953 = \u_core.u_txp.u_store.hdr_write [1] & _0013_;
+  assign enable_4800 = \u_core.g_requester.u_rob.u_intake.any_in [0] | \u_core.g_requester.u_rob.u_intake.any_in [1];
+  assign enable_2993 = n44[0] | n44[1];
+  assign enable_3041 = n53[0] | n53[1];
+  assign enable_3062 = n56[0] | n56[1];
+  assign enable_3033 = n55[0] | n55[1];
+  assign enable_2982 = n45[0] | n45[1];
+  assign enable_3880 = n54[0] | n54[1];
+  assign _0100_ = n43 | \u_core.u_csr.g_log[10].u_log.i_clear ;
+  assign enable_2942 = _0100_ | \u_core.u_csr.g_log[10].u_log.capture ;
+  assign _0101_ = n43 | \u_core.u_csr.g_log[9].u_log.i_clear ;
+  assign enable_2946 = _0101_ | \u_core.u_csr.g_log[9].u_log.capture ;
+  assign _0102_ = n43 | \u_core.u_csr.g_log[8].u_log.i_clear ;
+  assign enable_2950 = _0102_ | \u_core.u_csr.g_log[8].u_log.capture ;
+  assign _0103_ = n43 | \u_core.u_csr.g_log[7].u_log.i_clear ;
+  assign enable_2953 = _0103_ | \u_core.u_csr.g_log[7].u_log.capture ;
+  assign _0104_ = n43 | \u_core.u_csr.g_log[6].u_log.i_clear ;
+  assign enable_2958 = _0104_ | \u_core.u_csr.g_log[6].u_log.capture ;
+  assign _0105_ = n43 | \u_core.u_csr.g_log[5].u_log.i_clear ;
+  assign enable_2966 = _0105_ | \u_core.u_csr.g_log[5].u_log.capture ;
+  assign _0106_ = n43 | \u_core.u_csr.g_log[4].u_log.i_clear ;
+  assign enable_2969 = _0106_ | \u_core.u_csr.g_log[4].u_log.capture ;
+  assign _0107_ = n43 | \u_core.u_csr.g_log[3].u_log.i_clear ;
+  assign enable_2972 = _0107_ | \u_core.u_csr.g_log[3].u_log.capture ;
+  assign _0108_ = n43 | \u_core.u_csr.g_log[2].u_log.i_clear ;
+  assign enable_2976 = _0108_ | \u_core.u_csr.g_log[2].u_log.capture ;
+  assign _0109_ = n43 | \u_core.u_csr.g_log[1].u_log.i_clear ;
+  assign enable_2978 = _0109_ | \u_core.u_csr.g_log[1].u_log.capture ;
+  assign _0110_ = n43 | \u_core.u_csr.g_log[0].u_log.i_clear ;
+  assign enable_2984 = _0110_ | \u_core.u_csr.g_log[0].u_log.capture ;
+  assign enable_1401 = \u_core.u_dll.u_tx.u_frame.u_pay_queue.push  & \u_core.u_dll.u_tx.u_frame.u_pay_queue.wr_ptr_r ;
+  assign enable_4397 = \u_core.u_dll.u_tx.u_frame.u_pay_queue.push & _0024_[0];
+  assign enable_296 = \u_core.u_txp.u_store.hdr_write [1] & _0015_;
+  assign enable_667 = \u_core.u_txp.u_store.hdr_write [1] & _0014_;
+  assign enable_948 = \u_core.u_txp.u_store.hdr_write [1] & _0013_;
   assign enable_1350 = \u_core.u_txp.u_store.hdr_write [1] & _0012_;
-  assign enable_1736 = \u_core.u_txp.u_store.hdr_write [0] & _0011_;
-  assign enable_2254 = \u_core.u_txp.u_store.hdr_write [0] & _0010_;
-  assign enable_2562 = \u_core.u_txp.u_store.hdr_write [0] & _0009_;
-  assign enable_2907 = \u_core.u_txp.u_store.hdr_write [0] & _0008_;
-  assign enable_3864 = _0073_ & enable_2586;
-  assign _0073_ = \u_core.u_ibc.u_rsp.rsp_hdr [93] | _0064_;
-  assign enable_3930 = _0111_ & enable_3959;
-  assign enable_3959 = n45 | n44;
-  assign _0072_ = \u_core.u_ibc.u_rsp.spare_hdr_r [93] | _0063_;
-  assign _0071_ = \u_core.u_ibc.u_rsp.rsp_hdr [93] | n45;
+  assign enable_1731 = \u_core.u_txp.u_store.hdr_write [0] & _0011_;
+  assign enable_2250 = \u_core.u_txp.u_store.hdr_write [0] & _0010_;
+  assign enable_2561 = \u_core.u_txp.u_store.hdr_write [0] & _0009_;
+  assign enable_2905 = \u_core.u_txp.u_store.hdr_write [0] & _0008_;
+  assign enable_2955 = _0073_ & enable_2558;
+  assign _0073_ = \u_core.u_ibc.u_rsp.u_data.rsp_hdr [93] | _0064_;
+  assign enable_3053 = _0111_ & enable_3169;
+  assign enable_3169 = n40 | n39;
+  assign _0072_ = \u_core.u_ibc.u_rsp.u_data.spare_hdr_r [93] | _0063_;
+  assign _0071_ = \u_core.u_ibc.u_rsp.u_data.rsp_hdr [93] | n40;
   assign _0111_ = _0071_ & _0072_;
-  assign enable_659 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0006_[1792];
-  assign enable_1173 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0006_[1536];
-  assign enable_1812 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0006_[1280];
-  assign enable_2386 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0006_[1024];
-  assign enable_2772 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0006_[768];
-  assign enable_3083 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0006_[512];
-  assign enable_3824 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0006_[256];
+  assign enable_665 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0006_[1792];
+  assign enable_1178 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0006_[1536];
+  assign enable_1817 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0006_[1280];
+  assign enable_2391 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0006_[1024];
+  assign enable_2778 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0006_[768];
+  assign enable_3080 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0006_[512];
+  assign enable_3816 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0006_[256];
   assign enable_4079 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0006_[0];
-  assign enable_4569 = \u_core.u_ibc.opnd_valid & _0005_[1792];
+  assign enable_4568 = \u_core.u_ibc.opnd_valid & _0005_[1792];
   assign enable_4952 = \u_core.u_ibc.opnd_valid & _0005_[1536];
   assign enable_287 = \u_core.u_ibc.opnd_valid & _0005_[1280];
-  assign enable_681 = \u_core.u_ibc.opnd_valid & _0005_[1024];
-  assign enable_1100 = \u_core.u_ibc.opnd_valid & _0005_[768];
-  assign enable_1668 = \u_core.u_ibc.opnd_valid & _0005_[512];
-  assign enable_2290 = \u_core.u_ibc.opnd_valid & _0005_[256];
-  assign enable_2665 = \u_core.u_ibc.opnd_valid & _0005_[0];
-  assign enable_3019 = \u_core.u_ibc.atomic_r_valid & n48[7];
-  assign enable_3784 = \u_core.u_ibc.atomic_r_valid & n48[6];
-  assign enable_4015 = \u_core.u_ibc.atomic_r_valid & n48[5];
-  assign enable_4494 = \u_core.u_ibc.atomic_r_valid & n48[4];
-  assign enable_4855 = \u_core.u_ibc.atomic_r_valid & n48[3];
-  assign enable_97 = \u_core.u_ibc.atomic_r_valid & n48[2];
-  assign enable_586 = \u_core.u_ibc.atomic_r_valid & n48[1];
-  assign enable_922 = \u_core.u_ibc.atomic_r_valid & n48[0];
-  assign enable_5165 = n42 | n43;
-  assign enable_5166 = n10 | n20;
-  assign enable_5167 = n11 | n39;
-  assign enable_5169 = n37 | n38;
-  assign enable_5170 = n46 | n36;
-  assign enable_5172 = n34 | n35;
-  assign enable_5173 = n32 | n33;
-  assign enable_5174 = n22 | n25;
-  assign enable_5175 = n30 | n31;
-  assign enable_5176 = n19 | n29;
-  assign enable_5178 = n12 | n8;
-  assign enable_5179 = n16 | n14;
-  assign enable_5180 = n13 | n15;
-  assign enable_5182 = n7 | n28;
-  assign enable_5183 = n23 | n24;
-  assign enable_5184 = n40 | n17;
-  assign enable_5185 = n27 | n18;
-  assign enable_5187 = n41 | n26;
-  assign enable_1424 = _0068_ & _0070_;
-  assign _0070_ = enable_4890 | \u_core.g_requester.u_ore.u_wbuf.fill_ofs_r [7];
-  assign _0068_ = enable_4890 | n9;
-  assign enable_1759 = _0068_ & _0069_;
-  assign _0069_ = enable_4890 | _0003_[0];
-  assign enable_1946 = _0065_ & _0067_;
-  assign _0067_ = enable_4891 | \u_core.g_requester.u_ore.u_wbuf.fill_ofs_r [7];
-  assign _0065_ = enable_4891 | n6;
-  assign enable_2141 = _0065_ & _0066_;
-  assign _0066_ = enable_4891 | _0003_[0];
-  assign enable_4890 = \u_core.g_requester.u_ore.u_wbuf.load  & \u_core.g_requester.u_ore.u_wbuf.tail_r ;
-  assign enable_4891 = \u_core.g_requester.u_ore.u_wbuf.load & _0001_[0];
+  assign enable_686 = \u_core.u_ibc.opnd_valid & _0005_[1024];
+  assign enable_1105 = \u_core.u_ibc.opnd_valid & _0005_[768];
+  assign enable_1673 = \u_core.u_ibc.opnd_valid & _0005_[512];
+  assign enable_2296 = \u_core.u_ibc.opnd_valid & _0005_[256];
+  assign enable_2672 = \u_core.u_ibc.opnd_valid & _0005_[0];
+  assign enable_3018 = \u_core.u_ibc.atomic_r_valid & n42[7];
+  assign enable_3775 = \u_core.u_ibc.atomic_r_valid & n42[6];
+  assign enable_4015 = \u_core.u_ibc.atomic_r_valid & n42[5];
+  assign enable_4493 = \u_core.u_ibc.atomic_r_valid & n42[4];
+  assign enable_4855 = \u_core.u_ibc.atomic_r_valid & n42[3];
+  assign enable_97 = \u_core.u_ibc.atomic_r_valid & n42[2];
+  assign enable_591 = \u_core.u_ibc.atomic_r_valid & n42[1];
+  assign enable_927 = \u_core.u_ibc.atomic_r_valid & n42[0];
+  assign enable_5165 = n34 | n35;
+  assign enable_5166 = n14 | n27;
+  assign enable_5167 = n37 | n33;
+  assign enable_5169 = n32 | n28;
+  assign enable_5170 = n5 | n31;
+  assign enable_5172 = n7 | n30;
+  assign enable_5173 = n38 | n29;
+  assign enable_5174 = n24 | n25;
+  assign enable_5175 = n19 | n21;
+  assign enable_5176 = n22 | n17;
+  assign enable_5178 = n15 | n3;
+  assign enable_5179 = n4 | n9;
+  assign enable_5180 = n12 | n11;
+  assign enable_5182 = n8 | n10;
+  assign enable_5183 = n36 | n23;
+  assign enable_5184 = n18 | n20;
+  assign enable_5185 = n26 | n13;
+  assign enable_5187 = n6 | n16;
+  assign enable_1430 = _0068_ & _0070_;
+  assign _0070_ = enable_4889 | \u_core.g_requester.u_ore.u_wbuf.fill_ofs_r [7];
+  assign _0068_ = enable_4889 | n2;
+  assign enable_1764 = _0068_ & _0069_;
+  assign _0069_ = enable_4889 | _0003_[0];
+  assign enable_1952 = _0065_ & _0067_;
+  assign _0067_ = enable_4890 | \u_core.g_requester.u_ore.u_wbuf.fill_ofs_r [7];
+  assign _0065_ = enable_4890 | n1;
+  assign enable_2146 = _0065_ & _0066_;
+  assign _0066_ = enable_4890 | _0003_[0];
+  assign enable_4889 = \u_core.g_requester.u_ore.u_wbuf.load  & \u_core.g_requester.u_ore.u_wbuf.tail_r ;
+  assign enable_4890 = \u_core.g_requester.u_ore.u_wbuf.load & _0001_[0];
   assign _0112_ = \u_core.u_txp.u_store.tail_r [2] | \u_core.u_txp.u_store.tail_r [3];
   assign _0113_ = \u_core.u_txp.u_store.tail_r [0] | \u_core.u_txp.u_store.tail_r [1];
-  assign n48[6] = ~n53;
-  assign n48[5] = ~n49;
-  assign n48[4] = ~n5;
-  assign n48[3] = ~n4;
-  assign n48[2] = ~n3;
-  assign n48[1] = ~n2;
-  assign n48[0] = ~n1;
+  assign n42[6] = ~n46;
+  assign n42[5] = ~n41;
+  assign n42[4] = ~n51;
+  assign n42[3] = ~n50;
+  assign n42[2] = ~n49;
+  assign n42[1] = ~n48;
+  assign n42[0] = ~n47;
   assign _0023_ = ~\u_core.u_dll.u_replay.write_blank ;
   assign _0022_ = ~\u_core.u_dll.u_init.i_flit_valid ;
   assign _0021_ = ~\u_core.u_dll.u_rx.in_last_r ;
   assign _0017_ = ~\u_core.u_rxu.beat_bad ;
-  assign _0007_ = ~\u_core.u_ibc.u_rsp.out_advance ;
-  assign enable_2300 = \u_core.u_dll.u_tx.u_out.out_load & \u_core.u_dll.u_tx.u_crc.b_full_r ;
-  assign enable_2326 = \u_core.u_dll.u_tx.u_crc.b_load & \u_core.u_dll.u_tx.u_frame.a_full_r ;
-  assign enable_2348 = \u_core.u_dll.u_tx.u_frame.a_load & \u_core.u_dll.u_tx.u_frame.load_full ;
-  assign enable_2378 = \u_core.u_dll.u_replay.i_write & _0023_;
-  assign enable_2381 = \u_core.u_dll.u_replay.fetch_r & \u_core.u_dll.u_replay.ram_valid_r ;
-  assign enable_2397 = \u_core.u_dll.u_rx.check_r & _0022_;
-  assign enable_2408 = \u_core.u_dll.u_rx.in_valid_r & \u_core.u_dll.u_rx.in_last_r ;
-  assign enable_2410 = \u_core.u_dll.u_rx.in_valid_r & _0021_;
-  assign enable_2439 = \u_core.u_dll.u_rx.i_rx_valid & _0020_;
-  assign enable_2460 = _0018_ & \u_core.u_rxu.over_any ;
+  assign _0007_ = ~\u_core.u_ibc.u_rsp.u_data.out_advance ;
+  assign enable_2305 = \u_core.u_dll.u_tx.u_out.out_load & \u_core.u_dll.u_tx.u_crc.b_full_r ;
+  assign enable_2330 = \u_core.u_dll.u_tx.u_crc.b_load & \u_core.u_dll.u_tx.u_frame.a_full_r ;
+  assign enable_2354 = \u_core.u_dll.u_tx.u_frame.a_load & \u_core.u_dll.u_tx.u_frame.load_full ;
+  assign enable_2383 = \u_core.u_dll.u_replay.i_write & _0023_;
+  assign enable_2386 = \u_core.u_dll.u_replay.fetch_r & \u_core.u_dll.u_replay.ram_valid_r ;
+  assign enable_2403 = \u_core.u_dll.u_rx.check_r & _0022_;
+  assign enable_2412 = \u_core.u_dll.u_rx.in_valid_r & \u_core.u_dll.u_rx.in_last_r ;
+  assign enable_2414 = \u_core.u_dll.u_rx.in_valid_r & _0021_;
+  assign enable_2445 = \u_core.u_dll.u_rx.i_rx_valid & _0020_;
+  assign enable_2465 = _0018_ & \u_core.u_rxu.over_any ;
   assign _0018_ = \u_core.u_rxu.beat_in & _0017_;
-  assign enable_2462 = \u_core.u_rxu.beat_in & \u_core.u_rxu.beat_bad ;
-  assign enable_2464 = \u_core.u_rxu.beat_ok & _0016_;
-  assign enable_2465 = \u_core.u_rxu.beat_ok & \u_core.u_rxu.hdr_any [1];
-  assign enable_2466 = \u_core.u_rxu.beat_ok & \u_core.u_rxu.hdr_any [0];
-  assign enable_2536 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0015_;
-  assign enable_2537 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0014_;
-  assign enable_2538 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0013_;
-  assign enable_2539 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0012_;
-  assign enable_2542 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0011_;
-  assign enable_2543 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0010_;
-  assign enable_2544 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0009_;
-  assign enable_2545 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0008_;
-  assign enable_2583 = \u_core.u_ibc.u_rsp.c0_go & \u_core.u_ibc.u_rsp.c0_grant [2];
-  assign enable_2586 = _0007_ & \u_core.u_ibc.u_rsp.out_load ;
-  assign n44 = \u_core.u_ibc.u_rsp.out_advance & \u_core.u_ibc.u_rsp.out_load ;
-  assign n45 = \u_core.u_ibc.u_rsp.out_advance & \u_core.u_ibc.u_rsp.spare_valid_r ;
-  assign enable_2627 = \u_core.u_ibc.u_feeder.u_wtail.take_first [3] | \u_core.u_ibc.u_feeder.u_wtail.take_second [3];
-  assign enable_2628 = \u_core.u_ibc.u_feeder.u_wtail.take_first [2] | \u_core.u_ibc.u_feeder.u_wtail.take_second [2];
-  assign enable_2629 = \u_core.u_ibc.u_feeder.u_wtail.take_first [1] | \u_core.u_ibc.u_feeder.u_wtail.take_second [1];
-  assign enable_2631 = \u_core.u_ibc.u_feeder.u_wtail.take_first [0] | \u_core.u_ibc.u_feeder.u_wtail.take_second [0];
-  assign enable_2635 = \u_core.u_ibc.u_feeder.u_wdata.take_first [3] | \u_core.u_ibc.u_feeder.u_wdata.take_second [3];
-  assign enable_2636 = \u_core.u_ibc.u_feeder.u_wdata.take_first [2] | \u_core.u_ibc.u_feeder.u_wdata.take_second [2];
-  assign enable_2637 = \u_core.u_ibc.u_feeder.u_wdata.take_first [1] | \u_core.u_ibc.u_feeder.u_wdata.take_second [1];
-  assign enable_2638 = \u_core.u_ibc.u_feeder.u_wdata.take_first [0] | \u_core.u_ibc.u_feeder.u_wdata.take_second [0];
-  assign enable_2849 = \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first [2] | \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second [2];
-  assign enable_2850 = \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first [1] | \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second [1];
-  assign enable_2851 = \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first [0] | \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second [0];
-  assign enable_2854 = \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first [2] | \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second [2];
-  assign enable_2855 = \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first [1] | \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second [1];
-  assign enable_2856 = \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first [0] | \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second [0];
-  assign n43 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_mask_hit [3];
-  assign n42 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_mask_hit [1];
-  assign n39 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [31];
-  assign n11 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [15];
-  assign n38 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [30];
-  assign n37 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [14];
-  assign n36 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [29];
-  assign n46 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [13];
-  assign n35 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [28];
-  assign n34 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [12];
-  assign n33 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [27];
-  assign n32 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [11];
+  assign enable_2467 = \u_core.u_rxu.beat_in & \u_core.u_rxu.beat_bad ;
+  assign enable_2468 = \u_core.u_rxu.beat_ok & _0016_;
+  assign enable_2470 = \u_core.u_rxu.beat_ok & \u_core.u_rxu.hdr_any [1];
+  assign enable_2471 = \u_core.u_rxu.beat_ok & \u_core.u_rxu.hdr_any [0];
+  assign enable_2541 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0015_;
+  assign enable_2542 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0014_;
+  assign enable_2543 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0013_;
+  assign enable_2544 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0012_;
+  assign enable_2547 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0011_;
+  assign enable_2548 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0010_;
+  assign enable_2549 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0009_;
+  assign enable_2550 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0008_;
+  assign enable_2558 = _0007_ & \u_core.u_ibc.u_rsp.u_data.i_load ;
+  assign n39 = \u_core.u_ibc.u_rsp.u_data.out_advance & \u_core.u_ibc.u_rsp.u_data.i_load ;
+  assign n40 = \u_core.u_ibc.u_rsp.u_data.out_advance & \u_core.u_ibc.u_rsp.u_data.spare_valid_r ;
+  assign enable_2603 = \u_core.u_ibc.u_rsp.u_select.c0_go  & \u_core.u_ibc.u_rsp.u_select.c0_grant [2];
+  assign enable_2631 = \u_core.u_ibc.u_feeder.u_wtail.take_first [3] | \u_core.u_ibc.u_feeder.u_wtail.take_second [3];
+  assign enable_2633 = \u_core.u_ibc.u_feeder.u_wtail.take_first [2] | \u_core.u_ibc.u_feeder.u_wtail.take_second [2];
+  assign enable_2634 = \u_core.u_ibc.u_feeder.u_wtail.take_first [1] | \u_core.u_ibc.u_feeder.u_wtail.take_second [1];
+  assign enable_2635 = \u_core.u_ibc.u_feeder.u_wtail.take_first [0] | \u_core.u_ibc.u_feeder.u_wtail.take_second [0];
+  assign enable_2639 = \u_core.u_ibc.u_feeder.u_wdata.take_first [3] | \u_core.u_ibc.u_feeder.u_wdata.take_second [3];
+  assign enable_2640 = \u_core.u_ibc.u_feeder.u_wdata.take_first [2] | \u_core.u_ibc.u_feeder.u_wdata.take_second [2];
+  assign enable_2641 = \u_core.u_ibc.u_feeder.u_wdata.take_first [1] | \u_core.u_ibc.u_feeder.u_wdata.take_second [1];
+  assign enable_2642 = \u_core.u_ibc.u_feeder.u_wdata.take_first [0] | \u_core.u_ibc.u_feeder.u_wdata.take_second [0];
+  assign enable_2853 = \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first [2] | \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second [2];
+  assign enable_2854 = \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first [1] | \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second [1];
+  assign enable_2855 = \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first [0] | \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second [0];
+  assign enable_2859 = \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first [2] | \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second [2];
+  assign enable_2860 = \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first [1] | \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second [1];
+  assign enable_2861 = \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first [0] | \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second [0];
+  assign n35 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_mask_hit [3];
+  assign n34 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_mask_hit [1];
+  assign n33 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [31];
+  assign n37 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [15];
+  assign n28 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [30];
+  assign n32 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [14];
+  assign n31 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [29];
+  assign n5 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [13];
+  assign n30 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [28];
+  assign n7 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [12];
+  assign n29 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [27];
+  assign n38 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [11];
   assign n25 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [26];
-  assign n22 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [10];
-  assign n31 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [25];
-  assign n30 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [9];
-  assign n29 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [24];
-  assign n19 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [8];
-  assign n20 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_mask_hit [2];
-  assign n10 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_mask_hit [0];
-  assign n8 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [23];
-  assign n12 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [7];
-  assign n14 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [22];
-  assign n16 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [6];
-  assign n15 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [21];
-  assign n13 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [5];
-  assign n28 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [20];
-  assign n7 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [4];
-  assign n24 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [19];
-  assign n23 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [3];
-  assign n17 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [18];
-  assign n40 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [2];
-  assign n18 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [17];
-  assign n27 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [1];
-  assign n26 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [16];
-  assign n41 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [0];
-  assign enable_4762 = \u_core.g_requester.u_rob.u_intake.merge_load & _0004_;
-  assign n9 = \u_core.g_requester.u_ore.u_wbuf.write_en  & \u_core.g_requester.u_ore.u_wbuf.fill_buf_r ;
-  assign n6 = \u_core.g_requester.u_ore.u_wbuf.write_en & _0002_;
-  assign enable_5081 = \u_core.g_requester.u_ore.u_aw.u_piece.out_load & _0000_;
+  assign n24 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [10];
+  assign n21 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [25];
+  assign n19 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [9];
+  assign n17 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [24];
+  assign n22 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [8];
+  assign n27 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_mask_hit [2];
+  assign n14 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_mask_hit [0];
+  assign n3 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [23];
+  assign n15 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [7];
+  assign n9 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [22];
+  assign n4 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [6];
+  assign n11 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [21];
+  assign n12 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [5];
+  assign n10 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [20];
+  assign n8 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [4];
+  assign n23 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [19];
+  assign n36 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [3];
+  assign n20 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [18];
+  assign n18 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [2];
+  assign n13 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [17];
+  assign n26 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [1];
+  assign n16 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [16];
+  assign n6 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [0];
+  assign enable_4761 = \u_core.g_requester.u_rob.u_intake.merge_load & _0004_;
+  assign n2 = \u_core.g_requester.u_ore.u_wbuf.write_en  & \u_core.g_requester.u_ore.u_wbuf.fill_buf_r ;
+  assign n1 = \u_core.g_requester.u_ore.u_wbuf.write_en & _0002_;
+  assign enable_5082 = \u_core.g_requester.u_ore.u_aw.u_piece.out_load & _0000_;
   assign _0000_ = \u_core.g_requester.u_ore.u_aw.u_piece.skid_valid_r  | \u_core.g_requester.u_ore.u_aw.burst_valid_r ;
-  assign enable_5094 = \u_core.g_requester.u_ore.u_aw.u_skid.out_valid_r  & \u_core.g_requester.u_ore.u_aw.s1_ready ;
+  assign enable_5092 = \u_core.g_requester.u_ore.u_aw.u_skid.out_valid_r  & \u_core.g_requester.u_ore.u_aw.s1_ready ;
   assign enable_5122 = \u_core.g_requester.u_ore.u_ar.u_piece.out_load & _0019_;
   assign _0019_ = \u_core.g_requester.u_ore.u_ar.u_piece.skid_valid_r  | \u_core.g_requester.u_ore.u_ar.burst_valid_r ;
-  assign enable_5133 = \u_core.g_requester.u_ore.u_ar.u_skid.out_valid_r  & \u_core.g_requester.u_ore.u_ar.s1_ready ;
+  assign enable_5132 = \u_core.g_requester.u_ore.u_ar.u_skid.out_valid_r  & \u_core.g_requester.u_ore.u_ar.s1_ready ;
   assign _0005_[1536] = ~_0115_;
   assign _0005_[1280] = ~_0116_;
   assign _0005_[1024] = ~_0117_;
@@ -3568,7 +3568,7 @@ module acg_tb_power_enable (
   assign _0015_ = ~_0133_;
   assign _0011_ = ~_0130_;
   assign _0006_[1792] = ~_0122_;
-  assign n48[7] = ~n47;
+  assign n42[7] = ~n52;
   assign _0005_[1792] = ~_0114_;
   assign _0001_[0] = ~\u_core.g_requester.u_ore.u_wbuf.tail_r ;
   assign _0003_[0] = ~\u_core.g_requester.u_ore.u_wbuf.fill_ofs_r [7];
