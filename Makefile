@@ -65,17 +65,18 @@ power:
 	syn/power.sh
 
 # layout of each unit in turn; past 40,000 cells a unit is laid out as its sub-modules, with
-# the parameters of their instances after the colon
+# the parameters of their instances or their reduced sizes after the colon, and at the core
+# utilization of syn/pnr_utilization.txt
 PNR_UNITS ?= acg_lpm acg_rxu \
   acg_dll_rx acg_dll_tx_frame acg_dll_tx_crc acg_dll_tx_out acg_dll_replay acg_dll_init \
   acg_ore_front:IS_WRITE=0 acg_ore_front:IS_WRITE=1 acg_ore_wbuf acg_ore_limit \
   acg_csr_count:COUNT=18 acg_csr_count:COUNT=64 acg_csr_log \
-  acg_txp_store:DEPTH=2 acg_txp_credit \
-  acg_ibc_route acg_ibc_accept acg_ibc_hold acg_ibc_wbuf acg_ibc_sched:SOURCES=32,ISSUED=64 \
-  acg_ibc_feeder acg_ibc_atomic acg_ibc_aw \
+  acg_txp_store:NUM_VC=1,DEPTH=2 acg_txp_credit \
+  acg_ibc_route acg_ibc_accept acg_ibc_hold acg_ibc_wbuf:BANKS=1 \
+  acg_ibc_sched:SOURCES=32,ISSUED=64 acg_ibc_feeder:W_DEPTH=3 acg_ibc_atomic:POOL=4 acg_ibc_aw \
   acg_ibc_rsp_select acg_ibc_rsp_wlist acg_ibc_rsp_data \
-  acg_rob_intake acg_rob_tags:TAGS=256 acg_rob_rdrain acg_rob_bdrain:RELEASE_DEPTH=4 acg_rob_list \
-  acg_rob_bank acg_rob_ready_queue acg_rob_free_list:ENTRIES=512,WIDTH=12 \
+  acg_rob_intake acg_rob_tags:TAGS=256 acg_rob_rdrain acg_rob_bdrain:RELEASE_DEPTH=4 \
+  acg_rob_list:ID_W=7 acg_rob_bank acg_rob_ready_queue acg_rob_free_list:ENTRIES=512,WIDTH=12 \
   acg_rob_free_list:ENTRIES=256,WIDTH=8
 pnr:
 	@fail=0; for unit in $(or $(UNITS),$(PNR_UNITS)); do \

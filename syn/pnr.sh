@@ -18,6 +18,8 @@ mkdir -p "$work"
 # hold buffers up to 40% of the instance count instead of the tool's 20%, because a unit's
 # ports meet a neighbour's tree that is modelled as 150 ps deep whatever the unit's own depth.
 export ACG_HOLD_BUFFER_PERCENT=${ACG_HOLD_BUFFER_PERCENT:-40}
+util=$(awk -v spec="$spec" '$1 == spec { print $2 }' "$root/syn/pnr_utilization.txt")
+export CORE_UTILIZATION=${CORE_UTILIZATION:-${util:-40}}
 make_args=(-C "$flow" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work"
   ACG_TOP="$top" ACG_FILELIST="$work/sources.f" NUM_CORES="${NUM_CORES:-2}"
   VERILOG_TOP_PARAMS="$params" HOLD_SLACK_MARGIN="${ACG_HOLD_MARGIN:-20}")
