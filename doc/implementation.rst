@@ -133,20 +133,22 @@ each as its own top, with the parameters of its instance given after a colon
    * - acg_csr
      - ``acg_csr_count:COUNT=18``, ``acg_csr_count:COUNT=64``, ``acg_csr_log``
    * - acg_txp
-     - ``acg_txp_store:DEPTH=2``, ``acg_txp_credit``
+     - ``acg_txp_store:NUM_VC=1,DEPTH=2``, ``acg_txp_credit``
    * - acg_ibc
-     - ``acg_ibc_route``, ``acg_ibc_accept``, ``acg_ibc_hold``, ``acg_ibc_wbuf``,
-       ``acg_ibc_sched:SOURCES=32,ISSUED=64``, ``acg_ibc_feeder``, ``acg_ibc_atomic``,
+     - ``acg_ibc_route``, ``acg_ibc_accept``, ``acg_ibc_hold``, ``acg_ibc_wbuf:BANKS=1``,
+       ``acg_ibc_sched:SOURCES=32,ISSUED=64``, ``acg_ibc_feeder:W_DEPTH=3``, ``acg_ibc_atomic:POOL=4``,
        ``acg_ibc_aw``, ``acg_ibc_rsp_select``, ``acg_ibc_rsp_wlist``, ``acg_ibc_rsp_data``
    * - acg_rob
      - ``acg_rob_intake``, ``acg_rob_tags:TAGS=256``, ``acg_rob_rdrain``,
-       ``acg_rob_bdrain:RELEASE_DEPTH=4``, ``acg_rob_list``, ``acg_rob_bank``,
+       ``acg_rob_bdrain:RELEASE_DEPTH=4``, ``acg_rob_list:ID_W=7``, ``acg_rob_bank``,
        ``acg_rob_ready_queue``, ``acg_rob_free_list:ENTRIES=512,WIDTH=12``,
        ``acg_rob_free_list:ENTRIES=256,WIDTH=8``
 
 Every size in the design (tags, granules, header entries, windows, replay flits) is a package
-constant, except in three sub-modules that are too large for one layout run at full size. Their
-sizes are parameters that default to the full sizes, and they are laid out reduced.
+constant, except in seven sub-modules that are too large for one layout run at full size. Their
+sizes are parameters that default to the full sizes, and they are laid out reduced. The full
+sizes come from ``make synth``, which keeps the hierarchy, and the reduced sizes from the
+layout flow's own flat synthesis of the sub-module alone.
 
 .. list-table::
    :header-rows: 1
@@ -158,27 +160,52 @@ sizes are parameters that default to the full sizes, and they are laid out reduc
      - Cells at full size
      - Cells reduced
    * - ``acg_txp_store``
-     - ``DEPTH`` (waiting transactions per channel)
-     - 4
-     - 2
+     - ``NUM_VC`` (channels), ``DEPTH`` (waiting transactions per channel)
+     - 2 channels, 4 deep
+     - 1 channel, 2 deep
      - 110,407
-     - 54,171
+     - 27,571
    * - ``acg_rob_tags``
      - ``TAGS``, ``ID_W``
      - 512 tags
      - 256 tags
      - 62,066
-     - 31,711 (mapped for area)
+     - 30,774
+   * - ``acg_rob_list``
+     - ``TAGS``, ``ID_W``
+     - 8-bit IDs
+     - 7-bit IDs
+     - 36,447
+     - 21,415
    * - ``acg_ibc_sched``
      - ``SOURCES``, ``ENTRIES``, ``ISSUED``
      - 64 sources, 512 entries, 128 issued
      - 32 sources, 64 issued
      - 61,668
      - 30,747
+   * - ``acg_ibc_wbuf``
+     - ``BANKS``
+     - 2 banks
+     - 1 bank
+     - 49,301
+     - 21,002 and 9 RAM macros
+   * - ``acg_ibc_feeder``
+     - ``W_DEPTH`` (write beats queued)
+     - 4
+     - 3
+     - 35,082
+     - 29,339
+   * - ``acg_ibc_atomic``
+     - ``POOL`` (atomic slots)
+     - 8
+     - 4
+     - 54,036
+     - 30,556
 
-The reduced counts come from synthesis of the sub-module alone (``syn/synth.sh`` with
-``VERILOG_TOP_PARAMS``). Logic in a unit's own top module, outside its sub-modules, is laid out
-only when the unit runs whole. The full-size design is synthesized and timed by ``make synth``.
+Logic in a unit's own top module, outside its sub-modules, is laid out only when the unit runs
+whole. The full-size design is synthesized and timed by ``make synth``. Runs whose ports need a
+longer die edge than 40% core utilization gives are made at the lower utilization listed in
+``syn/pnr_utilization.txt``, which ``syn/pnr.sh`` reads.
 
 The transmit side of the link layer (``acg_dll_tx``, 42,537 cells flat) contains no logic of its
 own. Its three pipeline stages are laid out alone, and every signal between them leaves a

@@ -1007,8 +1007,8 @@ Measured figures
 ~~~~~~~~~~~~~~~~
 
 The figures below come from one run of ``.ci/run`` on a fresh clone of this revision with an
-empty home folder, pinned to two cores (``taskset -c 0,1``) of an 8-core machine shared with
-other jobs. Every one of the 259 tests of the seven unit testbenches and the two top-level
+empty home folder, pinned to two cores (``taskset -c 6,7``) of an 8-core machine shared with
+two layout runs and other builds. Every one of the 267 tests of the seven unit testbenches and the two top-level
 testbenches passed.
 
 .. list-table::
@@ -1024,11 +1024,11 @@ testbenches passed.
      - 178 of 178 (100%)
      - 727 of 744 (97.7%)
    * - ``dll``
-     - 507 of 507 (100%)
-     - 1,947 of 1,968 (98.9%)
+     - 499 of 499 (100%)
+     - 1,911 of 1,932 (98.9%)
    * - ``ibc``
-     - 982 of 982 (100%)
-     - 4,078 of 4,104 (99.4%)
+     - 979 of 979 (100%)
+     - 4,083 of 4,101 (99.6%)
    * - ``lpm``
      - 250 of 250 (100%)
      - 881 of 891 (98.9%)
@@ -1036,11 +1036,11 @@ testbenches passed.
      - 326 of 326 (100%)
      - 1,600 of 1,677 (95.4%)
    * - ``pkg``
-     - 4 of 4 (100%)
+     - 15 of 15 (100%)
      - none
    * - ``rob``
-     - 682 of 682 (100%)
-     - 2,868 of 2,877 (99.7%)
+     - 702 of 702 (100%)
+     - 2,943 of 2,952 (99.7%)
    * - ``rxu``
      - 140 of 140 (100%)
      - 538 of 543 (99.1%)
@@ -1051,8 +1051,8 @@ testbenches passed.
      - 195 of 195 (100%)
      - 842 of 849 (99.2%)
    * - whole design
-     - 3,354 of 3,354 (100%)
-     - 14,778 of 15,040 (98.3%)
+     - 3,374 of 3,374 (100%)
+     - 14,822 of 15,076 (98.3%)
 
 All 72 cover points were reached. ``race_local_write_after_atomic`` is reached because every
 fourth atomic race round of ``top/atomics`` and ``top/atomics_noexcl`` writes locally 200
@@ -1064,9 +1064,9 @@ instance of ``acg_ore_front``, whose atomic branches cannot be taken because its
 carry no atomic opcode, or FIFO instances whose flush input is tied low. They are left in the
 count because the exclusion file works on whole lines.
 
-In that run the instrumented two-endpoint build took 281 s and the whole testbench with its 64
-tests 702 s, two tests at a time. The completer-only testbench took 227 s with its build (141
-s), and the seven unit testbenches 256 s with their builds.
+In that run the instrumented two-endpoint build took 374 s and the whole testbench with its 70
+tests 886 s, two tests at a time. The completer-only testbench took 277 s with its build (177
+s), and the seven unit testbenches 391 s with their builds.
 
 Planted faults
 --------------

@@ -95,10 +95,12 @@ is empty in this revision. Each top-level test is its own process in the testben
 compiles the tests apart, and the generated C++ is split into small files. `.ci/run` installs
 zlib's development package and ccache, which `make mutants` uses to share compiled files between
 its copies of the tree. On this revision `.ci/run` passed on a fresh clone with an empty home
-folder in 31 minutes (1,841 s), pinned to two cores (`taskset -c 0,1`) of an 8-core machine
-shared with other jobs, with apt installing both packages: lint 47 s, elab 48 s, coverage 1,187
-s (of which the two-endpoint testbench 702 s), formal 84 s and mutants 475 s, at most 1.9 GB in
-one process. `scripts/power_probe.sh` regenerates the register list of
+folder in 38 minutes (2,269 s), pinned to two cores (`taskset -c 6,7`) of an 8-core machine
+shared with two layout runs and other builds, with apt installing both packages: lint 50 s, elab
+57 s, coverage 1,556 s (of which the two-endpoint testbench 886 s), formal 102 s and mutants
+504 s, at most 2.0 GB in one process. The previous revision, with eight tests fewer, took 31
+minutes on two cores that shared the machine with lighter jobs. The run has not been repeated
+on an idle machine, so the time against the 30-minute aim is not known for this revision. `scripts/power_probe.sh` regenerates the register list of
 `dv/top/acg_tb_power_probe.sv` from the Yosys netlist after a design change.
 
 ## Documents
@@ -125,7 +127,7 @@ one process. `scripts/power_probe.sh` regenerates the register list of
 | largest wide-register enable share at 5% load | at most 10% of cycles | 8.8%, packer `slots_r` | `make test` (`top/power`) |
 | OpenSTA power from simulation activity | reported beside the power proxy | 336.0 mW for node A's endpoint over cycles 50,000 to 70,000 of `top/power` at the slow corner, before placement: internal 314.3, switching 2.7, leakage 19.0 mW. The RAM macros take 271.0 mW, because their models charge a fixed energy on every clock edge whatever the activity; flops take 58.1 and other logic 7.3 mW. 134,526 of 134,562 flop outputs and 15.3% of all nets were annotated from the SAIF | `make power` |
 | completer-only variant: latency and bandwidth served to an endpoint | as for the endpoint | 10 and 10 cycles, 105.5 bytes per cycle | `make test` (`top_completer/latency`, `top_completer/bandwidth`) |
-| line and branch coverage of `rtl/` | at least 90% each | 100% of lines (3,354) and 98.3% of branches (14,778 of 15,040), every unit at least 93.1% of branches; all 72 cover points reached | `make coverage` |
+| line and branch coverage of `rtl/` | at least 90% each | 100% of lines (3,374) and 98.3% of branches (14,822 of 15,076), every unit at least 93.1% of branches; all 72 cover points reached | `make coverage` |
 | planted faults | 30 rows, each killed or proved equivalent, at most two waived | 30 rows: 27 killed, 1 proved equivalent by eqy, 2 waived with their reasons | `make mutants` |
 
 The bandwidth figure is the ceiling of the flit format. A 256-byte read response takes 17 slots
