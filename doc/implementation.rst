@@ -260,10 +260,7 @@ design. ``acg_csr_count`` counts 18 events in ``u_count`` and 64 sources in ``u_
 drain of the reorder unit keeps 4 releases. Its two free lists hold 512 tags of 12 bits with the
 generation and 256 granules of 8 bits.
 
-The runs that have not been made are the three stages of acg_dll_tx, acg_ore_wbuf,
-acg_txp_store:DEPTH=2 and every sub-module of acg_ibc and acg_rob not listed in the README's
-results. Most of the others have 35,000 to 60,000 cells, so each takes the whole machine for two
-hours or more, and several need smaller sizes or a further split to fit a run.
+The README's layout table lists the runs made so far and the runs not yet made.
 
 Notes on the passing runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -411,6 +408,11 @@ only block. Verilator joins a block to its parent through DPI calls, and the sto
 a pushed transaction straight to its head outputs, from which the parent forms the pop that goes
 back into the store in the same cycle. The exact fault in that exchange was not traced. Every
 unit was built the same way, but only the packer's library was compared.
+
+A second whole-endpoint run, with each unit as one block, was started later that day on the
+netlists of an earlier revision of this tree, beside two layout runs. Its builds of the acg_ibc
+and acg_rob libraries were paused while memory was short and then stopped, so it did not reach
+the test.
 
 Runs with one unit as netlist
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

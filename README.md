@@ -180,15 +180,17 @@ fixes of this revision and the causes of the cell counts are described in
 ## Layout
 
 `make pnr` lays out each entry of `UNITS` in turn with the stock OpenROAD flow at 450 MHz. A unit
-of at most 40,000 cells is laid out whole and a larger one as its sub-modules, three of them at
+of at most 40,000 cells is laid out whole and a larger one as its sub-modules, seven of them at
 reduced sizes. A run passes when every net is routed, the detailed router reports no DRC
 violation, and neither setup nor hold slack is negative at the slow (WC) or the fast (BC) corner.
+Runs with many ports are made at the lower core utilization that `syn/pnr_utilization.txt` gives
+them, because the pin placer needs a longer die edge.
 
-Each run's result is in the table below. The runs of 21 December 2026 were made on this
-revision's RTL (in a copy of the tree before the AW stage was split out, for every run but
-acg_ibc_aw, which was laid out from this revision). The earlier passes of acg_rxu, acg_csr_count,
-acg_csr_log, acg_ibc_hold and both free lists were made on RTL that has not changed since, with
-the same constraints, so they stand for this revision.
+Each run's result is in the table below. The runs of acg_rob_intake, acg_rob_tags,
+acg_txp_store and acg_ibc_wbuf were made on this revision's RTL. The other runs were made on
+earlier revisions whose RTL for that run has not changed since, with the same constraints, except
+acg_dll_rx, whose CRC has since been split into two modules (shown equivalent to the old one by
+a Yosys equivalence check, and not laid out again).
 
 | Run | Cells | Routed | Router DRC | Setup WC / BC | Hold WC / BC | Result | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -197,26 +199,34 @@ the same constraints, so they stand for this revision.
 | acg_dll_rx | 30,060 | every net | 0 | +120.8 / +776.3 ps | +57.7 / +16.5 ps | pass, 128 minutes, 12.2 GB, 8,855 hold buffers (second attempt) | `make pnr UNITS=acg_dll_rx` |
 | acg_dll_replay | 12,589 and 16 RAM macros | not reached | not reached | not reached | -301.9 ps after 3,823 hold buffers | fails in clock tree synthesis (two attempts, on an earlier revision) | `make pnr UNITS=acg_dll_replay` |
 | acg_dll_init | 486 | every net | 0 | +480.3 / +675.6 ps | +90.4 / +16.5 ps | pass, 4 minutes, 1.2 GB | `make pnr UNITS=acg_dll_init` |
-| acg_ore_front:IS_WRITE=0 | 7,369 | not reached | not reached | not reached | -6.5 ps after 3,115 hold buffers | fails in clock tree synthesis at 7% core utilization (second attempt; the first failed in pin placement) | `CORE_UTILIZATION=7 make pnr UNITS=acg_ore_front:IS_WRITE=0` |
-| acg_ore_front:IS_WRITE=1 | 8,120 | every net | 0 | +449.8 / +976.3 ps | +80.5 / +17.0 ps | pass at 7% core utilization, 45 minutes, 9.7 GB, 2,372 hold buffers (second attempt; the first failed in pin placement) | `CORE_UTILIZATION=7 make pnr UNITS=acg_ore_front:IS_WRITE=1` |
+| acg_ore_front:IS_WRITE=0 | 7,369 | not reached | not reached | not reached | -6.5 ps after 3,115 hold buffers | fails in clock tree synthesis at 7% core utilization (second attempt; the first failed in pin placement) | `make pnr UNITS=acg_ore_front:IS_WRITE=0` |
+| acg_ore_front:IS_WRITE=1 | 8,120 | every net | 0 | +449.8 / +976.3 ps | +80.5 / +17.0 ps | pass at 7% core utilization, 45 minutes, 9.7 GB, 2,372 hold buffers (second attempt; the first failed in pin placement) | `make pnr UNITS=acg_ore_front:IS_WRITE=1` |
 | acg_ore_limit | 14,156 | every net | 0 | +111.4 / +760.1 ps | +89.1 / +17.6 ps | pass, 47 minutes, 4.9 GB | `make pnr UNITS=acg_ore_limit` |
 | acg_csr_count:COUNT=18 | 3,315 | every net | 0 | +975.8 / +1,193.3 ps | +86.8 / +14.8 ps | pass, 10 minutes, 2.1 GB (earlier run) | `make pnr UNITS=acg_csr_count:COUNT=18` |
 | acg_csr_count:COUNT=64 | 11,525 | every net | 0 | +813.9 / +1,094.4 ps | +86.0 / +16.4 ps | pass, 29 minutes, 4.6 GB (earlier run) | `make pnr UNITS=acg_csr_count:COUNT=64` |
 | acg_csr_log | 1,225 | every net | 0 | +929.3 / +1,159.5 ps | +94.1 / +18.9 ps | pass, 18 minutes, 2.7 GB (earlier run) | `make pnr UNITS=acg_csr_log` |
 | acg_txp_credit | 1,455 | every net | 0 | +604.2 / +993.9 ps | +93.1 / +19.6 ps | pass, 10 minutes, 1.3 GB | `make pnr UNITS=acg_txp_credit` |
+| acg_txp_store:NUM_VC=1,DEPTH=2 | 27,571 | not reached | not reached | not reached | stopped at the 40% buffer limit after 13,410 hold buffers (4,869 endpoints) | fails in clock tree synthesis at 15% core utilization (first attempt) | `make pnr UNITS=acg_txp_store:NUM_VC=1,DEPTH=2` |
 | acg_ibc_hold | 17,320 | every net | 0 | +383.1 / +872.6 ps | +87.0 / +16.5 ps | pass, 41 minutes, 5.6 GB (earlier run) | `make pnr UNITS=acg_ibc_hold` |
 | acg_ibc_aw | 587 | every net | 0 | +565.6 / +719.3 ps | +103.1 / +21.8 ps | pass, 7 minutes, 0.9 GB (second attempt; the first stopped at the tool's 20% buffer limit) | `make pnr UNITS=acg_ibc_aw` |
+| acg_ibc_wbuf:BANKS=1 | 21,002 and 9 RAM macros | not reached | not reached | not reached | not reached | fails in detailed placement at 40% core utilization, output buffers not placed (first attempt) | `CORE_UTILIZATION=40 make pnr UNITS=acg_ibc_wbuf:BANKS=1` |
 | acg_rob_bdrain:RELEASE_DEPTH=4 | 5,170 and 4 register-file macros | every net | 0 | +469.5 / +676.6 ps | +91.1 / +9.4 ps | pass, 43 minutes, 2.9 GB | `make pnr UNITS=acg_rob_bdrain:RELEASE_DEPTH=4` |
 | acg_rob_rdrain | 19,331 and 4 register-file macros | every net | 0 | +340.4 / +613.6 ps | +45.4 / +20.3 ps | pass, 75 minutes, 8.3 GB, 6,535 hold buffers (second attempt; the first stopped at the tool's 20% buffer limit) | `make pnr UNITS=acg_rob_rdrain` |
+| acg_rob_intake | 28,707 and 4 register-file macros | every net | 0 | +223.4 / +656.0 ps | +46.9 / +16.7 ps | pass at 25% core utilization, 96 minutes, 14.1 GB, 6,787 hold buffers (second attempt; the first failed in pin placement at 40%) | `make pnr UNITS=acg_rob_intake` |
 | acg_rob_tags:TAGS=256 | 32,963 | every net | 0 | -88.4 / +368.1 ps (9 endpoints at WC) | +74.3 / +14.6 ps | fails setup at WC, 107 minutes, 11.2 GB, 2,111 hold buffers (first attempt) | `make pnr UNITS=acg_rob_tags:TAGS=256` |
 | acg_rob_free_list:ENTRIES=512,WIDTH=12 | 481 and 4 register-file macros | every net | 0 | +920.6 / +1,150.5 ps | +89.9 / +18.5 ps | pass, 5 minutes, 1.6 GB (earlier run) | `make pnr UNITS=acg_rob_free_list:ENTRIES=512,WIDTH=12` |
 | acg_rob_free_list:ENTRIES=256,WIDTH=8 | 354 and 2 register-file macros | every net | 0 | +952.1 / +1,157.3 ps | +91.7 / +18.4 ps | pass, 4 minutes, 1.3 GB (earlier run) | `make pnr UNITS=acg_rob_free_list:ENTRIES=256,WIDTH=8` |
 
 Cells are counted after the flow's synthesis, before buffering and hold repair. Run times are
-wall-clock times with two or three threads on a machine shared with other jobs. The runs not in
-the table have not been made: the three stages of acg_dll_tx (at most 18,956 cells each),
-acg_ore_wbuf, acg_txp_store:DEPTH=2 and every sub-module of acg_ibc and acg_rob not listed. Most
-of the others have 35,000 to 60,000 cells, so each takes the whole machine for two hours or more.
+wall-clock times with two to four threads on a machine shared with other jobs. The runs not in
+the table have not been made: the three stages of acg_dll_tx (at most 18,956 cells each), the
+two parts of the completer's intake (acg_ibc_route, acg_ibc_accept) and the three of its
+response generator (acg_ibc_rsp_select, acg_ibc_rsp_wlist, acg_ibc_rsp_data), each at most
+25,118 cells, acg_ore_wbuf, acg_ibc_feeder:W_DEPTH=3, acg_ibc_atomic:POOL=4,
+acg_ibc_sched:SOURCES=32,ISSUED=64, acg_rob_list:ID_W=7, acg_rob_bank and
+acg_rob_ready_queue. Three of them were started and stopped before they finished: acg_rob_list
+and acg_ibc_route by hand and acg_ibc_atomic by the kernel, each in detailed routing when the
+machine ran out of memory beside a larger run.
 
 The corner report took its worst slack from the first clock group only until 21 December 2026,
 and `syn/pnr_report.sh` judged a run by that slack alone. Both now use every group, and a run
@@ -250,9 +260,19 @@ delays, the analyses of the failing runs and the gate-level runs are described i
   acg_dll_replay fails hold in clock tree synthesis (best -301.9 ps after 3,823 hold buffers),
   because its register tree is skewed against its RAM macros. The read side of `acg_ore_front`
   fails hold at 7% core utilization (best -6.5 ps after 3,115 buffers).
-- `make gls` has not been run on the whole endpoint since its failure was traced to the build.
-  With each unit as one block, `top/smoke` passes with the packer as netlist and the other units
-  as RTL.
+- `make gls` has not passed on the whole endpoint. With each unit as one block, `top/smoke`
+  passes with the packer as netlist and the other units as RTL. A whole-endpoint run on the
+  netlist of an earlier revision was started and did not finish, because its unit libraries
+  were paused and stopped for memory beside two layout runs.
+- The last `.ci/run` took 38 minutes on two cores shared with layout runs, over the 30-minute
+  aim. It has not been timed on an idle machine for this revision.
+- Some rules of the specification have no test that can fail on them: responses leaving the
+  completer in local completion order, a window or power register taking effect in the cycle
+  after its write, two remote sources meeting on one address at the top level, and a read to
+  another node never reaching local memory. `top/memory_errors` accepts an error log entry for a
+  status passed on from local memory, which the specification says is not reported.
+- The completer intake's `WORDS` parameter exists to size layout runs. Below its default of 2,
+  a mask slot for the second word is dropped.
 - The power proxy has little margin. In `top/power` (`make test`) the busiest wide register (the
   packer's open beat) loads in 8.8% of cycles against 10%, and the link layer's and unpacker's
   slot registers in 8.7%.
