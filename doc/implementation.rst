@@ -25,11 +25,11 @@ starts and ends inside each unit, the worst path that leaves each unit through i
 the unit outputs below 200 ps. Reset paths are left out before placement. A missing section or
 figure fails the run.
 
-The last run of ``make synth``, made before the AW stage was split out of acg_ibc, was pinned to
-two cores (``taskset -c 0,1``, ``SYNTH_JOBS=2``) on an 8-core machine shared with other jobs. It
-took 34 minutes (2,054 s) and at most 4.2 GB in one process. acg_rob and acg_ibc took 13 minutes
-each with area mapping, and the timing of the two builds took 11 and 12 minutes side by side.
-Both builds' reports were complete.
+The last run of ``make synth`` was made on this revision, pinned to two cores
+(``taskset -c 6,7``, ``SYNTH_JOBS=2``, at lowered priority) on an 8-core machine whose other
+cores ran layouts. It took 31 minutes (1,884 s) and at most 4.2 GB in one process. acg_rob took
+13 minutes and acg_ibc 9 minutes with area mapping, and the timing of the two builds took 11
+minutes each, side by side. Both builds' reports were complete.
 
 Signals between units
 ~~~~~~~~~~~~~~~~~~~~~
@@ -44,8 +44,7 @@ paths all end where another port of the same unit is worse therefore shows only 
 is fixed. The report closes with the number of unregistered ports below 200 ps.
 
 Every such port is an exception. In the last run of ``make synth`` there is one, ``o_alloc``
-from acg_ore to acg_rob, at +169.2 ps, although the linked endpoint meets 450 MHz with
-+139.1 ps. It leaves 22 levels of allocation logic in acg_ore. Registering it would make the
+from acg_ore to acg_rob, at +156.7 ps. The linked endpoint meets 450 MHz with +16.1 ps. It leaves 22 levels of allocation logic in acg_ore. Registering it would make the
 reorder unit record a tag's allocation a cycle after acg_ore takes the tag from the free list.
 
 Timing fixes of this revision

@@ -142,36 +142,36 @@ a module of its own and the proofs' shadow state, which synthesis does not read)
 The endpoint is too large for one synthesis run on a 24 GB machine, so `make synth` synthesizes
 every unit as its own netlist with the stock OpenROAD flow, and the glue above the units once per
 build. OpenSTA links both builds from the same unit netlists and times them at the slow corner
-with `syn/constraints.sdc`. The figures below come from the last run of `make synth`, made before
-the AW stage was split out of acg_ibc.
+with `syn/constraints.sdc`. The figures below come from a run of `make synth` on this
+revision's RTL.
 
 | Figure | Endpoint, linked | Make target |
 | --- | --- | --- |
-| cells, area | 1,008,564 cells, 222,561 µm² (328 cells of glue) | `make synth` |
-| worst setup slack, total negative slack | +139.1 ps, 0 ps, no failing endpoint | `make synth` |
-| worst path | +139.1 ps, 47 levels, inside acg_rob: R drain beat (`u_rdrain/beat_valid_r`) into the tag state (`u_tags/state_r`) | `make synth` |
-| worst path between units | +169.2 ps, 40 levels, acg_ore write buffer head (`u_wbuf/head_r`) through allocation and `o_alloc` into a reorder list (`queued_r`) | `make synth` |
-| unit outputs below 200 ps | one: `o_alloc` of acg_ore (22 levels of allocation logic in acg_ore), +169.2 ps | `make synth` |
-| worst path inside each unit | acg_rob +139.1, acg_ore +201.7, acg_ibc +218.5, acg_txp +664.4, acg_dll +789.8, acg_rxu +1,178.3, acg_lpm +1,446.9, acg_csr +1,461.0 ps | `make synth` |
-| paths from input ports, to output ports | every path from an input port has more than +369 ps, every path to an output port at least +1,087 ps | `make synth` |
-| completer-only build, linked from the same unit netlists | 686,668 cells, 150,651 µm²; worst slack +218.5 ps (inside acg_ibc), no unit output below 200 ps | `make synth` |
+| cells, area | 1,021,777 cells, 223,859 µm² (328 cells of glue) | `make synth` |
+| worst setup slack, total negative slack | +16.1 ps, 0 ps, no failing endpoint | `make synth` |
+| worst path | +16.1 ps, 56 levels, inside acg_rob: R drain beat (`u_rdrain/beat_valid_r`) into the tag state (`u_tags/state_r`) | `make synth` |
+| worst path between units | +156.7 ps, 39 levels, acg_ore write buffer head (`u_wbuf/head_r`) through allocation and `o_alloc` into a reorder list (`forward_valid_r`) | `make synth` |
+| unit outputs below 200 ps | one: `o_alloc` of acg_ore (22 levels of allocation logic in acg_ore), +156.7 ps | `make synth` |
+| worst path inside each unit | acg_rob +16.1, acg_ore +201.7, acg_ibc +447.1, acg_txp +664.4, acg_dll +870.6, acg_rxu +1,178.3, acg_lpm +1,446.9, acg_csr +1,461.0 ps | `make synth` |
+| paths from input ports, to output ports | every path from an input port has more than +398 ps, every path to an output port at least +1,081 ps | `make synth` |
+| completer-only build, linked from the same unit netlists | 693,141 cells, 151,602 µm²; worst slack +398.7 ps (`i_tx_ready` into the replay RAM's write data), no unit output below 200 ps | `make synth` |
 
 Cells per unit and per sub-module are taken from the same run (`make synth`), and the previous
-revision's figures from the same run on that revision. The AW select and its skid buffer were
-moved out of acg_ibc into `acg_ibc_aw` after the last run of `make synth`, so the table has no
-entry for that sub-module. Its logic is counted there in acg_ibc's total, and its skid buffer
-among the skids.
+figures from a run before the tag table's port paths were reworked and before the link layer's
+transmit side and the completer's intake and response generator were split into sub-modules
+for layout. The tag table grew by 7,117 cells, because its claim and release writes are now
+decoded per tag, and its state update became the design's worst path.
 
 | Unit | Previous | Now | Sub-modules (cells) |
 | --- | --- | --- | --- |
-| acg_ibc | 322,766 | 340,383 | sched 61,668, rsp 59,165, atomic 54,036, intake 53,119, wbuf 49,301, feeder 35,082, hold 21,094, skids 1,458 |
-| acg_rob | 271,237 | 259,369 | tags 62,066, intake 44,448, lists 36,447 and 36,130, banks 27,305 and 25,618, rdrain 19,122, bdrain 5,611, free lists 493 and 393, return FIFOs 447 |
-| acg_txp | 164,907 | 164,871 | store 110,407, credit 1,427 |
-| acg_csr | 85,421 | 84,927 | stall counters 11,475, event counters 3,400, eleven logs 1,090 to 1,222 each |
-| acg_dll | 82,084 | 83,343 | tx 38,447, rx 29,849, replay 12,591, init 486 |
-| acg_ore | 55,356 | 63,255 | wbuf 23,671, limit 14,082, AW front 8,164, AR front 8,059, arbiter 17 |
+| acg_ibc | 340,383 | 342,225 | sched 61,416, rsp 58,630, atomic 54,454, intake 53,476, wbuf 51,749, feeder 34,317, hold 21,340, AW stage 776, skids 729 |
+| acg_rob | 259,369 | 266,109 | tags 69,183, intake 44,448, lists 35,944 and 35,991, banks 27,305 and 25,618, rdrain 19,122, bdrain 5,872, free lists 493 and 397, return FIFOs 447 |
+| acg_txp | 164,871 | 164,871 | store 110,407, credit 1,427 |
+| acg_csr | 84,927 | 84,927 | stall counters 11,475, event counters 3,400, eleven logs 1,090 to 1,222 each |
+| acg_dll | 83,343 | 87,974 | tx 43,912, rx 29,008, replay 12,598, init 486 |
+| acg_ore | 63,255 | 63,255 | wbuf 23,671, limit 14,082, AW front 8,164, AR front 8,059, arbiter 17 |
 | acg_rxu | 10,465 | 10,465 | |
-| acg_lpm | 1,745 | 1,623 | predict 1,296 |
+| acg_lpm | 1,623 | 1,623 | predict 1,296 |
 
 The synthesis flow, the rule for signals between units, the run's time and memory, the timing
 fixes of this revision and the causes of the cell counts are described in
@@ -244,13 +244,16 @@ delays, the analyses of the failing runs and the gate-level runs are described i
 
 ## Known issues
 
-- One signal between units, `o_alloc` from acg_ore to acg_rob, has +169.2 ps in `make synth`,
+- One signal between units, `o_alloc` from acg_ore to acg_rob, has +156.7 ps in `make synth`,
   below the 200 ps that unit-by-unit layout needs. Registering it would delay the reorder unit's
   record of a tag allocation by a cycle.
 - The power figure is dominated by the RAM macro models, which charge a fixed energy on every
   clock edge, so it says little about the design's activity. It is taken before placement,
   with no clock tree and no wire load.
-- The endpoint has 1,008,564 cells in `make synth`, and acg_ibc, acg_rob and acg_txp are each
+- The tag table's state update is the design's worst path in `make synth`, at +16.1 ps (56
+  levels from the R drain's beat), since its claim and release writes were decoded per tag to
+  take the state decode off its port-to-port paths for unit layout.
+- The endpoint has 1,021,777 cells in `make synth`, and acg_ibc, acg_rob and acg_txp are each
   over 100,000. The flow maps no clock-gating cells, so every flop's enable costs a multiplexer.
 - The packer's two body stores (9,216 bits each) and the completer's atomic slot payload (8
   entries of 864 bits) stay in flops although each is over 4,096 bits, because they are written
