@@ -12,6 +12,13 @@ rm -rf "$modules"
 mkdir -p "$modules" "$out/units"
 : > "$out/units.f.tmp"
 
+# make variables given to Verilator as -MAKEFLAGS in VFLAGS
+read -ra words <<< "${VFLAGS:-}"
+make_args=()
+for i in "${!words[@]}"; do
+  [ "${words[i]}" = -MAKEFLAGS ] && make_args+=("${words[i + 1]}")
+done
+
 for netlist in "$@"; do
   # Yosys names a kept sub-module after its parent instance (\acg_x$acg_y.u_z). Verilator
   # cannot match such an escaped name to its hierarchical block, so it becomes a plain name.
@@ -37,13 +44,19 @@ for netlist in "$@"; do
     echo "hier_block -module \"$unit\""
   } > "$work/hier.vlt"
   echo "build $unit"
+
+  # Verilator's hierarchical makefile gives a block's wrapper and makefile as two targets of one
+  # rule, so a parallel --build verilated the block twice at once into the same folder, at twice
+  # the memory. The block is verilated here without --build, and only the C++ is built in parallel.
   # shellcheck disable=SC2086
-  if ! verilator --cc --build --hierarchical --timing --assert -j "${JOBS:-2}" \
+  if ! verilator --cc --hierarchical --timing --assert -j "${JOBS:-2}" \
     --output-split 20000 --output-split-cfuncs 20000 --output-groups 0 \
     -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
-    -MAKEFLAGS OPT_SLOW=-O0 ${VFLAGS:-} --Mdir "$work/obj" --top-module acg_gls_top \
+    ${VFLAGS:-} --Mdir "$work/obj" --top-module acg_gls_top \
     "$work/top.v" "$work/hier.vlt" -y "$modules" "$(dirname "$0")/../dv/gls/acg_gls_macros.v" \
-    "$cells"/*RVT*.v "$cells/empty.v" > "$work/build.log" 2>&1; then
+    "$cells"/*RVT*.v "$cells/empty.v" > "$work/build.log" 2>&1 ||
+    ! make -C "$work/obj" -f Vacg_gls_top_hier.mk -j "${JOBS:-2}" OPT_SLOW=-O0 \
+      "${make_args[@]}" hier_build >> "$work/build.log" 2>&1; then
     tail -20 "$work/build.log"
     echo "FAIL gls: build of $unit"
     exit 1
