@@ -408,10 +408,18 @@ a pushed transaction straight to its head outputs, from which the parent forms t
 back into the store in the same cycle. The exact fault in that exchange was not traced. Every
 unit was built the same way, but only the packer's library was compared.
 
-A second whole-endpoint run, with each unit as one block, was started later that day on the
-netlists of an earlier revision of this tree, beside two layout runs. Its builds of the acg_ibc
-and acg_rob libraries were paused while memory was short and then stopped, so it did not reach
-the test.
+A second whole-endpoint run, with each unit as one block, was made later that day on the
+netlists of an earlier revision of this tree, beside two layout runs. It showed that a parallel
+``verilator --build --hierarchical`` verilated each block twice at once into the same folder,
+because Verilator's hierarchical makefile gives a block's wrapper and its makefile as two
+targets of one rule (two processes of 6.1 GB each for acg_rob). ``scripts/gls_units.sh`` now
+verilates each block once and then builds its C++ in parallel. The memory figures of the first
+run above are therefore those of one of two copies, and whether the duplication played a part
+in the packer's corruption has not been tested. With the fix the acg_rob library was built in
+18 minutes at 6.2 GB in one process. The acg_ibc library did not fit beside the layout runs and
+was stopped by the kernel at 4.3 GB, so the run did not reach the test. ``make gls-reset`` on the
+same netlists ran out of a 9 GB limit in Icarus, against the 10.6 GB of its earlier pass, and has
+no result for that revision.
 
 Runs with one unit as netlist
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -265,8 +265,9 @@ delays, the analyses of the failing runs and the gate-level runs are described i
   fails hold at 7% core utilization (best -6.5 ps after 3,115 buffers).
 - `make gls` has not passed on the whole endpoint. With each unit as one block, `top/smoke`
   passes with the packer as netlist and the other units as RTL. A whole-endpoint run on the
-  netlist of an earlier revision was started and did not finish, because its unit libraries
-  were paused and stopped for memory beside two layout runs.
+  netlist of an earlier revision did not reach the test, because the acg_ibc library did not
+  fit in memory beside two layout runs. `make gls-reset` needs more than 9 GB in Icarus and was
+  not run on this revision's netlist.
 - The last `.ci/run` took 38 minutes on two cores shared with layout runs, over the 30-minute
   aim. It has not been timed on an idle machine for this revision.
 - Some rules of the specification have no test that can fail on them: responses leaving the
