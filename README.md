@@ -247,7 +247,7 @@ delays, the analyses of the failing runs and the gate-level runs are described i
 | Check | Last run | Result | Make target |
 | --- | --- | --- | --- |
 | whole endpoint netlist from X in Icarus, every control output known after reset | 21 December 2026, netlist of an earlier revision | pass, 3,600 control bits known over 200 cycles, 5.4 minutes, 10.6 GB | `make gls-reset` |
-| the same, on a later revision's netlist | 21 December 2026 | no result: Icarus ran out of a 9 GB limit beside layout runs | `make gls-reset` |
+| the same, on the netlist of a later revision, not this one | 21 December 2026 | no result: Icarus ran out of a 9 GB limit beside layout runs | `make gls-reset` |
 | `top/smoke` with the whole endpoint as netlist in both nodes | 21 December 2026, netlist of an earlier revision | no result: the acg_ibc library did not fit in memory beside layout runs | `make gls` |
 | `top/smoke` with acg_txp as netlist and the rest as RTL | 21 December 2026 | pass | `make gls` with `GLS_NETLIST` and `GLS_RTL` |
 
