@@ -267,11 +267,15 @@ delays, the analyses of the failing runs and the gate-level runs are described i
 - The packer's two body stores (9,216 bits each) and the completer's atomic slot payload (8
   entries of 864 bits) stay in flops although each is over 4,096 bits, because they are written
   and read by several ports in one cycle.
-- Layout is incomplete (`make pnr`, see Layout), with 16 runs passing. acg_rob_tags:TAGS=256
-  fails setup at WC by 88.4 ps on paths from input to output ports (first attempt).
-  acg_dll_replay fails hold in clock tree synthesis (best -301.9 ps after 3,823 hold buffers),
-  because its register tree is skewed against its RAM macros. The read side of `acg_ore_front`
-  fails hold at 7% core utilization (best -6.5 ps after 3,115 buffers).
+- Layout is incomplete (`make pnr`, see Layout), with 17 runs passing and 14 not yet made.
+  acg_rob_tags:TAGS=256 failed setup at WC by 88.4 ps on paths from input to output ports
+  (first attempt). Its second attempt, on the reworked tag table, was stopped in detailed
+  routing by the kernel when the machine ran out of memory. acg_dll_replay fails hold in clock
+  tree synthesis (best -301.9 ps after 3,823 hold buffers), because its register tree is skewed
+  against its RAM macros. The read side of `acg_ore_front` fails hold at 7% core utilization
+  (best -6.5 ps after 3,115 buffers). acg_txp_store:NUM_VC=1,DEPTH=2 stops at the hold buffer
+  limit of 40% in clock tree synthesis (first attempt), and acg_ibc_wbuf:BANKS=1 fails detailed
+  placement at 40% core utilization (first attempt).
 - `make gls` has not passed on the whole endpoint. With each unit as one block, `top/smoke`
   passes with the packer as netlist and the other units as RTL. A whole-endpoint run on the
   netlist of an earlier revision did not reach the test, because the acg_ibc library did not
