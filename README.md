@@ -186,11 +186,11 @@ violation, and neither setup nor hold slack is negative at the slow (WC) or the 
 Runs with many ports are made at the lower core utilization that `syn/pnr_utilization.txt` gives
 them, because the pin placer needs a longer die edge.
 
-Each run's result is in the table below. The runs of acg_rob_intake, acg_txp_store and
-acg_ibc_wbuf were made on this revision's RTL. The other runs were made on earlier revisions
-whose RTL for that run has not changed since, with the same constraints, except acg_rob_tags,
-whose row is from the tag table before its port paths were reworked, and acg_dll_rx, whose CRC has since been split into two modules (shown equivalent to the old one by
-a Yosys equivalence check, and not laid out again).
+Each run's result is in the table below. The runs of acg_rob_intake, acg_txp_store and acg_ibc_wbuf
+were made on this revision's RTL. The other runs were made on earlier revisions whose RTL for that
+run has not changed since, with the same constraints, except acg_rob_tags, whose row is from the tag
+table before its port paths were reworked, and acg_dll_rx, whose CRC has since been split into two
+modules (shown equivalent to the old one by a Yosys equivalence check, and not laid out again).
 
 | Run | Cells | Routed | Router DRC | Setup WC / BC | Hold WC / BC | Result | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
