@@ -44,8 +44,9 @@ paths all end where another port of the same unit is worse therefore shows only 
 is fixed. The report closes with the number of unregistered ports below 200 ps.
 
 Every such port is an exception. In the last run of ``make synth`` there is one, ``o_alloc``
-from acg_ore to acg_rob, at +156.7 ps. The linked endpoint meets 450 MHz with +16.1 ps. It leaves 22 levels of allocation logic in acg_ore. Registering it would make the
-reorder unit record a tag's allocation a cycle after acg_ore takes the tag from the free list.
+from acg_ore to acg_rob, at +156.7 ps. The linked endpoint meets 450 MHz with +16.1 ps. It
+leaves 22 levels of allocation logic in acg_ore. Registering it would make the reorder unit
+record a tag's allocation a cycle after acg_ore takes the tag from the free list.
 
 Timing fixes of this revision
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -135,8 +136,9 @@ each as its own top, with the parameters of its instance given after a colon
      - ``acg_txp_store:NUM_VC=1,DEPTH=2``, ``acg_txp_credit``
    * - acg_ibc
      - ``acg_ibc_route``, ``acg_ibc_accept``, ``acg_ibc_hold``, ``acg_ibc_wbuf:BANKS=1``,
-       ``acg_ibc_sched:SOURCES=32,ISSUED=64``, ``acg_ibc_feeder:W_DEPTH=3``, ``acg_ibc_atomic:POOL=4``,
-       ``acg_ibc_aw``, ``acg_ibc_rsp_select``, ``acg_ibc_rsp_wlist``, ``acg_ibc_rsp_data``
+       ``acg_ibc_sched:SOURCES=32,ISSUED=64``, ``acg_ibc_feeder:W_DEPTH=3``,
+       ``acg_ibc_atomic:POOL=4``, ``acg_ibc_aw``, ``acg_ibc_rsp_select``, ``acg_ibc_rsp_wlist``,
+       ``acg_ibc_rsp_data``
    * - acg_rob
      - ``acg_rob_intake``, ``acg_rob_tags:TAGS=256``, ``acg_rob_rdrain``,
        ``acg_rob_bdrain:RELEASE_DEPTH=4``, ``acg_rob_list:ID_W=7``, ``acg_rob_bank``,

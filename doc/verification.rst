@@ -1007,9 +1007,9 @@ Measured figures
 ~~~~~~~~~~~~~~~~
 
 The figures below come from one run of ``.ci/run`` on a fresh clone of this revision with an
-empty home folder, pinned to two cores (``taskset -c 6,7``) of an 8-core machine shared with
-two layout runs and other builds. Every one of the 267 tests of the seven unit testbenches and the two top-level
-testbenches passed.
+empty home folder, pinned to two cores (``taskset -c 6,7``) of an 8-core machine shared with two
+layout runs and other builds. Every one of the 267 tests of the seven unit testbenches and the
+two top-level testbenches passed.
 
 .. list-table::
    :header-rows: 1
