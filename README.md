@@ -186,11 +186,11 @@ violation, and neither setup nor hold slack is negative at the slow (WC) or the 
 Runs with many ports are made at the lower core utilization that `syn/pnr_utilization.txt` gives
 them, because the pin placer needs a longer die edge.
 
-Each run's result is in the table below. The runs of acg_rob_intake, acg_txp_store and acg_ibc_wbuf
-were made on this revision's RTL. The other runs were made on earlier revisions whose RTL for that
-run has not changed since, with the same constraints, except acg_rob_tags, whose row is from the tag
-table before its port paths were reworked, and acg_dll_rx, whose CRC has since been split into two
-modules (shown equivalent to the old one by a Yosys equivalence check, and not laid out again).
+Each run's result is in the table below. The runs of acg_rob_intake, acg_rob_tags, acg_txp_store
+and acg_ibc_wbuf were made on this revision's RTL. The other runs were made on earlier revisions
+whose RTL for that run has not changed since, with the same constraints, except acg_dll_rx, whose
+CRC has since been split into two modules (shown equivalent to the old one by a Yosys equivalence
+check, and not laid out again).
 
 | Run | Cells | Routed | Router DRC | Setup WC / BC | Hold WC / BC | Result | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -213,7 +213,7 @@ modules (shown equivalent to the old one by a Yosys equivalence check, and not l
 | acg_rob_bdrain:RELEASE_DEPTH=4 | 5,170 and 4 register-file macros | every net | 0 | +469.5 / +676.6 ps | +91.1 / +9.4 ps | pass, 43 minutes, 2.9 GB | `make pnr UNITS=acg_rob_bdrain:RELEASE_DEPTH=4` |
 | acg_rob_rdrain | 19,331 and 4 register-file macros | every net | 0 | +340.4 / +613.6 ps | +45.4 / +20.3 ps | pass, 75 minutes, 8.3 GB, 6,535 hold buffers (second attempt; the first stopped at the tool's 20% buffer limit) | `make pnr UNITS=acg_rob_rdrain` |
 | acg_rob_intake | 28,707 and 4 register-file macros | every net | 0 | +223.4 / +656.0 ps | +46.9 / +16.7 ps | pass at 25% core utilization, 96 minutes, 14.1 GB, 6,787 hold buffers (second attempt; the first failed in pin placement at 40%) | `make pnr UNITS=acg_rob_intake` |
-| acg_rob_tags:TAGS=256 | 32,963 | every net | 0 | -88.4 / +368.1 ps (9 endpoints at WC) | +74.3 / +14.6 ps | fails setup at WC, 107 minutes, 11.2 GB, 2,111 hold buffers (first attempt, before the tag table was reworked; the second attempt was stopped in detailed routing when the machine ran out of memory) | `make pnr UNITS=acg_rob_tags:TAGS=256` |
+| acg_rob_tags:TAGS=256 | 30,774 | every net | 0 | -67.5 / +357.3 ps (83 endpoints at WC) | +73.3 / +17.2 ps | fails setup at WC, 74 minutes, 11.2 GB, 1,943 hold buffers (second attempt, on the reworked tag table, continued from global route after the kernel stopped its detailed routing; the first attempt failed by -88.4 ps on 9 endpoints) | `make pnr UNITS=acg_rob_tags:TAGS=256` |
 | acg_rob_free_list:ENTRIES=512,WIDTH=12 | 481 and 4 register-file macros | every net | 0 | +920.6 / +1,150.5 ps | +89.9 / +18.5 ps | pass, 5 minutes, 1.6 GB (earlier run) | `make pnr UNITS=acg_rob_free_list:ENTRIES=512,WIDTH=12` |
 | acg_rob_free_list:ENTRIES=256,WIDTH=8 | 354 and 2 register-file macros | every net | 0 | +952.1 / +1,157.3 ps | +91.7 / +18.4 ps | pass, 4 minutes, 1.3 GB (earlier run) | `make pnr UNITS=acg_rob_free_list:ENTRIES=256,WIDTH=8` |
 
@@ -268,9 +268,10 @@ delays, the analyses of the failing runs and the gate-level runs are described i
   entries of 864 bits) stay in flops although each is over 4,096 bits, because they are written
   and read by several ports in one cycle.
 - Layout is incomplete (`make pnr`, see Layout), with 17 runs passing and 15 not yet made.
-  acg_rob_tags:TAGS=256 failed setup at WC by 88.4 ps on paths from input to output ports
-  (first attempt). Its second attempt, on the reworked tag table, was stopped in detailed
-  routing by the kernel when the machine ran out of memory. acg_dll_replay fails hold in clock
+  acg_rob_tags:TAGS=256 fails setup at WC after two attempts, best -67.5 ps on 83 endpoints
+  (second attempt). Its worst paths run from a drain's tag port through the one-bit 256-way
+  select of the tag state to `o_r_release_free`, and into the per-tag state update, and get only
+  the part of the period that the unit's port delays leave. acg_dll_replay fails hold in clock
   tree synthesis (best -301.9 ps after 3,823 hold buffers), because its register tree is skewed
   against its RAM macros. The read side of `acg_ore_front` fails hold at 7% core utilization
   (best -6.5 ps after 3,115 buffers). acg_txp_store:NUM_VC=1,DEPTH=2 stops at the hold buffer
