@@ -87,20 +87,21 @@ has every unit shown below. The completer-only variant (`acg_link_completer`,
 | `make gls` | `top/smoke` on a synthesized netlist with the platform's cell models (not in CI) |
 | `make gls-reset` | a netlist started from X in Icarus, checked to leave reset with every control output known (not in CI) |
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices and
-bitwuzla, eqy, rumur, Icarus Verilog and the OpenROAD flow, and jq for `scripts/power_probe.sh`; zlib's development package is needed for the CRC reference
-(`.ci/run` installs it). A test listed in `dv/known_failures.txt` is run and reported as KNOWN
-when it fails, without failing `make test`; each such line is also a known issue below. The list
-is empty in this revision. Each top-level test is its own process in the testbench, so Verilator
-compiles the tests apart, and the generated C++ is split into small files. `.ci/run` installs
-zlib's development package and ccache, which `make mutants` uses to share compiled files between
-its copies of the tree. On this revision `.ci/run` passed on a fresh clone with an empty home
-folder in 38 minutes (2,269 s), pinned to two cores (`taskset -c 6,7`) of an 8-core machine
-shared with two layout runs and other builds, with apt installing both packages: lint 50 s, elab
-57 s, coverage 1,556 s (of which the two-endpoint testbench 886 s), formal 102 s and mutants
-504 s, at most 2.0 GB in one process. The previous revision, with eight tests fewer, took 31
-minutes on two cores that shared the machine with lighter jobs. The run has not been repeated
-on an idle machine, so the time against the 30-minute aim is not known for this revision. `scripts/power_probe.sh` regenerates the register list of
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices and bitwuzla,
+eqy, rumur, Icarus Verilog and the OpenROAD flow, and jq for `scripts/power_probe.sh`; zlib's
+development package is needed for the CRC reference (`.ci/run` installs it). A test listed in
+`dv/known_failures.txt` is run and reported as KNOWN when it fails, without failing `make test`;
+each such line is also a known issue below. The list is empty in this revision. Each top-level
+test is its own process in the testbench, so Verilator compiles the tests apart, and the generated
+C++ is split into small files. `.ci/run` installs zlib's development package and ccache, which
+`make mutants` uses to share compiled files between its copies of the tree. On this revision
+`.ci/run` passed on a fresh clone with an empty home folder in 38 minutes (2,269 s), pinned to two
+cores (`taskset -c 6,7`) of an 8-core machine shared with two layout runs and other builds, with
+apt installing both packages: lint 50 s, elab 57 s, coverage 1,556 s (of which the two-endpoint
+testbench 886 s), formal 102 s and mutants 504 s, at most 2.0 GB in one process. The previous
+revision, with eight tests fewer, took 31 minutes on two cores that shared the machine with
+lighter jobs. The run has not been repeated on an idle machine, so the time against the 30-minute
+aim is not known for this revision. `scripts/power_probe.sh` regenerates the register list of
 `dv/top/acg_tb_power_probe.sv` from the Yosys netlist after a design change.
 
 ## Documents
