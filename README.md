@@ -219,15 +219,14 @@ check, and not laid out again).
 | acg_rob_free_list:ENTRIES=256,WIDTH=8 | 354 and 2 register-file macros | every net | 0 | +952.1 / +1,157.3 ps | +91.7 / +18.4 ps | pass, 4 minutes, 1.3 GB (earlier run) | `make pnr UNITS=acg_rob_free_list:ENTRIES=256,WIDTH=8` |
 
 Cells are counted after the flow's synthesis, before buffering and hold repair. Run times are
-wall-clock times with two to four threads on a machine shared with other jobs. The runs not in
-the table have not been made: the three stages of acg_dll_tx (at most 18,956 cells each), the
-two parts of the completer's intake (acg_ibc_route, acg_ibc_accept) and the three of its
-response generator (acg_ibc_rsp_select, acg_ibc_rsp_wlist, acg_ibc_rsp_data), each at most
-25,118 cells, acg_ore_wbuf, acg_ibc_feeder:W_DEPTH=3, acg_ibc_atomic:POOL=4,
-acg_ibc_sched:SOURCES=32,ISSUED=64, acg_rob_list:ID_W=7, acg_rob_bank and
-acg_rob_ready_queue. Three of them were started and stopped before they finished: acg_rob_list
-and acg_ibc_route by hand and acg_ibc_atomic by the kernel, each in detailed routing when the
-machine ran out of memory beside a larger run.
+wall-clock times with two to four threads on a machine shared with other jobs. The runs not in the
+table have not been made: the three stages of acg_dll_tx (at most 18,956 cells each), the two
+parts of the completer's intake (acg_ibc_route, acg_ibc_accept) and the three of its response
+generator (acg_ibc_rsp_select, acg_ibc_rsp_wlist, acg_ibc_rsp_data), each at most 25,118 cells,
+acg_ore_wbuf, acg_ibc_feeder:W_DEPTH=3, acg_ibc_atomic:POOL=4, acg_ibc_sched:SOURCES=32,ISSUED=64,
+acg_rob_list:ID_W=7, acg_rob_bank and acg_rob_ready_queue. Four of them were started and stopped
+before they finished: acg_rob_list, acg_ibc_route and acg_ore_wbuf by hand and acg_ibc_atomic by
+the kernel, when the machine ran out of memory beside a larger run or had to make room for one.
 
 The corner report took its worst slack from the first clock group only until 21 December 2026,
 and `syn/pnr_report.sh` judged a run by that slack alone. Both now use every group, and a run
