@@ -11,10 +11,6 @@ module acg_dll_crc_fold
 
   typedef logic [CRC_W-1:0][CRC_W-1:0] square_t;
 
-  function automatic logic [CRC_W-1:0] step(input logic [CRC_W-1:0] state);
-    return (state >> 1) ^ (state[0] ? CRC_POLY : '0);
-  endfunction
-
   function automatic logic [CRC_W-1:0] unstep(input logic [CRC_W-1:0] state);
     logic low;
     low = state[CRC_W-1];
@@ -28,7 +24,7 @@ module acg_dll_crc_fold
     for (int unsigned col = 0; col < CRC_W; col++) begin
       column      = '0;
       column[col] = 1'b1;
-      for (int unsigned n = 0; n < forward; n++) column = step(column);
+      for (int unsigned n = 0; n < forward; n++) column = crc_step(column);
       for (int unsigned n = 0; n < back; n++) column = unstep(column);
       for (int unsigned row = 0; row < CRC_W; row++) matrix[row][col] = column[row];
     end
@@ -38,7 +34,7 @@ module acg_dll_crc_fold
   function automatic logic [CRC_W-1:0] seed_term();
     logic [CRC_W-1:0] state;
     state = '1;
-    for (int unsigned n = 0; n < CRC_BITS; n++) state = step(state);
+    for (int unsigned n = 0; n < CRC_BITS; n++) state = crc_step(state);
     return ~state;
   endfunction
 

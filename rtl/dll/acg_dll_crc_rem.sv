@@ -11,10 +11,6 @@ module acg_dll_crc_rem
 
   typedef logic [CRC_W-1:0][BEAT_W-1:0] tree_t;
 
-  function automatic logic [CRC_W-1:0] step(input logic [CRC_W-1:0] state);
-    return (state >> 1) ^ (state[0] ? CRC_POLY : '0);
-  endfunction
-
   // row o holds the data bits that feed remainder bit o (zero initial state)
   function automatic tree_t tree_matrix();
     tree_t matrix;
@@ -22,7 +18,7 @@ module acg_dll_crc_rem
     column = CRC_POLY;
     for (int bit_index = BEAT_W - 1; bit_index >= 0; bit_index--) begin
       for (int unsigned row = 0; row < CRC_W; row++) matrix[row][bit_index] = column[row];
-      column = step(column);
+      column = crc_step(column);
     end
     return matrix;
   endfunction

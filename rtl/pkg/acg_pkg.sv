@@ -397,6 +397,11 @@ package acg_pkg;
     return slots[slot*SLOT_W+:SLOT_W];
   endfunction
 
+  // one bit of the reflected crc register
+  function automatic logic [CRC_W-1:0] crc_step(input logic [CRC_W-1:0] state);
+    return (state >> 1) ^ (state[0] ? CRC_POLY : '0);
+  endfunction
+
   // Beats travel through the transmit stages as link fields and payload slots. A beat whose
   // slots are all zero leaves the slot registers untouched, and the zeros are put back here.
   function automatic logic [BEAT_W-1:0] wire_beat(input logic [LINK_HDR_USED-1:0] link,
