@@ -94,15 +94,30 @@ Constraints
 ``make pnr`` lays out each entry of ``UNITS`` in turn (by default every entry of ``PNR_UNITS``
 in the Makefile) with the stock OpenROAD flow, from ``syn/config.mk`` and
 ``syn/constraints.sdc``, at 450 MHz. Every input and output port has its own minimum and maximum
-delay (zero and 30% of the period), and the reset is timed from placement on. The port delays are
-measured from a virtual clock (``io_clock``) that stands for the registers of the neighbouring
-units. It is ideal until clock tree synthesis, where ``syn/io_latency.tcl`` gives it a source
-latency of 150 ps (``ACG_IO_LATENCY``) as the insertion delay of a neighbour's tree.
+delay, and the reset is timed from placement on. The port delays are measured from a virtual
+clock (``io_clock``) that stands for the registers of the neighbouring units. It is ideal until
+clock tree synthesis, where ``syn/io_latency.tcl`` gives it a source latency of 150 ps
+(``ACG_IO_LATENCY``) as the insertion delay of a neighbour's tree.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port delay
+     - Inputs
+     - Outputs
+   * - maximum
+     - 30% of the period (666.6 ps)
+     - 30% of the period (666.6 ps)
+   * - minimum
+     - 0 ps
+     - 50 ps, the clock uncertainty
 
 The minimum delays are chosen so that hold results compose. A unit's output must hold until
-200 ps after the edge (the 150 ps latency plus 50 ps of uncertainty), and the next unit assumes
-its input changes no earlier than 150 ps. Two joined units therefore have at least the sum of
-their reported hold slacks plus 50 ps across the boundary.
+150 ps after the edge (the 150 ps latency plus 50 ps of uncertainty, less the 50 ps minimum
+output delay), and the next unit assumes that its input changes no earlier than 150 ps. Across
+a boundary between two units, hold slack is therefore at least the sum of the two runs' hold
+slacks, for trees of 150 ps on both sides. A unit whose own tree is shorter pays for the
+difference with hold buffers on its outputs.
 
 A run passes when every net is routed, the detailed router reports no DRC violation, and
 neither setup nor hold slack is negative at the slow (WC) or the fast (BC) corner. The flow's
