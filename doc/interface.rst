@@ -315,11 +315,11 @@ Responses
 
 R beats of a burst are returned in order with RLAST on the last beat. The beats of one piece
 are returned back to back, and R beats of different IDs can interleave at piece boundaries, as
-AXI4 allows. Each R beat carries the
-whole 128-byte word that contains the beat's address, so a narrow beat finds its bytes on
-their natural lanes. A read piece whose remote status is OKAY returns data; with SLVERR or
-DECERR its beats carry zero data and that status, and other pieces of the same burst keep
-their own status. One B is returned per write burst, carrying the worst status of its pieces
+AXI4 allows. Each R beat carries its own bytes on their natural lanes and zero in every 16-byte
+chunk that lies outside the aligned ``2^size`` bytes holding its address. Its other bytes are
+not defined. A read piece whose remote status is OKAY returns data; with SLVERR or DECERR its
+beats carry zero data and that status, and other pieces of the same burst keep their own
+status. One B is returned per write burst, carrying the worst status of its pieces
 (DECERR above SLVERR above OKAY).
 
 Atomics
@@ -365,8 +365,11 @@ Local memory transactions use the following IDs and shapes:
      - exclusive read and exclusive write (ARLOCK, AWLOCK) with ID 0x80 + pool index (0 to 7),
        one beat each
 
-Responses are sent in the order local memory completes them, with local memory's status. A
-response that carries data uses the worst status of its beats.
+Responses carry the status of local memory, and a response with data carries the worst status
+of its beats. The responses of reads leave in the order of their RLAST beats, and those of
+writes in the order of their B responses. Reads, writes, atomics and requests answered without
+local memory wait in separate queues that are served in turn, so the order between these
+kinds, and among atomics, is free.
 
 Read return
 ~~~~~~~~~~~
@@ -400,7 +403,8 @@ answers OKAY with the original value. If the exclusive read is answered OKAY, lo
 has no exclusive support. The write is then issued as a normal write and never retried,
 because a retry would apply the operation twice, and the operation is atomic only against
 other traffic through this completer. If the exclusive read is answered SLVERR or DECERR,
-nothing is written and the atomic answers with that status.
+nothing is written and the atomic answers with that status. If the write is answered SLVERR or
+DECERR, the atomic answers with that status and is not retried.
 
 Buffers and admission
 ~~~~~~~~~~~~~~~~~~~~~
@@ -409,14 +413,18 @@ Every arriving request takes one of 512 header entries. A request that carries d
 or an atomic) also takes one of 128 write-data granules of 256 bytes. The request-header
 credits granted to the peer count header entries and the request-data credits count granules,
 so the completer never refuses a request. A header entry is freed, and its credit returned,
-when the request is issued to local memory. A granule is freed, and its credit returned, when
+when the request is issued. A request is issued when the scheduler passes it to the AR or AW
+stage, to an atomic slot or, if it is answered without local memory, to the response queue,
+which can be before its AR or AW handshake. A granule is freed, and its credit returned, when
 its data has been read out toward local memory. The requests of one source wait in their own
 queue in arrival order.
 
 Each source node has an admission limit (``ADMIT_LIMIT``). A request is issued only while its
 source has fewer requests in flight than its limit, counting from issue until the response has
-been built. Zero stops the source. A source whose oldest waiting request is held at the
-admission limit or behind an address hazard delays no request of another source.
+been built. Zero stops the source. A new limit applies to requests picked for issue from the
+second cycle after its register write, and a request picked earlier is still issued. A source
+whose oldest waiting request is held at the admission limit or behind an address hazard delays
+no request of another source.
 
 Hold limits
 ~~~~~~~~~~~
@@ -726,7 +734,8 @@ the last slot of a transaction.
 The slot order of a transaction is the header, then mask slot 0 and mask slot 1 when
 ``has_mask`` is set, then chunks ``first_chunk`` to ``last_chunk`` when ``has_data`` is set.
 Chunk ``c`` is bytes ``16c`` to ``16c+15`` of the 256-byte block. Mask slot ``k`` holds the
-byte strobes of block bytes ``128k`` to ``128k+127``, bit ``i`` for byte ``128k+i``.
+byte strobes of block bytes ``128k`` to ``128k+127``, bit ``i`` for byte ``128k+i``. A mask
+must have no bit set outside the request's range.
 
 Transaction header
 ~~~~~~~~~~~~~~~~~~
@@ -760,7 +769,7 @@ Transaction header
      - byte address of the first byte (atomics: ``awaddr``)
    * - 84:77
      - len_m1
-     - bytes in the range minus one
+     - bytes in the range minus one (atomics: ``2^size - 1``)
    * - 88:85
      - first_chunk
      - first data chunk carried
@@ -830,8 +839,11 @@ Transaction header
      - response
      - chunks of the operand window when the status is OKAY or EXOKAY
 
-A response echoes the request's tag, generation, address, length and chunk range, with
-``src`` and ``dst`` exchanged.
+The operand window of an atomic is the ``2^size`` bytes, aligned to their size, that hold
+``addr``. A response echoes the request's tag, generation, address, length and chunk range, with
+``src`` and ``dst`` exchanged, except that the response to a 32-byte AtomicCompare carries only
+the chunk of the addressed half (``first_chunk`` and ``last_chunk`` are both the chunk of
+``addr``).
 
 Credits
 -------
