@@ -260,9 +260,10 @@ and control flits, so the beat count runs well above what the payload alone woul
 of the x4 payload capacity in both directions, the busier direction carries about 180 beats
 per 1,024 cycles at x2 and x1, which the default thresholds class as quiet.
 
-A vote counts only after ``PM_DWELL`` cycles at the current width. Every lane change, and the
-bring-up, empties the history and starts a new window, so that a width is judged on traffic
-seen at that width. Leaving idle is not a lane change.
+A vote stands until the next window ends. Its width is asked for only once ``PM_DWELL`` cycles
+have passed at the current width, so a vote taken earlier is acted on when the dwell time has
+passed. Every lane change, and the bring-up, empties the history and starts a new window, so
+that a width is judged on traffic seen at that width. Leaving idle is not a lane change.
 
 The backlog is a run of cycles in which the packer holds a transaction waiting behind the one
 it is packing. A run longer than ``PM_BACKLOG`` cycles asks for x4 at once, without the

@@ -50,7 +50,9 @@ its class, data words included, and touches no other log.
      - 0
      - RW
      - 0
-     - link initialization starts when set
+     - link initialization after reset starts when set. Clearing it takes no link down and
+       stops no initialization, but the first lane request after reset is raised only while
+       it is set
    * - 0x004
      - ``CTRL.NODE_ID``
      - 13:8
@@ -117,7 +119,7 @@ its class, data words included, and touches no other log.
      - 7:0
      - RW
      - 16
-     - replays without progress before the link is taken down
+     - replays without progress before the link is taken down, 0 disables the limit
    * - 0x02C
      - ``ACK_DELAY``
      - 7:0
@@ -135,7 +137,8 @@ its class, data words included, and touches no other log.
      - 7:0
      - RW
      - 8
-     - consecutive response grants while a request waits
+     - consecutive response grants while a request waits. A request waits while it heads the
+       packer's request queue, which it enters once its tag is allocated
    * - 0x038
      - ``ATOMIC_RETRY_LIMIT``
      - 3:0
@@ -500,9 +503,9 @@ Address windows
 An outbound address hits window i when ``ENABLE`` is set and address bits 47:12, masked by
 the window's mask, equal its base under the same mask. The lowest index that hits is used.
 A request that hits no window is answered with DECERR and never reaches the link. Each
-word of a window takes effect in the cycle after its write. Software should clear
-``ENABLE`` while it rewrites a window that is in use, to avoid matches on a half-written
-window.
+word of a window applies to every AR or AW accepted in the access phase of its write or later.
+Software should clear ``ENABLE`` while it rewrites a window that is in use, to avoid matches
+on a half-written window.
 
 Counters
 --------
@@ -512,6 +515,9 @@ present, and wraps from 0xFFFF_FFFF to zero. The four ``CYCLES_*`` counters coun
 in which ``STATUS.LINK_UP`` is set and ``STATUS.WIDTH`` has their width, and none of them
 counts while the link is down. ``ADMIT_STALL[s]`` counts the cycles in which source node s
 has a request waiting in the completer and is held back by ``ADMIT_LIMIT[s]``.
+
+Flits that arrive in the quiet time after reset are neither counted in ``FLIT_RX_*`` nor checked
+for ``CRC_ERRORS``. Every later flit is counted, whether or not ``CTRL.LINK_EN`` is set.
 
 A write to a counter clears that counter only. An event in the cycle of the write is counted
 in the new run, so the counter then reads 1.
@@ -525,7 +531,8 @@ number. The first report after reset or after the log was emptied is kept in ``E
 only increment ``ERR_INFO.COUNT``, which stops at 65,535. A log is empty while its count is
 zero, because a cause of zero is a valid code in some classes. A write of any value to
 ``ERR_INFO`` empties that log. A report in the same cycle as that write becomes the first
-entry of the new log, with a count of 1. Two reports of one class can meet in one cycle in
+entry of the new log, with a count of 1. A log can take a report one cycle before the counter
+and the ``IRQ_STATUS`` bit of the same event. Two reports of one class can meet in one cycle in
 classes 7, 8 and 10. The log then keeps the report named below for its class, and
 ``ERR_INFO.COUNT`` counts both, so it steps by two in that cycle.
 
@@ -753,7 +760,8 @@ subordinate's report is kept and both are counted.
      - Meaning
      - Data
    * - 1
-     - an AXI request hit no window at the subordinate
+     - an AXI request hit no window at the subordinate, reported when the request is answered,
+       as ``AXI_PROTOCOL`` causes 1 to 5 are
      - AXI request record (below)
    * - 2
      - the completer received a request addressed to another node
