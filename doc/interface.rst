@@ -876,7 +876,9 @@ Latency and bandwidth
 With the link idle at x4, a read address accepted on the subordinate leaves as the first beat
 of a flit within 12 cycles, and a response flit's first beat at ``i_rx_data`` leads to
 RVALID within 10 cycles. 256-byte reads sustain at least 90% of the x4 payload capacity with
-a 1 µs round trip. The measured figures are in the README.
+a 1 µs round trip, of which the link takes at most 131 cycles each way (the reach of the
+144-flit replay buffer at full rate) and local memory the rest. The measured figures are in
+the README.
 
 .. include:: link_layer.rst
 
