@@ -116,8 +116,12 @@ The minimum delays are chosen so that hold results compose. A unit's output must
 150 ps after the edge (the 150 ps latency plus 50 ps of uncertainty, less the 50 ps minimum
 output delay), and the next unit assumes that its input changes no earlier than 150 ps. Across
 a boundary between two units, hold slack is therefore at least the sum of the two runs' hold
-slacks, for trees of 150 ps on both sides. A unit whose own tree is shorter pays for the
-difference with hold buffers on its outputs.
+slacks, for trees of 150 ps on both sides. Hold is timed with no load on the outputs, because
+the neighbour's input pin is the lighter and faster case. In an OpenSTA check at BC on the
+platform's cells, a flop driving an output through one inverter reports +34.3 ps, a unit
+whose input goes straight into a flop reports -57.9 ps, and the two joined report -21.8 ps,
+above the sum of -23.6 ps. A unit whose own tree is shorter than 150 ps pays for the difference
+with hold buffers on its outputs.
 
 A run passes when every net is routed, the detailed router reports no DRC violation, and
 neither setup nor hold slack is negative at the slow (WC) or the fast (BC) corner. The flow's

@@ -20,7 +20,9 @@ set_output_delay -max [expr {0.30 * $clk_period}] -clock io_clock [all_outputs]
 set_output_delay -min $clk_uncertainty -clock io_clock [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
-set_load 2.0 [all_outputs]
+# hold is checked with no load on the outputs, the fastest case for the neighbour's input
+set_load -max 2.0 [all_outputs]
+set_load -min 0 [all_outputs]
 
 # Until placement the reset is one unbuffered net on every flop, so its delay means nothing.
 # Reset paths are left out here, and the floorplan hook removes this exception before placement.
