@@ -847,8 +847,10 @@ every credit it needs is available, so it is never cut by a lack of credit.
 Credits are returned as four cumulative 12-bit counters in every link header, counted from
 link initialization and wrapping at 4096. The completer returns a request-header credit
 when the request is issued to local memory and a request-data credit when its data has been
-read out. The reorder unit returns a response-header credit when it takes the header and a
-response-data credit when the granule is freed. Because every field is cumulative, a
+read out. The reorder unit returns the response-header credit, and the response-data credit of
+a response that carries data, when it takes the response header. The data is written to the
+granule reserved when the tag was allocated, and the return waits neither for the R channel
+nor for other responses. Because every field is cumulative, a
 lost or corrupted flit loses no credit as long as another flit follows. A credit return is
 owed until a payload flit has carried it, because payload flits are acknowledged and replayed
 and control flits are not. When a return is still owed ``ACK_DELAY`` cycles after it arose

@@ -843,7 +843,12 @@ register block and the power manager have smaller ones. They are in ``dv/unit`` 
 ``make test`` with the two-node tests.
 
 The reorder unit's testbench checks every timeout report against both bounds of the interface
-specification, measured from the cycle in which the testbench allocated the tag.
+specification, measured from the cycle in which the testbench allocated the tag. In
+``rsp_credit`` and ``rsp_credit_one`` it plays a peer with a response-data grant of 2 or 1,
+which starts a response with data only while it holds a credit. ``rsp_credit`` answers four
+256-byte reads of one ID later pieces first. Both tests fail when no allocation, response or
+AXI beat has moved for 2,000 cycles while pieces are open, and every run counts the credits
+returned against the response headers sent, before and after a link reset.
 
 The completer testbench's local memory spreads 256-byte blocks over four channels with
 different latencies, returns reads of different IDs out of order and interleaves their beats.

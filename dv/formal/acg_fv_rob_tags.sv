@@ -25,7 +25,6 @@ module acg_fv_rob_tags
     input logic [     GEN_W-1:0]              claim_gen,
     input logic [     GEN_W-1:0]              claim_tag_gen,
     input logic                               claim_complete,
-    input logic                               claim_data,
     input logic [AXI_RESP_W-1:0]              claim_resp,
     input logic                               data_end_valid,
     input logic [   INDEX_W-1:0]              data_end_tag,
@@ -54,7 +53,6 @@ module acg_fv_rob_tags
   logic       [AXI_RESP_W-1:0] r_lookup_resp;
   logic                        r_lookup_done;
   logic                        r_release_free;
-  logic                        r_release_data;
   logic       [     GEN_W-1:0] r_release_gen;
   logic       [AXI_RESP_W-1:0] b_lookup_resp;
   logic                        b_release_free;
@@ -82,7 +80,6 @@ module acg_fv_rob_tags
       .i_claim_gen        (claim_gen),
       .i_claim_tag_gen    (claim_tag_gen),
       .i_claim_complete   (claim_complete),
-      .i_claim_data       (claim_data),
       .i_claim_resp       (claim_resp),
       .o_claim_accept     (claim_accept),
       .o_claim_late       (claim_late),
@@ -106,7 +103,6 @@ module acg_fv_rob_tags
       .i_r_release_valid  (r_release_valid),
       .i_r_release_tag_gen(r_release_tag_gen),
       .o_r_release_free   (r_release_free),
-      .o_r_release_data   (r_release_data),
       .o_r_release_gen    (r_release_gen),
       .i_b_tag            (b_tag),
       .o_b_lookup_resp    (b_lookup_resp),

@@ -5,8 +5,7 @@ module acg_rob
     localparam int unsigned ID_W = AXI_ID_MAX_W,
     localparam int unsigned WORDS = WORDS_PER_GRANULE,
     localparam int unsigned R_RELEASE_DEPTH = 2,
-    localparam int unsigned B_RELEASE_DEPTH = 4,
-    localparam int unsigned CREDIT_PENDING_W = TAG_W + 2
+    localparam int unsigned B_RELEASE_DEPTH = 4
 ) (
     input  logic                               i_clk,
     input  logic                               i_rst_n,
@@ -59,7 +58,6 @@ module acg_rob
   logic [GEN_W-1:0] claim_gen;
   logic [GEN_W-1:0] claim_tag_gen;
   logic claim_complete;
-  logic claim_data;
   logic [AXI_RESP_W-1:0] claim_resp;
   logic claim_accept;
   logic [ID_W-1:0] claim_id;
@@ -73,7 +71,7 @@ module acg_rob
   word_write_t [WORDS-1:0][1:0] write;
   logic [WORDS-1:0] write_intent;
   logic hdr_credit;
-  logic data_credit_drop;
+  logic data_credit;
   logic late;
 
   // tag state
@@ -115,7 +113,6 @@ module acg_rob
   logic r_release_granule;
   logic [ROB_GRANULE_W-1:0] r_release_granule_idx;
   logic r_release_free;
-  logic r_release_data;
   logic [GEN_W-1:0] r_release_gen;
 
   // b drain
@@ -139,8 +136,8 @@ module acg_rob
   logic tag_push;
   tag_entry_t tag_push_entry;
 
-  logic [CREDIT_PENDING_W-1:0] data_credits_r;
   logic hdr_credit_r;
+  logic data_credit_r;
   logic late_r;
   logic timeout_r;
   logic [NODE_W-1:0] fail_dst;
@@ -223,7 +220,6 @@ module acg_rob
       .o_claim_gen        (claim_gen),
       .o_claim_tag_gen    (claim_tag_gen),
       .o_claim_complete   (claim_complete),
-      .o_claim_data       (claim_data),
       .o_claim_resp       (claim_resp),
       .i_claim_accept     (claim_accept),
       .o_data_end_valid   (data_end_valid),
@@ -232,7 +228,7 @@ module acg_rob
       .o_write            (write),
       .o_write_intent     (write_intent),
       .o_hdr_credit       (hdr_credit),
-      .o_data_credit      (data_credit_drop),
+      .o_data_credit      (data_credit),
       .o_late             (late)
   );
 
@@ -255,7 +251,6 @@ module acg_rob
       .i_claim_gen        (claim_gen),
       .i_claim_tag_gen    (claim_tag_gen),
       .i_claim_complete   (claim_complete),
-      .i_claim_data       (claim_data),
       .i_claim_resp       (claim_resp),
       .o_claim_accept     (claim_accept),
       .o_claim_late       (claim_late),
@@ -279,7 +274,6 @@ module acg_rob
       .i_r_release_valid  (r_release_valid),
       .i_r_release_tag_gen(r_release_tag_gen),
       .o_r_release_free   (r_release_free),
-      .o_r_release_data   (r_release_data),
       .o_r_release_gen    (r_release_gen),
       .i_b_tag            (retire_tag[LIST_B]),
       .o_b_lookup_resp    (b_lookup_resp),
@@ -453,24 +447,17 @@ module acg_rob
   end
 
   // credits and events
-  // a link reset drops the data credits still owed, because the peer restarts from its grant
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      data_credits_r <= '0;
-      hdr_credit_r   <= 1'b0;
-      late_r         <= 1'b0;
-      timeout_r      <= 1'b0;
+      hdr_credit_r  <= 1'b0;
+      data_credit_r <= 1'b0;
+      late_r        <= 1'b0;
+      timeout_r     <= 1'b0;
     end else begin
-      if (i_link_reset) begin
-        data_credits_r <= '0;
-      end else begin
-        data_credits_r <= data_credits_r + CREDIT_PENDING_W'(data_credit_drop) +
-            CREDIT_PENDING_W'(r_release_valid && r_release_granule && r_release_data) -
-            CREDIT_PENDING_W'(o_credit_rsp_data);
-      end
-      hdr_credit_r <= hdr_credit;
-      late_r       <= late;
-      timeout_r    <= timeout;
+      hdr_credit_r  <= hdr_credit;
+      data_credit_r <= data_credit;
+      late_r        <= late;
+      timeout_r     <= timeout;
     end
   end
 
@@ -526,7 +513,7 @@ module acg_rob
   assign o_err_timeout     = timeout_report_r;
   assign o_err_late_rsp    = late_report_r;
 
-  assign o_credit_rsp_data = (data_credits_r != '0);
+  assign o_credit_rsp_data = data_credit_r;
   assign o_credit_rsp_hdr  = hdr_credit_r;
   assign o_late_rsp        = late_r;
   assign o_timeout         = timeout_r;

@@ -33,7 +33,6 @@ module acg_rob_intake
     output logic           [        GEN_W-1:0]              o_claim_gen,
     output logic           [        GEN_W-1:0]              o_claim_tag_gen,
     output logic                                            o_claim_complete,
-    output logic                                            o_claim_data,
     output logic           [   AXI_RESP_W-1:0]              o_claim_resp,
     input  logic                                            i_claim_accept,
     output logic                                            o_data_end_valid,
@@ -229,15 +228,16 @@ module acg_rob_intake
   assign o_claim_gen = hdr_gen_r;
   assign o_claim_resp = hdr_resp_r;
   assign o_claim_complete = !hdr_has_data_r || part_r[SRC_NEW].last;
-  assign o_claim_data = hdr_has_data_r && new_has_granule;
   assign new_keep = i_claim_accept && new_has_granule;
 
   assign o_data_end_valid = open_valid_r && open_accepted_r && part_r[SRC_OPEN].last &&
       !i_link_reset;
   assign o_data_end_tag = open_tag_r;
 
+  // credits return with the header. the granule was reserved at allocation, and a return at
+  // the r drain would wait on axi order behind responses that need the credit
   assign o_hdr_credit = o_claim_valid;
-  assign o_data_credit = o_claim_valid && hdr_has_data_r && !new_keep;
+  assign o_data_credit = o_claim_valid && hdr_has_data_r;
   assign o_late = o_claim_valid && !i_claim_accept;
 
   // merge held partial word

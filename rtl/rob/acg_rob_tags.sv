@@ -25,7 +25,6 @@ module acg_rob_tags
     input  logic       [     GEN_W-1:0]              i_claim_gen,
     input  logic       [     GEN_W-1:0]              i_claim_tag_gen,
     input  logic                                     i_claim_complete,
-    input  logic                                     i_claim_data,
     input  logic       [AXI_RESP_W-1:0]              i_claim_resp,
     output logic                                     o_claim_accept,
     output logic                                     o_claim_late,
@@ -49,7 +48,6 @@ module acg_rob_tags
     input  logic                                     i_r_release_valid,
     input  logic       [     GEN_W-1:0]              i_r_release_tag_gen,
     output logic                                     o_r_release_free,
-    output logic                                     o_r_release_data,
     output logic       [     GEN_W-1:0]              o_r_release_gen,
     input  logic       [   INDEX_W-1:0]              i_b_tag,
     output logic       [AXI_RESP_W-1:0]              o_b_lookup_resp,
@@ -72,7 +70,6 @@ module acg_rob_tags
   logic [TAGS-1:0][AXI_RESP_W-1:0] resp_r;
   logic [TAGS-1:0] r_pending_r;
   logic [TAGS-1:0] b_pending_r;
-  logic [TAGS-1:0] has_data_r;
   logic [TAGS-1:0] sweep_r;
 
   logic [TICK_W-1:0] tick_r;
@@ -298,7 +295,6 @@ module acg_rob_tags
   assign r_owed             = owed[i_r_tag];
   assign r_release_free     = r_free_alone[i_r_tag] || (b_release_same_tag && !r_owed);
   assign o_r_release_free   = r_release_free;
-  assign o_r_release_data   = has_data_r[i_r_tag];
   assign o_r_release_gen    = r_bump ? i_r_release_tag_gen + GEN_W'(1) : i_r_release_tag_gen;
 
   // b drain
@@ -380,14 +376,9 @@ module acg_rob_tags
   // the response status is written by the response alone, and a tag done at allocation takes
   // its status from the drains' piece fields
   always_ff @(posedge i_clk) begin
-    if (i_link_reset) has_data_r <= '0;
     for (int unsigned tag = 0; tag < TAGS; tag++) begin
-      if (claim_match[tag] && claimable[tag]) begin
-        resp_r[tag]     <= i_claim_resp;
-        has_data_r[tag] <= i_claim_data;
-      end
+      if (claim_match[tag] && claimable[tag]) resp_r[tag] <= i_claim_resp;
     end
-    if (i_alloc_valid) has_data_r[i_alloc_tag] <= 1'b0;
   end
 
 `ifndef SYNTHESIS

@@ -144,6 +144,8 @@ module tb_rob;
   int reset_at;
   int link_reset_open;
   int straddle;
+  int rsp_data_grant;
+  int stall_limit;
 
   // model state
   Piece to_alloc[$];
@@ -156,6 +158,10 @@ module tb_rob;
   int piece_count = 0;
   bit delivery_paused = 1'b0;
   longint last_link_reset = -100;
+  longint last_progress = 0;
+
+  // response-data credits of the peer, when a grant is set
+  int data_avail = 0;
 
   // beat builder state
   Txn open_txn;
@@ -778,6 +784,11 @@ module tb_rob;
       end else if (!header_used && ready.size() != 0 && !chance(gap)) begin
         int pick = in_order ? 0 : urand(ready.size());
         Txn txn = ready[pick];
+        // the peer starts a response only with the credit that it takes
+        if (rsp_data_grant != 0 && txn.hdr.has_data) begin
+          if (data_avail == 0) continue;
+          data_avail--;
+        end
         ready.delete(pick);
         header_used                  = 1'b1;
         i_rsp_hdr_valid              = 1'b1;
@@ -866,6 +877,9 @@ module tb_rob;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = -1;
     if (!$value$plusargs("link_reset_open=%d", link_reset_open)) link_reset_open = 0;
     if (!$value$plusargs("straddle=%d", straddle)) straddle = 0;
+    if (!$value$plusargs("rsp_data_grant=%d", rsp_data_grant)) rsp_data_grant = 0;
+    if (!$value$plusargs("stall_limit=%d", stall_limit)) stall_limit = 0;
+    data_avail = rsp_data_grant;
     void'($urandom(seed));
   end
 
@@ -921,12 +935,33 @@ module tb_rob;
       if (o_s_bvalid && i_s_bready) check_b();
       if (o_credit_rsp_hdr) hdr_credits++;
       if (o_credit_rsp_data) data_credits++;
+      if (rsp_data_grant != 0 && o_credit_rsp_data) begin
+        data_avail++;
+        if (data_avail > rsp_data_grant)
+          fail($sformatf("response-data credits %0d above the grant %0d", data_avail,
+                         rsp_data_grant));
+      end
       // credits up to the link reset belong to the old link
       if (cycle == last_link_reset) begin
         hdr_credits_old  = hdr_credits;
         data_credits_old = data_credits;
         hdr_credits      = 0;
         data_credits     = 0;
+        data_avail       = rsp_data_grant;
+      end
+      // with credits held back, work that stops moving has deadlocked
+      if (i_alloc_valid || i_rsp_hdr_valid || (o_s_rvalid && i_s_rready) ||
+          (o_s_bvalid && i_s_bready) || outstanding == 0)
+        last_progress = cycle;
+      if (stall_limit != 0 && cycle - last_progress > stall_limit) begin
+        fail($sformatf(
+             "no progress for %0d cycles, %0d pieces open, %0d responses ready, %0d data credits",
+             stall_limit,
+             outstanding,
+             ready.size(),
+             data_avail
+             ));
+        finish_checks();
       end
       if (o_late_rsp) late_seen++;
       if (o_timeout) timeouts_seen++;
@@ -1132,6 +1167,34 @@ module tb_rob;
     end
   endtask
 
+  // four 256-byte reads of one id, answered later pieces first, with fewer response-data
+  // credits than reads in flight. the rounds take four answer orders in turn, and the odd
+  // rounds send the four pieces as one burst
+  task automatic run_rsp_credit();
+    int orders[4][4] = '{'{3, 2, 1, 0}, '{2, 3, 0, 1}, '{3, 1, 2, 0}, '{1, 2, 3, 0}};
+    for (int round = 0; round < 8; round++) begin
+      Piece pieces[4];
+      int id = urand(num_ids);
+      for (int index = 0; index < 4; index++) begin
+        pieces[index]             = new_piece(KIND_READ, id, round % 2 == 0 || index == 3);
+        pieces[index].size        = 7;
+        pieces[index].start       = 0;
+        pieces[index].beats       = 2;
+        pieces[index].first_chunk = 0;
+        pieces[index].last_chunk  = 15;
+        pieces[index].scripted    = 1'b1;
+        to_alloc.push_back(pieces[index]);
+        all_pieces.push_back(pieces[index]);
+      end
+      wait_allocated(pieces[3]);
+      wait_cycles(4);
+      for (int index = 0; index < 4; index++) begin
+        schedule(make_response(pieces[orders[round%4][index]]), cycle + 1 + index);
+      end
+      wait_drained();
+    end
+  endtask
+
   // quarantine: timed-out tags stay out of use until their late response or a link reset
   Piece held[$];
 
@@ -1245,6 +1308,12 @@ module tb_rob;
         idle = 0;
         run_dr6();
         if (timeouts_seen != 0) fail("a filling tag timed out");
+      end
+      "rsp_credit": begin
+        gap      = 0;
+        idle     = 0;
+        in_order = 1;
+        run_rsp_credit();
       end
       "quarantine": begin
         run_quarantine();
@@ -1360,11 +1429,12 @@ module tb_rob;
            hdr_credits_old,
            hdr_expected_old
            ));
-    if (data_credits_old > data_expected_old)
-      fail(
-          $sformatf(
-          "data credits before the link reset %0d, at most %0d", data_credits_old, data_expected_old
-          ));
+    if (data_credits_old != data_expected_old)
+      fail($sformatf(
+           "data credits before the link reset %0d, expected %0d",
+           data_credits_old,
+           data_expected_old
+           ));
     for (int id = 0; id < NUM_IDS; id++) begin
       if (rq[id].size() != 0)
         fail($sformatf("id %0d still expects %0d R pieces", id, rq[id].size()));
