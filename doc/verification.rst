@@ -848,7 +848,11 @@ specification, measured from the cycle in which the testbench allocated the tag.
 which starts a response with data only while it holds a credit. ``rsp_credit`` answers four
 256-byte reads of one ID later pieces first. Both tests fail when no allocation, response or
 AXI beat has moved for 2,000 cycles while pieces are open, and every run counts the credits
-returned against the response headers sent, before and after a link reset.
+returned against the response headers sent, before and after a link reset. ``link_reset_hdr0``
+to ``link_reset_hdr2`` take the link down in the cycle in which a response header with data
+reaches the unit, or one or two cycles later. A header that arrives in the link-reset cycle or
+the cycle before it belongs to the old link. Its tag must fail with SLVERR, and neither of its
+credits may be returned after the link reset.
 
 The completer testbench's local memory spreads 256-byte blocks over four channels with
 different latencies, returns reads of different IDs out of order and interleaves their beats.

@@ -146,6 +146,7 @@ module tb_rob;
   int straddle;
   int rsp_data_grant;
   int stall_limit;
+  int link_reset_hdr;
 
   // model state
   Piece to_alloc[$];
@@ -158,6 +159,7 @@ module tb_rob;
   int piece_count = 0;
   bit delivery_paused = 1'b0;
   longint last_link_reset = -100;
+  longint last_hdr = -100;
   longint last_progress = 0;
 
   // response-data credits of the peer, when a grant is set
@@ -804,6 +806,7 @@ module tb_rob;
           txn.piece.rsp_sent    = 1'b1;
           txn.piece.header_sent = 1'b1;
           txn.piece.hdr_cycle   = cycle;
+          if (txn.hdr.has_data) last_hdr = cycle;
           if (txn.piece.outcome == OUT_PENDING) txn.piece.outcome = OUT_RESPONDED;
           if (!txn.hdr.has_data) begin
             txn.piece.data_complete  = 1'b1;
@@ -879,6 +882,7 @@ module tb_rob;
     if (!$value$plusargs("straddle=%d", straddle)) straddle = 0;
     if (!$value$plusargs("rsp_data_grant=%d", rsp_data_grant)) rsp_data_grant = 0;
     if (!$value$plusargs("stall_limit=%d", stall_limit)) stall_limit = 0;
+    if (!$value$plusargs("link_reset_hdr=%d", link_reset_hdr)) link_reset_hdr = -1;
     data_avail = rsp_data_grant;
     void'($urandom(seed));
   end
@@ -905,10 +909,12 @@ module tb_rob;
     end else begin
       i_link_reset = 1'b0;
       check_release();
-      // optionally wait for a response that is cut in the middle of its data
-      if (link_reset_at >= 0 && longint'(link_reset_at) == cycle) begin
-        if (link_reset_open == 0 || (open_txn != null && !open_txn.late &&
-                                     open_txn.piece.hdr_cycle <= cycle - 2))
+      // optionally wait for a response that is cut in the middle of its data, or for a given
+      // distance from a response header with data
+      if (link_reset_at >= 0 && longint'(link_reset_at) == cycle && link_reset_hdr != 0) begin
+        if (link_reset_hdr > 0 ? (last_hdr == cycle - link_reset_hdr) :
+            (link_reset_open == 0 || (open_txn != null && !open_txn.late &&
+                                      open_txn.piece.hdr_cycle <= cycle - 2)))
           do_link_reset();
         else link_reset_at++;
       end
@@ -917,6 +923,11 @@ module tb_rob;
       release_due();
       if (p_withhold != 0) send_after_timeout();
       drive_beat();
+      // a response header that arrives in the link reset cycle itself
+      if (link_reset_hdr == 0 && link_reset_at >= 0 && longint'(link_reset_at) == cycle) begin
+        if (last_hdr == cycle) do_link_reset();
+        else link_reset_at++;
+      end
       i_s_rready = !chance(rbp);
       i_s_bready = !chance(bbp);
       if (o_s_rvalid) begin
