@@ -126,7 +126,8 @@ are not sent while the power manager holds payload.
      - length
      - runs while
    * - acknowledge delay
-     - ACK_DELAY cycles
+     - ACK_DELAY cycles. On an idle link at x4 the first beat of the control flit leaves
+       ACK_DELAY + 3 cycles after the first beat of the committed flit reaches the unpacker
      - an acknowledge or credit return is owed and no payload flit is sent
    * - nak repeat
      - REPLAY_TIMEOUT cycles at x4, twice that at x2, four times at x1
@@ -135,13 +136,21 @@ are not sent while the power manager holds payload.
      - as nak repeat
      - a flit is unacknowledged, no replay runs and the lanes are up
    * - level repeat
-     - CTRL_INTERVAL cycles
-     - a nak, an init answer or a width handshake is unanswered
+     - CTRL_INTERVAL + 1 cycles from the start of the last flit, and never before that flit has
+       been taken whole by the PCS. At x4 with the PCS taking a beat in every cycle a flit is
+       taken whole 5 cycles after it starts, so repeats are CTRL_INTERVAL + 1 cycles apart
+       (65 for 64), and 5 cycles apart for values below 4
+     - a nak is outstanding or a width change is open
    * - quiet time
      - REPLAY_TIMEOUT cycles
      - after reset, before the first received flit is used
 
 REPLAY_TIMEOUT must exceed the acknowledge round trip at x4.
+
+An init answer has no timer. A side that is up answers every init flit of the recorded epoch
+with one control flit, and on an idle link at x4 its first beat leaves 7 cycles after the last
+beat of the init flit arrives. The peer repeats its init flits until it is up, so a lost answer
+is replaced by the answer to the next one.
 
 Credit returns
 --------------
@@ -167,10 +176,11 @@ After reset a side sends init flits with epoch 0 but ignores every received flit
 quiet time, so that no flit sent before the reset, and no answer to one, can reach its
 initialization. While its own epoch is unknown, the first good
 flit from the peer sets it to the peer_epoch field plus one, or to 1 if that field is 0. A
-side in initialization sends an init flit every CTRL_INTERVAL cycles, records the epoch and
-credit grants of every init flit with a nonzero epoch, and comes up on the first good flit
-of any kind whose epoch is the one recorded and whose peer_epoch is its own. A payload or
-control flit that brings a side up is then handled as a flit of the new link.
+side in initialization starts an init flit every CTRL_INTERVAL + 2 cycles (10 cycles for the
+value 8, 66 for 64, 202 for 200) while the PCS takes a beat in every cycle. It records the
+epoch and credit grants of every good init flit with a nonzero epoch, and comes up on the
+first good flit of any kind whose epoch is the one recorded and whose peer_epoch is its own.
+A payload or control flit that brings a side up is then handled as a flit of the new link.
 
 A side that is up answers an init flit of the recorded epoch with a control flit and changes
 nothing else. An init flit with any other epoch, 0 included, means that the peer was reset
@@ -313,10 +323,12 @@ arrives.
 The target is fixed from the request until the acknowledge, and a request is never withdrawn.
 The PCS acknowledges a change in the number of lanes only when both sides request the same
 mask, and it accepts beats at the old width until training starts. While a change is open,
-control flits repeat the power fields every ``CTRL_INTERVAL`` cycles, so a lost advertisement
-or agreement is sent again. A side takes the new width at the rising acknowledge, resumes
-payload and lowers its request, and it raises no new request before the acknowledge has
-fallen. Sequence numbers, the replay buffer and credits are untouched.
+control flits repeat the power fields at the level repeat interval, so a lost advertisement
+or agreement is sent again. Because a repeat waits until the flit before it has been taken
+whole, the transmit pipeline empties between repeats at every ``CTRL_INTERVAL``, and the lane
+request can follow the flit that carried the quiesced fields. A side takes the new width at
+the rising acknowledge, resumes payload and lowers its request, and it raises no new request
+before the acknowledge has fallen. Sequence numbers, the replay buffer and credits are untouched.
 
 The replay timeout and the nak repeat scale with pm.mask, and both timers stop from the hold
 of payload until the new width is taken. A change takes about two channel delays and a few

@@ -129,7 +129,8 @@ its class, data words included, and touches no other log.
      - 7:0
      - RW
      - 64
-     - repeat interval of unanswered link header levels, in cycles
+     - spacing of init flits and of repeated link header levels, in cycles (see
+       *Initialization and epochs* and the timer table of *Naks and replay*)
    * - 0x034
      - ``RSP_GRANT_LIMIT``
      - 7:0

@@ -845,6 +845,23 @@ register block and the power manager have smaller ones. They are in ``dv/unit`` 
 The reorder unit's testbench checks every timeout report against both bounds of the interface
 specification, measured from the cycle in which the testbench allocated the tag.
 
+The link-layer testbench runs two link layers back to back. In its width tests each side has
+its own ``acg_lpm``, and a lane model trains a change in the number of lanes once both sides
+request the same mask and each has finished its current flit. ``width_interval_0``,
+``width_interval_1``, ``width_interval_2``, ``width_interval_3`` and ``width_interval_7`` run
+four changes on a quiet link at those values of ``CTRL_INTERVAL`` (x4 to x2 and back, x4 to x1
+and back), each started by a forced width on one side and followed by the other, and
+``width_interval_2_traffic`` runs them under traffic. Every change must complete within 2,000
+cycles, and every lane request must follow the flit with the quiesced fields by 1 to 24
+cycles. In every test an init flit sent within the quiet time after a reset must carry
+peer_epoch 0, and a later one only an epoch that a good init flit brought since the reset.
+``init_stale_hold`` resets a side while its receive hold contains an init flit of a known
+epoch, and ``init_damaged`` corrupts the epoch of an init flit and drops the flits behind it
+for 600 cycles. The ``ctrl_repeat`` tests check the figures of *Link-layer protocol* for the
+init flit spacing and the level repeats of the width handshake and of a nak at
+``CTRL_INTERVAL`` values of 0, 3, 8, 64 and 200, for the acknowledge delay at ``ACK_DELAY``
+values of 16 and 40, and for the answer to an init flit at ``CTRL_INTERVAL`` 8 and 200.
+
 The completer testbench's local memory spreads 256-byte blocks over four channels with
 different latencies, returns reads of different IDs out of order and interleaves their beats.
 Its ``isolation`` test first runs one source alone on the fastest channel and then beside a

@@ -67,7 +67,7 @@ module acg_dll_init
   assign is_init = (i_flit_kind == FLIT_INIT);
   assign is_session = (i_flit_kind == FLIT_PAYLOAD) || (i_flit_kind == FLIT_CONTROL);
 
-  // an init flit of a known epoch is recorded before the match
+  // an init flit of a known epoch is matched in the cycle that records it
   assign rec_seen = ((state_r == LINK_INIT) && is_init && (i_flit_epoch != '0)) ?
       i_flit_epoch : rec_r;
   assign match = (i_flit_epoch == rec_seen) && (rec_seen != '0) &&
@@ -97,7 +97,8 @@ module acg_dll_init
         if (i_flit_valid && (epoch_r == '0)) begin
           epoch_nxt = (i_flit_peer == '0) ? EPOCH_W'(1) : epoch_inc(i_flit_peer);
         end
-        rec_nxt = rec_seen;
+        // the header hold is not reset and is loaded before its crc is known
+        if (i_flit_valid) rec_nxt = rec_seen;
         if (going_up) state_nxt = LINK_UP;
       end
       LINK_UP: begin
@@ -169,6 +170,8 @@ module acg_dll_init
   a_state_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r inside {LINK_QUIET, LINK_INIT, LINK_UP});
+  a_record_good_flit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rec_nxt != rec_r) |-> i_flit_valid);
   a_init_only_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init_sent |-> state_r == LINK_INIT);
 `endif

@@ -133,6 +133,7 @@ module acg_dll_tx_frame
   logic                    quiet_r;
   logic                    control_due;
   logic                    repeat_due;
+  logic                    drained;
   logic                    handshake;
   logic        [LANES-1:0] target_mask;
   logic                    pay_stopped_r;
@@ -323,7 +324,11 @@ module acg_dll_tx_frame
   assign owe_now       = (i_nak_count != nak_sent_r) || (i_pm_tx != pm_sent_r) || answer_r;
   assign owed          = owe_late || owe_now || credit_owed;
   assign control_due   = (owe_late && (owe_timer_r >= i_ack_delay)) || owe_now || repeat_due;
-  assign repeat_due    = (i_nak_wait || handshake) && (idle_timer_r >= i_ctrl_interval);
+
+  // A repeat waits until the flit before it has been taken whole by the pcs. At short intervals
+  // repeats would otherwise run back to back, and the power fields would never be seen as sent.
+  assign drained       = !in_flit_r && !a_valid_r && i_out_empty;
+  assign repeat_due    = (i_nak_wait || handshake) && drained && (idle_timer_r >= i_ctrl_interval);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -357,7 +362,7 @@ module acg_dll_tx_frame
   end
 
   // the power fields have left on a flit that the pcs has taken whole
-  assign o_pm_sent = (pm_sent_r == i_pm_tx) && !in_flit_r && !a_valid_r && i_out_empty;
+  assign o_pm_sent = (pm_sent_r == i_pm_tx) && drained;
 
   assign o_init_sent = init_go;
   assign quiet = i_store_empty && !owed && !force_r && !i_replay_busy && !i_nak_wait &&

@@ -13,5 +13,7 @@ rtl/dll/acg_dll_tx_crc.sv
 rtl/dll/acg_dll_tx_out.sv
 rtl/dll/acg_dll_tx.sv
 rtl/dll/acg_dll.sv
+rtl/lpm/acg_lpm_predict.sv
+rtl/lpm/acg_lpm.sv
 dv/unit/dll/tb_dll.sv
 dv/common/acg_crc_dpi.c

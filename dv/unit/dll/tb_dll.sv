@@ -10,6 +10,22 @@ module tb_dll;
   localparam int unsigned PAUSE_AFTER = 50;
   localparam int unsigned CREDIT_BURST = 8;
   localparam int unsigned CREDIT_SPACING = 5;
+  // width changes: the target, the wait before a change counts as stuck, and the latest lane
+  // request after the flit with the quiesced fields, two flit times at x1 and the pipeline
+  localparam int unsigned CHANGE_LIMIT = 2000;
+  localparam int unsigned CHANGE_WAIT = 20000;
+  localparam int unsigned REQUEST_SLACK = 24;
+  localparam int unsigned SAME_DELAY = 16;
+  // a flit is taken whole 5 cycles after it starts at x4 with the pcs always ready
+  localparam int unsigned DRAIN_X4 = 5;
+  // on an idle link at x4: an init flit's last beat in to the first beat of its answer out, and
+  // the frame, crc and output stages between an owed acknowledge and the wire
+  localparam int unsigned ANSWER_DELAY = 7;
+  localparam int unsigned ACK_STAGES = 3;
+  localparam int PCS_IDLE = 0;
+  localparam int PCS_WAIT = 1;
+  localparam int PCS_JOINT = 2;
+  localparam int PCS_ACKED = 3;
 
   typedef struct {
     pay_beat_t  beat;
@@ -89,7 +105,7 @@ module tb_dll;
   longint                    second_reset_at;
   int                        stale_resets;
   logic        [EPOCH_W-1:0] old_epochs       [    $];
-  longint                    nak_moves        [SIDES] [$];
+  longint                    nak_moves        [SIDES] [  $];
   int                        proto_error_at;
   int                        proto_side;
   int                        busy_after_error;
@@ -117,14 +133,64 @@ module tb_dll;
   logic        [EPOCH_W-1:0] last_rx_epoch    [SIDES];
   logic        [EPOCH_W-1:0] stale_epoch      [SIDES];
   int                        session_flits    [SIDES];
-  logic        [  SEQ_W-1:0] ack_hist         [SIDES] [$];
+  logic        [  SEQ_W-1:0] ack_hist         [SIDES] [  $];
   logic                      inject_beat      [SIDES];
   longint                    inject_cycle     [SIDES];
   err_report_t               rx_error_in      [SIDES];
-  longint                    ctrl_cycles      [SIDES] [$];
+  longint                    ctrl_cycles      [SIDES] [  $];
   err_report_t               error_out        [SIDES];
   logic                      credit_over_in   [SIDES];
   int                        proto_credit;
+
+  // power managers and lanes of the width tests
+  int                        lpm_mode;
+  int                        width_test;
+  int                        history_len;
+  int                        lane_delay;
+  logic                      dll_lanes_up     [SIDES];
+  logic                      dll_hold         [SIDES];
+  pm_fields_t                dll_pm           [SIDES];
+  logic                      pm_sent          [SIDES];
+  logic                      pm_rx_init       [SIDES];
+  logic        [  LANES-1:0] lpm_mask         [SIDES];
+  logic                      lpm_req          [SIDES];
+  logic                      lpm_lanes_up     [SIDES];
+  logic                      lpm_hold         [SIDES];
+  pm_fields_t                lpm_pm           [SIDES];
+  width_e                    lpm_width        [SIDES];
+  logic                      pcs_ack          [SIDES];
+  int                        pcs_phase        [SIDES];
+  logic        [  LANES-1:0] pcs_want         [SIDES];
+  longint                    pcs_due          [SIDES];
+  logic        [  LANES-1:0] pcs_lanes;
+  logic                      pcs_training;
+  logic                      pcs_stopping;
+  longint                    joint_due;
+  logic                      change_open;
+  logic                      req_prev         [SIDES];
+  longint                    quiesced_out     [SIDES];
+  int                        requests_checked;
+
+  // init epochs and control flit intervals
+  longint                    release_cycle    [SIDES];
+  logic                      heard            [SIDES] [256];
+  int                        init_damage;
+  logic                      damage_armed;
+  logic                      damage_flit;
+  longint                    damage_until;
+  logic        [EPOCH_W-1:0] damaged_epoch;
+  int                        damage_inits;
+  int                        stale_hold;
+  logic                      stale_hold_armed;
+  logic                      stale_hold_done;
+  int                        quiet_inits      [SIDES];
+  longint                    init_starts      [SIDES] [  $];
+  logic                      rx_init_head     [SIDES];
+  longint                    up_at            [SIDES];
+  longint                    init_arrivals    [SIDES] [  $];
+  logic                      control_starts   [SIDES] [longint];
+  longint                    ctrl_port        [SIDES] [  $];
+  logic        [  NAK_W-1:0] ctrl_port_nak    [SIDES] [  $];
 
   // error log reports
   typedef struct {
@@ -255,11 +321,13 @@ module tb_dll;
         .o_link_up         (link_up[s]),
         .o_link_reset      (link_reset[s]),
         .o_epoch           (epoch[s]),
-        .i_lanes_up        (lanes_up[s]),
-        .i_pay_hold        (pay_hold[s]),
+        .i_lanes_up        (dll_lanes_up[s]),
+        .i_pay_hold        (dll_hold[s]),
         .o_pay_stopped     (pay_stopped[s]),
-        .i_pm_tx           (pm_tx[s]),
+        .i_pm_tx           (dll_pm[s]),
+        .o_pm_sent         (pm_sent[s]),
         .o_pm_rx_valid     (pm_rx_valid[s]),
+        .o_pm_rx_init      (pm_rx_init[s]),
         .o_pm_rx           (pm_rx[s]),
         .o_tx_quiet        (tx_quiet[s]),
         .i_store_busy      (store_busy[s]),
@@ -272,6 +340,37 @@ module tb_dll;
         .o_err_link_down   (err_down[s]),
         .i_cfg             (cfg[s]),
         .o_events          (events_reg[s])
+    );
+
+    // The width tests take the power fields, payload hold and lanes from a power manager, the
+    // other tests from the test sequence.
+    assign dll_lanes_up[s] = (lpm_mode != 0) ? lpm_lanes_up[s] : lanes_up[s];
+    assign dll_hold[s]     = (lpm_mode != 0) ? lpm_hold[s] : pay_hold[s];
+    assign dll_pm[s]       = (lpm_mode != 0) ? lpm_pm[s] : pm_tx[s];
+
+    acg_lpm u_lpm (
+        .i_clk          (clk),
+        .i_rst_n        (rst_n[s]),
+        .i_link_enable  (cfg[s].link_enable),
+        .i_link_up      (link_up[s]),
+        .i_cfg          (cfg[s].pm),
+        .o_pcs_lane_mask(lpm_mask[s]),
+        .o_pcs_req      (lpm_req[s]),
+        .i_pcs_ack      (pcs_ack[s]),
+        .o_lanes_up     (lpm_lanes_up[s]),
+        .o_pay_hold     (lpm_hold[s]),
+        .i_pay_stopped  (pay_stopped[s]),
+        .o_pm_tx        (lpm_pm[s]),
+        .i_pm_sent      (pm_sent[s]),
+        .i_pm_rx_valid  (pm_rx_valid[s]),
+        .i_pm_rx_init   (pm_rx_init[s]),
+        .i_pm_rx        (pm_rx[s]),
+        .i_tx_quiet     (tx_quiet[s]),
+        .i_tx_valid     (tx_valid[s]),
+        .i_tx_ready     (tx_ready[s]),
+        .i_rx_valid     (rx_valid[s]),
+        .i_backlog      (8'd0),
+        .o_width        (lpm_width[s])
     );
 
     // The report and the counter pulses leave through a register. The checks below follow
@@ -339,11 +438,29 @@ module tb_dll;
 
   // pcs pacing
   function automatic logic ready_pattern(input int side);
+    if (lpm_mode != 0) begin
+      if (pcs_training || (pcs_stopping && !tx_have0[side])) return 1'b0;
+      case (pcs_lanes)
+        4'b1111: return 1'b1;
+        4'b0011: return (cycle % 2) == 0;
+        4'b0001: return (cycle % 4) == 0;
+        default: return 1'b0;
+      endcase
+    end
     case (pace)
       1: return (((cycle + side) % 4) == 0);
       2: return chance(600_000) != 0;
       3: return (((cycle + side) % 2) == 0);
       default: return 1'b1;
+    endcase
+  endfunction
+
+  function automatic logic [LANES-1:0] lane_mask(input width_e width);
+    case (width)
+      WIDTH_X4: return 4'b1111;
+      WIDTH_X2: return 4'b0011;
+      WIDTH_X1: return 4'b0001;
+      default:  return 4'b0000;
     endcase
   endfunction
 
@@ -388,9 +505,26 @@ module tb_dll;
         if (hdr.credit !== cfg[s].grant) fail($sformatf("side %0d init grants", s));
         if (hdr.seq !== '0) fail($sformatf("side %0d init seq", s));
         if (first !== '0 || second !== '0) fail($sformatf("side %0d init flit with payload", s));
+        // nothing received is used in the quiet time, and only good init flits are recorded
+        if (beat0_cycle - release_cycle[s] < longint'(cfg[s].replay_timeout)) begin
+          quiet_inits[s]++;
+          if (hdr.peer_epoch !== '0)
+            fail($sformatf(
+                 "side %0d init flit in its quiet time with peer_epoch %0d", s, hdr.peer_epoch));
+        end else if (hdr.peer_epoch !== '0 && !heard[s][hdr.peer_epoch]) begin
+          fail($sformatf(
+               "side %0d init flit with peer_epoch %0d, which no good init flit carried",
+               s,
+               hdr.peer_epoch
+               ));
+        end
+        if (s == 1 && damage_flit == 1'b0 && cycle < damage_until) damage_inits++;
       end
       FLIT_CONTROL: begin
         control_flits[s]++;
+        ctrl_port[s].push_back(beat0_cycle);
+        control_starts[s][beat0_cycle] = 1'b1;
+        ctrl_port_nak[s].push_back(hdr.nak);
         check_credit_field(s, hdr);
         check_ack_field(s, hdr);
         if (hdr.epoch == '0 || hdr.peer_epoch == '0) fail($sformatf("side %0d control epochs", s));
@@ -471,6 +605,11 @@ module tb_dll;
       default: fail($sformatf("side %0d flit kind %0d", s, hdr.kind));
     endcase
     if (hdr.kind == FLIT_PAYLOAD) payload_credit[s] = hdr.credit;
+    if (hdr.kind != FLIT_INIT && hdr.pm.quiesced && hdr.pm.mask == lane_mask(
+            width_e'(hdr.pm.target)
+        ) && quiesced_out[s] < 0) begin
+      quiesced_out[s] = cycle;
+    end
     // nak field changes
     if (hdr.kind != FLIT_INIT && hdr.nak != nak_sent[s]) begin
       nak_moves[s].push_back(beat0_cycle);
@@ -601,12 +740,32 @@ module tb_dll;
     if (!$value$plusargs("proto_credit=%d", proto_credit)) proto_credit = 0;
     if (!$value$plusargs("expect_wrap=%d", expect_wrap)) expect_wrap = 0;
     if (!$value$plusargs("proto_mid_flit=%d", proto_mid_flit)) proto_mid_flit = 0;
-    proto_pending   = 1'b0;
-    bad_epoch_armed = 1'b0;
-    bad_epoch_flit  = 1'b0;
-    header_reports  = 0;
-    late_acks       = 0;
-    max_cycles      = traffic_cycles + 40000;
+    if (!$value$plusargs("lpm=%d", lpm_mode)) lpm_mode = 0;
+    if (!$value$plusargs("width_test=%d", width_test)) width_test = 0;
+    if (!$value$plusargs("lane_delay=%d", lane_delay)) lane_delay = 1000;
+    // a flit framed before lane training leaves after it, with the fields of that time
+    history_len = (lpm_mode != 0) ? lane_delay + 64 : 64;
+    if (!$value$plusargs("init_damage=%d", init_damage)) init_damage = 0;
+    if (!$value$plusargs("stale_hold=%d", stale_hold)) stale_hold = 0;
+    damage_armed     = init_damage != 0;
+    damage_flit      = 1'b0;
+    damage_until     = -1;
+    damaged_epoch    = '0;
+    damage_inits     = 0;
+    stale_hold_armed = 1'b0;
+    stale_hold_done  = 1'b0;
+    pcs_lanes        = 4'b1111;
+    pcs_training     = 1'b0;
+    pcs_stopping     = 1'b0;
+    joint_due        = 0;
+    change_open      = 1'b0;
+    requests_checked = 0;
+    proto_pending    = 1'b0;
+    bad_epoch_armed  = 1'b0;
+    bad_epoch_flit   = 1'b0;
+    header_reports   = 0;
+    late_acks        = 0;
+    max_cycles       = traffic_cycles + 40000;
     void'($urandom(seed));
   end
 
@@ -701,7 +860,17 @@ module tb_dll;
       inject_beat[s]   = 1'b0;
       inject_cycle[s]  = -1;
       ctrl_cycles[s].delete();
-      rx_error_in[s] = '0;
+      rx_error_in[s]   = '0;
+      pcs_ack[s]       = 1'b0;
+      pcs_phase[s]     = PCS_IDLE;
+      pcs_due[s]       = 0;
+      req_prev[s]      = 1'b0;
+      quiesced_out[s]  = -1;
+      release_cycle[s] = 0;
+      quiet_inits[s]   = 0;
+      rx_init_head[s]  = 1'b0;
+      up_at[s]         = -1;
+      foreach (heard[s][e]) heard[s][e] = 1'b0;
     end
     window_cycles   = 0;
     max_tx_latency  = 0;
@@ -762,7 +931,8 @@ module tb_dll;
     end
     if (reset_at != 0 && cycle == reset_at + reset_len) begin
       rst_n[reset_side] <= 1'b1;
-      stale_armed = stale_reset != 0;
+      stale_armed      = stale_reset != 0;
+      stale_hold_armed = stale_hold != 0;
     end
     if (cycle == second_reset_at) begin
       rst_n[reset_side] <= 1'b0;
@@ -777,7 +947,7 @@ module tb_dll;
       p = 1 - s;
 
       credit_hist[s].push_back(credit_cum[s]);
-      if (credit_hist[s].size() > 64) void'(credit_hist[s].pop_front());
+      if (credit_hist[s].size() > history_len) void'(credit_hist[s].pop_front());
 
       // transmit side: channel entry and flit check
       if (rst_n[s] && tx_valid[s] && tx_ready[s]) begin
@@ -822,6 +992,19 @@ module tb_dll;
             second_reset_at = cycle + 1;
             old_epochs.push_back(head.epoch);
           end
+          // The first init flit of side 0 with a known epoch that side 1 takes in initialization
+          // has its epoch damaged, and the flits behind it are dropped for a while.
+          if (s == 0 && damage_armed && head.kind == FLIT_INIT && head.epoch != '0 && rst_n[1] &&
+              !link_up[1] && cycle - release_cycle[1] > longint'(cfg[1].replay_timeout) + 8) begin
+            damage_armed = 1'b0;
+            damage_flit  = 1'b1;
+            damage_until = cycle + init_damage;
+            flip_beat[s] = -1;
+            fec_flit[s]  = 1'b0;
+            drop_flit[s] = 1'b0;
+          end else if (s == 0 && cycle < damage_until) begin
+            drop_flit[s] = 1'b1;
+          end
           // a payload flit of side 1 is given a wrong epoch and a good crc
           bad_epoch_flit = 1'b0;
           if (bad_epoch_armed && s == 1 && head.kind == FLIT_PAYLOAD && !drop_flit[s]) begin
@@ -843,7 +1026,18 @@ module tb_dll;
           item.data = tx_data[s];
           item.last = tx_last[s];
           item.fec  = fec_flit[s] && (fec_beat[s] == int'(tx_last[s]));
-          item.bad  = fec_flit[s] || (flip_beat[s] >= 0);
+          item.bad  = fec_flit[s] || (flip_beat[s] >= 0) || (s == 0 && damage_flit);
+          if (s == 0 && damage_flit) begin
+            if (!tx_last[s]) begin
+              link_hdr_t changed;
+              changed               = link_hdr_t'(item.data[SLOT_W-1:0]);
+              changed.epoch         = changed.epoch ^ 8'h80;
+              damaged_epoch         = changed.epoch;
+              item.data[SLOT_W-1:0] = changed;
+            end else begin
+              damage_flit = 1'b0;
+            end
+          end
           if (flip_beat[s] == int'(tx_last[s])) item.data[flip_bit[s]] = ~item.data[flip_bit[s]];
           if (bad_epoch_flit && s == 1) begin
             if (!tx_last[s]) begin
@@ -902,6 +1096,18 @@ module tb_dll;
         if (!item.last) begin
           rx_beat0_seen[p] = item.data;
           rx_fec0_seen[p]  = item.fec;
+        end else if (!item.bad) begin
+          link_hdr_t first;
+          first = link_hdr_t'(rx_beat0_seen[p][SLOT_W-1:0]);
+          if (first.kind == FLIT_INIT && first.epoch != '0) heard[p][first.epoch] = 1'b1;
+        end
+        // the reset side is reset again with an init flit of a known epoch in its receive hold
+        if (stale_hold_armed && p == reset_side && !item.last && seen.kind == FLIT_INIT &&
+            seen.epoch != '0 && rst_n[p] &&
+            cycle - release_cycle[p] > longint'(cfg[p].replay_timeout) + 8) begin
+          stale_hold_armed = 1'b0;
+          stale_hold_done  = 1'b1;
+          second_reset_at  = cycle + 4;
         end
         rx_valid[p] <= 1'b1;
         rx_data[p]  <= item.data;
@@ -925,7 +1131,7 @@ module tb_dll;
       // source of payload beats
       if (rst_n[s] && pay_valid[s] && pay_ready[s]) begin
         sent_t entry;
-        if (pay_hold[s] && pay_stopped[s]) fail($sformatf("side %0d took a beat while stopped", s));
+        if (dll_hold[s] && pay_stopped[s]) fail($sformatf("side %0d took a beat while stopped", s));
         entry.beat  = pay[s];
         entry.epoch = epoch[s];
         entry.cycle = cycle;
@@ -960,7 +1166,7 @@ module tb_dll;
       // payload hold from the power manager
       if (hold_ppm != 0 && chance(hold_ppm) != 0) pay_hold[s] <= !pay_hold[s];
       if (!sources_on) pay_hold[s] <= 1'b0;
-      if (pay_hold[s] && pay_stopped[s] && pay_ready[s])
+      if (dll_hold[s] && pay_stopped[s] && pay_ready[s])
         fail($sformatf("side %0d ready while stopped", s));
 
       // own credit returns
@@ -1090,7 +1296,50 @@ module tb_dll;
 
       // recent delivery counts for the ack field check
       ack_hist[s].push_back(SEQ_W'(session_flits[s] - 1));
-      if (ack_hist[s].size() > 64) void'(ack_hist[s].pop_front());
+      if (ack_hist[s].size() > history_len) void'(ack_hist[s].pop_front());
+
+      // epochs heard since reset, init flit starts and answers
+      if (!rst_n[s]) begin
+        foreach (heard[s][e]) heard[s][e] = 1'b0;
+        init_starts[s].delete();
+      end else if (!rst_prev[s]) begin
+        release_cycle[s] = cycle;
+      end
+      if (rst_n[s] && events[s].flit_tx_init && up_count[s] == 0) init_starts[s].push_back(cycle);
+      // init flits that reach a side up for a while, which sends nothing else on a quiet link
+      if (rst_n[s] && rx_valid[s]) begin
+        if (!rx_last[s]) begin
+          rx_init_head[s] = rx_data[s][1:0] == FLIT_INIT;
+        end else if (rx_init_head[s] && link_up[s] && up_at[s] >= 0 && cycle > up_at[s] + 50) begin
+          init_arrivals[s].push_back(cycle);
+        end
+      end
+      if (rst_n[s] && credit_init[s]) up_at[s] = cycle;
+      if (!rst_n[s] || link_reset[s]) up_at[s] = -1;
+
+      // lane requests of a width change follow a flit with the quiesced fields
+      if (lpm_mode != 0 && rst_n[s]) begin
+        if (lpm_req[s] && !req_prev[s] && change_open) begin
+          requests_checked++;
+          if (quiesced_out[s] < 0 || quiesced_out[s] >= cycle) begin
+            fail($sformatf(
+                 "side %0d requested lanes %b before a flit with the quiesced fields left",
+                 s,
+                 lpm_mask[s]
+                 ));
+          end else begin
+            $display("side %0d: lane request %b %0d cycles after the quiesced flit left", s,
+                     lpm_mask[s], cycle - quiesced_out[s]);
+            if (cycle - quiesced_out[s] > REQUEST_SLACK)
+              fail($sformatf(
+                   "side %0d lane request %0d cycles after the quiesced flit left",
+                   s,
+                   cycle - quiesced_out[s]
+                   ));
+          end
+        end
+        req_prev[s] = lpm_req[s];
+      end
 
       // nothing is taken or offered while the link or the block is down
       if (cycle > 2 && !rst_n[s] && !rst_prev[s] && (pay_ready[s] || tx_valid[s] || out_valid[s]))
@@ -1109,8 +1358,70 @@ module tb_dll;
       end
     end
     if (sources_on && link_up[0] && link_up[1]) window_cycles++;
+    if (lpm_mode != 0) pcs_step();
     for (int s = 0; s < SIDES; s++) rst_prev[s] = rst_n[s];
   end
+
+  // Lanes of the width tests. Beats are taken at the old width until both sides request the same
+  // mask. Each side's current flit is then finished, no new flit is taken, and training starts
+  // when neither side is inside a flit. A request for the lanes in use is acknowledged without
+  // the peer.
+  task automatic pcs_step();
+    for (int s = 0; s < SIDES; s++) begin
+      if (!rst_n[s]) begin
+        if (pcs_phase[s] != PCS_JOINT) begin
+          pcs_phase[s] = PCS_IDLE;
+          pcs_ack[s] <= 1'b0;
+        end
+      end else begin
+        case (pcs_phase[s])
+          PCS_IDLE: begin
+            if (lpm_req[s] && !pcs_ack[s]) begin
+              pcs_want[s]  = lpm_mask[s];
+              pcs_due[s]   = (lpm_mask[s] == pcs_lanes) ? cycle + SAME_DELAY : 0;
+              pcs_phase[s] = PCS_WAIT;
+            end
+          end
+          PCS_WAIT: begin
+            if (pcs_due[s] != 0 && cycle >= pcs_due[s] && !tx_have0[s]) begin
+              pcs_ack[s] <= 1'b1;
+              pcs_phase[s] = PCS_ACKED;
+            end
+          end
+          PCS_ACKED: begin
+            if (!lpm_req[s]) begin
+              pcs_ack[s] <= 1'b0;
+              pcs_phase[s] = PCS_IDLE;
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+    pcs_stopping = pcs_phase[0] == PCS_WAIT && pcs_phase[1] == PCS_WAIT && pcs_due[0] == 0 &&
+        pcs_due[1] == 0 && pcs_want[0] == pcs_want[1];
+    if (pcs_stopping && !tx_have0[0] && !tx_have0[1]) begin
+      for (int s = 0; s < SIDES; s++) begin
+        if (!dll_hold[s]) fail($sformatf("side %0d lane training starts with payload not held", s));
+        pcs_phase[s] = PCS_JOINT;
+      end
+      pcs_training = 1'b1;
+      joint_due    = cycle + lane_delay;
+    end
+    if (pcs_training && cycle >= joint_due) begin
+      pcs_training = 1'b0;
+      pcs_lanes    = pcs_want[0];
+      for (int s = 0; s < SIDES; s++) begin
+        pcs_phase[s] = PCS_IDLE;
+        if (rst_n[s] && lpm_req[s] && lpm_mask[s] == pcs_lanes) begin
+          pcs_ack[s] <= 1'b1;
+          pcs_phase[s] = PCS_ACKED;
+        end
+      end
+    end
+    pcs_stopping = pcs_stopping && !pcs_training;
+    for (int s = 0; s < SIDES; s++) tx_ready[s] <= ready_pattern(s);
+  endtask
 
   // test sequence
   initial begin
@@ -1133,6 +1444,7 @@ module tb_dll;
     else if (pause_test != 0) run_timeout_pause();
     else if (nak_once != 0) run_nak_once();
     else if (ctrl_repeat != 0) run_ctrl_repeat();
+    else if (width_test != 0) run_width_changes();
     else repeat (traffic_cycles) @(posedge clk);
     credits_on = 1'b0;
     sources_on = 1'b0;
@@ -1358,28 +1670,85 @@ module tb_dll;
     int gap;
     int gaps;
     int base;
+    int spacing;
+    longint start;
     credits_on = 1'b0;
     base       = load[1];
     load[0]    = 0;
     load[1]    = 0;
     repeat (600) @(posedge clk);
+    spacing = (cfg_interval + 1 > DRAIN_X4) ? cfg_interval + 1 : DRAIN_X4;
+
+    // init flits of the bring-up
+    for (int s = 0; s < SIDES; s++) begin
+      gaps = 0;
+      for (int i = 1; i < init_starts[s].size(); i++) begin
+        gap = int'(init_starts[s][i] - init_starts[s][i-1]);
+        gaps++;
+        if (gap != cfg_interval + 2)
+          fail($sformatf("side %0d init flits %0d cycles apart, interval %0d", s, gap, cfg_interval
+               ));
+      end
+      $display("side %0d: %0d init flit gaps of %0d cycles", s, gaps, cfg_interval + 2);
+      if (gaps < 2) fail($sformatf("side %0d init flit spacing not measured", s));
+    end
+
+    // answers to repeated init flits of the peer
+    if (dup_init != 0) begin
+      gaps = 0;
+      for (int s = 0; s < SIDES; s++) begin
+        foreach (init_arrivals[s][i]) begin
+          gaps++;
+          if (!control_starts[s].exists(init_arrivals[s][i] + ANSWER_DELAY))
+            fail($sformatf(
+                 "side %0d init flit in at %0d not answered %0d cycles later",
+                 s,
+                 init_arrivals[s][i],
+                 ANSWER_DELAY
+                 ));
+        end
+      end
+      $display("%0d init flits answered", gaps);
+      if (gaps == 0) fail("no init flit answered");
+    end
+
+    // one payload flit from side 1, acknowledged on a control flit
+    ctrl_port[0].delete();
+    inject_beat[1] = 1'b1;
+    start          = cycle;
+    while (!(out_valid[0] && !out_second[0]) && cycle < start + 1000) @(posedge clk);
+    start = cycle;
+    while (ctrl_port[0].size() == 0 && cycle < start + 1000) @(posedge clk);
+    if (ctrl_port[0].size() == 0) begin
+      fail("no acknowledge sent");
+    end else begin
+      gap = int'(ctrl_port[0][0] - start);
+      $display("acknowledge leaves %0d cycles after delivery, delay %0d", gap, cfg_ack_delay);
+      if (gap != cfg_ack_delay + ACK_STAGES)
+        fail($sformatf(
+             "acknowledge leaves %0d cycles after delivery, expected %0d",
+             gap,
+             cfg_ack_delay + ACK_STAGES
+             ));
+    end
+    repeat (600) @(posedge clk);
 
     ctrl_cycles[0].delete();
     pm_tx[0].target <= WIDTH_X2;
-    repeat (10 * (cfg_interval + 1) + 20) @(posedge clk);
+    repeat (10 * spacing + 20) @(posedge clk);
     gaps = 0;
     for (int i = 1; i < ctrl_cycles[0].size(); i++) begin
       gap = int'(ctrl_cycles[0][i] - ctrl_cycles[0][i-1]);
       gaps++;
-      if (gap < cfg_interval || gap > cfg_interval + 3)
-        fail($sformatf("handshake repeat after %0d cycles, interval %0d", gap, cfg_interval));
+      if (gap != spacing)
+        fail($sformatf("handshake repeat after %0d cycles, expected %0d", gap, spacing));
     end
     $display("handshake repeated %0d times", gaps);
     if (gaps < 8) fail("handshake level not repeated");
     pm_tx[0].target <= WIDTH_X4;
     repeat (20) @(posedge clk);
     ctrl_cycles[0].delete();
-    repeat (5 * (cfg_interval + 1)) @(posedge clk);
+    repeat (5 * spacing) @(posedge clk);
     if (ctrl_cycles[0].size() != 0) fail("control flits after the handshake closed");
 
     // a gap at side 0, then side 1's flits are cut, so the nak stays outstanding
@@ -1394,20 +1763,90 @@ module tb_dll;
     end
     cut[1]  = 1'b1;
     load[1] = 0;
-    repeat (cfg_interval * 2) @(posedge clk);
-    ctrl_cycles[0].delete();
-    repeat (8 * (cfg_interval + 1)) @(posedge clk);
+    repeat (2 * spacing + 4 * delay) @(posedge clk);
+    ctrl_port[0].delete();
+    ctrl_port_nak[0].delete();
+    repeat (8 * spacing) @(posedge clk);
+    // a new nak count from the nak repeat timer goes at once, and is no level repeat
     gaps = 0;
-    for (int i = 1; i < ctrl_cycles[0].size(); i++) begin
-      gap = int'(ctrl_cycles[0][i] - ctrl_cycles[0][i-1]);
+    for (int i = 1; i < ctrl_port[0].size(); i++) begin
+      if (ctrl_port_nak[0][i] != ctrl_port_nak[0][i-1]) continue;
+      gap = int'(ctrl_port[0][i] - ctrl_port[0][i-1]);
       gaps++;
-      if (gap > cfg_interval + 3)
-        fail($sformatf("nak repeat after %0d cycles, interval %0d", gap, cfg_interval));
+      if (gap != spacing)
+        fail($sformatf("nak repeat after %0d cycles, expected %0d", gap, spacing));
     end
     $display("nak level repeated %0d times", gaps);
     if (gaps < 6) fail("nak level not repeated");
     cut[1] = 1'b0;
     repeat (4 * cfg_timeout) @(posedge clk);
+  endtask
+
+  // Width changes on a quiet link, each started by a width forced on one side: x4 to x2 from
+  // side 0, back to x4 from side 1, x4 to x1 from side 1 and back to x4 from side 0. A change is
+  // timed from the advertisement to the lanes up at the new width on both sides.
+  task automatic run_width_changes();
+    width_e widths  [4];
+    int     starters[4];
+    widths   = '{WIDTH_X2, WIDTH_X4, WIDTH_X1, WIDTH_X4};
+    starters = '{0, 1, 1, 0};
+    begin
+      longint start;
+      start = cycle;
+      while (!(lpm_width[0] == WIDTH_X4 && lpm_width[1] == WIDTH_X4 && lpm_lanes_up[0] &&
+               lpm_lanes_up[1]) && cycle < start + 5000) begin
+        @(posedge clk);
+      end
+      if (!(lpm_lanes_up[0] && lpm_lanes_up[1])) begin
+        fail("lanes not up at x4 after the link came up");
+        return;
+      end
+    end
+    for (int i = 0; i < 4; i++) begin
+      int     side;
+      width_e from;
+      width_e width;
+      longint start;
+      longint advert;
+      logic   done;
+      side  = starters[i];
+      width = widths[i];
+      from  = lpm_width[0];
+      repeat (500) @(posedge clk);
+      for (int s = 0; s < SIDES; s++) quiesced_out[s] = -1;
+      change_open = 1'b1;
+      cfg[side].pm.force_width  <= width;
+      cfg[side].pm.force_enable <= 1'b1;
+      start  = cycle;
+      advert = -1;
+      done   = 1'b0;
+      while (!done && cycle < start + CHANGE_WAIT) begin
+        @(posedge clk);
+        if (advert < 0 && width_e'(lpm_pm[side].target) == width) advert = cycle;
+        done = lpm_width[0] == width && lpm_width[1] == width && lpm_lanes_up[0] && lpm_lanes_up[1];
+      end
+      cfg[side].pm.force_enable <= 1'b0;
+      change_open = 1'b0;
+      if (!done) begin
+        fail($sformatf(
+             "width change %0d to %0d started by side %0d not done after %0d cycles, requests %b %b",
+             from,
+             width,
+             side,
+             CHANGE_WAIT,
+             lpm_req[0],
+             lpm_req[1]
+             ));
+        return;
+      end
+      $display("width change %0d to %0d started by side %0d: %0d cycles", from, width, side,
+               cycle - advert);
+      if (cycle - advert > CHANGE_LIMIT)
+        fail($sformatf("width change took %0d cycles, limit %0d", cycle - advert, CHANGE_LIMIT));
+    end
+    if (requests_checked != 8)
+      fail($sformatf("%0d lane requests checked, expected 8", requests_checked));
+    repeat (500) @(posedge clk);
   endtask
 
   task automatic finish_checks();
@@ -1434,7 +1873,7 @@ module tb_dll;
         fail($sformatf(
              "side %0d peer credits %h, peer returned %h", s, credit_peer[s], credit_cum[p]));
       end
-      if (pm_rx[s] !== pm_tx[p]) fail($sformatf("side %0d pm fields not forwarded", s));
+      if (pm_rx[s] !== dll_pm[p]) fail($sformatf("side %0d pm fields not forwarded", s));
       if (delivered[s] == 0 && (latency_mode != 0 ? p == 0 : load[p] != 0)) begin
         fail($sformatf("side %0d received nothing", s));
       end
@@ -1539,6 +1978,19 @@ module tb_dll;
       fail($sformatf("%0d link header reports, expected 1", header_reports));
     if (check_dup_ack != 0) $display("duplicates acked late: %0d", late_acks);
     if (stale_reset != 0) check_stale();
+    if (init_damage != 0) begin
+      $display(
+          "damaged init epoch %0d, %0d init flits of side 1 behind it, crc errors at side 1 %0d",
+          damaged_epoch, damage_inits, crc_seen[1]);
+      if (damage_until < 0) fail("no init flit was damaged");
+      if (damage_inits < 2) fail("too few init flits sent after the damaged one");
+      if (crc_seen[1] == 0) fail("the damaged init flit was not discarded");
+    end
+    if (stale_hold != 0) begin
+      $display("second reset with an init flit held: %0d, init flits in the quiet time %0d",
+               stale_hold_done, quiet_inits[reset_side]);
+      if (!stale_hold_done) fail("the reset side was not reset with an init flit held");
+    end
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
     $display("TEST PASSED");
     $finish;
