@@ -131,8 +131,9 @@ its class, data words included, and touches no other log.
      - 7:0
      - RW
      - 64
-     - spacing of init flits and of repeated link header levels, in cycles (see
-       *Initialization and epochs* and the timer table of *Naks and replay*)
+     - spacing of init flits and of repeated link header levels, in cycles. At x4 init flits
+       start CTRL_INTERVAL + 2 cycles apart, and a nak or width handshake is repeated
+       CTRL_INTERVAL + 1 cycles after the start of the last flit, or 5 cycles for values below 4
    * - 0x034
      - ``RSP_GRANT_LIMIT``
      - 7:0
