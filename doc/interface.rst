@@ -331,11 +331,14 @@ EOR, SET, SMAX, SMIN, UMAX or UMIN, and bit 3 selects big-endian arithmetic. The
 sizes are those of AXI5: 1, 2, 4 or 8 bytes for store, load and swap, and an outbound size of
 2, 4, 8, 16 or 32 bytes for compare, where the compare value sits in the half of the
 window addressed by ``awaddr`` and the swap value in the other half. An atomic must be a
-single beat (``awlen = 0``) of INCR type with ``awaddr`` aligned to the operand size. An
-atomic that breaks these rules completes locally with SLVERR after its W beat and is not
-sent. AtomicStore returns one B. AtomicLoad, AtomicSwap and AtomicCompare return one B and
-one R beat holding the original value at its natural position (for compare, the addressed
-half).
+single beat (``awlen = 0``) with ``awaddr`` aligned to the operand size, which for compare is
+half the outbound size. AXI5 requires WRAP for an AtomicCompare whose ``awaddr`` is aligned
+to half of the outbound size but not to all of it (the compare value in the upper half of the
+window), and INCR for every other atomic. The subordinate also accepts such an upper-half
+compare with INCR. An atomic that breaks these rules completes locally with SLVERR after its
+W beat and is not sent. AtomicStore returns one B. AtomicLoad, AtomicSwap and AtomicCompare
+return one B and one R beat holding the original value at its natural position (for compare,
+the addressed half).
 
 Inbound requests
 ----------------
@@ -590,7 +593,9 @@ the AXI order of its ID. Each violation is reported with the cause below.
 
 W beats are always counted by AWLEN. A misplaced WLAST neither ends a burst early nor extends
 it, the beats that AWLEN counts are written, and the B response is the one the write would
-have had. A FIXED burst never crosses a 4 KB boundary, so it is not checked for one.
+have had. A FIXED burst never crosses a 4 KB boundary, so it is not checked for one. An atomic
+is checked against cause 5 only, so the single-beat WRAP of an upper-half AtomicCompare is not
+a cause 2 or 3 violation.
 
 Credit overflow
 ~~~~~~~~~~~~~~~

@@ -58,6 +58,8 @@ module acg_ore_front
   logic    [BLOCK_OFS_W-1:0] align_mask;
   logic                      atomic_known;
   logic                      atomic_size_ok;
+  logic                      atomic_wrap_ok;
+  logic                      atomic_burst_ok;
   logic    [NUM_WINDOWS-1:0] hit;
   logic    [           15:0] page_end;
 
@@ -142,6 +144,7 @@ module acg_ore_front
     // atomic legality
     atomic_known      = 1'b1;
     atomic_size_ok    = (skid_req.size <= MAX_PLAIN_ATOMIC_SIZE);
+    atomic_wrap_ok    = 1'b0;
     align_mask        = size_mask;
     burst_info.opcode = IS_WRITE ? OP_WRITE : OP_READ;
     unique case (atop_kind_e'(skid_req.atop[5:4]))
@@ -158,6 +161,7 @@ module acg_ore_front
           burst_info.opcode = OP_ATOMIC_COMPARE;
           atomic_known      = (skid_req.atop == ATOP_COMPARE);
           atomic_size_ok    = (skid_req.size != '0) && (skid_req.size <= MAX_COMPARE_SIZE);
+          atomic_wrap_ok    = ((skid_req.addr[BLOCK_OFS_W-1:0] & size_mask) != '0);
           align_mask        = size_mask >> 1;
         end
       end
@@ -165,10 +169,13 @@ module acg_ore_front
         atomic_known = 1'b0;
       end
     endcase
+
+    // AXI5 gives an AtomicCompare on the upper half of its window a single-beat WRAP
     burst_info.is_atomic = (skid_req.atop != '0);
+    atomic_burst_ok = (skid_req.burst == BURST_INCR) ||
+        ((skid_req.burst == BURST_WRAP) && atomic_wrap_ok);
     atomic_err = burst_info.is_atomic &&
-        (!atomic_known || !atomic_size_ok || (skid_req.len != '0) ||
-         (skid_req.burst != BURST_INCR) ||
+        (!atomic_known || !atomic_size_ok || (skid_req.len != '0) || !atomic_burst_ok ||
          ((skid_req.addr[BLOCK_OFS_W-1:0] & align_mask) != '0));
 
     // protocol checks; the window of the first beat must cover the whole burst
@@ -176,9 +183,10 @@ module acg_ore_front
         16'(16'(skid_req.len) << skid_req.size);
     if (atomic_err) burst_info.proto = PROTO_ATOMIC;
     else if (skid_req.burst == 2'b11) burst_info.proto = PROTO_BURST;
-    else if ((skid_req.burst == BURST_WRAP) && !burst_info.is_wrap)
+    else if ((skid_req.burst == BURST_WRAP) && !burst_info.is_atomic && !burst_info.is_wrap)
       burst_info.proto = PROTO_WRAP_LEN;
-    else if ((skid_req.burst == BURST_WRAP) && ((skid_req.addr[BLOCK_OFS_W-1:0] & size_mask) != '0))
+    else if ((skid_req.burst == BURST_WRAP) && !burst_info.is_atomic &&
+             ((skid_req.addr[BLOCK_OFS_W-1:0] & size_mask) != '0))
       burst_info.proto = PROTO_WRAP_ALIGN;
     else if ((skid_req.burst == BURST_INCR) && (page_end > 16'hFFF)) burst_info.proto = PROTO_PAGE;
     else burst_info.proto = PROTO_NONE;

@@ -169,6 +169,7 @@ module tb_ore;
   int                              overlap_hits;
   int                              full_block_pieces;
   int                              hole_pieces;
+  int                              compare_pushes;
   int                              first_cycle_fires;
   int                              first_wait;
   bit                              offer_after_reset;
@@ -571,6 +572,7 @@ module tb_ore;
     int unsigned bytes;
     int unsigned align;
     bit legal;
+    bit wrap_ok;
     bytes  = 1 << request.size;
     align  = bytes;
     legal  = 1'b1;
@@ -596,7 +598,11 @@ module tb_ore;
       end
       default: legal = 1'b0;
     endcase
-    if (request.len != 0 || request.burst != BURST_INCR) legal = 1'b0;
+    // AXI5 gives an AtomicCompare addressed to the upper half of its window a WRAP burst, and
+    // the subordinate takes INCR for either half
+    wrap_ok = (opcode == OP_ATOMIC_COMPARE) && (request.addr % bytes != 0);
+    if (request.len != 0) legal = 1'b0;
+    if (!(request.burst == BURST_INCR || (request.burst == BURST_WRAP && wrap_ok))) legal = 1'b0;
     if (request.addr % align != 0) legal = 1'b0;
     return legal;
   endfunction
@@ -927,6 +933,7 @@ module tb_ore;
     expected = push_exp.pop_front();
     pushes++;
     if (req_txn.hdr.has_mask) hole_pieces++;
+    if (expected.hdr.opcode == OP_ATOMIC_COMPARE) compare_pushes++;
     if (first_push_cycle < 0) first_push_cycle = cycle;
     last_push_cycle = cycle;
     if (ar_push_cycle < 0 && !expected.hdr.has_data) ar_push_cycle = cycle;
@@ -1400,6 +1407,77 @@ module tb_ore;
     end
   endtask
 
+  // single-beat WRAP atomics: legal only for an AtomicCompare on the upper half of its window
+  task automatic atomic_wrap_test();
+    areq_t request;
+    logic [ADDR_W-1:0] base;
+    int sent;
+    int refused;
+    base        = random_addr(1'b0);
+    base[11:0]  = '0;
+    sent        = 0;
+    refused     = 0;
+    partial_pct = 0;
+    for (int size = 1; size <= 5; size++) begin
+      int bytes;
+      bytes = 1 << size;
+      // upper half, WRAP and INCR
+      request = '{
+          id: AXI_ID_MAX_W'(8'h20 + size),
+          addr: (base | 48'h200) + ADDR_W'(bytes / 2),
+          len: '0,
+          size: AXI_SIZE_W'(size),
+          burst: BURST_WRAP,
+          atop: 6'b110001
+      };
+      queue_burst(1'b1, request);
+      request.burst = BURST_INCR;
+      queue_burst(1'b1, request);
+      sent += 2;
+      // lower half with WRAP, upper half with FIXED or two beats
+      request.addr  = base | 48'h200;
+      request.burst = BURST_WRAP;
+      queue_burst(1'b1, request);
+      request.addr  = (base | 48'h200) + ADDR_W'(bytes / 2);
+      request.burst = BURST_FIXED;
+      queue_burst(1'b1, request);
+      request.burst = BURST_WRAP;
+      request.len   = 8'd1;
+      queue_burst(1'b1, request);
+      refused += 3;
+    end
+    // store, load and swap never take WRAP
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int size = 0; size <= 3; size++) begin
+        request = '{
+            id: AXI_ID_MAX_W'(8'h30 + 4 * kind + size),
+            addr: base | 48'h340,
+            len: '0,
+            size: AXI_SIZE_W'(size),
+            burst: BURST_WRAP,
+            atop: '0
+        };
+        case (kind)
+          0: request.atop = 6'b010000;
+          1: request.atop = 6'b100001;
+          default: request.atop = 6'b110000;
+        endcase
+        queue_burst(1'b1, request);
+        refused++;
+      end
+    end
+    wait_drain();
+    if (compare_pushes != sent) begin
+      $error("%0d AtomicCompare requests sent, expected %0d", compare_pushes, sent);
+      errors++;
+    end
+    if (proto_reports[5] != refused || proto_reports[2] != 0 || proto_reports[3] != 0) begin
+      $error("%0d atomic, %0d wrap length and %0d wrap alignment reports, expected %0d, 0, 0",
+             proto_reports[5], proto_reports[2], proto_reports[3], refused);
+      errors++;
+    end
+  endtask
+
   // writes whose W data is withheld
   task automatic queue_write(input areq_t request, input int strobe_pct);
     int saved_pct;
@@ -1652,6 +1730,7 @@ module tb_ore;
     overlap_hits      = 0;
     full_block_pieces = 0;
     hole_pieces       = 0;
+    compare_pushes    = 0;
     first_cycle_fires = 0;
     first_wait        = 0;
     max_cycles        = 0;
@@ -1690,6 +1769,7 @@ module tb_ore;
     case (test)
       "latency": latency_test();
       "corners": corner_test();
+      "atomic_wrap": atomic_wrap_test();
       "read_stream": stream_test(1'b0, n_bursts, 2);
       "write_stream": stream_test(1'b1, n_bursts, 2);
       "write_stream_short": stream_test(1'b1, n_bursts, 1);
