@@ -21,6 +21,12 @@ whatever its data and ``PSTRB``. Reads of these registers are always allowed. Th
 ``CTRL.LINK_EN`` in the setup phase decides, so a grant write that directly follows the write
 that clears ``CTRL.LINK_EN`` takes effect.
 
+An accepted grant write stores the word that ``PSTRB`` forms with the grant in effect, held to
+the range given in the register's row. A value above the range stores its top and zero stores
+1, and a read returns the grant in effect. The top of each range is the pool that the grant
+counts, so a peer that keeps to its grants never overruns a buffer, and no channel is closed
+for a whole link session.
+
 Register map
 ------------
 
@@ -80,25 +86,29 @@ its class, data words included, and touches no other log.
      - 11:0
      - RW
      - 512
-     - request header credits granted to the peer, writable only while ``CTRL.LINK_EN`` is clear
+     - request header credits granted to the peer, 1 to 512 (header entries), writable only while
+       ``CTRL.LINK_EN`` is clear
    * - 0x014
      - ``GRANT_REQ_DATA``
      - 11:0
      - RW
      - 128
-     - request data granules granted to the peer, writable only while ``CTRL.LINK_EN`` is clear
+     - request data granules granted to the peer, 1 to 128 (write-data granules),
+       writable only while ``CTRL.LINK_EN`` is clear
    * - 0x018
      - ``GRANT_RSP_HDR``
      - 11:0
      - RW
      - 512
-     - response header credits granted to the peer, writable only while ``CTRL.LINK_EN`` is clear
+     - response header credits granted to the peer, 1 to 512 (tags), writable only while
+       ``CTRL.LINK_EN`` is clear
    * - 0x01C
      - ``GRANT_RSP_DATA``
      - 11:0
      - RW
      - 256
-     - response data granules granted to the peer, writable only while ``CTRL.LINK_EN`` is clear
+     - response data granules granted to the peer, 1 to 256 (response granules),
+       writable only while ``CTRL.LINK_EN`` is clear
    * - 0x020
      - ``TAG_TIMEOUT``
      - 15:0

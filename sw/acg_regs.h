@@ -121,6 +121,13 @@
 #define ACG_ATOMIC_RETRY_LIMIT_MASK 0x0000000Fu
 #define ACG_ADMIT_LIMIT_MASK        0x000000FFu
 
+/* GRANT_*: a write is held to MIN..MAX, and MAX is the pool the grant counts */
+#define ACG_GRANT_MIN               1u
+#define ACG_GRANT_REQ_HDR_MAX       512u
+#define ACG_GRANT_REQ_DATA_MAX      128u
+#define ACG_GRANT_RSP_HDR_MAX       512u
+#define ACG_GRANT_RSP_DATA_MAX      256u
+
 /* PM_CTRL */
 #define ACG_PM_CTRL_PREDICT         (1u << 0)
 #define ACG_PM_CTRL_IDLE            (1u << 1)

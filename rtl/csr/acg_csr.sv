@@ -333,13 +333,34 @@ module acg_csr
   for (genvar index = 0; index < NUM_RW; index++) begin : g_rw
     localparam rw_desc_t DESC = rw_desc(rw_reg_e'(index));
 
+    logic [APB_DATA_W-1:0] written;
+    logic [APB_DATA_W-1:0] stored;
+
     assign rw_write[index] = write_allowed && (word_addr == DESC.addr);
+    assign written         = merge(rw_r[index], i_apb_pwdata, i_apb_pstrb) & DESC.mask;
+
+    // A grant is held to its pool, so a peer that keeps to it can overrun nothing, and to at
+    // least 1, so no channel stops for a whole link session.
+    if ((index >= R_GRANT_REQ_HDR) && (index <= R_GRANT_RSP_DATA)) begin : g_grant
+      localparam logic [APB_DATA_W-1:0] POOL =
+          (index == R_GRANT_REQ_HDR) ? APB_DATA_W'(IBC_HDR_ENTRIES) :
+          (index == R_GRANT_REQ_DATA) ? APB_DATA_W'(IBC_GRANULES) :
+          (index == R_GRANT_RSP_HDR) ? APB_DATA_W'(NUM_TAGS) : APB_DATA_W'(ROB_GRANULES);
+
+      always_comb begin
+        if (written > POOL) stored = POOL;
+        else if (written == '0) stored = APB_DATA_W'(1);
+        else stored = written;
+      end
+    end else begin : g_plain
+      assign stored = written;
+    end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         rw_r[index] <= DESC.reset;
       end else if (rw_write[index]) begin
-        rw_r[index] <= merge(rw_r[index], i_apb_pwdata, i_apb_pstrb) & DESC.mask;
+        rw_r[index] <= stored;
       end
     end
   end
@@ -627,6 +648,12 @@ module acg_csr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cfg.link_enable |=> $stable(
       o_cfg.grant
   ));
+  a_grant_bounds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cfg.grant[CR_REQ_HDR] inside {[1 : IBC_HDR_ENTRIES]} &&
+      o_cfg.grant[CR_REQ_DATA] inside {[1 : IBC_GRANULES]} &&
+      o_cfg.grant[CR_RSP_HDR] inside {[1 : NUM_TAGS]} &&
+      o_cfg.grant[CR_RSP_DATA] inside {[1 : ROB_GRANULES]});
   a_irq_sticky :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !irq_clear_write |-> (irq_status_nxt & irq_status_r) == irq_status_r);

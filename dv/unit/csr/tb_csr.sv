@@ -229,6 +229,24 @@ module tb_csr;
     return expected['h004][0] && word >= 'h010 && word <= 'h01C;
   endfunction
 
+  // pool behind each grant, as the register map gives it; 0 for every other register
+  function automatic int unsigned grant_pool(int unsigned word);
+    case (word)
+      'h010: return 512;
+      'h014: return 128;
+      'h018: return 512;
+      'h01C: return 256;
+      default: return 0;
+    endcase
+  endfunction
+
+  // a grant write stores its value held between 1 and the pool
+  function automatic logic [31:0] grant_stored(int unsigned word, logic [31:0] value);
+    if (value > grant_pool(word)) return grant_pool(word);
+    if (value == 0) return 1;
+    return value;
+  endfunction
+
   function automatic logic [31:0] byte_mask(logic [3:0] strobe);
     logic [31:0] mask;
     for (int unsigned lane = 0; lane < 4; lane++) mask[lane*8+:8] = {8{strobe[lane]}};
@@ -432,6 +450,7 @@ module tb_csr;
     if (regs[word].kind == KIND_RW) begin
       expected[word] = (expected[word] & ~(byte_mask(strobe) & regs[word].writable)) |
           (data & byte_mask(strobe) & regs[word].writable);
+      if (grant_pool(word) != 0) expected[word] = grant_stored(word, expected[word]);
     end
   endtask
 
@@ -950,9 +969,53 @@ module tb_csr;
     do_write(12'h004, 32'h0000_0000, 4'hE);
     do_write(12'h010, 32'h0000_0ABC);
     do_write(12'h004, 32'h0000_0000);
-    do_write(12'h010, 32'h0000_0ABC);
-    if (expected['h010] !== 32'h0000_0ABC) fail("model missed the unlocked grant write");
+    do_write(12'h010, 32'h0000_01AB);
+    if (expected['h010] !== 32'h0000_01AB) fail("model missed the unlocked grant write");
     check_all_registers();
+  endtask
+
+  // a grant write is held to its pool and to at least 1, and the grant in effect is read back
+  task automatic test_grant_bounds();
+    logic [31:0] values[$];
+    logic [31:0] rdata;
+    do_write(12'h004, 32'h0000_0000);
+    for (int unsigned g = 0; g < 4; g++) begin
+      int unsigned word;
+      int unsigned pool;
+      word   = 'h010 + 4 * g;
+      pool   = grant_pool(word);
+      values = '{1000, 200, pool + 1, 2 * pool, 32'hFFF, 32'hFFFF_FFFF, 0, 1, 2, pool - 1, pool};
+      foreach (values[i]) begin
+        logic [31:0] want;
+        want = (values[i][11:0] > pool) ? pool : (values[i][11:0] == 0) ? 1 : values[i][11:0];
+        do_write(12'(word), values[i]);
+        do_read(12'(word), rdata);
+        if (rdata !== want) begin
+          fail($sformatf("grant 0x%03x written 0x%08x read 0x%08x, expected 0x%08x", word,
+                         values[i], rdata, want));
+        end
+        check_outputs();
+      end
+      // a byte write merges with the grant in effect and is held again
+      do_write(12'(word), 32'h0000_0005);
+      do_write(12'(word), 32'h0000_0F00, 4'b0010);
+      do_read(12'(word), rdata);
+      if (rdata !== pool) begin
+        fail($sformatf("grant 0x%03x after a high byte write read 0x%08x", word, rdata));
+      end
+      do_write(12'(word), 32'h0000_0000, 4'b0011);
+      do_read(12'(word), rdata);
+      if (rdata !== 1) fail($sformatf("grant 0x%03x after a zero write read 0x%08x", word, rdata));
+      check_outputs();
+    end
+    // random writes and strobes, each checked through the model
+    repeat (400) begin
+      int unsigned word;
+      word = 'h010 + 4 * $urandom_range(3);
+      do_write(12'(word), $urandom_range(1) ? $urandom : $urandom_range(600), 4'($urandom));
+      check_read(12'(word));
+      check_outputs();
+    end
   endtask
 
   // width cycle counters follow STATUS.WIDTH while the link is up
@@ -1083,6 +1146,7 @@ module tb_csr;
       "width_cycles": test_width_cycles();
       "admit_stall": test_admit_stall();
       "grant_lock": test_grant_lock();
+      "grant_bounds": test_grant_bounds();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     idle(4);
