@@ -234,7 +234,7 @@ module acg_ibc_accept
   assign abort          = open_valid_r && (link_reset_r || (req_valid_r && !i_last[0]));
   assign old_active     = open_valid_r && !abort;
   assign old_continues  = old_active && !i_last[0];
-  assign new_opens      = req_valid_r && req_hdr_r.has_data && !i_last[1];
+  assign new_opens      = req_valid_r && (req_hdr_r.has_data || req_hdr_r.has_mask) && !i_last[1];
 
   always_comb begin
     for (int unsigned word = 0; word < WORDS; word++) begin
@@ -329,7 +329,8 @@ module acg_ibc_accept
       (i_lanes[0] != '0 || i_mask_hit[0] != '0) |-> open_valid_r);
   a_new_slots_need_hdr :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_lanes[1] != '0 || i_mask_hit[1] != '0) |-> req_valid_r && req_hdr_r.has_data);
+      (i_lanes[1] == '0 || (req_valid_r && req_hdr_r.has_data)) &&
+      (i_mask_hit[1] == '0 || (req_valid_r && req_hdr_r.has_mask)));
   a_hdr_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_hdr_used <= (IBC_HDR_W + 1)'(IBC_HDR_ENTRIES));
@@ -340,6 +341,8 @@ module acg_ibc_accept
   cover property (@(posedge i_clk) disable iff (!i_rst_n) abort && !link_reset_r);
   c_abort_by_link_reset :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) abort && link_reset_r);
+  c_mask_without_data :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) new_opens && !req_hdr_r.has_data);
   c_two_words_one_bank :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) (o_push_first & o_push_second) != '0);
 `endif

@@ -398,6 +398,7 @@ module tb_ibc;
   int unsigned data_credits;
   int unsigned src_turn;
   bit gen_paused;
+  int unsigned mask_read_pct;
 
   function automatic longint unsigned region_of(input int unsigned src);
     return REGION_BASE + src * REGION_SIZE;
@@ -535,6 +536,14 @@ module tb_ibc;
           want_slverr++;
           report_kind = 3;
         end
+      end else if (mask_read_pct != 0 && coin(mask_read_pct)) begin
+        // a read with mask slots is answered with slverr and never reaches memory
+        txn.hdr.has_mask = 1;
+        for (int unsigned k = 0; k < MASK_SLOTS; k++) txn.mask[k] = {4{$urandom()}};
+        exp.hdr.opcode = OP_READ_RESP;
+        exp.hdr.resp   = RESP_SLVERR;
+        want_slverr++;
+        report_kind = 2;
       end else begin
         exp.hdr.opcode   = OP_READ_RESP;
         exp.hdr.has_data = 1;
@@ -1445,6 +1454,7 @@ module tb_ibc;
     if (!$value$plusargs("heldwrites=%d", held_writes)) held_writes = 0;
     if (!$value$plusargs("window=%d", held_window)) held_window = 10000;
     if (!$value$plusargs("slowlat=%d", slow_lat)) slow_lat = 0;
+    if (!$value$plusargs("maskread=%d", mask_read_pct)) mask_read_pct = 0;
     hold_set = 0;
     if ($value$plusargs("holdhdr=%d", hold_hdr_value)) hold_set = 1;
     else hold_hdr_value = HOLD_HDR_LIMIT;
