@@ -152,9 +152,12 @@ Second review
    * - SR4
      - Re-initialization grants write-data granules that old writes still occupy.
      - high
-     - Init flits are withheld while the completer still holds granules or requests of an older
-       epoch.
-     - ``dll/init_waits_for_store``, ``dll/protocol_error_down``; ``top/malformed_wready``
+     - Init flits are withheld while the completer still holds header entries or granules of an
+       older epoch. Requests still queued at the link reset are dropped, so only writes whose
+       data local memory has not taken can hold the init flits for long.
+     - ``dll/init_waits_for_store``, ``dll/protocol_error_down``; ``top/malformed_wready``;
+       ``ibc/epoch_queued_reads``, ``ibc/epoch_queued_writes``, ``ibc/epoch_queued_many``,
+       ``ibc/epoch_issued_reads``, ``ibc/epoch_reset_cycle``
    * - SR5
      - One throttled source fills the shared header buffer and blocks every other source.
      - high

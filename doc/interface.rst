@@ -346,7 +346,8 @@ memory. Requests addressed to another node (destination field not equal to
 cannot be parsed is answered with SLVERR: an opcode outside the request set, a chunk range
 that does not match the address and length or leaves the 256-byte block, a ``has_data`` or
 ``has_mask`` flag that does not fit the opcode, an atomic with an illegal size, operation or
-alignment, and a request whose data was cut off by a link reset. Both are counted.
+alignment, and a request whose mask or data slots were cut off by a following header. Both
+are counted.
 
 Local memory transactions use the following IDs and shapes:
 

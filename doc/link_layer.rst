@@ -199,10 +199,13 @@ Link-dependent state is dropped as follows:
      - reset to the peer's new grants
    * - outstanding tags to the peer
      - answered with SLVERR
-   * - queued requests and responses
+   * - requests and responses queued for transmission
      - flushed
-   * - responses of inbound requests issued under an older epoch
-     - discarded
+   * - inbound requests queued in the completer, not yet issued to local memory
+     - dropped whatever their admission limit or address hazard, never executed, answered
+       or credited
+   * - inbound requests issued to local memory under an older epoch
+     - completed at local memory, with their responses discarded
    * - write-data granules of the older epoch
      - released as their data is read out, without a credit return
 
@@ -211,8 +214,13 @@ it. Link up falls with the pulse, so no transaction starts in either cycle. The 
 beat in the later cycle, and its ready outputs are low in both, so it accepts nothing that the
 flush would drop.
 
-A side sends no init flit while write-data granules of the older epoch are still held, so the
-grants it advertises are free.
+A side sends no init flit while its completer still holds header entries or write-data
+granules for requests of an older epoch, so the grants it advertises are free. N requests
+queued at the link reset are dropped within 2N + 16 cycles of it, unless local memory holds
+back the address or data of a write issued before it. The granules of issued writes are freed
+as local memory takes their data. Issued reads and atomics hold neither, so a local memory
+that is slow to answer them does not delay the init flits. A new request that finds every
+issued-request entry or atomic slot still taken by them waits until one is freed.
 
 Width selection
 ---------------

@@ -774,8 +774,8 @@ in one cycle, the cause 1 or 2 report is kept and both are counted.
    * - 1
      - a request that parses but is not legal (opcode, atomic, range or flag error)
    * - 2
-     - a write or atomic whose data was cut off before its last slot, because a new header
-       arrived while its data was still open
+     - a request whose mask or data slots were cut off before the last one, because a new
+       header arrived while they were still open
    * - 3
      - an atomic whose exclusive write failed more often than ``ATOMIC_RETRY_LIMIT`` allows
 

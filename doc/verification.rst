@@ -867,7 +867,30 @@ completer, and then opens the sources. ``hold_hdr`` and ``hold_granule`` send re
 blocked source past a header limit of 24 or a granule limit of 6, and the number of
 ``HOLD_EXCESS`` events must equal the number of requests that the testbench's own count puts
 over the limit. ``hold_open`` sets both limits of an unblocked source to 1, and its requests
-must still complete. In every other test no ``HOLD_EXCESS`` event may occur.
+must still complete. In every other test no ``HOLD_EXCESS`` event may occur, except the one
+that the link reset tests below provoke on purpose.
+
+The link reset tests check the rules of *Initialization and epochs* at the completer's ports.
+In ``epoch_queued_reads`` and ``epoch_queued_writes`` four requests of one source wait behind
+an admission limit of 0 when the link resets, and ``epoch_queued_many`` queues 150 reads and
+90 writes of three such sources. None of them may reach local memory, be answered or return a
+credit, the store-busy output must fall within 2N + 16 cycles for N queued requests, and the
+admission stall of each source must clear. In ``epoch_queued_writes`` three writes of another
+source are first issued while local memory refuses their data, and the store must stay busy
+for 200 cycles until it takes the data. A source whose queue was dropped must then raise
+``HOLD_EXCESS`` exactly once for a fourth header against a header limit of 3, and every test
+goes on with random traffic under admission limits. ``epoch_issued_reads`` resets the link
+while local memory holds the data of three reads and an atomic, and the store-busy output must
+fall within 16 cycles and stay low for 2,000 cycles while the data is still held.
+``epoch_reset_cycle`` sends a read one cycle before the link reset and a write in the reset
+cycle itself, then a new write that reuses the old tag, which must be the only one answered and
+must return exactly one header and one data credit. It then sends a write whose data continues
+past the reset cycle, and the store must still free within 32 cycles. ``epoch_reset`` resets
+the link under random traffic. After every link reset the testbench takes the image of local
+memory for blocks that older writes may have changed, once local memory has settled, and checks
+the rest against its model. ``mask_reads`` sends reads with ``has_mask`` set, with their mask
+slots within one beat or across two, and each must be answered with SLVERR and reported with
+cause 1.
 
 Power manager
 ~~~~~~~~~~~~~

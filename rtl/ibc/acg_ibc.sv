@@ -84,7 +84,6 @@ module acg_ibc
   logic        [          SRC_W-1:0]             hdr_release_src;
   logic        [        IBC_HDR_W:0]             hdr_used;
   logic        [    IBC_GRANULE_W:0]             gran_used;
-  logic        [            IRT_W:0]             irt_used;
   logic                                          enq_has_data;
   logic                                          intake_staged;
 
@@ -128,7 +127,6 @@ module acg_ibc
   // atomics
   logic                                          atomic_ready;
   logic        [     SLOT_IDX_W-1:0]             atomic_free_slot;
-  logic                                          atomic_busy;
   logic                                          opnd_valid;
   logic        [     SLOT_IDX_W-1:0]             opnd_slot;
   logic        [          WIN_W-1:0]             opnd_data;
@@ -259,6 +257,7 @@ module acg_ibc
       .o_hdr_release_src(hdr_release_src),
       .o_credit_req_hdr (credit_req_hdr),
       .i_epoch          (i_epoch),
+      .i_link_reset     (i_link_reset),
       .i_admit_limit    (i_admit_limit),
       .i_done_valid     (done_valid),
       .i_done_src       (done_src),
@@ -423,8 +422,7 @@ module acg_ibc
       .o_done_irt   (atomic_done_irt),
       .o_done_resp  (atomic_done_resp),
       .o_done_data  (atomic_done_data),
-      .i_done_ready (atomic_done_ready),
-      .o_busy       (atomic_busy)
+      .i_done_ready (atomic_done_ready)
   );
 
   // R beats are registered before the read-return buffer looks up their entry, because that
@@ -489,7 +487,6 @@ module acg_ibc
       .o_rsp_valid        (o_rsp_valid),
       .i_rsp_ready        (i_rsp_ready),
       .o_rsp_txn          (o_rsp_txn),
-      .o_irt_used         (irt_used),
       .o_atomic_fail      (rsp_atomic_fail),
       .o_err_atomic       (rsp_err_atomic)
   );
@@ -524,9 +521,9 @@ module acg_ibc
   assign o_credit_req_hdr = credit_req_hdr && !i_link_reset;
   assign o_credit_req_data = credit_req_data && !i_link_reset;
 
-  // old writes still own buffer space or a local-memory transaction
-  assign o_store_busy = (hdr_used != '0) || (gran_used != '0) || (irt_used != '0) || atomic_busy ||
-      intake_staged;
+  // Requests of an older link still hold header entries or granules, which the peer's next
+  // grants count. Issued reads and atomics hold neither, because their responses are dropped.
+  assign o_store_busy = (hdr_used != '0) || (gran_used != '0) || intake_staged;
 
 `ifndef SYNTHESIS
   a_ar_stable :

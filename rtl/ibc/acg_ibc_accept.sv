@@ -84,11 +84,14 @@ module acg_ibc_accept
   logic [WORDS-1:0] new_flush;
   logic old_active;
   logic old_continues;
+  logic new_more;
   logic new_opens;
+  logic new_cut;
 
   // The slots are registered in the route stage, and the header, epoch and link reset are
   // delayed here by the same cycle, so that a request still meets the link state that it
-  // arrived under.
+  // arrived under. The epoch moves with the link reset, but the unpacker can still deliver a
+  // request of the old link in that cycle, so the old epoch is kept through it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       req_valid_r  <= 1'b0;
@@ -97,7 +100,7 @@ module acg_ibc_accept
     end else begin
       req_valid_r  <= i_req_hdr_valid;
       link_reset_r <= i_link_reset;
-      epoch_r      <= i_epoch;
+      if (!i_link_reset) epoch_r <= i_epoch;
     end
   end
 
@@ -230,11 +233,14 @@ module acg_ibc_accept
 
   // word assembly
   // each word of a txn is written once, at its last slot. an open txn is cut off by a link reset,
-  // or by a new header when the unpacker dropped its tail, and is then answered with slverr.
+  // or by a new header when the unpacker dropped its tail. a txn whose header comes with the link
+  // reset never gets the rest, so it is cut at once.
   assign abort          = open_valid_r && (link_reset_r || (req_valid_r && !i_last[0]));
   assign old_active     = open_valid_r && !abort;
   assign old_continues  = old_active && !i_last[0];
-  assign new_opens      = req_valid_r && (req_hdr_r.has_data || req_hdr_r.has_mask) && !i_last[1];
+  assign new_more       = req_valid_r && (req_hdr_r.has_data || req_hdr_r.has_mask) && !i_last[1];
+  assign new_opens      = new_more && !link_reset_r;
+  assign new_cut        = new_more && link_reset_r;
 
   always_comb begin
     for (int unsigned word = 0; word < WORDS; word++) begin
@@ -300,7 +306,7 @@ module acg_ibc_accept
       open_granule_r   <= open_granule_nxt;
       asm_lanes_r      <= asm_lanes_nxt;
       asm_mask_valid_r <= asm_mask_valid_nxt;
-      if (req_valid_r) aborted_r[hdr_idx] <= 1'b0;
+      if (req_valid_r) aborted_r[hdr_idx] <= new_cut;
       if (abort) aborted_r[open_entry_r] <= 1'b1;
     end
   end
@@ -341,6 +347,8 @@ module acg_ibc_accept
   cover property (@(posedge i_clk) disable iff (!i_rst_n) abort && !link_reset_r);
   c_abort_by_link_reset :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) abort && link_reset_r);
+  c_cut_at_link_reset :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) new_cut);
   c_mask_without_data :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) new_opens && !req_hdr_r.has_data);
   c_two_words_one_bank :

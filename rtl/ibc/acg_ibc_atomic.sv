@@ -38,8 +38,7 @@ module acg_ibc_atomic
     output logic        [     IRT_W-1:0] o_done_irt,
     output logic        [AXI_RESP_W-1:0] o_done_resp,
     output logic        [    SLOT_W-1:0] o_done_data,
-    input  logic                         i_done_ready,
-    output logic                         o_busy
+    input  logic                         i_done_ready
 );
 
   // slot numbers keep the width of the full pool
@@ -111,7 +110,6 @@ module acg_ibc_atomic
 
   assign o_ready       = |free_vec;
   assign o_free_slot   = first_set(free_vec);
-  assign o_busy        = !(&free_vec);
 
   // exclusive read
   assign o_ar_req      = |read_vec;

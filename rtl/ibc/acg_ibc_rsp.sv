@@ -47,7 +47,6 @@ module acg_ibc_rsp
     output logic                          o_rsp_valid,
     input  logic                          i_rsp_ready,
     output txn_t                          o_rsp_txn,
-    output logic        [        IRT_W:0] o_irt_used,
     output logic                          o_atomic_fail,
     output err_report_t                   o_err_atomic
 );
@@ -106,7 +105,6 @@ module acg_ibc_rsp
       .o_done_hz          (o_done_hz),
       .o_done_tag         (o_done_tag),
       .o_done_idx         (o_done_idx),
-      .o_irt_used         (o_irt_used),
       .o_atomic_fail      (o_atomic_fail),
       .o_err_atomic       (o_err_atomic),
       .o_write_pop        (write_pop),

@@ -41,7 +41,6 @@ module acg_ibc_rsp_select
     output hz_kind_e                      o_done_hz,
     output logic        [BLOCK_TAG_W-1:0] o_done_tag,
     output logic        [      IRT_W-1:0] o_done_idx,
-    output logic        [        IRT_W:0] o_irt_used,
     output logic                          o_atomic_fail,
     output err_report_t                   o_err_atomic,
     output logic                          o_write_pop,
@@ -99,6 +98,8 @@ module acg_ibc_rsp_select
   logic                              c1_finish;
   logic                              c1_release;
 
+  // the table's fill count has no reader
+  /* verilator lint_off PINCONNECTEMPTY */
   acg_ibc_freelist #(
       .DEPTH(IBC_IRT_ENTRIES)
   ) u_irt_free (
@@ -109,8 +110,9 @@ module acg_ibc_rsp_select
       .i_alloc      (i_irt_alloc),
       .i_release    (c1_release),
       .i_release_idx(c1_idx_r),
-      .o_used       (o_irt_used)
+      .o_used       ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   acg_ram_1r1w #(
       .DEPTH(IBC_IRT_ENTRIES),

@@ -24,6 +24,7 @@ module acg_ibc_sched
     output logic        [      SRC_W-1:0]              o_hdr_release_src,
     output logic                                       o_credit_req_hdr,
     input  logic        [    EPOCH_W-1:0]              i_epoch,
+    input  logic                                       i_link_reset,
     input  logic        [    SOURCES-1:0][ADMIT_W-1:0] i_admit_limit,
     input  logic                                       i_done_valid,
     input  logic        [      SRC_W-1:0]              i_done_src,
@@ -73,7 +74,8 @@ module acg_ibc_sched
     K_READ   = 3'd0,
     K_WRITE  = 3'd1,
     K_ATOMIC = 3'd2,
-    K_ERROR  = 3'd3
+    K_ERROR  = 3'd3,
+    K_DROP   = 3'd4
   } kind_e;
 
   // source queues
@@ -90,6 +92,9 @@ module acg_ibc_sched
   logic [SOURCES-1:0] wait_nxt;
   logic [SOURCES-1:0][WAKE_W-1:0] wait_tag_r;
   logic [SOURCES-1:0][WAKE_W-1:0] wait_tag_nxt;
+  logic [SOURCES-1:0][COUNT_W-1:0] old_r;
+  logic [SOURCES-1:0][COUNT_W-1:0] old_nxt;
+  logic link_reset_r;
   logic [SOURCES-1:0] elig_r;
   logic [SOURCES-1:0] elig_nxt;
   logic enq_live;
@@ -157,6 +162,7 @@ module acg_ibc_sched
   logic resolve;
   logic squash;
   logic issue;
+  logic drop;
   logic dec_wakes;
   logic [1:0] squash_extra;
 
@@ -197,7 +203,8 @@ module acg_ibc_sched
     stop   = entry.addr[BLOCK_OFS_W-1:0] + entry.len_m1;
     d1_err = entry.err;
     if (d1_aborted) d1_err = ERR_SLV;
-    if (d1_err != ERR_NONE) d1_kind = K_ERROR;
+    if (entry.epoch != i_epoch) d1_kind = K_DROP;
+    else if (d1_err != ERR_NONE) d1_kind = K_ERROR;
     else if (entry.opcode == OP_READ) d1_kind = K_READ;
     else if (entry.opcode == OP_WRITE) d1_kind = K_WRITE;
     else d1_kind = K_ATOMIC;
@@ -265,6 +272,10 @@ module acg_ibc_sched
         hazard       = write_busy || atomic_busy;
         resources_ok = i_irt_valid && i_atomic_ok;
       end
+      K_DROP: begin
+        hazard       = 1'b0;
+        resources_ok = !d2_has_data_r || i_job_ok;
+      end
       default: begin
         hazard       = 1'b0;
         resources_ok = i_irt_valid && i_err_ok && (!d2_has_data_r || i_job_ok);
@@ -277,13 +288,14 @@ module acg_ibc_sched
   assign resolve           = d2_valid_r && adv;
   assign squash            = resolve && hazard;
   assign issue             = resolve && !hazard;
+  assign drop              = resolve && (d2_kind_r == K_DROP);
 
   // issue outputs
   assign o_hdr_release     = issue;
   assign o_hdr_release_idx = d2_entry_r;
   assign o_hdr_release_src = d2_src_r;
   assign o_credit_req_hdr  = credit_hdr_r;
-  assign o_irt_alloc       = issue;
+  assign o_irt_alloc       = issue && !drop;
   assign o_irt_ctx         = d2_ctx_r;
 
   assign o_ar_valid        = issue && (d2_kind_r == K_READ);
@@ -368,7 +380,8 @@ module acg_ibc_sched
       admit_stall_r <= '0;
     end else begin
       for (int unsigned src = 0; src < SOURCES; src++) begin
-        admit_stall_r[src] <= (count_r[src] != '0) && (infl_r[src] >= INFL_W'(i_admit_limit[src]));
+        admit_stall_r[src] <= (count_r[src] != '0) && (old_r[src] == '0) &&
+            (infl_r[src] >= INFL_W'(i_admit_limit[src]));
       end
     end
   end
@@ -398,6 +411,7 @@ module acg_ibc_sched
       logic fetch_here;
       logic enq_here;
       logic done_here;
+      logic drop_here;
       logic squash_here;
       logic [COUNT_W-1:0] left;
       logic [ENTRY_W-1:0] head_after;
@@ -407,6 +421,7 @@ module acg_ibc_sched
       fetch_here   = fetch_r && (fetch_src_r == SRC_W'(src));
       enq_here     = i_enq_valid && (i_enq_src == SRC_W'(src));
       done_here    = i_done_valid && (i_done_src == SRC_W'(src));
+      drop_here    = drop && (d2_src_r == SRC_W'(src));
       squash_here  = squash && (d2_src_r == SRC_W'(src));
 
       // pick, link fetch and arrival
@@ -425,9 +440,16 @@ module acg_ibc_sched
       count_nxt[src] = count_r[src] - COUNT_W'(pick_here) + COUNT_W'(enq_here) +
           (squash_here ? COUNT_W'(squash_add) : '0);
       infl_nxt[src] = infl_r[src] + INFL_W'(pick_here) - INFL_W'(done_here) -
-          (squash_here ? INFL_W'(squash_add) : '0);
+          INFL_W'(drop_here) - (squash_here ? INFL_W'(squash_add) : '0);
 
-      wait_nxt[src] = wait_r[src] && !(dec_wakes && (i_done_tag[WAKE_W-1:0] == wait_tag_r[src]));
+      // Every request queued when the link resets is older than the link, and the picks count
+      // those at the front of each queue down.
+      if (link_reset_r) old_nxt[src] = count_nxt[src];
+      else old_nxt[src] = old_r[src] - COUNT_W'(pick_here && (old_r[src] != '0));
+
+      // a dropped head takes its wait with it
+      wait_nxt[src] = wait_r[src] && !drop_here &&
+          !(dec_wakes && (i_done_tag[WAKE_W-1:0] == wait_tag_r[src]));
       wait_tag_nxt[src] = wait_tag_r[src];
       if (squash_here && !wake_blocked) begin
         wait_nxt[src]     = 1'b1;
@@ -436,11 +458,14 @@ module acg_ibc_sched
     end
   end
 
+  // Older requests are picked whatever their admission limit or hazard, because they are only
+  // dropped, and a held one must not keep its buffers from the next link.
   always_comb begin
     for (int unsigned src = 0; src < SOURCES; src++) begin
-      elig_nxt[src] = !(pick_en && pick_grant[src]) && (count_nxt[src] != '0) && !wait_nxt[src] &&
+      elig_nxt[src] = !(pick_en && pick_grant[src]) && (count_nxt[src] != '0) &&
           !(i_open_valid_nxt && (head_nxt[src] == i_open_entry_nxt)) &&
-          (infl_nxt[src] < INFL_W'(i_admit_limit[src]));
+          ((old_nxt[src] != '0) ||
+           (!wait_nxt[src] && (infl_nxt[src] < INFL_W'(i_admit_limit[src]))));
     end
   end
 
@@ -449,22 +474,26 @@ module acg_ibc_sched
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      head_r     <= '0;
-      second_r   <= '0;
-      tail_r     <= '0;
-      count_r    <= '0;
-      infl_r     <= '0;
-      wait_r     <= '0;
-      wait_tag_r <= '0;
-      elig_r     <= '0;
+      head_r       <= '0;
+      second_r     <= '0;
+      tail_r       <= '0;
+      count_r      <= '0;
+      infl_r       <= '0;
+      wait_r       <= '0;
+      wait_tag_r   <= '0;
+      elig_r       <= '0;
+      old_r        <= '0;
+      link_reset_r <= 1'b0;
     end else begin
-      head_r     <= head_nxt;
-      second_r   <= second_nxt;
-      count_r    <= count_nxt;
-      infl_r     <= infl_nxt;
-      wait_r     <= wait_nxt;
-      wait_tag_r <= wait_tag_nxt;
-      elig_r     <= elig_nxt;
+      head_r       <= head_nxt;
+      second_r     <= second_nxt;
+      count_r      <= count_nxt;
+      infl_r       <= infl_nxt;
+      wait_r       <= wait_nxt;
+      wait_tag_r   <= wait_tag_nxt;
+      elig_r       <= elig_nxt;
+      old_r        <= old_nxt;
+      link_reset_r <= i_link_reset;
       if (i_enq_valid) tail_r[i_enq_src] <= i_enq_entry;
     end
   end
@@ -549,6 +578,11 @@ module acg_ibc_sched
           d2_ctx_r      <= d1_ctx;
           d2_job_r      <= d1_job;
         end
+      end else if (i_link_reset && d2_valid_r) begin
+        // a request held here through the link reset is then older than the link
+        d2_kind_r     <= K_DROP;
+        d2_ctx_r.hz   <= HZ_NONE;
+        d2_job_r.kind <= JOB_DROP;
       end
     end
   end
@@ -568,6 +602,21 @@ module acg_ibc_sched
   a_squash_memory_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       squash |-> d2_kind_r inside {K_READ, K_WRITE, K_ATOMIC});
+  a_drop_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      drop |-> infl_r[d2_src_r] > INFL_W'(i_done_valid && (i_done_src == d2_src_r)));
+  for (genvar src = 0; src < SOURCES; src++) begin : g_old_count
+    a_old_within_queue :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) old_r[src] <= count_r[src]);
+  end
+  c_drop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) drop);
+  c_drop_past_limit :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      fresh_update && (old_r[pk_src_r] != '0) &&
+      (infl_r[pk_src_r] >= INFL_W'(i_admit_limit[pk_src_r])));
+  c_drop_held_at_reset :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_link_reset && stall);
   c_squash :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) squash);
   c_squash_cancels_younger :
@@ -672,6 +721,27 @@ module acg_ibc_sched
       o_aw_valid |-> o_hdr_release && (o_aw_src == o_hdr_release_src));
   a_write_when_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_aw_valid |-> i_aw_ok);
+
+  // a pick that the older count let past its limit decodes as older
+  logic pick_old_r;
+  logic pick_old;
+  logic d1_old_r;
+
+  assign pick_old = pk_fresh_r ? (old_r[pk_src_r] != '0) : pick_old_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_old_r <= 1'b0;
+      d1_old_r   <= 1'b0;
+    end else begin
+      pick_old_r <= pick_old;
+      if (adv) d1_old_r <= pick_old;
+    end
+  end
+
+  a_old_pick_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      d1_valid_r && d1_old_r |-> d1_kind == K_DROP);
 `endif
 
 `ifdef FORMAL

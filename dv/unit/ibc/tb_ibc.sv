@@ -398,7 +398,28 @@ module tb_ibc;
   int unsigned data_credits;
   int unsigned src_turn;
   bit gen_paused;
+
+  // beats placed by hand, each of which may also carry the link reset
+  typedef struct {
+    bit               hdr_valid;
+    txn_hdr_t         hdr;
+    slot_info_vec_t   info;
+    logic [PAY_W-1:0] slots;
+    bit               link_reset;
+  } manual_t;
+
+  manual_t manual_beats[$];
+  bit manual_reset_open;
+  int unsigned stale_mode;
+  int unsigned stale_reads;
+  int unsigned stale_writes;
+  int unsigned stale_sources;
+  int unsigned stale_held_writes;
   int unsigned mask_read_pct;
+  bit hold_r;
+  bit hold_w;
+  int unsigned ar_taken;
+  int unsigned aw_taken;
 
   function automatic longint unsigned region_of(input int unsigned src);
     return REGION_BASE + src * REGION_SIZE;
@@ -782,6 +803,26 @@ module tb_ibc;
     logic hdr_valid;
     txn_hdr_t hdr;
 
+    if (manual_reset_open) begin
+      manual_reset_open = 0;
+      link_reset <= 0;
+      stale_book();
+    end
+    if (manual_beats.size() != 0) begin
+      manual_t placed;
+      placed = manual_beats.pop_front();
+      req_hdr_valid <= placed.hdr_valid;
+      req_hdr       <= placed.hdr;
+      req_info      <= placed.info;
+      slots         <= placed.slots;
+      if (placed.link_reset) begin
+        link_reset <= 1;
+        epoch      <= epoch + 1;
+        manual_reset_open = 1;
+      end
+      return;
+    end
+
     info      = '0;
     beat      = '0;
     hdr_valid = 0;
@@ -1035,6 +1076,7 @@ module tb_ibc;
       // address and data acceptance
       if (m_arvalid && m_arready) begin
         axreq_t ar;
+        ar_taken++;
         if (m_arsize != 3'd7 || m_arburst != BURST_INCR) fail("ar size or burst");
         if (m_araddr[6:0] != 0) fail("ar not word aligned");
         ar.id    = m_arid;
@@ -1064,6 +1106,7 @@ module tb_ibc;
       end
       if (m_awvalid && m_awready) begin
         axreq_t aw;
+        aw_taken++;
         if (m_awsize != 3'd7 || m_awburst != BURST_INCR) fail("aw size or burst");
         aw.id    = m_awid;
         aw.addr  = m_awaddr;
@@ -1152,7 +1195,7 @@ module tb_ibc;
           foreach (read_ids[i])
           if (read_q[read_ids[i]][0].due <= cycle) ready_ids.push_back(read_ids[i]);
         end
-        if (ready_ids.size() != 0 && coin(ready_pct)) begin
+        if (ready_ids.size() != 0 && coin(ready_pct) && !hold_r) begin
           int unsigned id;
           axreq_t head;
           id = ready_ids[$urandom_range(0, ready_ids.size()-1)];
@@ -1170,7 +1213,7 @@ module tb_ibc;
 
       m_arready <= coin(ready_pct);
       m_awready <= coin(ready_pct);
-      m_wready  <= coin(ready_pct);
+      m_wready  <= coin(ready_pct) && !hold_w;
     end
   end
 
@@ -1409,6 +1452,393 @@ module tb_ibc;
     end
   endtask
 
+  // The peer's view of a link reset: no request sent before it is ever answered, and its credit
+  // counts restart at the grants.
+  function automatic void stale_book();
+    int unsigned keys[$];
+    foreach (expected[key]) keys.push_back(key);
+    foreach (keys[i]) expected.delete(keys[i]);
+    recount_open();
+    outstanding_reads.delete();
+    // issued requests of the older link are never presented, so they leave the count here
+    foreach (src_in_flight[i]) src_in_flight[i] = 0;
+    hdr_credits      = IBC_HDR_ENTRIES;
+    data_credits     = IBC_GRANULES;
+    old_epoch_window = 1;
+  endfunction
+
+  // a request from the peer, placed by hand at slot pos of a new beat with its slots behind it
+  function automatic void queue_txn(input txn_t txn, input int unsigned pos, input bit with_reset,
+                                    input bit first_beat_only);
+    item_t items[$];
+    manual_t placed;
+    int unsigned at;
+    items_of(txn, items);
+    at                              = pos;
+    placed.hdr_valid                = 1;
+    placed.hdr                      = txn.hdr;
+    placed.info                     = '0;
+    placed.slots                    = '0;
+    placed.link_reset               = with_reset;
+    placed.slots[SLOT_W*at+:SLOT_W] = txn.hdr;
+    at++;
+    while (items.size() > 0 && at < PAY_SLOTS) begin
+      item_t item;
+      item                            = items.pop_front();
+      placed.info[at].valid           = 1;
+      placed.info[at].is_new          = 1;
+      placed.info[at].is_mask         = item.is_mask;
+      placed.info[at].chunk           = item.chunk;
+      placed.info[at].last            = item.last;
+      placed.slots[SLOT_W*at+:SLOT_W] = item.payload;
+      at++;
+    end
+    manual_beats.push_back(placed);
+    while (items.size() > 0 && !first_beat_only) begin
+      placed.hdr_valid  = 0;
+      placed.hdr        = '0;
+      placed.info       = '0;
+      placed.slots      = '0;
+      placed.link_reset = 0;
+      at                = 0;
+      while (items.size() > 0 && at < PAY_SLOTS) begin
+        item_t item;
+        item                            = items.pop_front();
+        placed.info[at].valid           = 1;
+        placed.info[at].is_new          = 0;
+        placed.info[at].is_mask         = item.is_mask;
+        placed.info[at].chunk           = item.chunk;
+        placed.info[at].last            = item.last;
+        placed.slots[SLOT_W*at+:SLOT_W] = item.payload;
+        at++;
+      end
+      manual_beats.push_back(placed);
+    end
+    hdr_credits--;
+    if (txn.hdr.has_data) data_credits--;
+  endfunction
+
+  // a link reset with no request beside it
+  function automatic void queue_link_reset();
+    manual_t placed;
+    placed.hdr_valid  = 0;
+    placed.hdr        = '0;
+    placed.info       = '0;
+    placed.slots      = '0;
+    placed.link_reset = 1;
+    manual_beats.push_back(placed);
+  endfunction
+
+  // a plain read or write of bytes at addr, inside one block
+  function automatic txn_t plain_txn(input int unsigned src, input int unsigned tag,
+                                     input bit is_write, input longint unsigned addr,
+                                     input int unsigned bytes);
+    txn_t txn;
+    int unsigned start;
+    txn                 = '0;
+    start               = addr % BLOCK_BYTES;
+    txn.hdr.vc          = VC_REQ;
+    txn.hdr.opcode      = is_write ? OP_WRITE : OP_READ;
+    txn.hdr.src         = 6'(src);
+    txn.hdr.dst         = 6'(NODE);
+    txn.hdr.tag         = 9'(tag);
+    txn.hdr.gen         = 3'(tag);
+    txn.hdr.addr        = ADDR_W'(addr);
+    txn.hdr.len_m1      = 8'(bytes - 1);
+    txn.hdr.first_chunk = 4'(start / 16);
+    txn.hdr.last_chunk  = 4'((start + bytes - 1) / 16);
+    txn.hdr.size        = 3'd7;
+    txn.hdr.has_data    = is_write;
+    if (is_write) begin
+      for (int unsigned c = 0; c < BLOCK_CHUNKS; c++) txn.data[c] = {4{$urandom()}};
+    end
+    return txn;
+  endfunction
+
+  // an 8-byte AtomicLoad ADD at addr
+  function automatic txn_t atomic_txn(input int unsigned src, input int unsigned tag,
+                                      input longint unsigned addr);
+    txn_t txn;
+    txn                             = '0;
+    txn.hdr.vc                      = VC_REQ;
+    txn.hdr.opcode                  = OP_ATOMIC_LOAD;
+    txn.hdr.src                     = 6'(src);
+    txn.hdr.dst                     = 6'(NODE);
+    txn.hdr.tag                     = 9'(tag);
+    txn.hdr.addr                    = ADDR_W'(addr);
+    txn.hdr.len_m1                  = 8'd7;
+    txn.hdr.first_chunk             = 4'((addr % BLOCK_BYTES) / 16);
+    txn.hdr.last_chunk              = 4'((addr % BLOCK_BYTES) / 16);
+    txn.hdr.size                    = 3'd3;
+    txn.hdr.atop                    = {ATOP_LOAD, 1'b0, AOP_ADD};
+    txn.hdr.has_data                = 1;
+    txn.data[(addr%BLOCK_BYTES)/16] = 128'd1 << (8 * (addr % 16));
+    return txn;
+  endfunction
+
+  // the response a plain request must get, with a write applied to the reference image
+  function automatic void expect_plain(input txn_t txn);
+    expect_t exp;
+    int unsigned start;
+    int unsigned key;
+    start               = txn.hdr.addr % BLOCK_BYTES;
+    exp.hdr             = '0;
+    exp.data            = '0;
+    exp.shared          = 0;
+    exp.old             = 0;
+    exp.counted         = 0;
+    exp.wr              = txn.hdr.has_data;
+    exp.sent_cycle      = cycle;
+    exp.hdr.vc          = VC_RSP;
+    exp.hdr.opcode      = txn.hdr.has_data ? OP_WRITE_RESP : OP_READ_RESP;
+    exp.hdr.src         = 6'(NODE);
+    exp.hdr.dst         = txn.hdr.src;
+    exp.hdr.tag         = txn.hdr.tag;
+    exp.hdr.gen         = txn.hdr.gen;
+    exp.hdr.addr        = txn.hdr.addr;
+    exp.hdr.len_m1      = txn.hdr.len_m1;
+    exp.hdr.size        = txn.hdr.size;
+    exp.hdr.first_chunk = txn.hdr.first_chunk;
+    exp.hdr.last_chunk  = txn.hdr.last_chunk;
+    exp.hdr.has_data    = !txn.hdr.has_data;
+    exp.hdr.resp        = RESP_OKAY;
+    for (int unsigned b = start; b <= start + txn.hdr.len_m1; b++) begin
+      longint unsigned addr;
+      addr = (txn.hdr.addr & ~64'hFF) + b;
+      if (txn.hdr.has_data) ref_set(addr, txn.data[b/16][8*(b%16)+:8]);
+      else exp.data[b/16][8*(b%16)+:8] = ref_byte(addr);
+    end
+    key           = key_of(txn.hdr.src, txn.hdr.tag);
+    expected[key] = exp;
+    req_open[txn.hdr.src]++;
+    if (exp.wr) wr_open[txn.hdr.src]++;
+  endfunction
+
+  int unsigned stale_tag[NUM_SOURCES];
+
+  function automatic int unsigned take_tag(input int unsigned src);
+    take_tag = stale_tag[src];
+    stale_tag[src]++;
+  endfunction
+
+  task automatic wait_placed();
+    while (manual_beats.size() != 0 || manual_reset_open) @(posedge clk);
+    @(posedge clk);
+  endtask
+
+  // local memory has nothing open and no request has been offered for a stretch
+  task automatic wait_quiet(input int unsigned stretch);
+    int unsigned calm;
+    int unsigned start;
+    calm  = 0;
+    start = cycle;
+    while (calm < stretch && cycle - start < timeout_cycles) begin
+      @(posedge clk);
+      if (m_arvalid || m_awvalid || m_wvalid || m_rvalid || m_bvalid || read_ids.size() != 0 ||
+          aw_queue.size() != 0 || b_queue.size() != 0 || w_data_q.size() != 0)
+        calm = 0;
+      else calm++;
+    end
+  endtask
+
+  // cycles until the store-busy output falls, failing past the bound
+  task automatic wait_store_free(input int unsigned bound, input string what);
+    int unsigned start;
+    start = cycle;
+    while (store_busy && cycle - start < timeout_cycles) @(posedge clk);
+    $display("%s: store busy for %0d cycles, bound %0d", what, cycle - start, bound);
+    if (cycle - start > bound)
+      fail($sformatf(
+           "%s: store busy for %0d cycles, over the bound of %0d", what, cycle - start, bound));
+  endtask
+
+  // Older-epoch requests across a link reset. The peer gets no response and no credit for any
+  // of them, and the store must free within its bound whatever the admission limits.
+  task automatic stale_run();
+    int unsigned src;
+    int unsigned queued;
+    int unsigned excess_before;
+    logic [ADMIT_W-1:0] saved_limit[NUM_SOURCES];
+
+    gen_paused = 1;
+    src        = sources[0];
+    foreach (stale_tag[i]) stale_tag[i] = 0;
+
+    if (stale_mode == 1) begin
+      // issued writes whose data local memory does not take keep their granules
+      hold_w = (stale_held_writes != 0);
+      for (int unsigned n = 0; n < stale_held_writes; n++) begin
+        txn_t txn;
+        txn = plain_txn(sources[1], take_tag(sources[1]), 1, region_of(sources[1]) + 256 * n, 256);
+        expect_plain(txn);
+        queue_txn(txn, 0, 0, 0);
+      end
+      wait_placed();
+      while (aw_taken < stale_held_writes) @(posedge clk);
+
+      // requests queued behind admission limit 0, reads and writes taking turns
+      for (int unsigned i = 0; i < stale_sources; i++) begin
+        saved_limit[sources[i]] = admit_limit[sources[i]];
+        admit_limit[sources[i]] = 8'd0;
+      end
+      queued = 0;
+      for (int unsigned n = 0; n < stale_reads + stale_writes; n++) begin
+        int unsigned from;
+        longint unsigned addr;
+        bit is_write;
+        txn_t txn;
+        from     = sources[n%stale_sources];
+        addr     = region_of(from) + 256 * ((n / 4) % 64) + 64 * (n % 4);
+        is_write = (n >= 2 * stale_reads) || (n < 2 * stale_writes && n % 2 == 1);
+        txn      = plain_txn(from, take_tag(from), is_write, addr, 64);
+        queue_txn(txn, $urandom_range(0, 2), 0, 0);
+        queued++;
+      end
+      wait_placed();
+      repeat (50) @(posedge clk);
+      for (int unsigned i = 0; i < stale_sources; i++) begin
+        if (!admit_stall[sources[i]])
+          fail($sformatf("source %0d shows no admission stall", sources[i]));
+      end
+
+      queue_link_reset();
+      wait_placed();
+      if (stale_held_writes != 0) begin
+        repeat (200) @(posedge clk);
+        if (!store_busy) fail("store free while granules of the older epoch are still held");
+        hold_w = 0;
+      end
+      wait_store_free(2 * queued + 16, "queued requests");
+      repeat (200) @(posedge clk);
+      if (old_epoch_pulses != 0)
+        fail($sformatf("%0d credits returned for an older epoch", old_epoch_pulses));
+      old_epoch_window = 0;
+      for (int unsigned i = 0; i < stale_sources; i++) begin
+        if (src_max_in_flight[sources[i]] != 0)
+          fail($sformatf("blocked source %0d reached local memory", sources[i]));
+        if (admit_stall[sources[i]])
+          fail($sformatf("source %0d stalled with nothing queued", sources[i]));
+      end
+
+      // the hold counts restart at zero: three reads and a write against limits of 3 and 1
+      excess_before           = excess_pulses;
+      hold_limit[src].hdr     = HOLD_HDR_W'(3);
+      hold_limit[src].granule = HOLD_GRANULE_W'(1);
+      for (int unsigned n = 0; n < 4; n++) begin
+        txn_t txn;
+        txn = plain_txn(src, take_tag(src), n == 3, region_of(src) + 256 * (64 + n), 64);
+        expect_plain(txn);
+        queue_txn(txn, 0, 0, 0);
+      end
+      wait_placed();
+      repeat (50) @(posedge clk);
+      if (excess_pulses - excess_before != 1)
+        fail($sformatf(
+             "%0d hold events for the fourth header of a limit of 3, want 1",
+             excess_pulses - excess_before
+             ));
+      excess_pulses           = excess_before;
+      hold_limit[src].hdr     = HOLD_HDR_W'(HOLD_HDR_LIMIT);
+      hold_limit[src].granule = HOLD_GRANULE_W'(HOLD_GRANULE_LIMIT);
+      for (int unsigned i = 0; i < stale_sources; i++)
+      admit_limit[sources[i]] = saved_limit[sources[i]];
+    end
+
+    if (stale_mode == 2) begin
+      // reads and an atomic issued to local memory, which holds their data across the reset
+      hold_r = 1;
+      for (int unsigned n = 0; n < 3; n++) begin
+        txn_t txn;
+        txn = plain_txn(src, take_tag(src), 0, region_of(src) + 256 * n, 64);
+        expect_plain(txn);
+        queue_txn(txn, 0, 0, 0);
+      end
+      begin
+        txn_t txn;
+        txn = atomic_txn(src, take_tag(src), region_of(src) + 256 * 8 + 16);
+        unknown_blocks.push_back(region_of(src) + 256 * 8);
+        queue_txn(txn, 0, 0, 0);
+      end
+      wait_placed();
+      while (ar_taken < 4) @(posedge clk);
+      repeat (20) @(posedge clk);
+
+      queue_link_reset();
+      wait_placed();
+      wait_store_free(16, "issued reads");
+      repeat (2000) begin
+        @(posedge clk);
+        if (store_busy) fail("store busy while only issued reads of the older epoch are open");
+      end
+      hold_r = 0;
+      wait_quiet(100);
+      if (old_epoch_pulses != 0)
+        fail($sformatf("%0d credits returned for an older epoch", old_epoch_pulses));
+      old_epoch_window = 0;
+    end
+
+    if (stale_mode == 3) begin
+      // a read a cycle ahead of the link reset and a write in the reset cycle itself
+      txn_t read_txn;
+      txn_t write_txn;
+      int unsigned hdr_before;
+      int unsigned data_before;
+      read_txn  = plain_txn(sources[1], 21, 0, region_of(sources[1]) + 32, 96);
+      write_txn = plain_txn(src, 0, 1, region_of(src) + 64, 64);
+      queue_txn(read_txn, 0, 0, 0);
+      queue_txn(write_txn, 1, 1, 0);
+      wait_placed();
+      wait_store_free(32, "request in the reset cycle");
+      repeat (300) @(posedge clk);
+      if (old_epoch_pulses != 0)
+        fail($sformatf("%0d credits returned for an older epoch", old_epoch_pulses));
+      old_epoch_window = 0;
+
+      // the first new write takes the same tag and must be answered after it is executed
+      hdr_before       = hdr_pulses;
+      data_before      = data_pulses;
+      write_txn        = plain_txn(src, 0, 1, region_of(src) + 4 * 256, 64);
+      expect_plain(write_txn);
+      queue_txn(write_txn, 0, 0, 0);
+      wait_placed();
+      begin
+        int unsigned start;
+        start = cycle;
+        while (expected.size() != 0 && cycle - start < timeout_cycles) @(posedge clk);
+        if (expected.size() != 0) fail("the new write was never answered");
+      end
+      repeat (50) @(posedge clk);
+      if (hdr_pulses - hdr_before != 1 || data_pulses - data_before != 1)
+        fail($sformatf(
+             "one write returned %0d header and %0d data credits",
+             hdr_pulses - hdr_before,
+             data_pulses - data_before
+             ));
+
+      // a write whose data runs past the reset cycle, so that the rest never arrives
+      write_txn = plain_txn(src, 1, 1, region_of(src) + 8 * 256, 256);
+      queue_txn(write_txn, 0, 1, 1);
+      wait_placed();
+      wait_store_free(32, "write cut at the reset cycle");
+      repeat (300) @(posedge clk);
+      if (old_epoch_pulses != 0)
+        fail($sformatf("%0d credits returned for an older epoch", old_epoch_pulses));
+      old_epoch_window = 0;
+    end
+
+    // what the older epoch may have written is taken from memory once it has settled
+    wait_quiet(100);
+    foreach (unknown_blocks[i]) begin
+      ref_words[unknown_blocks[i]>>7]     = mem_get(unknown_blocks[i] >> 7);
+      ref_words[(unknown_blocks[i]>>7)+1] = mem_get((unknown_blocks[i] >> 7) + 1);
+    end
+    unknown_blocks.delete();
+    // dropped writes never reach memory, and issued ones are all there
+    check_memory();
+    foreach (stale_tag[i]) if (stale_tag[i] != 0) tag_next[i] = stale_tag[i];
+    gen_paused = 0;
+  endtask
+
   longint unsigned alone_sum;
   int unsigned alone_count;
 
@@ -1454,6 +1884,11 @@ module tb_ibc;
     if (!$value$plusargs("heldwrites=%d", held_writes)) held_writes = 0;
     if (!$value$plusargs("window=%d", held_window)) held_window = 10000;
     if (!$value$plusargs("slowlat=%d", slow_lat)) slow_lat = 0;
+    if (!$value$plusargs("stale=%d", stale_mode)) stale_mode = 0;
+    if (!$value$plusargs("stalereads=%d", stale_reads)) stale_reads = 0;
+    if (!$value$plusargs("stalewrites=%d", stale_writes)) stale_writes = 0;
+    if (!$value$plusargs("stalesrcs=%d", stale_sources)) stale_sources = 1;
+    if (!$value$plusargs("wheld=%d", stale_held_writes)) stale_held_writes = 0;
     if (!$value$plusargs("maskread=%d", mask_read_pct)) mask_read_pct = 0;
     hold_set = 0;
     if ($value$plusargs("holdhdr=%d", hold_hdr_value)) hold_set = 1;
@@ -1534,6 +1969,8 @@ module tb_ibc;
     rst_n <= 1;
     @(posedge clk);
 
+    if (stale_mode != 0) stale_run();
+
     if (isolation_mode) begin
       // the fast source runs alone first, then beside a source that reads the slowest channel
       int unsigned both  [$];
@@ -1576,7 +2013,8 @@ module tb_ibc;
     end
 
     if (epoch_mode) begin
-      // link reset in mid-traffic, where older responses vanish and old writes still finish
+      // link reset in mid-traffic, where older responses vanish, queued requests are dropped and
+      // issued writes still finish
       while (generated < num_requests / 2 || open_items.size() == 0) @(posedge clk);
       gen_paused = 1;
       @(posedge clk);
@@ -1586,7 +2024,11 @@ module tb_ibc;
       old_epoch_window = 1;
       $display("link reset with %0d requests outstanding, store busy %0d", expected.size(),
                store_busy);
-      foreach (expected[key]) expected[key].old = 1;
+      foreach (expected[key]) begin
+        expected[key].old = 1;
+        // a write still queued is dropped and an issued one completes, so either may be seen
+        if (expected[key].wr) unknown_blocks.push_back(expected[key].hdr.addr & ~64'hFF);
+      end
       if (open_block_valid && open_items.size() > 0) unknown_blocks.push_back(open_block & ~64'hFF);
       open_items.delete();
       if (next_req.valid) begin
@@ -1611,7 +2053,8 @@ module tb_ibc;
       end
       recount_open();
       outstanding_reads.delete();
-      // the aborted write never happened, so the model adopts what memory holds for its block
+      wait_quiet(100);
+      // the model adopts what memory holds for blocks that older writes may have changed
       foreach (unknown_blocks[i]) begin
         ref_words[unknown_blocks[i]>>7]     = mem_get(unknown_blocks[i] >> 7);
         ref_words[(unknown_blocks[i]>>7)+1] = mem_get((unknown_blocks[i] >> 7) + 1);
