@@ -128,7 +128,7 @@ neither setup nor hold slack is negative at the slow (WC) or the fast (BC) corne
 final report gives only the worse of the two corners, so ``syn/pnr_corners.tcl`` reports each
 corner from the routed database and its extracted parasitics, and ``syn/pnr_report.sh`` prints
 one result line per run. A missing report or section fails the run. Hold is repaired with 20 ps
-of margin (``ACG_HOLD_MARGIN``), and the repair in clock tree synthesis may add buffers up to 40%
+of margin (``ACG_HOLD_MARGIN``), and the repair in clock tree synthesis may add buffers up to 100%
 of the instance count (``ACG_HOLD_BUFFER_PERCENT``, set by ``syn/pnr.sh`` through
 ``syn/io_latency.tcl``) instead of the tool's 20%.
 

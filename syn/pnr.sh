@@ -15,13 +15,11 @@ mkdir -p "$work"
 
 # Hold is repaired with 20 ps to spare, because the routed parasitics move hold slack by a few
 # picoseconds after the repair (acg_lpm ended 0.4 ps short at BC without it). The repair may add
-# hold buffers up to 40% of the instance count instead of the tool's 20%, because a unit's
-# ports meet a neighbour's tree that is modelled as 150 ps deep whatever the unit's own depth.
-# syn/pnr_utilization.txt may set both per run ("-" keeps the default).
-util=$(awk -v spec="$spec" '$1 == spec && $2 != "-" { print $2 }' "$root/syn/pnr_utilization.txt")
-buffers=$(awk -v spec="$spec" '$1 == spec && $3 != "" && $3 != "-" { print $3 }' \
-  "$root/syn/pnr_utilization.txt")
-export ACG_HOLD_BUFFER_PERCENT=${ACG_HOLD_BUFFER_PERCENT:-${buffers:-40}}
+# as many hold buffers as the unit has instances, instead of the tool's 20%, because a unit's
+# ports meet a neighbour's tree that is modelled as 150 ps deep whatever the unit's own depth,
+# and a small unit with a short tree pads every output.
+export ACG_HOLD_BUFFER_PERCENT=${ACG_HOLD_BUFFER_PERCENT:-100}
+util=$(awk -v spec="$spec" '$1 == spec { print $2 }' "$root/syn/pnr_utilization.txt")
 export CORE_UTILIZATION=${CORE_UTILIZATION:-${util:-40}}
 make_args=(-C "$flow" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work"
   ACG_TOP="$top" ACG_FILELIST="$work/sources.f" NUM_CORES="${NUM_CORES:-2}"
