@@ -143,6 +143,13 @@ simulation seed, so a test line always sees the same flits damaged.
        one is chosen) is given a slot of kind 3, a data slot turned empty, or a transaction
        header that claims one data slot more or fewer than the slot map carries, or the flit
        is given a link header of kind 3, and its CRC is computed again with zlib ``crc32``
+   * - made-up flit
+     - a payload flit with the sender's last link header fields, its next sequence number and
+       slots written by the test is put directly ahead of the sender's next init flit, as if
+       the sender had sent it just before a reset
+   * - masked read
+     - the read request header with a chosen address in a fresh payload flit, when two empty
+       slots follow it, is given ``has_mask`` and those slots as its mask
 
 A malformed flit is recorded with its original beats, and the receive-side flit monitor checks
 the slot rules on the original, so that only the design sees the broken flit. The channel also
@@ -581,6 +588,40 @@ the test, and so does a channel impairment with a nonzero rate that met no flit.
        are damaged
      - every impairment meets a flit, and every response and the memory images are as
        predicted
+   * - ``peer_reset_admit_zero``
+     - node A (node ID 22) sends four 64-byte reads, and in a second round four 64-byte
+       writes, which wait in node B behind ``ADMIT_LIMIT[22]`` of 0, and is then reset alone.
+       Once the link is up the limit is raised, and node A reads the old blocks and writes and
+       reads new ones
+     - node B's first init flit within ``CTRL_INTERVAL`` plus 32 cycles of the arrival of node
+       A's first init flit of epoch 0, and no wider gap between its init flits. The link up
+       exactly once on each node within 6,000 cycles of the reset. Every response that node B
+       sends once it is down answers a request that node A sent after its reset, exactly once,
+       and node B returns no request credit that node A has not used in the session. None of
+       the requests queued at the reset reaches node B's memory
+   * - ``peer_reset_held_reads``
+     - three 256-byte reads of node A held by node B's local memory, then node A reset alone,
+       and the memory answers only after the link is up
+     - as ``peer_reset_admit_zero`` except the last point, and the answers to the held reads
+       are never sent
+   * - ``peer_reset_last_flit``
+     - local memory answers in 20 to 40 cycles, and node A (node ID 22) is reset alone. The
+       made-up flit ahead of its first init flit carries a 96-byte read of source 21 in beat 0
+       and a 64-byte write of source 22 (tag 0, offset 0x60_0000) with its data in beat 1.
+       Then a write to offset 0x64_0000 and reads of both blocks
+     - as ``peer_reset_admit_zero`` except the last point, so neither a response nor a credit
+       of the two requests reaches node A in the new session
+   * - ``rsp_data_grant_small``
+     - both nodes reset with ``GRANT_RSP_DATA`` of 2 on node A. Four 256-byte reads on one AXI
+       ID while node B's memory holds the first two blocks for 3,000 cycles, then 24 bursts of
+       1 KB on two IDs with a memory latency of 10 to 400 cycles
+     - the four reads done within 10,000 cycles of the release, and every read answered as
+       the model predicts
+   * - ``read_has_mask``
+     - three reads of node A (256, 64 and 128 bytes) whose request header the channel gives
+       ``has_mask`` and two mask slots, then random traffic
+     - each read answered SLVERR with zero data, ``SLVERR`` set on node B, no assertion
+       failed, and the traffic that follows served as predicted
 
 The power test measures the width share from the PCS lanes of each node, counting the cycles
 at mask 0001 or with the transmit half idle, and a lane-count change as the old width until its
@@ -755,6 +796,10 @@ local memory must stay untouched.
      - the values read, and node B's init flits carrying the grants set
    * - ``hazard_same_block``, ``memory_errors``
      - as the endpoint tests of the same names, with node A's traffic only
+     - as the endpoint tests of the same names
+   * - ``peer_reset_admit_zero``, ``peer_reset_held_reads``, ``peer_reset_last_flit``,
+       ``read_has_mask``
+     - as the endpoint tests of the same names
      - as the endpoint tests of the same names
 
 Figures

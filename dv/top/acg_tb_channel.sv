@@ -150,6 +150,20 @@ module acg_tb_channel
   int unsigned injected_beside_request;
   logic [SEQ_W-1:0] injected_seq[$];
 
+  // a payload flit made up by the test, sent directly ahead of the sender's next init flit
+  // as if the sender had sent it just before a reset; its payload slots are given by the test
+  bit craft_armed;
+  logic [SLOT_W-1:0] craft_slots[FLIT_BEATS*PAY_SLOTS];
+  logic [SLOT_KIND_W-1:0] craft_kinds[FLIT_BEATS*PAY_SLOTS];
+  int unsigned crafted_count;
+  logic [SEQ_W-1:0] crafted_seq;
+  logic [SLOT_W-1:0] last_link;
+
+  // a read request of the sender, found by its address, is given has_mask and two mask slots
+  bit mask_read_armed;
+  logic [ADDR_W-1:0] mask_read_addr;
+  int unsigned mask_reads_done;
+
   // credit returns of the sender as it sent them, before any are taken out
   localparam int unsigned CREDIT_LSB = 28;
   localparam int unsigned SESSION_LSB = 76;
@@ -232,6 +246,17 @@ module acg_tb_channel
     injected_count       = 0;
     injected_data        = 0;
     injected_beside_request = 0;
+    craft_armed          = 0;
+    crafted_count        = 0;
+    crafted_seq          = '0;
+    last_link            = '0;
+    mask_read_armed      = 0;
+    mask_read_addr       = '0;
+    mask_reads_done      = 0;
+    foreach (craft_slots[i]) begin
+      craft_slots[i] = '0;
+      craft_kinds[i] = SLOT_EMPTY;
+    end
     raw_session          = '0;
     foreach (raw_credit[c]) begin
       raw_credit[c]         = '0;
@@ -318,11 +343,13 @@ module acg_tb_channel
     return txn_hdr_t'(beat[SLOT_W-1:0]);
   endfunction
 
+  // mask slots follow has_mask and chunks follow has_data, each flag on its own
   function automatic int unsigned slots_after_header(txn_hdr_t header);
     /*verilator no_inline_task*/
-    if (!header.has_data) return 0;
-    return int'(header.last_chunk) - int'(header.first_chunk) + 1 +
-        (header.has_mask ? MASK_SLOTS : 0);
+    int unsigned count;
+    count = header.has_mask ? MASK_SLOTS : 0;
+    if (header.has_data) count += int'(header.last_chunk) - int'(header.first_chunk) + 1;
+    return count;
   endfunction
 
   // slots of a fresh payload flit: headers, tags and a response left open at its end
@@ -840,6 +867,89 @@ module acg_tb_channel
     return 0;
   endfunction
 
+  // link header fields from the interface specification
+  localparam int unsigned LINK_KIND_LSB = 0;
+  localparam int unsigned LINK_SEQ_LSB = 2;
+  localparam int unsigned TXN_HAS_MASK = 94;
+
+  // the made-up flit carries the sender's last link header fields, the next sequence number
+  // and the slots that the test gave
+  function automatic void craft_beats(output logic [BEAT_W-1:0] beat0,
+                                      output logic [BEAT_W-1:0] beat1);
+    beat0 = '0;
+    beat1 = '0;
+    beat0[SLOT_W-1:0] = last_link;
+    beat0[LINK_KIND_LSB+:2] = FLIT_PAYLOAD;
+    crafted_seq = seq_known ? seq_newest + 1'b1 : '0;
+    beat0[LINK_SEQ_LSB+:SEQ_W] = crafted_seq;
+    for (int unsigned index = 0; index < FLIT_BEATS * PAY_SLOTS; index++) begin
+      int unsigned beat_index;
+      int unsigned slot;
+      beat_index = index / PAY_SLOTS;
+      slot = index % PAY_SLOTS;
+      if (beat_index == 0) begin
+        beat0[slot_offset(0, slot)+:SLOT_W] = craft_slots[index];
+        beat0[MAP0_LSB+slot*SLOT_KIND_W+:SLOT_KIND_W] = craft_kinds[index];
+      end else begin
+        beat1[slot_offset(1, slot)+:SLOT_W] = craft_slots[index];
+        beat1[TRAILER_LSB+slot*SLOT_KIND_W+:SLOT_KIND_W] = craft_kinds[index];
+      end
+    end
+    beat1[CRC_LSB+:CRC_W] = acg_zlib_crc32({beat1[CRC_LSB-1:0], beat0});
+  endfunction
+
+  // a read request header followed by two empty slots of the same flit takes them as its mask
+  function automatic bit mask_read(inout logic [BEAT_W-1:0] beat0,
+                                   inout logic [BEAT_W-1:0] beat1, input int unsigned carried);
+    int unsigned pending;
+    pending = carried;
+    for (int unsigned index = 0; index + MASK_SLOTS < FLIT_BEATS * PAY_SLOTS; index++) begin
+      int unsigned beat_index;
+      int unsigned slot;
+      txn_hdr_t header;
+      logic [SLOT_W-1:0] raw;
+      bit room;
+      beat_index = index / PAY_SLOTS;
+      slot = index % PAY_SLOTS;
+      if (pending != 0) begin
+        pending--;
+        continue;
+      end
+      if (slot_kind(slot_map_of(beat0, beat1, beat_index), slot) != SLOT_HEADER) continue;
+      header = header_at(beat0, beat1, beat_index, slot);
+      pending = slots_after_header(header);
+      if (header.vc != VC_REQ || header.opcode != OP_READ || header.addr != mask_read_addr ||
+          header.has_mask || header.has_data)
+        continue;
+      room = 1;
+      for (int unsigned k = 1; k <= MASK_SLOTS; k++)
+        if (slot_kind(slot_map_of(beat0, beat1, (index + k) / PAY_SLOTS), (index + k) % PAY_SLOTS)
+            != SLOT_EMPTY)
+          room = 0;
+      if (!room) continue;
+      raw = header;
+      raw[TXN_HAS_MASK] = 1'b1;
+      if (beat_index == 0) beat0[slot_offset(0, slot)+:SLOT_W] = raw;
+      else beat1[slot_offset(1, slot)+:SLOT_W] = raw;
+      for (int unsigned k = 1; k <= MASK_SLOTS; k++) begin
+        int unsigned at;
+        logic [SLOT_W-1:0] mask;
+        at = index + k;
+        mask = {$urandom, $urandom, $urandom, $urandom};
+        if (at / PAY_SLOTS == 0) begin
+          beat0[slot_offset(0, at % PAY_SLOTS)+:SLOT_W] = mask;
+          beat0[MAP0_LSB+(at%PAY_SLOTS)*SLOT_KIND_W+:SLOT_KIND_W] = SLOT_DATA;
+        end else begin
+          beat1[slot_offset(1, at % PAY_SLOTS)+:SLOT_W] = mask;
+          beat1[TRAILER_LSB+(at%PAY_SLOTS)*SLOT_KIND_W+:SLOT_KIND_W] = SLOT_DATA;
+        end
+      end
+      beat1[CRC_LSB+:CRC_W] = acg_zlib_crc32({beat1[CRC_LSB-1:0], beat0});
+      return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic void push(beat_entry_t entry, longint unsigned arrival);
     longint unsigned due;
     due = arrival + delay + extra_delay;
@@ -901,6 +1011,24 @@ module acg_tb_channel
       corrupt = 1;
       credit_flits_lost[link.kind==FLIT_PAYLOAD]++;
       if (link.kind == FLIT_PAYLOAD && blank) credit_blank_lost++;
+    end
+
+    // the made-up flit goes directly ahead of the init flit, with the sequence number that
+    // the sender would have used next
+    if (link.kind == FLIT_INIT && craft_armed) begin
+      beat_entry_t made0;
+      beat_entry_t made1;
+      craft_beats(made0.data, made1.data);
+      made0.last = 1'b0;
+      made0.fec  = 1'b0;
+      made1.last = 1'b1;
+      made1.fec  = 1'b0;
+      push(made0, first_cycle - 2);
+      push(made1, first_cycle - 1);
+      craft_armed = 0;
+      crafted_count++;
+      $display("[%0d] channel into node %0d: made-up flit seq %0d put ahead of an init flit",
+               cycle, RECEIVER, crafted_seq);
     end
 
     carried = open_slots;
@@ -966,6 +1094,17 @@ module acg_tb_channel
       end
     end
     if (fresh) follow_slots(beat0, beat1, link.seq);
+    if (fresh && mask_read_armed && mask_read(beat0, beat1, carried)) begin
+      mask_read_armed = 0;
+      mask_reads_done++;
+      drop      = 0;
+      dup       = 0;
+      fec       = 0;
+      corrupt   = 0;
+      flip_beat = 0;
+      $display("[%0d] channel into node %0d: read at %h given has_mask in flit seq %0d", cycle,
+               RECEIVER, mask_read_addr, link.seq);
+    end
     while (fresh && inject_queue.size() != 0) begin
       bit has_data;
       has_data = inject_queue[0].chunks != 0;
@@ -1003,6 +1142,7 @@ module acg_tb_channel
     first.data  = beat0;
     second.data = beat1;
     second.fec  = fec;
+    if (link.kind != FLIT_INIT) last_link = beat0[SLOT_W-1:0];
     push(first, first_cycle);
     push(second, cycle);
     // the receiver takes nothing from a flit that fails its CRC or carries the FEC flag

@@ -18,6 +18,8 @@ module acg_tb_flit_mon
   bit transmit_side;
   int src_id;
   int dst_id;
+  // a second source that a test lets into the flits it makes up
+  int alt_src_id;
 
   logic [BEAT_W-1:0] first_beat;
   longint unsigned first_cycle;
@@ -77,6 +79,7 @@ module acg_tb_flit_mon
     transmit_side = 1;
     src_id = -1;
     dst_id = -1;
+    alt_src_id = -1;
   end
 
   function automatic logic [SLOT_W-1:0] payload_slot(logic [BEAT_W-1:0] beat, int beat_index,
@@ -86,10 +89,12 @@ module acg_tb_flit_mon
     return beat[position*SLOT_W+:SLOT_W];
   endfunction
 
+  // mask slots follow has_mask and chunks follow has_data, each flag on its own
   function automatic int unsigned data_slots_of(txn_hdr_t header);
-    if (!header.has_data) return 0;
-    return int'(header.last_chunk) - int'(header.first_chunk) + 1 +
-        (header.has_mask ? MASK_SLOTS : 0);
+    int unsigned count;
+    count = header.has_mask ? MASK_SLOTS : 0;
+    if (header.has_data) count += int'(header.last_chunk) - int'(header.first_chunk) + 1;
+    return count;
   endfunction
 
   function automatic bit legal_opcode(logic [OPCODE_W-1:0] opcode, logic vc);
@@ -143,7 +148,8 @@ module acg_tb_flit_mon
             if (header.has_data && header.first_chunk > header.last_chunk)
               tb_error($sformatf("monitor %0d seq %0d: chunks %0d to %0d", MONITOR, link.seq,
                                  header.first_chunk, header.last_chunk));
-            if (src_id >= 0 && header.src != NODE_W'(src_id))
+            if (src_id >= 0 && header.src != NODE_W'(src_id) &&
+                !(alt_src_id >= 0 && header.src == NODE_W'(alt_src_id)))
               tb_error($sformatf("monitor %0d seq %0d: header source %0d, expected %0d", MONITOR,
                                  link.seq, header.src, src_id));
             if (dst_id >= 0 && header.dst != NODE_W'(dst_id))
