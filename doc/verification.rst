@@ -143,6 +143,13 @@ simulation seed, so a test line always sees the same flits damaged.
        one is chosen) is given a slot of kind 3, a data slot turned empty, or a transaction
        header that claims one data slot more or fewer than the slot map carries, or the flit
        is given a link header of kind 3, and its CRC is computed again with zlib ``crc32``
+   * - second source
+     - the channel stands in for a source node other than the sender. A share of the
+       receiver's request-header grant is taken out of its init flits, the source's requests
+       are written into empty slots of the sender's fresh payload flits (at most one request
+       header per beat), their credit returns are taken out of the receiver's link headers,
+       and the receiver's responses to that source (header only) are turned into empty slots,
+       with their credit returns added to the sender's link headers
 
 A malformed flit is recorded with its original beats, and the receive-side flit monitor checks
 the slot rules on the original, so that only the design sees the broken flit. The channel also
@@ -702,6 +709,58 @@ BFMs and the reference model.
        and duplicates in both directions
      - zero loss, ``WIDTH_CHANGES`` 4, and the width cycle counters equal the PCS models'
 
+Configuration tests
+~~~~~~~~~~~~~~~~~~~
+
+These tests drive register settings and request shapes at the edges of what the
+specification allows and check the outcome that it gives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Measures or requires
+   * - ``compare_upper``
+     - AtomicCompare of every size from 2 to 32 bytes, addressed to the upper half of its
+       window with ``awburst`` WRAP and ``awlen`` 0 (first the 16-byte compare at window
+       offset 0x208), four per size, compare value equal and differing in turn; then a WRAP
+       compare addressed to the lower half of each size
+     - upper half: one request of opcode 0x5 with ``addr`` equal to ``awaddr``, the chunks of
+       its window and ``size`` and ``atop`` as sent, B OKAY and one R beat OKAY holding the
+       original value of the addressed half, node B's memory swapped on a match and the other
+       half untouched, no ``AXI_PROTOCOL`` report; lower half: SLVERR, nothing sent, and five
+       ``AXI_PROTOCOL`` reports of cause 5
+   * - ``grant_headers``
+     - ``GRANT_REQ_HDR`` 1000 written at node B before ``CTRL.LINK_EN``. The channel keeps 444
+       of the advertised grant (at most the grant less 64) for a second source (node 17), whose
+       256-byte reads it carries in node A's flits while node B holds that source at
+       ``ADMIT_LIMIT`` 0. Node A's source is then held too, and node A sends 256 reads under
+       the rest of the grant. Both limits then return to 128
+     - every read of node A answered as the reference model predicts, each request of the
+       second source answered once, node B's memory read exactly once per request, no credit
+       overflow and no ``HOLD_EXCESS``
+   * - ``grant_granules``
+     - ``GRANT_REQ_DATA`` 200 written at node B before ``CTRL.LINK_EN``, node A's
+       ``DST_LIMIT`` for writes 255, and 180 writes of 64 bytes from node A while node B holds
+       its source at ``ADMIT_LIMIT`` 0, then released
+     - every write answered OKAY, node B's memory written exactly once per write, the data
+       read back as the reference model predicts, no credit overflow and no ``HOLD_EXCESS``
+   * - ``ctrl_interval``
+     - on a quiet link, forced x4 to x2 and back with ``CTRL_INTERVAL`` 64, 2, 0, 1 and 3 on
+       node A, 2 with node B starting the change, x4 to x1 and back with 7, and 2 on both
+       nodes; then one flit lost each way under traffic with the short intervals
+     - each change complete within 2,000 cycles (PCS delay 1,000 cycles), requests answered at
+       each width, every lane request for a new lane count raised only after a flit with
+       ``pm.quiesced`` and that mask has been taken whole, and both lost flits replayed
+   * - ``init_epoch``
+     - power-up from random initial state; node A reset while every flit to it is dropped,
+       then every flit to it arriving with a bad CRC; later node B taken down by its replay
+       limit and node A reset as node B's first new init flit reaches it, with nothing
+       received afterwards
+     - every init flit sent before the sender took a good flit after its quiet time carries
+       ``epoch`` and ``peer_epoch`` 0, and the link comes up once good flits arrive
+
 Completer-only testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -755,6 +814,9 @@ local memory must stay untouched.
      - the values read, and node B's init flits carrying the grants set
    * - ``hazard_same_block``, ``memory_errors``
      - as the endpoint tests of the same names, with node A's traffic only
+     - as the endpoint tests of the same names
+   * - ``grant_headers``, ``grant_granules``
+     - as the endpoint tests of the same names
      - as the endpoint tests of the same names
 
 Figures
@@ -818,6 +880,15 @@ Every test prints its figures as ``FIGURE`` lines and its cover points as ``COVE
      - link rises on each node and new epochs in init flits after the fault
    * - ``fixed_overlap``
      - reads that returned a beat other than the last
+   * - ``grant``, ``grant_headers``, ``grant_granules``
+     - the grants node B advertised, the share kept for the second source, and node B's
+       memory accesses against the requests made
+   * - ``ctrl_interval``
+     - each width change with its intervals, target at most 2,000, and the lane requests
+       checked against the flit that carried the quiesced fields
+   * - ``init_epoch``
+     - init flits sent before a good flit was taken, and how many of them carried a nonzero
+       epoch
 
 Tag, granule and issued-request table occupancy are not visible at the ports. The figures
 above bound them from outside.

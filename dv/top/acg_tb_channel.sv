@@ -142,13 +142,28 @@ module acg_tb_channel
   int unsigned credit_changes;
   logic [EPOCH_W-1:0] init_epochs[$];
 
-  // response transactions put into the sender's fresh payload flits, which a sender that
-  // never receives requests does not send by itself
+  // transactions put into the sender's fresh payload flits: responses, which a sender that
+  // never receives requests does not send by itself, and requests of a source that the
+  // channel stands in for
   injection_t inject_queue[$];
   int unsigned injected_count;
   int unsigned injected_data;
   int unsigned injected_beside_request;
   logic [SEQ_W-1:0] injected_seq[$];
+
+  // responses of the sender to the node ID remove_dst (-1 for none) are taken out of its
+  // payload flits, for the source that the channel stands in for; each must carry no data
+  int remove_dst;
+  int unsigned removed_count;
+  int unsigned removed_with_data;
+  txn_hdr_t removed_headers[$];
+  int unsigned carried_at[SEQ_SPACE];
+
+  // a share of each grant in the sender's init flits is kept back for that source, leaving at
+  // least grant_floor to the receiver
+  int unsigned grant_share[NUM_CREDITS];
+  int unsigned grant_floor;
+  int unsigned grant_kept[NUM_CREDITS];
 
   // credit returns of the sender as it sent them, before any are taken out
   localparam int unsigned CREDIT_LSB = 28;
@@ -156,6 +171,7 @@ module acg_tb_channel
   logic [CREDIT_W-1:0] raw_credit[NUM_CREDITS];
   logic [CREDIT_W-1:0] raw_payload_credit[NUM_CREDITS];
   int unsigned credit_taken[NUM_CREDITS];
+  longint unsigned raw_total[NUM_CREDITS];
   logic [2*EPOCH_W-1:0] raw_session;
 
   beat_entry_t line[$];
@@ -233,10 +249,20 @@ module acg_tb_channel
     injected_data        = 0;
     injected_beside_request = 0;
     raw_session          = '0;
+    remove_dst           = -1;
+    removed_count        = 0;
+    removed_with_data    = 0;
+    grant_floor          = 64;
+    foreach (carried_at[i]) carried_at[i] = 0;
+    foreach (grant_share[c]) begin
+      grant_share[c] = 0;
+      grant_kept[c]  = 0;
+    end
     foreach (raw_credit[c]) begin
       raw_credit[c]         = '0;
       raw_payload_credit[c] = '0;
       credit_taken[c]       = 0;
+      raw_total[c]          = 0;
     end
     forget_stream();
   end
@@ -355,6 +381,9 @@ module acg_tb_channel
               header.tag,
               header.addr
           );
+        credits_sent[SENDER][header.vc == VC_REQ ? CR_REQ_HDR : CR_RSP_HDR]++;
+        if (header.has_data)
+          credits_sent[SENDER][header.vc == VC_REQ ? CR_REQ_DATA : CR_RSP_DATA]++;
         if (header.vc == VC_REQ) begin
           request_headers++;
           if (tag_busy[SENDER][header.tag]) begin
@@ -401,6 +430,7 @@ module acg_tb_channel
       ack_known[RECEIVER]    = 0;
       ack_arrivals[RECEIVER] = {};
       foreach (tag_busy[SENDER][tag]) tag_busy[SENDER][tag] = 0;
+      foreach (credits_sent[SENDER][c]) credits_sent[SENDER][c] = 0;
       if (link.epoch != '0) begin
         bit known;
         known = 0;
@@ -654,7 +684,7 @@ module acg_tb_channel
   endfunction
 
   // the first run of empty slots that takes the next queued transaction whole, outside any
-  // transaction of the sender and in a beat where no response header starts
+  // transaction of the sender and in a beat where no header of its channel starts
   function automatic bit inject(inout logic [BEAT_W-1:0] beat0, inout logic [BEAT_W-1:0] beat1,
                                 input int unsigned carried);
     injection_t item;
@@ -683,7 +713,8 @@ module acg_tb_channel
         pending = slots_after_header(header);
       end
     end
-    start = empty_run(beat0, beat1, carried, need, rsp_start);
+    start = empty_run(beat0, beat1, carried, need,
+                      item.header[0] == VC_RSP ? rsp_start : req_start);
     if (start == FLIT_BEATS * PAY_SLOTS) return 0;
     for (int unsigned k = 0; k < need; k++) begin
       int unsigned beat_index;
@@ -703,13 +734,16 @@ module acg_tb_channel
       end
     end
     beat1[CRC_LSB+:CRC_W] = acg_zlib_crc32({beat1[CRC_LSB-1:0], beat0});
-    if (req_start[start/PAY_SLOTS]) injected_beside_request++;
+    if (item.header[0] == VC_RSP && req_start[start/PAY_SLOTS]) injected_beside_request++;
     void'(inject_queue.pop_front());
     return 1;
   endfunction
 
   // returns of the credits that injected transactions used are taken out of the sender's
-  // cumulative counters, and the CRC is computed again, inverted if it was bad before
+  // cumulative counters, and the CRC is computed again, inverted if it was bad before. A
+  // return is taken out only past the credits that the receiver itself has used, so that the
+  // receiver never sees more returned than it used, whichever transactions the sender frees
+  // first
   function automatic void strip_returns(inout logic [BEAT_W-1:0] beat0,
                                         inout logic [BEAT_W-1:0] beat1);
     logic [1:0] kind;
@@ -727,24 +761,90 @@ module acg_tb_channel
         raw_credit[c] = '0;
         raw_payload_credit[c] = '0;
         credit_taken[c] = 0;
+        raw_total[c] = 0;
         credit_strip[SENDER][c] = 0;
+        credit_give[SENDER][c] = 0;
       end
     end
     changed = 0;
     for (int c = 0; c < NUM_CREDITS; c++) begin
       logic [CREDIT_W-1:0] raw;
       logic [CREDIT_W-1:0] delta;
-      int unsigned take;
+      longint unsigned excess;
       raw = beat0[CREDIT_LSB+c*CREDIT_W+:CREDIT_W];
       delta = raw - raw_credit[c];
       raw_credit[c] = raw;
+      raw_total[c] += delta;
       if (kind == FLIT_PAYLOAD) raw_payload_credit[c] = raw;
-      take = credit_strip[SENDER][c] - credit_taken[c];
-      if (int'(delta) < take) take = delta;
-      credit_taken[c] += take;
-      if (credit_taken[c] != 0) begin
-        beat0[CREDIT_LSB+c*CREDIT_W+:CREDIT_W] = raw - CREDIT_W'(credit_taken[c]);
+      excess = raw_total[c] > credits_sent[RECEIVER][c] ?
+          raw_total[c] - credits_sent[RECEIVER][c] : 0;
+      if (excess > credit_strip[SENDER][c]) excess = credit_strip[SENDER][c];
+      if (excess > credit_taken[c]) credit_taken[c] = int'(excess);
+      if (credit_taken[c] != 0 || credit_give[SENDER][c] != 0) begin
+        beat0[CREDIT_LSB+c*CREDIT_W+:CREDIT_W] = raw - CREDIT_W'(credit_taken[c]) +
+            CREDIT_W'(credit_give[SENDER][c]);
         changed = 1;
+      end
+    end
+    if (changed) beat1[CRC_LSB+:CRC_W] = acg_zlib_crc32({beat1[CRC_LSB-1:0], beat0});
+  endfunction
+
+  // grants of an init flit less the shares kept back
+  function automatic void share_grants(inout logic [BEAT_W-1:0] beat0,
+                                       inout logic [BEAT_W-1:0] beat1);
+    bit changed;
+    if (beat0[1:0] != FLIT_INIT) return;
+    if (beat1[CRC_LSB+:CRC_W] != acg_zlib_crc32({beat1[CRC_LSB-1:0], beat0})) return;
+    changed = 0;
+    for (int c = 0; c < NUM_CREDITS; c++) begin
+      int unsigned grant;
+      int unsigned keep;
+      if (grant_share[c] == 0) continue;
+      grant = beat0[CREDIT_LSB+c*CREDIT_W+:CREDIT_W];
+      keep = grant > grant_floor ? grant - grant_floor : 0;
+      if (keep > grant_share[c]) keep = grant_share[c];
+      grant_kept[c] = keep;
+      beat0[CREDIT_LSB+c*CREDIT_W+:CREDIT_W] = CREDIT_W'(grant - keep);
+      changed = 1;
+    end
+    if (changed) beat1[CRC_LSB+:CRC_W] = acg_zlib_crc32({beat1[CRC_LSB-1:0], beat0});
+  endfunction
+
+  // response headers to remove_dst become empty slots; a flit is counted once, when it is fresh
+  function automatic void remove_responses(inout logic [BEAT_W-1:0] beat0,
+                                           inout logic [BEAT_W-1:0] beat1,
+                                           input int unsigned carried, input bit fresh);
+    int unsigned pending;
+    bit changed;
+    if (beat0[1:0] != FLIT_PAYLOAD) return;
+    if (beat1[CRC_LSB+:CRC_W] != acg_zlib_crc32({beat1[CRC_LSB-1:0], beat0})) return;
+    pending = carried;
+    changed = 0;
+    for (int unsigned index = 0; index < FLIT_BEATS * PAY_SLOTS; index++) begin
+      int unsigned beat_index;
+      int unsigned slot;
+      txn_hdr_t header;
+      beat_index = index / PAY_SLOTS;
+      slot = index % PAY_SLOTS;
+      if (pending != 0) begin
+        pending--;
+        continue;
+      end
+      if (slot_kind(slot_map_of(beat0, beat1, beat_index), slot) != SLOT_HEADER) continue;
+      header = header_at(beat0, beat1, beat_index, slot);
+      pending = slots_after_header(header);
+      if (header.vc != VC_RSP || header.dst != NODE_W'(remove_dst)) continue;
+      if (pending != 0) begin
+        if (fresh) removed_with_data++;
+        continue;
+      end
+      if (beat_index == 0) beat0[MAP0_LSB+slot*SLOT_KIND_W+:SLOT_KIND_W] = SLOT_EMPTY;
+      else beat1[TRAILER_LSB+slot*SLOT_KIND_W+:SLOT_KIND_W] = SLOT_EMPTY;
+      changed = 1;
+      if (fresh) begin
+        removed_count++;
+        removed_headers.push_back(header);
+        credit_give[RECEIVER][CR_RSP_HDR]++;
       end
     end
     if (changed) beat1[CRC_LSB+:CRC_W] = acg_zlib_crc32({beat1[CRC_LSB-1:0], beat0});
@@ -908,6 +1008,12 @@ module acg_tb_channel
     if (link.kind != FLIT_INIT) credit_last = link.credit;
     if (link.kind == FLIT_PAYLOAD) credit_last_payload = link.credit;
     strip_returns(beat0, beat1);
+    share_grants(beat0, beat1);
+    if (remove_dst >= 0 && link.kind == FLIT_PAYLOAD) begin
+      // a replay starts with the slots its flit carried when it was fresh
+      if (fresh) carried_at[link.seq] = carried;
+      remove_responses(beat0, beat1, carried_at[link.seq], fresh);
+    end
 
     // aimed at one sequence number
     if (link.kind == FLIT_PAYLOAD) begin
@@ -968,15 +1074,22 @@ module acg_tb_channel
     if (fresh) follow_slots(beat0, beat1, link.seq);
     while (fresh && inject_queue.size() != 0) begin
       bit has_data;
+      logic header_vc;
       has_data = inject_queue[0].chunks != 0;
+      header_vc = inject_queue[0].header[0];
       if (!inject(beat0, beat1, carried)) break;
       injected_count++;
       if (has_data) injected_data++;
       injected_seq.push_back(link.seq);
-      credit_strip[RECEIVER][CR_RSP_HDR]++;
-      if (has_data) credit_strip[RECEIVER][CR_RSP_DATA]++;
-      $display("[%0d] channel into node %0d: response put into flit seq %0d", cycle, RECEIVER,
-               link.seq);
+      if (header_vc == VC_RSP) begin
+        credit_strip[RECEIVER][CR_RSP_HDR]++;
+        if (has_data) credit_strip[RECEIVER][CR_RSP_DATA]++;
+      end else begin
+        credit_strip[RECEIVER][CR_REQ_HDR]++;
+        if (has_data) credit_strip[RECEIVER][CR_REQ_DATA]++;
+      end
+      $display("[%0d] channel into node %0d: %s put into flit seq %0d", cycle, RECEIVER,
+               header_vc == VC_RSP ? "response" : "request", link.seq);
     end
 
     if (blackout) begin

@@ -163,6 +163,7 @@ module acg_tb_flit_mon
               event_record.opcode = header.opcode;
               event_record.tag = header.tag;
               event_record.addr = header.addr;
+              event_record.header = contents;
               hdr_events.push_back(event_record);
             end
           end

@@ -625,17 +625,20 @@ package acg_tb_pkg;
       txn_records[txn.uid] = record;
     endfunction
 
-    // single INCR beat, AXI5 size, aligned to the operand
+    // single INCR beat, AXI5 size, aligned to the operand; AXI5 gives an AtomicCompare that
+    // addresses the upper half of its window the WRAP type
     function bit atomic_legal(acg_tb_txn txn);
       int unsigned operand;
-      if (txn.len != 0 || txn.burst != BURST_INCR) return 0;
+      if (txn.len != 0) return 0;
       if (txn.atop == ATOP_COMPARE) begin
         if (txn.size < 1 || txn.size > 5) return 0;
         operand = (1 << txn.size) / 2;
+        if (txn.burst == BURST_WRAP) return txn.addr % (1 << txn.size) == operand;
       end else begin
         if (txn.size > 3) return 0;
         operand = 1 << txn.size;
       end
+      if (txn.burst != BURST_INCR) return 0;
       return txn.addr % operand == 0;
     endfunction
 
@@ -958,6 +961,7 @@ package acg_tb_pkg;
     logic [OPCODE_W-1:0] opcode;
     logic [TAG_W-1:0] tag;
     logic [ADDR_W-1:0] addr;
+    logic [SLOT_W-1:0] header;
   } hdr_event_t;
 
   hdr_event_t hdr_events[$];
@@ -1032,6 +1036,14 @@ package acg_tb_pkg;
   // that node takes their returns back out of its link headers, so that the peer's pools stay
   // as the peer itself used them
   int unsigned credit_strip[NODES][NUM_CREDITS];
+
+  // credits of responses that the channel out of a node took out of its peer's flits; the
+  // channel into the peer adds their returns to the node's link headers, as the node would
+  // have returned them
+  int unsigned credit_give[NODES][NUM_CREDITS];
+
+  // credits that each node's own transactions used in this link session, from its fresh flits
+  int unsigned credits_sent[NODES][NUM_CREDITS];
 
   longint unsigned seq_sent_at[NODES][1 << SEQ_W];
   ack_arrival_t ack_arrivals[NODES][$];

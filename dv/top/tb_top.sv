@@ -1185,6 +1185,7 @@ module tb_top;
   `include "dv/top/acg_tb_tests_link.svh"
   `include "dv/top/acg_tb_tests_csr.svh"
   `include "dv/top/acg_tb_tests_order.svh"
+  `include "dv/top/acg_tb_tests_config.svh"
 
 `ifdef ACG_TB_COMPLETER_B
   `include "dv/top_completer/acg_tb_tests_completer.svh"
