@@ -215,7 +215,9 @@ Link-dependent state is dropped as follows:
      - dropped whatever their admission limit or address hazard, never executed, answered
        or credited
    * - inbound requests issued to local memory under an older epoch
-     - completed at local memory, with their responses discarded
+     - completed at local memory, with their responses discarded. Until then they stay in
+       their source's admission count, and an issued write or atomic keeps its block in the
+       hazard table, so new requests to that block wait for it as for any earlier write
    * - write-data granules of the older epoch
      - released as their data is read out, without a credit return
 

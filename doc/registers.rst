@@ -21,9 +21,10 @@ whatever its data and ``PSTRB``. Reads of these registers are always allowed. Th
 ``CTRL.LINK_EN`` in the setup phase decides, so a grant write that directly follows the write
 that clears ``CTRL.LINK_EN`` takes effect.
 
-An accepted grant write stores the word that ``PSTRB`` forms with the grant in effect, held to
-the range given in the register's row. A value above the range stores its top and zero stores
-1, and a read returns the grant in effect. The top of each range is the pool that the grant
+An accepted grant write stores the word that ``PSTRB`` forms with the grant in effect, taken to
+its 12-bit field and then held to the range given in the register's row. A field value above
+the range stores its top and zero stores 1 (a write of 0x1000 stores 1), and a read returns the
+grant in effect. The top of each range is the pool that the grant
 counts, so a peer that keeps to its grants never overruns a buffer, and no channel is closed
 for a whole link session.
 
