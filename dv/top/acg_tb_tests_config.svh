@@ -3,7 +3,6 @@
     else g_node[1].STMT;
   `define ACG_TB_NODE_VALUE(NODE, EXPR) ((NODE) == 0 ? g_node[0].EXPR : g_node[1].EXPR)
 
-  localparam logic [11:0] REG_CTRL_INTERVAL = 12'h030;
   localparam logic [31:0] CTRL_INTERVAL_RESET = 32'd64;
   localparam logic [31:0] ADMIT_LIMIT_RESET = 32'd128;
   localparam logic [31:0] DST_LIMIT_RESET = {8'd0, 8'd128, 6'd0, 10'd256};

@@ -1,5 +1,4 @@
   localparam logic [11:0] REG_GRANT_RSP_DATA = 12'h01C;
-  localparam logic [11:0] REG_CTRL_INTERVAL = 12'h030;
   localparam int unsigned RECOVERY_CTRL_INTERVAL = 64;
   // a link layer pipeline of a few cycles on each side of the interval
   localparam int unsigned RECOVERY_PIPELINE = 32;

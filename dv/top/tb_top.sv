@@ -9,6 +9,7 @@ module tb_top;
   localparam logic [11:0] REG_ID = 12'h000;
   localparam logic [11:0] REG_CTRL = 12'h004;
   localparam logic [11:0] REG_STATUS = 12'h008;
+  localparam logic [11:0] REG_CTRL_INTERVAL = 12'h030;
   localparam logic [11:0] REG_IRQ_STATUS = 12'h040;
   localparam logic [11:0] REG_IRQ_ENABLE = 12'h044;
   localparam logic [11:0] REG_WINDOW = 12'h400;
