@@ -144,33 +144,32 @@ The endpoint is too large for one synthesis run on a 24 GB machine, so `make syn
 every unit as its own netlist with the stock OpenROAD flow, and the glue above the units once per
 build. OpenSTA links both builds from the same unit netlists and times them at the slow corner
 with `syn/constraints.sdc`. The figures below come from a run of `make synth` on this
-revision's RTL.
+revision's RTL, except that a later change to the link layer's receive output is not in it.
 
 | Figure | Endpoint, linked | Make target |
 | --- | --- | --- |
-| cells, area | 1,021,777 cells, 223,859 µm² (328 cells of glue) | `make synth` |
-| worst setup slack, total negative slack | +16.1 ps, 0 ps, no failing endpoint | `make synth` |
-| worst path | +16.1 ps, 56 levels, inside acg_rob: R drain beat (`u_rdrain/beat_valid_r`) into the tag state (`u_tags/state_r`) | `make synth` |
-| worst path between units | +156.7 ps, 39 levels, acg_ore write buffer head (`u_wbuf/head_r`) through allocation and `o_alloc` into a reorder list (`forward_valid_r`) | `make synth` |
-| unit outputs below 200 ps | one: `o_alloc` of acg_ore (22 levels of allocation logic in acg_ore), +156.7 ps | `make synth` |
-| worst path inside each unit | acg_rob +16.1, acg_ore +201.7, acg_ibc +447.1, acg_txp +664.4, acg_dll +870.6, acg_rxu +1,178.3, acg_lpm +1,446.9, acg_csr +1,461.0 ps | `make synth` |
-| paths from input ports, to output ports | every path from an input port has more than +398 ps, every path to an output port at least +1,081 ps | `make synth` |
-| completer-only build, linked from the same unit netlists | 693,141 cells, 151,602 µm²; worst slack +398.7 ps (`i_tx_ready` into the replay RAM's write data), no unit output below 200 ps | `make synth` |
+| cells, area | 1,017,100 cells, 223,266 µm² (328 cells of glue) | `make synth` |
+| worst setup slack, total negative slack | +58.5 ps, 0 ps, no failing endpoint | `make synth` |
+| worst path | +58.5 ps, 53 levels, inside acg_rob: R drain beat (`u_rdrain/beat_valid_r`) into the tag state (`u_tags/state_r`) | `make synth` |
+| worst path between units | +90.7 ps, 40 levels, acg_ore write buffer head (`u_wbuf/head_r`) through allocation and `o_alloc` into a reorder list (`queued_r`) | `make synth` |
+| unit outputs below 200 ps | one: `o_alloc` of acg_ore (22 levels of allocation logic in acg_ore), +90.7 ps | `make synth` |
+| worst path inside each unit | acg_rob +58.5, acg_ore +189.7, acg_ibc +435.9, acg_txp +664.4, acg_dll +846.9, acg_rxu +1,178.3, acg_lpm +1,446.9, acg_csr +1,483.8 ps | `make synth` |
+| paths from input ports, to output ports | every path from an input port has at least +360.2 ps, every path to an output port at least +1,086.0 ps | `make synth` |
+| completer-only build, linked from the same unit netlists | 694,665 cells, 151,657 µm²; worst slack +360.2 ps (`i_tx_ready` into the replay RAM's write data), no unit output below 200 ps | `make synth` |
 
 Cells per unit and per sub-module are taken from the same run (`make synth`), and the previous
-figures from a run before the tag table's port paths were reworked and before the link layer's
-transmit side and the completer's intake and response generator were split into sub-modules
-for layout. The tag table grew by 7,117 cells, because its claim and release writes are now
-decoded per tag, and its state update became the design's worst path.
+figures from the run of the revision before. The tag table lost its per-tag data flags, because
+a response's data credit now returns with its header, and the completer's scheduler grew by the
+count of older requests per source that it drops at a link reset.
 
 | Unit | Previous | Now | Sub-modules (cells) |
 | --- | --- | --- | --- |
-| acg_ibc | 340,383 | 342,225 | sched 61,416, rsp 58,630, atomic 54,454, intake 53,476, wbuf 51,749, feeder 34,317, hold 21,340, AW stage 776, skids 729 |
-| acg_rob | 259,369 | 266,109 | tags 69,183, intake 44,448, lists 35,944 and 35,991, banks 27,305 and 25,618, rdrain 19,122, bdrain 5,872, free lists 493 and 397, return FIFOs 447 |
+| acg_ibc | 342,225 | 343,364 | sched 67,482, rsp 56,682, atomic 54,066, intake 53,146, wbuf 49,773, feeder 34,034, hold 21,340, AW stage 776, skids 729 |
+| acg_rob | 266,109 | 260,424 | tags 64,461, intake 43,555, lists 36,235 and 36,273, banks 27,305 and 25,618, rdrain 19,122, bdrain 5,334, free lists 493 and 397, return FIFOs 447 |
 | acg_txp | 164,871 | 164,871 | store 110,407, credit 1,427 |
-| acg_csr | 84,927 | 84,927 | stall counters 11,475, event counters 3,400, eleven logs 1,090 to 1,222 each |
-| acg_dll | 83,343 | 87,974 | tx 43,912, rx 29,008, replay 12,598, init 486 |
-| acg_ore | 63,255 | 63,255 | wbuf 23,671, limit 14,082, AW front 8,164, AR front 8,059, arbiter 17 |
+| acg_csr | 84,927 | 85,059 | stall counters 11,261, event counters 3,303, eleven logs 1,090 to 1,093 each |
+| acg_dll | 87,974 | 88,227 | tx 43,325, rx 29,833, replay 12,598, init 501 |
+| acg_ore | 63,255 | 62,739 | wbuf 23,620, limit 13,614, AW front 8,258, AR front 7,968, arbiter 17 |
 | acg_rxu | 10,465 | 10,465 | |
 | acg_lpm | 1,623 | 1,623 | predict 1,296 |
 
