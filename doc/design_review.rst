@@ -323,3 +323,57 @@ RV5 are the review of the revision, and LR1 to LR11 are findings on the landed d
      - The piece register is a skid buffer whose ready is a flop, so the splitter no longer
        sees allocation in the same cycle.
      - ``make synth`` (no failing endpoint); ``ore/random``, ``top/random``
+
+Review of the epoch, credit and repeat rules
+--------------------------------------------
+
+The rules that changed with the repairs of this revision (response-data credits returned with
+the response header, grants held to their pools, level repeats behind a drained transmit
+pipeline, and older-epoch requests dropped from the completer at a link reset) were reviewed
+from the documents alone. A second case reported against the receive path (FR5) was worked
+through the RTL and found not to occur, because the link layer accepts no flit in the cycle
+that takes the link down, so beat 1 of the last committed flit reaches the unpacker no later
+than the link-reset cycle, where it is ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - FR1
+     - Software clears ``CTRL.LINK_EN`` while the link is up or initializing, lowers a grant and
+       sets ``CTRL.LINK_EN`` again. A peer that is already up keeps the larger grant, and its
+       next request past the smaller one is taken as a credit overflow.
+     - medium
+     - none in this revision; listed as a known issue in the README
+     - no test
+   * - FR2
+     - A grant write of 0x1000 could be read as 512 (word clamped) or 1 (field clamped).
+     - low
+     - The register map says the field is taken after the ``PSTRB`` merge and then clamped.
+     - ``csr/grant_bounds``
+   * - FR3
+     - An old-epoch atomic or write still in flight when the link resets must order a new
+       write from its source to the same block.
+     - high
+     - Already so in the design: an issued write or atomic keeps its hazard entry until local
+       memory answers, and the link-down table now says so.
+     - no test; listed as a known issue in the README
+   * - FR4
+     - After a link reset the requester's counts restart while old issued reads still hold
+       issued-request entries, which would break strict isolation if they left their source's
+       admission count.
+     - medium
+     - Already so in the design: they stay in the admission count until answered. The
+       isolation paragraph now says so.
+     - no test; listed as a known issue in the README
+   * - FR5
+     - The link goes down by the replay limit between the two output beats of a committed
+       flit, and a request header in beat 1 is delivered into the new session.
+     - high if it occurred
+     - none needed, see above
+     - ``top/peer_reset_last_flit``, ``top/link_errors``

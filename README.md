@@ -186,11 +186,35 @@ violation, and neither setup nor hold slack is negative at the slow (WC) or the 
 Runs with many ports are made at the lower core utilization that `syn/pnr_utilization.txt` gives
 them, because the pin placer needs a longer die edge.
 
-Each run's result is in the table below. The runs of acg_rob_intake, acg_rob_tags, acg_txp_store
-and acg_ibc_wbuf were made on this revision's RTL. The other runs were made on earlier revisions
-whose RTL for that run has not changed since, with the same constraints, except acg_dll_rx, whose
-CRC has since been split into two modules (shown equivalent to the old one by a Yosys equivalence
-check, and not laid out again).
+The minimum port delays of `syn/constraints.sdc` changed in this revision (zero on inputs, 50 ps
+on outputs, no load on outputs for hold), so that the hold slacks of two joined units add up;
+[Implementation](doc/implementation.rst) gives the reasoning and an OpenSTA check of it. A hold
+result is a sign-off only under these budgets. The runs below were made on this revision with
+them. Every other run has to be made again, and its earlier result, under a 5% minimum delay on
+both inputs and outputs, follows in the second table.
+
+| Run | Cells | Routed | Router DRC | Setup WC / BC | Hold WC / BC | Result | Make target |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| acg_dll_init | 501 | every net | 0 | +451.8 / +662.0 ps | +27.3 / +11.6 ps | pass, 4 minutes, 1.2 GB (second attempt; the first stopped at the 40% hold buffer limit at -13.4 ps) | `make pnr UNITS=acg_dll_init` |
+| acg_ore_front:IS_WRITE=1 | 8,156 | every net | 0 | +241.5 / +884.0 ps | +91.1 / +15.1 ps | pass at 7% core utilization, 76 minutes, 9.9 GB | `make pnr UNITS=acg_ore_front:IS_WRITE=1` |
+| acg_csr_count:COUNT=18 | 3,315 | every net | 0 | +162.9 / +529.0 ps | +41.3 / +7.9 ps | pass, 19 minutes, 3.5 GB | `make pnr UNITS=acg_csr_count:COUNT=18` |
+| acg_csr_log | 1,225 | every net | 0 | +924.0 / +1,166.8 ps | +56.6 / +8.7 ps | pass, 13 minutes, 2.6 GB (second attempt; the first stopped at the 40% hold buffer limit at -1.8 ps) | `make pnr UNITS=acg_csr_log` |
+| acg_txp_credit | 1,455 | every net | 0 | +602.8 / +991.8 ps | +34.7 / +15.6 ps | pass, 6 minutes, 1.3 GB | `make pnr UNITS=acg_txp_credit` |
+| acg_ibc_aw | 587 | every net | 0 | +562.4 / +717.1 ps | +43.5 / +15.5 ps | pass, 4 minutes, 1.2 GB (second attempt; the first stopped at the 40% hold buffer limit at -8.8 ps) | `make pnr UNITS=acg_ibc_aw` |
+| acg_rob_bdrain:RELEASE_DEPTH=4 | 5,170 and 4 register-file macros | every net | 0 | +467.5 / +675.9 ps | +43.8 / +2.1 ps | pass, 33 minutes, 3.6 GB | `make pnr UNITS=acg_rob_bdrain:RELEASE_DEPTH=4` |
+| acg_rob_free_list:ENTRIES=512,WIDTH=12 | 481 and 4 register-file macros | every net | 0 | +912.8 / +1,147.1 ps | +45.3 / +11.5 ps | pass, 10 minutes, 1.6 GB | `make pnr UNITS=acg_rob_free_list:ENTRIES=512,WIDTH=12` |
+| acg_rob_free_list:ENTRIES=256,WIDTH=8 | 354 and 2 register-file macros | every net | 0 | +957.4 / +1,159.0 ps | +28.6 / +10.0 ps | pass, 6 minutes, 1.3 GB | `make pnr UNITS=acg_rob_free_list:ENTRIES=256,WIDTH=8` |
+
+The small units' outputs are padded with hold buffers up to the neighbour's 150 ps tree, which
+took three runs past the earlier limit of 40% of the instance count; `syn/pnr.sh` now allows as
+many buffers as instances. A run of acg_rob_tags:TAGS=256 on this revision's reworked tag table
+was stopped by the kernel in detailed routing when the machine ran out of memory beside
+`make synth`, and was being continued from its global route when this revision landed; it is not
+counted as an attempt. acg_ore_limit was in progress at the same time.
+
+Earlier runs, under the earlier minimum port delays of 5% of the period on inputs and outputs.
+The hold figures of these runs do not compose across unit boundaries, and the runs of
+acg_ore_front:IS_WRITE=0, acg_rob_intake and acg_rob_tags are also of RTL that has changed since.
 
 | Run | Cells | Routed | Router DRC | Setup WC / BC | Hold WC / BC | Result | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -198,24 +222,15 @@ check, and not laid out again).
 | acg_rxu | 11,351 | every net | 0 | +142.2 / +780.6 ps | +90.5 / +16.8 ps | pass, 53 minutes, 4.9 GB (earlier run) | `make pnr UNITS=acg_rxu` |
 | acg_dll_rx | 30,060 | every net | 0 | +120.8 / +776.3 ps | +57.7 / +16.5 ps | pass, 128 minutes, 12.2 GB, 8,855 hold buffers (second attempt) | `make pnr UNITS=acg_dll_rx` |
 | acg_dll_replay | 12,589 and 16 RAM macros | not reached | not reached | not reached | -301.9 ps after 3,823 hold buffers | fails in clock tree synthesis (two attempts, on an earlier revision) | `make pnr UNITS=acg_dll_replay` |
-| acg_dll_init | 486 | every net | 0 | +480.3 / +675.6 ps | +90.4 / +16.5 ps | pass, 4 minutes, 1.2 GB | `make pnr UNITS=acg_dll_init` |
 | acg_ore_front:IS_WRITE=0 | 7,369 | not reached | not reached | not reached | -6.5 ps after 3,115 hold buffers | fails in clock tree synthesis at 7% core utilization (second attempt; the first failed in pin placement) | `make pnr UNITS=acg_ore_front:IS_WRITE=0` |
-| acg_ore_front:IS_WRITE=1 | 8,120 | every net | 0 | +449.8 / +976.3 ps | +80.5 / +17.0 ps | pass at 7% core utilization, 45 minutes, 9.7 GB, 2,372 hold buffers (second attempt; the first failed in pin placement) | `make pnr UNITS=acg_ore_front:IS_WRITE=1` |
 | acg_ore_limit | 14,156 | every net | 0 | +111.4 / +760.1 ps | +89.1 / +17.6 ps | pass, 47 minutes, 4.9 GB | `make pnr UNITS=acg_ore_limit` |
-| acg_csr_count:COUNT=18 | 3,315 | every net | 0 | +975.8 / +1,193.3 ps | +86.8 / +14.8 ps | pass, 10 minutes, 2.1 GB (earlier run) | `make pnr UNITS=acg_csr_count:COUNT=18` |
 | acg_csr_count:COUNT=64 | 11,525 | every net | 0 | +813.9 / +1,094.4 ps | +86.0 / +16.4 ps | pass, 29 minutes, 4.6 GB (earlier run) | `make pnr UNITS=acg_csr_count:COUNT=64` |
-| acg_csr_log | 1,225 | every net | 0 | +929.3 / +1,159.5 ps | +94.1 / +18.9 ps | pass, 18 minutes, 2.7 GB (earlier run) | `make pnr UNITS=acg_csr_log` |
-| acg_txp_credit | 1,455 | every net | 0 | +604.2 / +993.9 ps | +93.1 / +19.6 ps | pass, 10 minutes, 1.3 GB | `make pnr UNITS=acg_txp_credit` |
 | acg_txp_store:NUM_VC=1,DEPTH=2 | 27,571 | not reached | not reached | not reached | stopped at the 40% buffer limit after 13,410 hold buffers (4,869 endpoints) | fails in clock tree synthesis at 15% core utilization (first attempt) | `make pnr UNITS=acg_txp_store:NUM_VC=1,DEPTH=2` |
 | acg_ibc_hold | 17,320 | every net | 0 | +383.1 / +872.6 ps | +87.0 / +16.5 ps | pass, 41 minutes, 5.6 GB (earlier run) | `make pnr UNITS=acg_ibc_hold` |
-| acg_ibc_aw | 587 | every net | 0 | +565.6 / +719.3 ps | +103.1 / +21.8 ps | pass, 7 minutes, 0.9 GB (second attempt; the first stopped at the tool's 20% buffer limit) | `make pnr UNITS=acg_ibc_aw` |
 | acg_ibc_wbuf:BANKS=1 | 21,002 and 9 RAM macros | not reached | not reached | not reached | not reached | fails in detailed placement at 40% core utilization, output buffers not placed (first attempt) | `CORE_UTILIZATION=40 make pnr UNITS=acg_ibc_wbuf:BANKS=1` |
-| acg_rob_bdrain:RELEASE_DEPTH=4 | 5,170 and 4 register-file macros | every net | 0 | +469.5 / +676.6 ps | +91.1 / +9.4 ps | pass, 43 minutes, 2.9 GB | `make pnr UNITS=acg_rob_bdrain:RELEASE_DEPTH=4` |
 | acg_rob_rdrain | 19,331 and 4 register-file macros | every net | 0 | +340.4 / +613.6 ps | +45.4 / +20.3 ps | pass, 75 minutes, 8.3 GB, 6,535 hold buffers (second attempt; the first stopped at the tool's 20% buffer limit) | `make pnr UNITS=acg_rob_rdrain` |
 | acg_rob_intake | 28,707 and 4 register-file macros | every net | 0 | +223.4 / +656.0 ps | +46.9 / +16.7 ps | pass at 25% core utilization, 96 minutes, 14.1 GB, 6,787 hold buffers (second attempt; the first failed in pin placement at 40%) | `make pnr UNITS=acg_rob_intake` |
 | acg_rob_tags:TAGS=256 | 30,774 | every net | 0 | -67.5 / +357.3 ps (83 endpoints at WC) | +73.3 / +17.2 ps | fails setup at WC, 74 minutes, 11.2 GB, 1,943 hold buffers (second attempt, on the reworked tag table, continued from global route after the kernel stopped its detailed routing; the first attempt failed by -88.4 ps on 9 endpoints) | `make pnr UNITS=acg_rob_tags:TAGS=256` |
-| acg_rob_free_list:ENTRIES=512,WIDTH=12 | 481 and 4 register-file macros | every net | 0 | +920.6 / +1,150.5 ps | +89.9 / +18.5 ps | pass, 5 minutes, 1.6 GB (earlier run) | `make pnr UNITS=acg_rob_free_list:ENTRIES=512,WIDTH=12` |
-| acg_rob_free_list:ENTRIES=256,WIDTH=8 | 354 and 2 register-file macros | every net | 0 | +952.1 / +1,157.3 ps | +91.7 / +18.4 ps | pass, 4 minutes, 1.3 GB (earlier run) | `make pnr UNITS=acg_rob_free_list:ENTRIES=256,WIDTH=8` |
 
 Cells are counted after the flow's synthesis, before buffering and hold repair. Run times are
 wall-clock times with two to four threads on a machine shared with other jobs. The runs not in the
@@ -252,40 +267,50 @@ delays, the analyses of the failing runs and the gate-level runs are described i
 
 ## Known issues
 
-- One signal between units, `o_alloc` from acg_ore to acg_rob, has +156.7 ps in `make synth`,
+- One signal between units, `o_alloc` from acg_ore to acg_rob, has +90.7 ps in `make synth`,
   below the 200 ps that unit-by-unit layout needs. Registering it would delay the reorder unit's
   record of a tag allocation by a cycle.
 - The power figure is dominated by the RAM macro models, which charge a fixed energy on every
   clock edge, so it says little about the design's activity. It is taken before placement,
   with no clock tree and no wire load.
-- The tag table's state update is the design's worst path in `make synth`, at +16.1 ps (56
+- The tag table's state update is the design's worst path in `make synth`, at +58.5 ps (53
   levels from the R drain's beat), since its claim and release writes were decoded per tag to
   take the state decode off its port-to-port paths for unit layout.
-- The endpoint has 1,021,777 cells in `make synth`, and acg_ibc, acg_rob and acg_txp are each
+- The endpoint has 1,017,100 cells in `make synth`, and acg_ibc, acg_rob and acg_txp are each
   over 100,000. The flow maps no clock-gating cells, so every flop's enable costs a multiplexer.
 - The packer's two body stores (9,216 bits each) and the completer's atomic slot payload (8
   entries of 864 bits) stay in flops although each is over 4,096 bits, because they are written
   and read by several ports in one cycle.
-- Layout is incomplete (`make pnr`, see Layout), with 17 runs passing and 15 not yet made.
-  acg_rob_tags:TAGS=256 fails setup at WC after two attempts, best -67.5 ps on 83 endpoints
-  (second attempt). Its worst paths run from a drain's tag port through the one-bit 256-way
-  select of the tag state to `o_r_release_free`, and into the per-tag state update, and get only
-  the part of the period that the unit's port delays leave. acg_dll_replay fails hold in clock
-  tree synthesis (best -301.9 ps after 3,823 hold buffers), because its register tree is skewed
-  against its RAM macros. The read side of `acg_ore_front` fails hold at 7% core utilization
-  (best -6.5 ps after 3,115 buffers). acg_txp_store:NUM_VC=1,DEPTH=2 stops at the hold buffer
-  limit of 40% in clock tree synthesis (first attempt), and acg_ibc_wbuf:BANKS=1 fails detailed
-  placement at 40% core utilization (first attempt).
+- Layout is incomplete (`make pnr`, see Layout). Under this revision's port budgets 9 runs pass
+  and every other run is still to be made, and their earlier results rest on budgets whose hold
+  figures do not compose. The runs under the earlier budgets left these misses:
+  acg_rob_tags:TAGS=256 failed setup at WC after two attempts on the earlier tag table, best
+  -67.5 ps on 83 endpoints, on paths from a drain's tag port through the one-bit 256-way select
+  of the tag state to `o_r_release_free` and into the per-tag state update. acg_dll_replay
+  failed hold in clock tree synthesis (best -301.9 ps after 3,823 hold buffers), because its
+  register tree is skewed against its RAM macros. The read side of `acg_ore_front` failed hold
+  at 7% core utilization (best -6.5 ps after 3,115 buffers). acg_txp_store:NUM_VC=1,DEPTH=2
+  stopped at the hold buffer limit of 40% in clock tree synthesis (first attempt), and
+  acg_ibc_wbuf:BANKS=1 failed detailed placement at 40% core utilization (first attempt).
+- A grant register can be rewritten while the link is up or initializing, by clearing
+  `CTRL.LINK_EN`, writing the grant and setting it again. Later init flits then advertise the
+  new grant, which a peer that is already up does not take, so a smaller grant is checked
+  against the larger one the peer keeps to, and the link is taken down as a credit overflow.
+- An R beat of a transfer wider than 16 bytes whose address is not aligned to its size carries,
+  in the chunks of its aligned window below the address, whatever an earlier response left in
+  that granule. The specification leaves those bytes undefined, but they can hold another
+  request's data. Found by reading `acg_rob_intake` and `acg_rob_rdrain`, not by a test.
 - `make gls` has not passed on the whole endpoint. With each unit as one block, `top/smoke`
   passes with the packer as netlist and the other units as RTL. A whole-endpoint run on the
   netlist of an earlier revision did not reach the test, because the acg_ibc library did not
   fit in memory beside two layout runs. `make gls-reset` needs more than 9 GB in Icarus and was
   not run on this revision's netlist.
-- The last `.ci/run` took 38 minutes on two cores shared with layout runs, over the 30-minute
-  aim. It has not been timed on an idle machine for this revision.
-- Some rules of the specification have no test that can fail on them: responses leaving the
-  completer in local completion order, a window or power register taking effect in the cycle
-  after its write, two remote sources meeting on one address at the top level, and a read to
+- `.ci/run` has not been timed on two idle cores for this revision (see Usage).
+- Some rules of the specification have no test that can fail on them: a window or power
+  register taking effect in the cycle after its write, an issued write or atomic of an older
+  epoch ordering a new request to its block (the completer testbench re-images blocks that older
+  writes may have changed), old issued requests staying in their source's admission count after
+  a link reset, two remote sources meeting on one address at the top level, and a read to
   another node never reaching local memory. `top/memory_errors` accepts an error log entry for a
   status passed on from local memory, which the specification says is not reported.
 - The completer intake's `WORDS` parameter exists to size layout runs. Below its default of 2,
