@@ -376,4 +376,5 @@ than the link-reset cycle, where it is ignored.
        flit, and a request header in beat 1 is delivered into the new session.
      - high if it occurred
      - none needed, see above
-     - ``top/peer_reset_last_flit``, ``top/link_errors``
+     - no test that aims at the alignment; ``top/peer_reset_last_flit`` covers a request in
+       the link-reset cycle

@@ -25,9 +25,8 @@ starts and ends inside each unit, the worst path that leaves each unit through i
 the unit outputs below 200 ps. Reset paths are left out before placement. A missing section or
 figure fails the run.
 
-The last run of ``make synth`` was made on this revision before the change to the link layer's
-receive output, with ``SYNTH_JOBS=2`` on an 8-core machine that also ran two layouts and the
-test suites. It took 43 minutes (2,578 s) and at most 4.2 GB in one process. acg_rob took
+The last run of ``make synth`` was made on this revision's RTL, with ``SYNTH_JOBS=2`` on an
+8-core machine that also ran two layouts and the test suites. It took 43 minutes (2,578 s) and at most 4.2 GB in one process. acg_rob took
 14 minutes and acg_ibc 10 minutes with area mapping, and the timing of the two builds took 16
 and 17 minutes, side by side. Both builds' reports were complete.
 

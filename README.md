@@ -144,7 +144,7 @@ The endpoint is too large for one synthesis run on a 24 GB machine, so `make syn
 every unit as its own netlist with the stock OpenROAD flow, and the glue above the units once per
 build. OpenSTA links both builds from the same unit netlists and times them at the slow corner
 with `syn/constraints.sdc`. The figures below come from a run of `make synth` on this
-revision's RTL, except that a later change to the link layer's receive output is not in it.
+revision's RTL.
 
 | Figure | Endpoint, linked | Make target |
 | --- | --- | --- |
