@@ -1169,9 +1169,8 @@ Measured figures
 ~~~~~~~~~~~~~~~~
 
 The figures below come from one run of ``.ci/run`` on a fresh clone of this revision with an
-empty home folder, pinned to two cores (``taskset -c 6,7``) of an 8-core machine shared with two
-layout runs and other builds. Every one of the 267 tests of the seven unit testbenches and the
-two top-level testbenches passed.
+empty home folder, on an 8-core machine that also ran two layouts. Every one of the 308 tests
+(196 in the seven unit testbenches, 80 in ``dv/top`` and 32 in ``dv/top_completer``) passed.
 
 .. list-table::
    :header-rows: 1
@@ -1181,40 +1180,40 @@ two top-level testbenches passed.
      - Branches
    * - ``common``
      - 58 of 58 (100%)
-     - 1,193 of 1,282 (93.1%)
+     - 1,194 of 1,282 (93.1%)
    * - ``csr``
-     - 178 of 178 (100%)
-     - 727 of 744 (97.7%)
+     - 182 of 182 (100%)
+     - 750 of 759 (98.8%)
    * - ``dll``
      - 499 of 499 (100%)
-     - 1,911 of 1,932 (98.9%)
+     - 1,922 of 1,935 (99.3%)
    * - ``ibc``
-     - 979 of 979 (100%)
-     - 4,083 of 4,101 (99.6%)
+     - 1,003 of 1,003 (100%)
+     - 4,166 of 4,188 (99.5%)
    * - ``lpm``
      - 250 of 250 (100%)
-     - 881 of 891 (98.9%)
+     - 1,130 of 1,188 (95.1%)
    * - ``ore``
-     - 326 of 326 (100%)
-     - 1,600 of 1,677 (95.4%)
+     - 329 of 329 (100%)
+     - 1,627 of 1,695 (96.0%)
    * - ``pkg``
      - 15 of 15 (100%)
-     - none
+     - 0 of 0
    * - ``rob``
-     - 702 of 702 (100%)
-     - 2,943 of 2,952 (99.7%)
+     - 693 of 693 (100%)
+     - 2,909 of 2,916 (99.8%)
    * - ``rxu``
      - 140 of 140 (100%)
-     - 538 of 543 (99.1%)
+     - 539 of 543 (99.3%)
    * - ``top``
      - 32 of 32 (100%)
      - 104 of 105 (99.0%)
    * - ``txp``
      - 195 of 195 (100%)
-     - 842 of 849 (99.2%)
-   * - whole design
-     - 3,374 of 3,374 (100%)
-     - 14,822 of 15,076 (98.3%)
+     - 845 of 849 (99.5%)
+   * - total
+     - 3,396 of 3,396 (100%)
+     - 15,186 of 15,460 (98.2%)
 
 All 72 cover points were reached. ``race_local_write_after_atomic`` is reached because every
 fourth atomic race round of ``top/atomics`` and ``top/atomics_noexcl`` writes locally 200

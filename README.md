@@ -95,13 +95,10 @@ each such line is also a known issue below. The list is empty in this revision. 
 test is its own process in the testbench, so Verilator compiles the tests apart, and the generated
 C++ is split into small files. `.ci/run` installs zlib's development package and ccache, which
 `make mutants` uses to share compiled files between its copies of the tree. On this revision
-`.ci/run` passed on a fresh clone with an empty home folder in 38 minutes (2,269 s), pinned to two
-cores (`taskset -c 6,7`) of an 8-core machine shared with two layout runs and other builds, with
-apt installing both packages: lint 50 s, elab 57 s, coverage 1,556 s (of which the two-endpoint
-testbench 886 s), formal 102 s and mutants 504 s, at most 2.0 GB in one process. The previous
-revision, with eight tests fewer, took 31 minutes on two cores that shared the machine with
-lighter jobs. The run has not been repeated on an idle machine, so the time against the 30-minute
-aim is not known for this revision. `scripts/power_probe.sh` regenerates the register list of
+`.ci/run` passed on a fresh clone with an empty home folder in 50 minutes (3,022 s), with all
+eight cores of a machine that also ran two layouts: coverage took 1,776 s (the two-endpoint
+testbench 770 s of it), formal 169 s and mutants 842 s. That is over the 30-minute aim, and the
+run has not been timed on two idle cores. `scripts/power_probe.sh` regenerates the register list of
 `dv/top/acg_tb_power_probe.sv` from the Yosys netlist after a design change.
 
 ## Documents
@@ -128,13 +125,13 @@ aim is not known for this revision. `scripts/power_probe.sh` regenerates the reg
 | largest wide-register enable share at 5% load | at most 10% of cycles | 8.8%, packer `slots_r` | `make test` (`top/power`) |
 | OpenSTA power from simulation activity | reported beside the power proxy | 336.0 mW for node A's endpoint over cycles 50,000 to 70,000 of `top/power` at the slow corner, before placement: internal 314.3, switching 2.7, leakage 19.0 mW. The RAM macros take 271.0 mW, because their models charge a fixed energy on every clock edge whatever the activity; flops take 58.1 and other logic 7.3 mW. 134,526 of 134,562 flop outputs and 15.3% of all nets were annotated from the SAIF | `make power` |
 | completer-only variant: latency and bandwidth served to an endpoint | as for the endpoint | 10 and 10 cycles, 105.5 bytes per cycle | `make test` (`top_completer/latency`, `top_completer/bandwidth`) |
-| line and branch coverage of `rtl/` | at least 90% each | 100% of lines (3,374) and 98.3% of branches (14,822 of 15,076), every unit at least 93.1% of branches; all 72 cover points reached | `make coverage` |
+| line and branch coverage of `rtl/` | at least 90% each | 100% of lines (3,396) and 98.2% of branches (15,186 of 15,460), every unit at least 93.1% of branches; all cover points reached | `make coverage` |
 | planted faults | 30 rows, each killed or proved equivalent, at most two waived | 30 rows: 27 killed, 1 proved equivalent by eqy, 2 waived with their reasons | `make mutants` |
 
 The bandwidth figure is the ceiling of the flit format. A 256-byte read response takes 17 slots
 (its header and 16 data chunks), so 256-byte reads can fill at most 16/17 (94.1%) of the payload
 capacity. The figures of `make test`, `make coverage` and `make mutants` above were taken in
-the two-core run of `.ci/run` on this revision. The figure of `make power` was taken on an
+the run of `.ci/run` on this revision. The figure of `make power` was taken on an
 earlier revision with the same RTL logic (the later changes moved the AW stage of acg_ibc into
 a module of its own and the proofs' shadow state, which synthesis does not read).
 
@@ -204,13 +201,15 @@ both inputs and outputs, follows in the second table.
 | acg_rob_bdrain:RELEASE_DEPTH=4 | 5,170 and 4 register-file macros | every net | 0 | +467.5 / +675.9 ps | +43.8 / +2.1 ps | pass, 33 minutes, 3.6 GB | `make pnr UNITS=acg_rob_bdrain:RELEASE_DEPTH=4` |
 | acg_rob_free_list:ENTRIES=512,WIDTH=12 | 481 and 4 register-file macros | every net | 0 | +912.8 / +1,147.1 ps | +45.3 / +11.5 ps | pass, 10 minutes, 1.6 GB | `make pnr UNITS=acg_rob_free_list:ENTRIES=512,WIDTH=12` |
 | acg_rob_free_list:ENTRIES=256,WIDTH=8 | 354 and 2 register-file macros | every net | 0 | +957.4 / +1,159.0 ps | +28.6 / +10.0 ps | pass, 6 minutes, 1.3 GB | `make pnr UNITS=acg_rob_free_list:ENTRIES=256,WIDTH=8` |
+| acg_csr_count:COUNT=64 | 11,525 | every net | 0 | +24.5 / +393.3 ps | +43.9 / +15.9 ps | pass, 68 minutes, 4.6 GB | `make pnr UNITS=acg_csr_count:COUNT=64` |
+| acg_ore_limit | 14,156 | every net | 0 | +98.7 / +745.0 ps | +48.9 / -0.8 ps (2 endpoints at BC) | fails hold at BC, 92 minutes, 5.1 GB (first attempt) | `make pnr UNITS=acg_ore_limit` |
+| acg_rob_tags:TAGS=256 | 30,276 | every net | 0 | -42.6 / +369.7 ps (14 endpoints at WC) | +79.3 / +17.3 ps | fails setup at WC, 242 minutes, 10.7 GB (third attempt, on the tag table without per-tag data flags, continued from global route after the kernel stopped its detailed routing) | `make pnr UNITS=acg_rob_tags:TAGS=256` |
 
 The small units' outputs are padded with hold buffers up to the neighbour's 150 ps tree, which
 took three runs past the earlier limit of 40% of the instance count; `syn/pnr.sh` now allows as
-many buffers as instances. A run of acg_rob_tags:TAGS=256 on this revision's reworked tag table
-was stopped by the kernel in detailed routing when the machine ran out of memory beside
-`make synth`, and was being continued from its global route when this revision landed; it is not
-counted as an attempt. acg_ore_limit was in progress at the same time.
+many buffers as instances. The run of acg_rob_tags:TAGS=256 was stopped by the kernel in
+detailed routing when the machine ran out of memory beside `make synth`, and was continued from
+its global route with the same settings.
 
 Earlier runs, under the earlier minimum port delays of 5% of the period on inputs and outputs.
 The hold figures of these runs do not compose across unit boundaries, and the runs of
@@ -223,8 +222,6 @@ acg_ore_front:IS_WRITE=0, acg_rob_intake and acg_rob_tags are also of RTL that h
 | acg_dll_rx | 30,060 | every net | 0 | +120.8 / +776.3 ps | +57.7 / +16.5 ps | pass, 128 minutes, 12.2 GB, 8,855 hold buffers (second attempt) | `make pnr UNITS=acg_dll_rx` |
 | acg_dll_replay | 12,589 and 16 RAM macros | not reached | not reached | not reached | -301.9 ps after 3,823 hold buffers | fails in clock tree synthesis (two attempts, on an earlier revision) | `make pnr UNITS=acg_dll_replay` |
 | acg_ore_front:IS_WRITE=0 | 7,369 | not reached | not reached | not reached | -6.5 ps after 3,115 hold buffers | fails in clock tree synthesis at 7% core utilization (second attempt; the first failed in pin placement) | `make pnr UNITS=acg_ore_front:IS_WRITE=0` |
-| acg_ore_limit | 14,156 | every net | 0 | +111.4 / +760.1 ps | +89.1 / +17.6 ps | pass, 47 minutes, 4.9 GB | `make pnr UNITS=acg_ore_limit` |
-| acg_csr_count:COUNT=64 | 11,525 | every net | 0 | +813.9 / +1,094.4 ps | +86.0 / +16.4 ps | pass, 29 minutes, 4.6 GB (earlier run) | `make pnr UNITS=acg_csr_count:COUNT=64` |
 | acg_txp_store:NUM_VC=1,DEPTH=2 | 27,571 | not reached | not reached | not reached | stopped at the 40% buffer limit after 13,410 hold buffers (4,869 endpoints) | fails in clock tree synthesis at 15% core utilization (first attempt) | `make pnr UNITS=acg_txp_store:NUM_VC=1,DEPTH=2` |
 | acg_ibc_hold | 17,320 | every net | 0 | +383.1 / +872.6 ps | +87.0 / +16.5 ps | pass, 41 minutes, 5.6 GB (earlier run) | `make pnr UNITS=acg_ibc_hold` |
 | acg_ibc_wbuf:BANKS=1 | 21,002 and 9 RAM macros | not reached | not reached | not reached | not reached | fails in detailed placement at 40% core utilization, output buffers not placed (first attempt) | `CORE_UTILIZATION=40 make pnr UNITS=acg_ibc_wbuf:BANKS=1` |
@@ -281,11 +278,11 @@ delays, the analyses of the failing runs and the gate-level runs are described i
 - The packer's two body stores (9,216 bits each) and the completer's atomic slot payload (8
   entries of 864 bits) stay in flops although each is over 4,096 bits, because they are written
   and read by several ports in one cycle.
-- Layout is incomplete (`make pnr`, see Layout). Under this revision's port budgets 9 runs pass
-  and every other run is still to be made, and their earlier results rest on budgets whose hold
-  figures do not compose. The runs under the earlier budgets left these misses:
-  acg_rob_tags:TAGS=256 failed setup at WC after two attempts on the earlier tag table, best
-  -67.5 ps on 83 endpoints, on paths from a drain's tag port through the one-bit 256-way select
+- Layout is incomplete (`make pnr`, see Layout). Under this revision's port budgets 10 runs pass,
+  acg_ore_limit fails hold at BC by 0.8 ps on 2 endpoints (first attempt), and every other run is
+  still to be made; their earlier results rest on budgets whose hold figures do not compose.
+  acg_rob_tags:TAGS=256 fails setup at WC after three attempts, best -42.6 ps on 14 endpoints
+  (third attempt, this revision), on paths from a drain's tag port through the one-bit 256-way select
   of the tag state to `o_r_release_free` and into the per-tag state update. acg_dll_replay
   failed hold in clock tree synthesis (best -301.9 ps after 3,823 hold buffers), because its
   register tree is skewed against its RAM macros. The read side of `acg_ore_front` failed hold
