@@ -1225,9 +1225,8 @@ instance of ``acg_ore_front``, whose atomic branches cannot be taken because its
 carry no atomic opcode, or FIFO instances whose flush input is tied low. They are left in the
 count because the exclusion file works on whole lines.
 
-In that run the instrumented two-endpoint build took 374 s and the whole testbench with its 70
-tests 886 s, two tests at a time. The completer-only testbench took 277 s with its build (177
-s), and the seven unit testbenches 391 s with their builds.
+In that run the two-endpoint testbench took 770 s with its build and its 80 tests, eight at a
+time, and the completer-only testbench 269 s with its build.
 
 Planted faults
 --------------
