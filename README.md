@@ -207,9 +207,8 @@ both inputs and outputs, follows in the second table.
 
 The small units' outputs are padded with hold buffers up to the neighbour's 150 ps tree, which
 took three runs past the earlier limit of 40% of the instance count; `syn/pnr.sh` now allows as
-many buffers as instances. The run of acg_rob_tags:TAGS=256 was stopped by the kernel in
-detailed routing when the machine ran out of memory beside `make synth`, and was continued from
-its global route with the same settings.
+many buffers as instances. The kernel stopped the detailed routing of acg_rob_tags:TAGS=256
+when the machine ran out of memory beside `make synth`.
 
 Earlier runs, under the earlier minimum port delays of 5% of the period on inputs and outputs.
 The hold figures of these runs do not compose across unit boundaries, and the runs of
@@ -282,8 +281,8 @@ delays, the analyses of the failing runs and the gate-level runs are described i
   acg_ore_limit fails hold at BC by 0.8 ps on 2 endpoints (first attempt), and every other run is
   still to be made; their earlier results rest on budgets whose hold figures do not compose.
   acg_rob_tags:TAGS=256 fails setup at WC after three attempts, best -42.6 ps on 14 endpoints
-  (third attempt, this revision), on paths from a drain's tag port through the one-bit 256-way select
-  of the tag state to `o_r_release_free` and into the per-tag state update. acg_dll_replay
+  (third attempt, this revision), on paths from a drain's tag port through the one-bit 256-way
+  select of the tag state to `o_r_release_free` and into the per-tag state update. acg_dll_replay
   failed hold in clock tree synthesis (best -301.9 ps after 3,823 hold buffers), because its
   register tree is skewed against its RAM macros. The read side of `acg_ore_front` failed hold
   at 7% core utilization (best -6.5 ps after 3,115 buffers). acg_txp_store:NUM_VC=1,DEPTH=2
