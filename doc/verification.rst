@@ -1035,10 +1035,16 @@ request the same mask and each has finished its current flit. ``width_interval_0
 ``width_interval_1``, ``width_interval_2``, ``width_interval_3`` and ``width_interval_7`` run
 four changes on a quiet link at those values of ``CTRL_INTERVAL`` (x4 to x2 and back, x4 to x1
 and back), each started by a forced width on one side and followed by the other, and
-``width_interval_2_traffic`` runs them under traffic. Every change must complete within 2,000
-cycles, and every lane request must follow the flit with the quiesced fields by 1 to 24
-cycles. In every test an init flit sent within the quiet time after a reset must carry
-peer_epoch 0, and a later one only an epoch that a good init flit brought since the reset.
+``width_interval_2_traffic`` runs them under traffic. ``width_interval_2_ack_0`` and
+``width_interval_64_ack_0`` run them under traffic with ``ACK_DELAY`` at 0. Every change must
+complete within 2,000 cycles. Every lane request must come after a flit with the quiesced
+fields has been taken whole, and at most 4 cycles after the last flit of its side, which must
+carry those fields too. A side that has quiesced still acknowledges the payload flits that its
+peer sends before the peer quiesces. With ``ACK_DELAY`` at 0 these control flits keep its
+transmit pipeline busy, so its request can come two channel delays and a few flit times after
+its first quiesced flit (82 cycles in ``width_interval_64_ack_0``). In every test an init flit
+sent within the quiet time after a reset must carry peer_epoch 0, and a later one only an
+epoch that a good init flit brought since the reset.
 ``init_stale_hold`` resets a side while its receive hold contains an init flit of a known
 epoch, and ``init_damaged`` corrupts the epoch of an init flit and drops the flits behind it
 for 600 cycles. The ``ctrl_repeat`` tests check the figures of *Link-layer protocol* for the

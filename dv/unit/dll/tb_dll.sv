@@ -11,10 +11,11 @@ module tb_dll;
   localparam int unsigned CREDIT_BURST = 8;
   localparam int unsigned CREDIT_SPACING = 5;
   // width changes: the target, the wait before a change counts as stuck, and the latest lane
-  // request after the flit with the quiesced fields, two flit times at x1 and the pipeline
+  // request after the last flit taken whole, the output stage and the request register with
+  // two cycles to spare
   localparam int unsigned CHANGE_LIMIT = 2000;
   localparam int unsigned CHANGE_WAIT = 20000;
-  localparam int unsigned REQUEST_SLACK = 24;
+  localparam int unsigned REQUEST_SLACK = 4;
   localparam int unsigned SAME_DELAY = 16;
   // a flit is taken whole 5 cycles after it starts at x4 with the pcs always ready
   localparam int unsigned DRAIN_X4 = 5;
@@ -195,6 +196,8 @@ module tb_dll;
   logic                      change_open;
   logic                      req_prev         [SIDES];
   longint                    quiesced_out     [SIDES];
+  longint                    last_flit_out    [SIDES];
+  logic                      last_quiesced    [SIDES];
   int                        requests_checked;
 
   // init epochs and control flit intervals
@@ -631,11 +634,9 @@ module tb_dll;
       default: fail($sformatf("side %0d flit kind %0d", s, hdr.kind));
     endcase
     if (hdr.kind == FLIT_PAYLOAD) payload_credit[s] = hdr.credit;
-    if (hdr.kind != FLIT_INIT && hdr.pm.quiesced && hdr.pm.mask == lane_mask(
-            width_e'(hdr.pm.target)
-        ) && quiesced_out[s] < 0) begin
-      quiesced_out[s] = cycle;
-    end
+    last_quiesced[s] = hdr.kind != FLIT_INIT && hdr.pm.quiesced &&
+        hdr.pm.mask == lane_mask(width_e'(hdr.pm.target));
+    if (last_quiesced[s] && quiesced_out[s] < 0) quiesced_out[s] = cycle;
     // nak field changes
     if (hdr.kind != FLIT_INIT && hdr.nak != nak_sent[s]) begin
       nak_moves[s].push_back(beat0_cycle);
@@ -902,6 +903,8 @@ module tb_dll;
       pcs_due[s]       = 0;
       req_prev[s]      = 1'b0;
       quiesced_out[s]  = -1;
+      last_flit_out[s] = -1;
+      last_quiesced[s] = 1'b0;
       release_cycle[s] = 0;
       quiet_inits[s]   = 0;
       rx_init_head[s]  = 1'b0;
@@ -1054,7 +1057,9 @@ module tb_dll;
           if (flip_beat[s] >= 0 || fec_flit[s]) flipped_total++;
         end else begin
           if (!tx_have0[s]) fail($sformatf("side %0d beat 1 without beat 0", s));
-          tx_have0[s] = 1'b0;
+          tx_have0[s]      = 1'b0;
+          last_flit_out[s] = cycle;
+          last_quiesced[s] = 1'b0;
           check_tx_flit(s, tx_beat0[s], tx_data[s], tx_beat0_cycle[s]);
         end
         if (!drop_flit[s]) begin
@@ -1359,7 +1364,9 @@ module tb_dll;
       if (rst_n[s] && credit_init[s]) up_at[s] = cycle;
       if (!rst_n[s] || link_reset[s]) up_at[s] = -1;
 
-      // lane requests of a width change follow a flit with the quiesced fields
+      // Lane requests of a width change follow a flit with the quiesced fields. Flits that the
+      // side still sends behind it (acknowledges, repeats) carry the same fields, and the request
+      // may wait until they too have been taken whole, but not longer.
       if (lpm_mode != 0 && rst_n[s]) begin
         if (lpm_req[s] && !req_prev[s] && change_open) begin
           requests_checked++;
@@ -1370,13 +1377,20 @@ module tb_dll;
                  lpm_mask[s]
                  ));
           end else begin
-            $display("side %0d: lane request %b %0d cycles after the quiesced flit left", s,
-                     lpm_mask[s], cycle - quiesced_out[s]);
-            if (cycle - quiesced_out[s] > REQUEST_SLACK)
+            $display(
+                "side %0d: lane request %b %0d cycles after the quiesced flit left, %0d after the last flit",
+                s, lpm_mask[s], cycle - quiesced_out[s], cycle - last_flit_out[s]);
+            if (!last_quiesced[s])
               fail($sformatf(
-                   "side %0d lane request %0d cycles after the quiesced flit left",
+                   "side %0d requested lanes %b after a flit without the quiesced fields",
                    s,
-                   cycle - quiesced_out[s]
+                   lpm_mask[s]
+                   ));
+            if (cycle - last_flit_out[s] > REQUEST_SLACK)
+              fail($sformatf(
+                   "side %0d lane request %0d cycles after its last flit left",
+                   s,
+                   cycle - last_flit_out[s]
                    ));
           end
         end

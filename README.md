@@ -345,11 +345,8 @@ delays, the analyses of the failing runs and the gate-level runs are described i
   `top/stress_recovery` checks a bound that it computes from the link-layer rules.
 - Unit testbench settings that no listed test uses report failures that were not traced to the
   design: the completer testbench's link-reset mode with `+admit` does not clear its own
-  in-flight count at the reset; the link layer's width tests with `+ack_delay=0` under load
-  raise the lane request 25 to 60 cycles after the quiesced flit, past the testbench's own
-  24-cycle allowance (the specification gives no bound); and with `+dup_init=1
-  +ctrl_interval=0` the link layer testbench reports a link down after 17 replays against a
-  limit of 16.
+  in-flight count at the reset; and with `+dup_init=1 +ctrl_interval=0` the link layer
+  testbench reports a link down after 17 replays against a limit of 16.
 - The assertion `a_stale_matches_epoch` in `acg_ibc_rsp_select` compares 8-bit epochs, so it
   would fire if the link were initialized 255 times while one older read was still open at
   local memory. The response is dropped correctly in that case.
