@@ -1042,9 +1042,14 @@ fields has been taken whole, and at most 4 cycles after the last flit of its sid
 carry those fields too. A side that has quiesced still acknowledges the payload flits that its
 peer sends before the peer quiesces. With ``ACK_DELAY`` at 0 these control flits keep its
 transmit pipeline busy, so its request can come two channel delays and a few flit times after
-its first quiesced flit (82 cycles in ``width_interval_64_ack_0``). In every test an init flit
-sent within the quiet time after a reset must carry peer_epoch 0, and a later one only an
-epoch that a good init flit brought since the reset.
+its first quiesced flit (82 cycles in ``width_interval_64_ack_0``).
+``peer_reset_dup_drop_interval_0`` resets a side in mid-traffic with ``CTRL_INTERVAL`` at 0,
+while the channel drops and duplicates flits and duplicates every init flit. The testbench's
+channel carries one beat a cycle and repeats an init flit only while no queued beat is overdue,
+because init flits sent back to back and their copies would otherwise delay every later flit
+by more than the replay timeout. In every test an init flit sent within the quiet time after a
+reset must carry peer_epoch 0, and a later one only an epoch that a good init flit brought
+since the reset.
 ``init_stale_hold`` resets a side while its receive hold contains an init flit of a known
 epoch, and ``init_damaged`` corrupts the epoch of an init flit and drops the flits behind it
 for 600 cycles. The ``ctrl_repeat`` tests check the figures of *Link-layer protocol* for the

@@ -1095,12 +1095,15 @@ module tb_dll;
             end
           end
           channel[s].push_back(item);
-          // the channel may deliver a whole flit twice
+          // The channel may deliver a whole flit twice. It carries one beat a cycle, so an init
+          // flit is repeated only while no queued beat is overdue. Init flits sent back to back
+          // (CTRL_INTERVAL below 2) would otherwise grow its delay without bound.
           if (!tx_last[s]) begin
             last_beat0[s] = item;
           end else if (chance(
                   dup_ppm
-              ) != 0 || (dup_init != 0 && last_beat0[s].data[1:0] == FLIT_INIT)) begin
+              ) != 0 || (dup_init != 0 && last_beat0[s].data[1:0] == FLIT_INIT &&
+                         channel[s][0].due >= cycle)) begin
             wire_t copy0;
             wire_t copy1;
             copy0 = last_beat0[s];
@@ -1407,6 +1410,7 @@ module tb_dll;
       if (!rst_n[s]) begin
         out_second[s]    = 1'b0;
         session_flits[s] = 0;
+        replays_since[s] = 0;
         rx_flit_cycle[s].delete();
         tx_pending[s].delete();
         tx_pending_epoch[s].delete();

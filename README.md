@@ -343,10 +343,9 @@ delays, the analyses of the failing runs and the gate-level runs are described i
   at the peer by an admission limit of 0; the second was found by reading the link-layer rules.
 - The specification gives no bound on the time from a link down or peer reset to link up.
   `top/stress_recovery` checks a bound that it computes from the link-layer rules.
-- Unit testbench settings that no listed test uses report failures that were not traced to the
-  design: the completer testbench's link-reset mode with `+admit` does not clear its own
-  in-flight count at the reset; and with `+dup_init=1 +ctrl_interval=0` the link layer
-  testbench reports a link down after 17 replays against a limit of 16.
+- A unit testbench setting that no listed test uses reports a failure that was not traced to
+  the design: the completer testbench's link-reset mode with `+admit` does not clear its own
+  in-flight count at the reset.
 - The assertion `a_stale_matches_epoch` in `acg_ibc_rsp_select` compares 8-bit epochs, so it
   would fire if the link were initialized 255 times while one older read was still open at
   local memory. The response is dropped correctly in that case.
