@@ -345,7 +345,9 @@ mask, and it accepts beats at the old width until training starts. While a chang
 control flits repeat the power fields at the level repeat interval, so a lost advertisement
 or agreement is sent again. Because a repeat waits until the flit before it has been taken
 whole, the transmit pipeline empties between repeats at every ``CTRL_INTERVAL``, and the lane
-request can follow the flit that carried the quiesced fields. A side takes the new width at
+request can follow the flit that carried the quiesced fields. Acknowledges owed for payload
+that the peer sends before it quiesces also go out as control flits, and with ``ACK_DELAY`` at
+0 they can keep the pipeline busy, so the request then comes after the last of them. A side takes the new width at
 the rising acknowledge, resumes payload and lowers its request, and it raises no new request
 before the acknowledge has fallen. Sequence numbers, the replay buffer and credits are untouched.
 
