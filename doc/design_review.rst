@@ -69,7 +69,8 @@ First review
      - high
      - Init flits carry the sender's epoch and the echo of the peer's; only a different epoch is
        a peer reset.
-     - ``dll/peer_reset``, ``dll/peer_reset_dup_drop``, ``dll/peer_reset_side_a``;
+     - ``dll/peer_reset``, ``dll/peer_reset_dup_drop``, ``dll/peer_reset_dup_drop_interval_0``,
+       ``dll/peer_reset_side_a``;
        ``top/peer_reset_init_loss``, ``top/reset_alone_a``, ``top/reset_alone_b``
    * - DR8
      - The width-agreement control flit is lost on a quiet link and nothing repeats it.
