@@ -370,7 +370,9 @@ than the link-reset cycle, where it is ignored.
      - medium
      - Already so in the design: they stay in the admission count until answered. The
        isolation paragraph now says so.
-     - ``top/peer_reset_admit_count``, ``top_completer/peer_reset_admit_count``
+     - ``top/peer_reset_admit_count``, ``top_completer/peer_reset_admit_count``;
+       ``ibc/epoch_issued_order``, ``ibc/epoch_issued_writes_admit``,
+       ``ibc/epoch_issued_atomic_admit``, ``ibc/epoch_reset_admit_open``
    * - FR5
      - The link goes down by the replay limit between the two output beats of a committed
        flit, and a request header in beat 1 is delivered into the new session.

@@ -1107,9 +1107,24 @@ resets the link while local memory still holds requests issued before the reset:
 fill the admission limit of 2 of their source, an atomic, and a write to another block whose B
 comes 1,500 cycles later. For 500 cycles no new read of that source may reach local memory and
 no new write to the atomic's block may be issued. A new read of the written block must be
-issued after the B of the older write and return its data. ``epoch_reset`` resets
-the link under random traffic. After every link reset the testbench takes the image of local
-memory for blocks that older writes may have changed, once local memory has settled, and checks
+issued after the B of the older write and return its data. ``epoch_issued_writes_admit``
+resets the link while local memory holds the B of two writes that fill the admission limit of 2
+of their source. ``epoch_issued_atomic_admit`` resets it while local memory holds the exclusive
+read of an atomic that fills a limit of 1, and then holds the B of its exclusive write. No new
+request of the source may reach local memory during any of these holds (500 cycles each), and
+the first one must reach it after the B of the older write or atomic. ``epoch_reset`` resets
+the link under random traffic, and ``epoch_reset_admit`` does the same under admission limits.
+``epoch_reset_admit_open`` resets the link four times under admission limits and resumes
+traffic as soon as the store is free, on blocks that the older link did not use, so new
+requests meet older ones still open at local memory. At least one new request must reach local
+memory while an older request of its source is open there. In ``admission``, the
+``epoch_queued`` tests and the ``_admit`` tests, which set an admission limit for every source,
+the testbench counts each read and write of a source from its AR or AW handshake. A request of
+the current link leaves the count when its response is presented, and a request issued before
+a link reset leaves it when local memory completes it (the last R beat or the B). Atomics are
+not in this count. The count may never exceed the source's limit. After every link reset the
+testbench takes the image of local memory for blocks that older writes may have changed, once
+local memory has settled (in ``epoch_reset_admit_open`` at the end of the test), and checks
 the rest against its model. ``mask_reads`` sends reads with ``has_mask`` set, with their mask
 slots within one beat or across two, and each must be answered with SLVERR and reported with
 cause 1.

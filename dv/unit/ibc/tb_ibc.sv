@@ -35,6 +35,7 @@ module tb_ibc;
   int unsigned excl_fail_pct;
   int unsigned retry_limit;
   int unsigned num_blocks;
+  int unsigned block_base;
   int unsigned pct_read;
   int unsigned pct_write;
   int unsigned pct_atomic;
@@ -47,6 +48,7 @@ module tb_ibc;
   int unsigned shared_mode;
   int unsigned b2b_mode;
   int unsigned epoch_mode;
+  int unsigned link_resets;
   int unsigned block_mode;
   int unsigned reset_mode;
   int unsigned small_mode;
@@ -418,6 +420,7 @@ module tb_ibc;
   int unsigned mask_read_pct;
   bit hold_r;
   bit hold_w;
+  bit hold_b;
   int unsigned ar_taken;
   int unsigned aw_taken;
 
@@ -474,7 +477,7 @@ module tb_ibc;
     if (writes_only[src]) kind = 1;
     else if (kind != 0 && wr_limit[src] != 0 && wr_open[src] >= wr_limit[src]) kind = 0;
 
-    block = region_of(src) + 256 * $urandom_range(0, num_blocks - 1);
+    block = region_of(src) + 256 * (block_base + $urandom_range(0, num_blocks - 1));
     // the first source reads only the fastest channel and the others only the slowest
     if (isolation_mode)
       block = region_of(
@@ -503,7 +506,7 @@ module tb_ibc;
         ) && outstanding_reads[block] != 0;
         attempt++
     ) begin
-      block = (block & ~64'hFFFF) + 256 * $urandom_range(0, num_blocks - 1);
+      block = (block & ~64'hFFFF) + 256 * (block_base + $urandom_range(0, num_blocks - 1));
     end
 
     txn.hdr.vc     = VC_REQ;
@@ -906,6 +909,7 @@ module tb_ibc;
     int unsigned            sent;
     longint unsigned        order;
     bit [1:0]               bad_beat;
+    bit                     old;
   } axreq_t;
 
   // a write waits here with its data and takes effect when its b is sent
@@ -943,6 +947,18 @@ module tb_ibc;
   longint unsigned probe_block;
   int probe_ar_cycle = -1;
   int probe_b_cycle = -1;
+  // first local read or write of one source once armed, and the first atomic B
+  bit probe_src_on;
+  int unsigned probe_src;
+  int probe_src_cycle = -1;
+  int probe_atomic_b_cycle = -1;
+  // Requests issued under an older link stay in their source's admission count until local
+  // memory completes them. Those handshaken at or after the link reset, before the first request
+  // of the new link arrives, are older too.
+  bit old_link_open;
+  int unsigned old_open[NUM_SOURCES];
+  int unsigned overlap_issues;
+  axreq_t b_out;
 
   function automatic logic [AXI_RESP_W-1:0] region_resp(input longint unsigned addr);
     if (addr >= ERR_SLV_BASE) return RESP_SLVERR;
@@ -1057,6 +1073,28 @@ module tb_ibc;
     end
   endfunction
 
+  // a plain read or write that reached local memory under an older link
+  function automatic void count_old(input axreq_t req);
+    if (req.id < MID_ATOMIC_BASE && src_of(req.addr) < NUM_SOURCES) old_open[src_of(req.addr)]++;
+  endfunction
+
+  function automatic void release_old(input axreq_t req);
+    int unsigned src;
+    src = src_of(req.addr);
+    if (req.id >= MID_ATOMIC_BASE || src >= NUM_SOURCES) return;
+    if (old_open[src] == 0) fail("older request released twice");
+    else old_open[src]--;
+    if (src_in_flight[src] != 0) src_in_flight[src]--;
+  endfunction
+
+  // a newer request of a source that reached local memory while an older one was still open
+  function automatic void count_new(input axreq_t req);
+    int unsigned src;
+    src = src_of(req.addr);
+    if (req.old) count_old(req);
+    else if (req.id < MID_ATOMIC_BASE && src < NUM_SOURCES && old_open[src] != 0) overlap_issues++;
+  endfunction
+
   int unsigned w_beats_have;
 
   always @(posedge clk) begin
@@ -1078,7 +1116,35 @@ module tb_ibc;
       monitor_valid.delete();
       last_b_due.delete();
       reads_in_flight = 0;
+      old_link_open   = 0;
+      foreach (old_open[i]) old_open[i] = 0;
     end else begin
+      // requests open at local memory when the link resets are older than the link
+      if (link_reset) begin
+        old_link_open = 1;
+        foreach (old_open[i]) old_open[i] = 0;
+        for (int unsigned id = 0; id < (1 << M_ID_W); id++) begin
+          foreach (read_q[id][k]) begin
+            read_q[id][k].old = 1;
+            count_old(read_q[id][k]);
+          end
+        end
+        foreach (aw_queue[k]) begin
+          aw_queue[k].old = 1;
+          count_old(aw_queue[k]);
+        end
+        foreach (b_queue[k]) begin
+          b_queue[k].aw.old = 1;
+          count_old(b_queue[k].aw);
+        end
+        if (m_bvalid) begin
+          b_out.old = 1;
+          count_old(b_out);
+        end
+        // what has completed at local memory has left the count, even if never answered
+        foreach (src_in_flight[i]) src_in_flight[i] = old_open[i];
+      end
+
       // address and data acceptance
       if (m_arvalid && m_arready) begin
         axreq_t ar;
@@ -1092,6 +1158,7 @@ module tb_ibc;
         ar.due   = cycle + delay(m_araddr);
         ar.sent  = 0;
         ar.order = read_order++;
+        ar.old   = old_link_open;
         mem_snapshot(ar);
         // every read owns its id until its last beat, so no id ever has two reads open
         if (read_q[m_arid].size() != 0)
@@ -1104,11 +1171,14 @@ module tb_ibc;
           if (src_of(ar.addr) < NUM_SOURCES) reads_of[src_of(ar.addr)]++;
           if (probe_block != 0 && probe_ar_cycle < 0 && (ar.addr & ~64'hFF) == probe_block)
             probe_ar_cycle = cycle;
+          if (probe_src_on && probe_src_cycle < 0 && src_of(ar.addr) == probe_src)
+            probe_src_cycle = cycle;
         end else begin
           if (m_arid >= MID_ATOMIC_BASE + ATOMIC_POOL) fail($sformatf("bad arid %h", m_arid));
           if (!m_arlock) fail("atomic read without arlock");
           if (m_arlen != 0) fail("atomic read longer than one beat");
         end
+        count_new(ar);
         if (read_q[m_arid].size() == 0) read_ids.push_back(m_arid);
         read_q[m_arid].push_back(ar);
         open_orders.push_back(ar.order);
@@ -1124,6 +1194,7 @@ module tb_ibc;
         aw.due   = 0;
         aw.data  = '0;
         aw.resp  = RESP_OKAY;
+        aw.old   = old_link_open;
         if (m_awid >= MID_ATOMIC_BASE) begin
           if (m_awlen != 0) fail("atomic write longer than one beat");
         end else begin
@@ -1133,7 +1204,10 @@ module tb_ibc;
             fail("awid does not match the source");
           if (src_of(aw.addr) < NUM_SOURCES) src_in_flight[src_of(aw.addr)]++;
           if (src_of(aw.addr) < NUM_SOURCES) writes_of[src_of(aw.addr)]++;
+          if (probe_src_on && probe_src_cycle < 0 && src_of(aw.addr) == probe_src)
+            probe_src_cycle = cycle;
         end
+        count_new(aw);
         aw_queue.push_back(aw);
       end
       if (m_wvalid && m_wready) begin
@@ -1151,7 +1225,13 @@ module tb_ibc;
       if (m_bvalid && m_bready && probe_b_cycle < 0 &&
           m_bid == MID_WRITE_BASE + M_ID_W'(sources[0]))
         probe_b_cycle = cycle;
-      if (m_bvalid && m_bready) m_bvalid <= 0;
+      if (m_bvalid && m_bready && probe_src_on && probe_atomic_b_cycle < 0 &&
+          m_bid >= MID_ATOMIC_BASE)
+        probe_atomic_b_cycle = cycle;
+      if (m_bvalid && m_bready) begin
+        m_bvalid <= 0;
+        if (b_out.old) release_old(b_out);
+      end
       if (!m_bvalid || m_bready) begin
         int pick;
         pick = -1;
@@ -1163,7 +1243,8 @@ module tb_ibc;
             if (!older_same) pick = i;
           end
         end
-        if (pick >= 0 && coin(ready_pct)) begin
+        if (pick >= 0 && coin(ready_pct) && !hold_b) begin
+          b_out = b_queue[pick].aw;
           m_bvalid <= 1;
           m_bid    <= b_queue[pick].aw.id;
           m_bresp  <= mem_apply(b_queue[pick]);
@@ -1178,6 +1259,7 @@ module tb_ibc;
         if (m_rlast) begin
           axreq_t done;
           done = read_q[r_cur_id].pop_front();
+          if (done.old) release_old(done);
           // a read that ends while an older one is still open has passed it
           if (open_orders[0] != done.order) reads_out_of_order++;
           foreach (open_orders[i]) begin
@@ -1227,6 +1309,9 @@ module tb_ibc;
       m_arready <= coin(ready_pct);
       m_awready <= coin(ready_pct);
       m_wready  <= coin(ready_pct) && !hold_w;
+
+      // the first request of the new link arrives
+      if (req_hdr_valid && !link_reset) old_link_open = 0;
     end
   end
 
@@ -1416,18 +1501,16 @@ module tb_ibc;
   // a stalled source has a request waiting and its limit in flight, so the requests it has
   // open reach its limit; a response may have left in the cycle the stall is registered
   task automatic check_admit_stall();
-    if (!epoch_mode && !reset_mode) begin
-      for (int unsigned src = 0; src < NUM_SOURCES; src++) begin
-        if (admit_stall[src]) begin
-          stall_cycles[src]++;
-          if (req_open[src] < int'(admit_limit_q[src]))
-            fail($sformatf(
-                 "source %0d stalled with %0d requests open and limit %0d",
-                 src,
-                 req_open[src],
-                 admit_limit_q[src]
-                 ));
-        end
+    for (int unsigned src = 0; src < NUM_SOURCES; src++) begin
+      if (admit_stall[src]) begin
+        stall_cycles[src]++;
+        if (!epoch_mode && !reset_mode && req_open[src] < int'(admit_limit_q[src]))
+          fail($sformatf(
+               "source %0d stalled with %0d requests open and limit %0d",
+               src,
+               req_open[src],
+               admit_limit_q[src]
+               ));
       end
     end
     admit_limit_q = admit_limit;
@@ -1441,6 +1524,15 @@ module tb_ibc;
       @(posedge clk);
     end
   endtask
+
+  // the model adopts what memory holds for blocks that older writes may have changed
+  function automatic void adopt_unknown();
+    foreach (unknown_blocks[i]) begin
+      ref_words[unknown_blocks[i]>>7]     = mem_get(unknown_blocks[i] >> 7);
+      ref_words[(unknown_blocks[i]>>7)+1] = mem_get((unknown_blocks[i] >> 7) + 1);
+    end
+    unknown_blocks.delete();
+  endfunction
 
   task automatic check_memory();
     foreach (ref_words[word_addr]) begin
@@ -1473,8 +1565,6 @@ module tb_ibc;
     foreach (keys[i]) expected.delete(keys[i]);
     recount_open();
     outstanding_reads.delete();
-    // issued requests of the older link are never presented, so they leave the count here
-    foreach (src_in_flight[i]) src_in_flight[i] = 0;
     hdr_credits      = IBC_HDR_ENTRIES;
     data_credits     = IBC_GRANULES;
     old_epoch_window = 1;
@@ -1922,13 +2012,136 @@ module tb_ibc;
       admit_limit[reader] = saved;
     end
 
+    if (stale_mode == 5) begin
+      // Two writes issued under the older link fill an admission limit of 2, and local memory
+      // holds their B across the link reset. No new request of the source may reach local
+      // memory before the first of those B.
+      txn_t txn;
+      logic [ADMIT_W-1:0] saved;
+      saved            = admit_limit[src];
+      admit_limit[src] = 8'd2;
+      hold_b           = 1;
+      for (int unsigned n = 0; n < 2; n++) begin
+        txn = plain_txn(src, take_tag(src), 1, region_of(src) + 256 * (16 + n), 128);
+        expect_plain(txn);
+        queue_txn(txn, 0, 0, 0);
+      end
+      wait_placed();
+      while (aw_taken < 2 || store_busy) @(posedge clk);
+      repeat (20) @(posedge clk);
+      if (probe_b_cycle >= 0) fail("an older write was answered before the link reset");
+
+      queue_link_reset();
+      wait_placed();
+      wait_store_free(16, "issued writes");
+      req_open[src] += 2;
+
+      probe_src    = src;
+      probe_src_on = 1;
+      txn          = plain_txn(src, take_tag(src), 0, region_of(src) + 256 * 24, 64);
+      expect_plain(txn);
+      queue_txn(txn, 0, 0, 0);
+      txn = plain_txn(src, take_tag(src), 1, region_of(src) + 256 * 25, 64);
+      expect_plain(txn);
+      queue_txn(txn, 0, 0, 0);
+      wait_placed();
+      repeat (500) @(posedge clk);
+      if (probe_src_cycle >= 0)
+        fail("a new request passed an admission limit filled by writes of the older link");
+      hold_b = 0;
+      begin
+        int unsigned start;
+        start = cycle;
+        while (expected.size() != 0 && cycle - start < timeout_cycles) @(posedge clk);
+        if (expected.size() != 0) fail("the new requests were never answered");
+      end
+      $display("older write B in cycle %0d, first new request at local memory in cycle %0d",
+               probe_b_cycle, probe_src_cycle);
+      if (probe_b_cycle < 0 || probe_src_cycle < 0 || probe_src_cycle <= probe_b_cycle)
+        fail($sformatf(
+             "first new request in cycle %0d, B of the first older write in cycle %0d",
+             probe_src_cycle,
+             probe_b_cycle
+             ));
+      probe_src_on = 0;
+      req_open[src] -= 2;
+      admit_limit[src] = saved;
+    end
+
+    if (stale_mode == 6) begin
+      // An atomic issued under the older link fills an admission limit of 1. Local memory holds
+      // its exclusive read across the link reset and then the B of its exclusive write, and no
+      // new request of the source may reach local memory before that B.
+      txn_t txn;
+      logic [ADMIT_W-1:0] saved;
+      int unsigned writes_before;
+      longint unsigned atomic_block;
+      atomic_block     = region_of(src) + 256 * 16;
+      saved            = admit_limit[src];
+      admit_limit[src] = 8'd1;
+      hold_r           = 1;
+      hold_b           = 1;
+      txn              = atomic_txn(src, take_tag(src), atomic_block + 40);
+      unknown_blocks.push_back(atomic_block);
+      queue_txn(txn, 0, 0, 0);
+      wait_placed();
+      while (ar_taken < 1) @(posedge clk);
+      repeat (20) @(posedge clk);
+
+      queue_link_reset();
+      wait_placed();
+      wait_store_free(16, "issued atomic");
+      req_open[src] += 1;
+
+      probe_src    = src;
+      probe_src_on = 1;
+      txn          = plain_txn(src, take_tag(src), 0, region_of(src) + 256 * 24, 64);
+      expect_plain(txn);
+      queue_txn(txn, 0, 0, 0);
+      txn = plain_txn(src, take_tag(src), 1, region_of(src) + 256 * 25, 64);
+      expect_plain(txn);
+      queue_txn(txn, 0, 0, 0);
+      wait_placed();
+      repeat (500) @(posedge clk);
+      if (probe_src_cycle >= 0)
+        fail("a new request passed an admission limit filled by an atomic of the older link");
+
+      // the exclusive read returns, and the exclusive write waits for its B
+      writes_before = aw_taken;
+      hold_r        = 0;
+      begin
+        int unsigned start;
+        start = cycle;
+        while (aw_taken == writes_before && cycle - start < timeout_cycles) @(posedge clk);
+        if (aw_taken == writes_before) fail("the older atomic never issued its write");
+      end
+      repeat (500) @(posedge clk);
+      if (probe_src_cycle >= 0)
+        fail("a new request passed an older atomic that had not completed its write");
+      hold_b = 0;
+      begin
+        int unsigned start;
+        start = cycle;
+        while (expected.size() != 0 && cycle - start < timeout_cycles) @(posedge clk);
+        if (expected.size() != 0) fail("the new requests were never answered");
+      end
+      $display("older atomic B in cycle %0d, first new request at local memory in cycle %0d",
+               probe_atomic_b_cycle, probe_src_cycle);
+      if (probe_atomic_b_cycle < 0 || probe_src_cycle < 0 ||
+          probe_src_cycle <= probe_atomic_b_cycle)
+        fail($sformatf(
+             "first new request in cycle %0d, B of the older atomic in cycle %0d",
+             probe_src_cycle,
+             probe_atomic_b_cycle
+             ));
+      probe_src_on = 0;
+      req_open[src] -= 1;
+      admit_limit[src] = saved;
+    end
+
     // what the older epoch may have written is taken from memory once it has settled
     wait_quiet(100);
-    foreach (unknown_blocks[i]) begin
-      ref_words[unknown_blocks[i]>>7]     = mem_get(unknown_blocks[i] >> 7);
-      ref_words[(unknown_blocks[i]>>7)+1] = mem_get((unknown_blocks[i] >> 7) + 1);
-    end
-    unknown_blocks.delete();
+    adopt_unknown();
     // dropped writes never reach memory, and issued ones are all there
     check_memory();
     foreach (stale_tag[i]) if (stale_tag[i] != 0) tag_next[i] = stale_tag[i];
@@ -1958,6 +2171,7 @@ module tb_ibc;
     if (!$value$plusargs("exfail=%d", excl_fail_pct)) excl_fail_pct = 0;
     if (!$value$plusargs("retry=%d", retry_limit)) retry_limit = 4;
     if (!$value$plusargs("blocks=%d", num_blocks)) num_blocks = 8;
+    block_base = 0;
     if (!$value$plusargs("read=%d", pct_read)) pct_read = 40;
     if (!$value$plusargs("write=%d", pct_write)) pct_write = 35;
     if (!$value$plusargs("atomic=%d", pct_atomic)) pct_atomic = 25;
@@ -1970,6 +2184,7 @@ module tb_ibc;
     if (!$value$plusargs("shared=%d", shared_mode)) shared_mode = 0;
     if (!$value$plusargs("b2b=%d", b2b_mode)) b2b_mode = 0;
     if (!$value$plusargs("epoch=%d", epoch_mode)) epoch_mode = 0;
+    if (!$value$plusargs("resets=%d", link_resets)) link_resets = 1;
     if (!$value$plusargs("block=%d", block_mode)) block_mode = 0;
     if (!$value$plusargs("rstmid=%d", reset_mode)) reset_mode = 0;
     if (!$value$plusargs("small=%d", small_mode)) small_mode = 0;
@@ -2108,10 +2323,11 @@ module tb_ibc;
       @(posedge clk);
     end
 
-    if (epoch_mode) begin
+    for (int unsigned round = 1; epoch_mode != 0 && round <= link_resets; round++) begin
       // link reset in mid-traffic, where older responses vanish, queued requests are dropped and
       // issued writes still finish
-      while (generated < num_requests / 2 || open_items.size() == 0) @(posedge clk);
+      while (generated < num_requests * round / (link_resets + 1) || open_items.size() == 0)
+      @(posedge clk);
       gen_paused = 1;
       @(posedge clk);
       link_reset <= 1;
@@ -2149,16 +2365,26 @@ module tb_ibc;
       end
       recount_open();
       outstanding_reads.delete();
-      wait_quiet(100);
-      // the model adopts what memory holds for blocks that older writes may have changed
-      foreach (unknown_blocks[i]) begin
-        ref_words[unknown_blocks[i]>>7]     = mem_get(unknown_blocks[i] >> 7);
-        ref_words[(unknown_blocks[i]>>7)+1] = mem_get((unknown_blocks[i] >> 7) + 1);
-      end
-      unknown_blocks.delete();
       hdr_credits  = IBC_HDR_ENTRIES;
       data_credits = IBC_GRANULES;
-      repeat (20) @(posedge clk);
+      if (epoch_mode == 2) begin
+        // New traffic starts while requests of the older link are still open at local memory,
+        // once they have all passed the AR and AW channels, and it keeps off the blocks that
+        // the older link used. Those are taken from memory at the end.
+        int unsigned calm;
+        block_base = round * num_blocks;
+        calm       = 0;
+        if (block_base + num_blocks > REGION_SIZE / BLOCK_BYTES)
+          fail("too few blocks in a source region for fresh blocks after every link reset");
+        while (calm < 16) begin
+          @(posedge clk);
+          calm = (m_arvalid || m_awvalid) ? 0 : calm + 1;
+        end
+      end else begin
+        wait_quiet(100);
+        adopt_unknown();
+        repeat (20) @(posedge clk);
+      end
       gen_paused = 0;
     end
 
@@ -2256,6 +2482,10 @@ module tb_ibc;
         break;
       end
     end
+    if (unknown_blocks.size() != 0) begin
+      wait_quiet(100);
+      adopt_unknown();
+    end
     if (!shared_mode) check_memory();
     else begin
       longint unsigned final_value;
@@ -2311,6 +2541,12 @@ module tb_ibc;
             $sformatf(
             "bandwidth below one 256-byte response per %0.2f cycles", real'(max_cycles_x100) / 100.0
             ));
+    end
+    if (epoch_mode == 2) begin
+      $display("link reset: %0d newer requests reached local memory beside older ones",
+               overlap_issues);
+      if (overlap_issues == 0)
+        fail("no newer request reached local memory while an older one of its source was open");
     end
     if (isolation_mode) begin
       int unsigned fast;

@@ -312,8 +312,7 @@ delays, the analyses of the failing runs and the gate-level runs are described i
 - `.ci/run` has not been timed on two idle cores for this revision (see Usage).
 - Some rules of the specification have no test that can fail on them: a window or power
   register taking effect in the cycle after its write, two remote sources meeting on one address
-  at the top level, a read to another node never reaching local memory, and older-epoch writes
-  and atomics staying in their source's admission count after a link reset (reads are tested). `top/memory_errors`
+  at the top level, and a read to another node never reaching local memory. `top/memory_errors`
   accepts an error log entry for a status passed on from local memory, which the specification
   says is not reported.
 - The completer intake's `WORDS` parameter exists to size layout runs. Below its default of 2,
@@ -344,8 +343,7 @@ delays, the analyses of the failing runs and the gate-level runs are described i
 - The specification gives no bound on the time from a link down or peer reset to link up.
   `top/stress_recovery` checks a bound that it computes from the link-layer rules.
 - Unit testbench settings that no listed test uses report failures that were not traced to the
-  design: the completer testbench's link-reset mode with `+admit` does not clear its own
-  in-flight count at the reset; the link layer's width tests with `+ack_delay=0` under load
+  design: the link layer's width tests with `+ack_delay=0` under load
   raise the lane request 25 to 60 cycles after the quiesced flit, past the testbench's own
   24-cycle allowance (the specification gives no bound); and with `+dup_init=1
   +ctrl_interval=0` the link layer testbench reports a link down after 17 replays against a
