@@ -312,8 +312,7 @@ delays, the analyses of the failing runs and the gate-level runs are described i
 - `.ci/run` has not been timed on two idle cores for this revision (see Usage).
 - Some rules of the specification have no test that can fail on them: a window or power
   register taking effect in the cycle after its write, two remote sources meeting on one address
-  at the top level, a read to another node never reaching local memory, and older-epoch writes
-  and atomics staying in their source's admission count after a link reset (reads are tested). `top/memory_errors`
+  at the top level, and a read to another node never reaching local memory. `top/memory_errors`
   accepts an error log entry for a status passed on from local memory, which the specification
   says is not reported.
 - The completer intake's `WORDS` parameter exists to size layout runs. Below its default of 2,
@@ -343,9 +342,6 @@ delays, the analyses of the failing runs and the gate-level runs are described i
   at the peer by an admission limit of 0; the second was found by reading the link-layer rules.
 - The specification gives no bound on the time from a link down or peer reset to link up.
   `top/stress_recovery` checks a bound that it computes from the link-layer rules.
-- A unit testbench setting that no listed test uses reports a failure that was not traced to
-  the design: the completer testbench's link-reset mode with `+admit` does not clear its own
-  in-flight count at the reset.
 - The assertion `a_stale_matches_epoch` in `acg_ibc_rsp_select` compares 8-bit epochs, so it
   would fire if the link were initialized 255 times while one older read was still open at
   local memory. The response is dropped correctly in that case.
