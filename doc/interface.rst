@@ -263,7 +263,7 @@ and 128 write-data granules. A request leaves the requester's count only after t
 has released everything it held for it, so the requesters' limits bound what each source can
 hold in a completer. A link reset restarts the requesters' counts while requests already issued
 to local memory still complete there, but those stay in their source's admission count at the
-completer (*Buffers and admission*) until they are answered, so the issued-request entries that
+completer (*Buffers and admission*) until local memory completes them, so the issued-request entries that
 they hold come out of their own source's share. Isolation between sources is strict when, for every completer, the
 request limits that all requesters set toward it sum to at most 512 and their write limits
 sum to at most 128. Every source then finds room for its requests up to its own limits,
