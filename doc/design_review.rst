@@ -369,8 +369,8 @@ than the link-reset cycle, where it is ignored.
        issued-request entries, which would break strict isolation if they left their source's
        admission count.
      - medium
-     - Already so in the design: they stay in the admission count until local memory completes them. The
-       isolation paragraph now says so.
+     - Already so in the design: they stay in the admission count until local memory completes
+       them. The isolation paragraph now says so.
      - ``top/peer_reset_admit_count``, ``top_completer/peer_reset_admit_count``;
        ``ibc/epoch_issued_order``, ``ibc/epoch_issued_writes_admit``,
        ``ibc/epoch_issued_atomic_admit``, ``ibc/epoch_reset_admit_open``
