@@ -52,11 +52,12 @@ so both produce window misses. The first 64 KB of each region carries plain read
 writes, offset 1 MB carries random atomics and offset 2 MB carries the directed atomic
 races.
 
-With two nodes, each local memory has exactly one remote source, so requests from two
-source nodes never meet on one address. The memory model therefore also plays the local
-accelerator: on request it writes a few bytes straight into memory a set number of cycles
-after an exclusive read to that address, which clears every reservation that the write
-overlaps.
+With two nodes, each local memory has one remote peer. A second remote source is made up by
+the channel model, which writes that source's requests into the peer's flits (see *Channel
+model*), and ``two_source_writes`` uses it to make writes of two sources meet on one address.
+The memory model also plays the local accelerator: on request it writes a few bytes straight
+into memory a set number of cycles after an exclusive read to that address, which clears every
+reservation that the write overlaps.
 
 The channel delay is 100 cycles in each direction. The channel is clean unless a test below
 says otherwise.
@@ -181,7 +182,9 @@ reached it. Each record holds its source node, its AW acceptance order, the cycl
 it was accepted and the cycle at which its B arrived. A write is ordered after another when
 both come from one source node and it was accepted later, or when the other one's B arrived
 before it was accepted. These are the only orders that the interface specification fixes
-between writes to one address.
+between writes to one address. A write of the second source that the channel stands in for
+is entered as a source of its own, accepted in the cycle in which the channel put it into a
+flit and done in the cycle in which node B sent its response.
 
 A read byte is accepted when it equals a value that was current at some time between the AR
 handshake and the R beat. That is the value of a write accepted before the beat and not
@@ -578,7 +581,10 @@ the test, and so does a channel impairment with a nonzero rate that met no flit.
      - each R beat with the status of its block and zero data on errors, B with the worst
        status of the burst (DECERR, SLVERR, OKAY), the atomics answered with their block's
        status and memory unchanged, the working blocks written and read back, and the
-       statuses of one ID in request order
+       statuses of one ID in request order. Before the random traffic at the end, the DECERR
+       and SLVERR logs of both nodes are empty and neither node has the ``DECERR`` or
+       ``SLVERR`` interrupt bit set, because a status passed on from local memory is not
+       reported
    * - ``dst_limit_zero``
      - ``DST_LIMIT`` of node B set to 0 requests on node A, a read to node B, then a write to
        an unmapped address; the limit raised after 3,000 cycles
@@ -648,6 +654,16 @@ the test, and so does a channel impairment with a nonzero rate that met no flit.
      - as ``peer_reset_admit_zero`` except the last point. No new read reaches node B's memory
        while the four old ones are open, at most four reads are open there at any time, and
        eight reach it in all, so the two that waited for admission at the reset never do
+   * - ``peer_reset_admit_writes``
+     - as ``peer_reset_admit_count`` in two rounds, with six 256-byte writes held at their B,
+       then six 8-byte AtomicLoads held at the data of their exclusive read, in place of the
+       reads. Once the link is up, node A sends two requests of the same kind and two
+       256-byte reads to new blocks of the range
+     - as ``peer_reset_admit_zero`` except the last point. No new request reaches node B's
+       memory while the four old ones are open, at most four requests of the source are open
+       there at any time (a write from AW to B, a read from AR to its last R beat, an atomic
+       from its exclusive AR to the B of its write), and the two old requests that waited for
+       admission at the reset never reach it
 
 The power test measures the width share from the PCS lanes of each node, counting the cycles
 at mask 0001 or with the transmit half idle, and a lane-count change as the old width until its
@@ -808,6 +824,18 @@ specification allows and check the outcome that it gives.
        its source at ``ADMIT_LIMIT`` 0, then released
      - every write answered OKAY, node B's memory written exactly once per write, the data
        read back as the reference model predicts, no credit overflow and no ``HOLD_EXCESS``
+   * - ``two_source_writes``
+     - four rounds on blocks of their own at offset 0x69_0000 of node B's memory. Node A
+       writes bytes 0x60 to 0xBF of the block, and the channel carries a 64-byte write of a
+       second source (node 17) to bytes 0x40 to 0x7F, so 32 bytes are shared. Node B's memory
+       holds WREADY low until both AWs have reached it (or 1,000 cycles), with both requests
+       sent at once, node A's sent first, and the second source's sent first. In the last round
+       both are sent at once with no hold. Node A then reads the block back
+     - each write answered exactly once with OKAY, each issued once at node B's manager port
+       with AWID 0x40 plus its source node, the bytes of one write alone holding that write's
+       data, the shared bytes holding all of one write's data (one of the two serial orders,
+       which the specification leaves free), no other byte changed, and the read-back equal to
+       node B's memory
    * - ``ctrl_interval``
      - on a quiet link, forced x4 to x2 and back with ``CTRL_INTERVAL`` 64, 2, 0, 1 and 3 on
        node A, 2 with node B starting the change, x4 to x1 and back with 7, and 2 on both
@@ -911,8 +939,8 @@ local memory must stay untouched.
      - as the endpoint tests of the same names, with node A's traffic only
      - as the endpoint tests of the same names
    * - ``peer_reset_admit_zero``, ``peer_reset_held_reads``, ``peer_reset_last_flit``,
-       ``peer_reset_block_order``, ``peer_reset_admit_count``, ``read_has_mask``,
-       ``grant_headers``, ``grant_granules``
+       ``peer_reset_block_order``, ``peer_reset_admit_count``, ``peer_reset_admit_writes``,
+       ``read_has_mask``, ``grant_headers``, ``grant_granules``, ``two_source_writes``
      - as the endpoint tests of the same names
      - as the endpoint tests of the same names
 
@@ -990,9 +1018,13 @@ Every test prints its figures as ``FIGURE`` lines and its cover points as ``COVE
      - ``stress_recovery``, each link event with its time to link up and its bound, each width
        change, the events of each kind, the worst return and its smallest margin, and the
        slowest width change without a link event
-   * - ``block_order``, ``admit_count``
+   * - ``block_order``, ``admit_count``, ``admit_writes``, ``admit_atomics``
      - the cycles of the old request, the reset, the old answer and the new request at node B's
-       memory; reads open at node B's memory and new reads issued while the old ones were held
+       memory; requests open at node B's memory and new requests issued while the old ones were
+       held
+   * - ``two_source_writes``
+     - per round, whether WREADY was held and which write was written last, and how often each
+       order was seen
 
 Tag, granule and issued-request table occupancy are not visible at the ports. The figures
 above bound them from outside.

@@ -433,8 +433,8 @@ package acg_tb_pkg;
       bit init_ok;
       bit any_finished;
       longint unsigned latest_accept;
-      bit source_finished[2*NODES];
-      longint unsigned latest_order[2*NODES];
+      bit source_finished[3*NODES];
+      longint unsigned latest_order[3*NODES];
       init_ok = 1;
       if (history.exists(addr)) begin
         records = history[addr];
@@ -893,6 +893,31 @@ package acg_tb_pkg;
       for (int unsigned i = 0; i < bytes; i++) begin
         history[addr+i].push_back(record);
         record.vals[addr+i] = '{data[i*8+:8]};
+      end
+    endfunction
+
+    // a write of a source that the channel stands in for, put on the link at t_accept and
+    // answered at t_done
+    function void stand_in_write(int node, longint unsigned addr, byte_q_t values,
+                                 longint unsigned t_accept, longint unsigned t_done);
+      acg_tb_wrec record;
+      acg_tb_txn txn;
+      txn = new();
+      txn.kind = TXN_WRITE;
+      txn.node = 2 * NODES + node;
+      txn.dst = node;
+      txn.addr = addr;
+      txn.len = 0;
+      txn.size = 0;
+      txn.t_accept = t_accept;
+      txn.t_done = t_done;
+      record = new_record(txn);
+      record.order = next_order++;
+      record.t_done = t_done;
+      record.resolved = 1;
+      foreach (values[i]) begin
+        history[addr+i].push_back(record);
+        record.vals[addr+i] = '{values[i]};
       end
     endfunction
 

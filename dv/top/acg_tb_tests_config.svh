@@ -376,6 +376,252 @@
     g_node[0].u_mgr.random_traffic(plusarg_int("traffic", 60));
   endtask
 
+  localparam longint unsigned MEET_OFFSET = 64'h69_0000;
+  localparam longint unsigned MEET_CARRIER_OFFSET = 64'h69_8000;
+  localparam int unsigned MEET_ROUNDS = 4;
+  localparam int unsigned MEET_WAIT = 1000;
+  // the second source writes chunks 4 to 7 of the block, node A bytes 0x60 to 0xBF
+  localparam int unsigned MEET_STAND_IN_FIRST = 4;
+  localparam int unsigned MEET_STAND_IN_CHUNKS = 4;
+  localparam int unsigned MEET_A_FIRST = 'h60;
+  localparam int unsigned MEET_A_LAST = 'hBF;
+  localparam int unsigned MEET_S_FIRST = 16 * MEET_STAND_IN_FIRST;
+  localparam int unsigned MEET_S_LAST = 16 * (MEET_STAND_IN_FIRST + MEET_STAND_IN_CHUNKS) - 1;
+  localparam int unsigned MEET_SHARED = MEET_S_LAST + 1 - MEET_A_FIRST;
+
+  // a write of the second source into node B's memory, with its data
+  function automatic injection_t stand_in_write_item(longint unsigned block, int unsigned tag,
+                                                     output byte_q_t values);
+    injection_t item;
+    logic [SLOT_W-1:0] header;
+    values = {};
+    header = '0;
+    header[0] = VC_REQ;
+    header[4:1] = OP_WRITE;
+    header[10:5] = 6'(STAND_IN_SOURCE);
+    header[16:11] = 6'(node_ids[1]);
+    header[25:17] = 9'(tag);
+    header[76:29] = 48'(block + MEET_S_FIRST);
+    header[84:77] = 8'(16 * MEET_STAND_IN_CHUNKS - 1);
+    header[88:85] = 4'(MEET_STAND_IN_FIRST);
+    header[92:89] = 4'(MEET_STAND_IN_FIRST + MEET_STAND_IN_CHUNKS - 1);
+    header[93] = 1'b1;
+    item.header = header;
+    item.chunks = MEET_STAND_IN_CHUNKS;
+    foreach (item.data[k]) item.data[k] = '0;
+    for (int unsigned k = 0; k < MEET_STAND_IN_CHUNKS; k++) begin
+      for (int unsigned i = 0; i < 16; i++) begin
+        byte unsigned value;
+        value = 8'($urandom);
+        item.data[k][i*8+:8] = value;
+        values.push_back(value);
+      end
+    end
+    return item;
+  endfunction
+
+  // the channel writes the queued requests into node A's next fresh payload flits; node A's
+  // reads carry them when it has nothing else to send
+  task automatic stand_in_send(injection_t item, output longint unsigned sent);
+    longint unsigned start;
+    int unsigned carriers;
+    g_node[1].u_chan.inject_queue.push_back(item);
+    start = cycle;
+    carriers = 0;
+    while (g_node[1].u_chan.inject_queue.size() != 0 && cycle - start < 20000) begin
+      @(posedge clk);
+      if (cycle - start > 200 && (cycle - start) % 40 == 0) begin
+        acg_tb_txn txn;
+        single_read(0, 12 + carriers % 4, REMOTE_BASE[1] + MEET_CARRIER_OFFSET +
+                    64'h100 * (carriers % 64), 0, txn);
+        carriers++;
+      end
+    end
+    sent = cycle;
+    tb_check(g_node[1].u_chan.inject_queue.size() == 0,
+             "two_source_writes: the write of the second source was never sent");
+  endtask
+
+  // AW handshakes at node B's memory on one block by one AXI ID
+  function automatic int unsigned meet_aws(longint unsigned block, int unsigned id);
+    int unsigned count;
+    count = 0;
+    foreach (local_events[i])
+      if (local_events[i].kind == LOCAL_AW && local_events[i].block == block >> BLOCK_OFS_W &&
+          local_events[i].id == id)
+        count++;
+    return count;
+  endfunction
+
+  // node A and a second source (node 17, which the channel stands in for) write overlapping
+  // bytes of one block of node B. They meet while node B's memory holds WREADY low, with either
+  // request sent first or both in one flit, and once with no hold
+  task automatic test_two_source_writes();
+    int unsigned write_id_a;
+    int unsigned write_id_s;
+    int unsigned outcomes[2];
+    write_id_a = MID_WRITE_BASE + node_ids[0];
+    write_id_s = MID_WRITE_BASE + STAND_IN_SOURCE;
+    outcomes = '{0, 0};
+    g_node[1].u_mon_rx.alt_src_id = STAND_IN_SOURCE;
+    g_node[1].u_mon_tx.dst_id = -1;
+    g_node[0].u_chan.remove_dst = STAND_IN_SOURCE;
+    g_node[1].u_mem.peer_id = -1;
+    for (int unsigned round = 0; round < MEET_ROUNDS; round++) begin
+      string what;
+      longint unsigned block;
+      longint unsigned sent;
+      longint unsigned answered;
+      longint unsigned start;
+      int unsigned removed_before;
+      int unsigned mismatches;
+      int unsigned overlap_a;
+      int unsigned overlap_s;
+      bit hold;
+      byte unsigned previous[BLOCK_BYTES];
+      byte_q_t values;
+      injection_t item;
+      acg_tb_txn write;
+      acg_tb_txn read;
+      what = $sformatf("two_source_writes round %0d", round);
+      block = REMOTE_BASE[1] + MEET_OFFSET + 64'h100 * round;
+      for (int i = 0; i < BLOCK_BYTES; i++) previous[i] = memories[1].peek(block + i);
+      removed_before = g_node[0].u_chan.removed_count;
+      local_start();
+      hold = round != MEET_ROUNDS - 1;
+      g_node[1].u_mem.hold_wready = hold;
+      item = stand_in_write_item(block, 200 + round, values);
+      write = g_node[0].u_mgr.make_write(1, block + MEET_A_FIRST,
+                                         (MEET_A_LAST - MEET_A_FIRST + 1) / 32 - 1, 5, BURST_INCR,
+                                         0);
+
+      // round 1 sends node A's write first, round 2 the second source's, the others both at once
+      case (round)
+        1: begin
+          issue(0, write);
+          start = cycle;
+          while (meet_aws(block, write_id_a) == 0 && cycle - start < MEET_WAIT) @(posedge clk);
+          stand_in_send(item, sent);
+        end
+        2: begin
+          stand_in_send(item, sent);
+          start = cycle;
+          while (meet_aws(block, write_id_s) == 0 && cycle - start < MEET_WAIT) @(posedge clk);
+          issue(0, write);
+        end
+        default: begin
+          issue(0, write);
+          stand_in_send(item, sent);
+        end
+      endcase
+
+      // both at node B's memory, unless the completer holds one back, then WREADY rises
+      start = cycle;
+      while ((meet_aws(block, write_id_a) == 0 || meet_aws(block, write_id_s) == 0) &&
+             cycle - start < MEET_WAIT)
+        @(posedge clk);
+      $display("[%0d] %s: AW of node A %0d, AW of source %0d %0d, WREADY held %0d", cycle, what,
+               local_first(LOCAL_AW, block >> BLOCK_OFS_W, write_id_a, write_id_a, 0),
+               STAND_IN_SOURCE,
+               local_first(LOCAL_AW, block >> BLOCK_OFS_W, write_id_s, write_id_s, 0), hold);
+      g_node[1].u_mem.hold_wready = 0;
+      wait_idle(0, 20000);
+      start = cycle;
+      while (g_node[0].u_chan.removed_count == removed_before && cycle - start < 20000)
+        @(posedge clk);
+      answered = cycle;
+      quiet(200);
+
+      // each write answered once with OKAY, and issued once on the AWID of its source
+      tb_check(write.got_b && write.bresp == RESP_OKAY,
+               $sformatf("%s: node A's write answered %0d with BRESP %0d", what, write.got_b,
+                         write.bresp));
+      tb_check(g_node[0].u_chan.removed_count == removed_before + 1,
+               $sformatf("%s: %0d responses to source %0d, expected one", what,
+                         g_node[0].u_chan.removed_count - removed_before, STAND_IN_SOURCE));
+      if (g_node[0].u_chan.removed_count > removed_before) begin
+        logic [SLOT_W-1:0] header;
+        header = g_node[0].u_chan.removed_headers[removed_before];
+        tb_check(header_field(header, 0, 1) == VC_RSP &&
+                 header_field(header, 1, 4) == OP_WRITE_RESP &&
+                 header_field(header, 5, 6) == node_ids[1] &&
+                 header_field(header, 11, 6) == STAND_IN_SOURCE &&
+                 header_field(header, 17, 9) == 200 + round &&
+                 header_field(header, 104, 2) == RESP_OKAY,
+                 $sformatf("%s: response %h to source %0d", what, header, STAND_IN_SOURCE));
+      end
+      tb_check(g_node[0].u_chan.removed_with_data == 0,
+               $sformatf("%s: a response to source %0d carried data", what, STAND_IN_SOURCE));
+      tb_check(meet_aws(block, write_id_a) == 1 && meet_aws(block, write_id_s) == 1,
+               $sformatf("%s: %0d AWs with AWID %h and %0d with AWID %h at node B's memory", what,
+                         meet_aws(block, write_id_a), write_id_a, meet_aws(block, write_id_s),
+                         write_id_s));
+
+      // the block holds the two writes in one of the two orders
+      mismatches = 0;
+      overlap_a = 0;
+      overlap_s = 0;
+      for (int i = 0; i < BLOCK_BYTES; i++) begin
+        byte unsigned got;
+        byte unsigned from_a;
+        byte unsigned from_s;
+        bit in_a;
+        bit in_s;
+        got = memories[1].peek(block + i);
+        in_a = i >= MEET_A_FIRST && i <= MEET_A_LAST;
+        in_s = i >= MEET_S_FIRST && i <= MEET_S_LAST;
+        from_a = in_a ? write.wdata[(i - MEET_A_FIRST) / 32][(i % LANE_BYTES)*8+:8] : 8'd0;
+        from_s = in_s ? values[i-MEET_S_FIRST] : 8'd0;
+        if (in_a && in_s) begin
+          if (got == from_a) overlap_a++;
+          if (got == from_s) overlap_s++;
+        end else if (in_a) begin
+          if (got != from_a) mismatches++;
+        end else if (in_s) begin
+          if (got != from_s) mismatches++;
+        end else if (got != previous[i]) begin
+          mismatches++;
+        end
+      end
+      tb_check(mismatches == 0,
+               $sformatf("%s: %0d bytes that only one write covers are not that write's", what,
+                         mismatches));
+      tb_check(overlap_a == MEET_SHARED || overlap_s == MEET_SHARED,
+               $sformatf("%s: the shared bytes hold %0d of node A's and %0d of source %0d's, %s",
+                         what, overlap_a, overlap_s, STAND_IN_SOURCE, "not one write's"));
+      if (overlap_a == MEET_SHARED) begin
+        outcomes[0]++;
+        cover_hit("two_sources_node_a_last");
+      end else begin
+        outcomes[1]++;
+        cover_hit("two_sources_stand_in_last");
+      end
+      $display("FIGURE two_source_writes round %0d: WREADY held %0d, %0s written last", round, hold,
+               overlap_a == MEET_SHARED ? "node A's write" : "the second source's write");
+
+      // the reference model takes the second source's write, and node A reads the block back
+      model.stand_in_write(1, block + MEET_S_FIRST, values, sent, answered);
+      read = g_node[0].u_mgr.make_read(2, block, 1, 7, BURST_INCR);
+      issue(0, read);
+      wait_idle(0, 20000);
+      mismatches = 0;
+      for (int i = 0; i < BLOCK_BYTES && read.rdata.size() == 2; i++)
+        if (read.rdata[i/LANE_BYTES][(i%LANE_BYTES)*8+:8] != memories[1].peek(block + i))
+          mismatches++;
+      tb_check(read.rdata.size() == 2 && mismatches == 0,
+               $sformatf("%s: the read-back differs from node B's memory in %0d bytes", what,
+                         mismatches));
+    end
+    $display("FIGURE two_source_writes: node A's write last in %0d rounds, %s %0d", outcomes[0],
+             "the second source's in", outcomes[1]);
+    local_watch = 0;
+    g_node[1].u_mem.peer_id = node_ids[0];
+    g_node[0].u_chan.remove_dst = -1;
+    g_node[1].u_mon_tx.dst_id = node_ids[0];
+    g_node[1].u_mon_rx.alt_src_id = -1;
+    g_node[0].u_mgr.random_traffic(plusarg_int("traffic", 60));
+  endtask
+
   // each lane request for a new lane count must follow a flit with pm.quiesced and that mask,
   // taken whole by the PCS since the last acknowledge
   bit handshake_watch;
@@ -718,6 +964,8 @@
   `ACG_TB_TEST(test_name == "grant_granules",
                {"grant writes hold traffic ", RANDOM_TRAFFIC_KNOBS},
                test_grant_granules(); config_test_end();)
+  `ACG_TB_TEST(test_name == "two_source_writes", {"traffic ", RANDOM_TRAFFIC_KNOBS},
+               test_two_source_writes(); config_test_end();)
 `ifndef ACG_TB_COMPLETER_B
   `ACG_TB_TEST(test_name == "compare_upper", "rounds",
                test_compare_upper();)

@@ -170,8 +170,8 @@
       range.resp = status[block];
       model.memory_errors[1].push_back(range);
     end
-    // a status passed on from local memory may or may not set node B's error bits
-    irq_allowed[1] |= (32'd1 << IRQ_DECERR) | (32'd1 << IRQ_SLVERR);
+    // a status passed on from local memory is reported nowhere, so both logs start empty here
+    for (int node = 0; node < 2; node++) memory_errors_unreported(node, "before the errors");
 
     // reads of each block, then one burst over all four
     for (int block = 0; block < 4; block++) begin
@@ -266,8 +266,17 @@
                $sformatf("write %0d of one ID: BRESP %0d, block %0d answers %0d", i,
                          writes[i].bresp, order[i], status[order[i]]));
     end
+    for (int node = 0; node < 2; node++) memory_errors_unreported(node, "memory_errors");
     traffic_after(plusarg_int("traffic", 100));
     model.memory_errors[1] = {};
+  endtask
+
+  // no DECERR or SLVERR log entry and no interrupt bit for a status that local memory gave
+  task automatic memory_errors_unreported(int node, string what);
+    log_must_be_empty(node, ERR_DECERR, what);
+    log_must_be_empty(node, ERR_SLVERR, what);
+    irq_must_be_clear(node, IRQ_DECERR, what);
+    irq_must_be_clear(node, IRQ_SLVERR, what);
   endtask
 
   // a request limit of zero holds every request to node B, and nothing else

@@ -999,6 +999,193 @@
     stop_watching();
   endtask
 
+  localparam longint unsigned OLD_WRITE_ADMIT_OFFSET = 64'h67_0000;
+
+  // most requests of one source open at node B's memory at once, from the handshakes logged:
+  // a write from its AW to its B, a read from its AR to its last R beat, and an atomic from its
+  // exclusive AR to the B of its write. Answers of a cycle count before its new requests.
+  function automatic int unsigned local_open_max(int unsigned write_id);
+    int open;
+    int most;
+    int unsigned first;
+    open = 0;
+    most = 0;
+    first = 0;
+    while (first < local_events.size()) begin
+      int unsigned last;
+      last = first;
+      while (last + 1 < local_events.size() &&
+             local_events[last+1].cycle == local_events[first].cycle)
+        last++;
+      for (int pass = 0; pass < 2; pass++) begin
+        for (int unsigned i = first; i <= last; i++) begin
+          local_event_t seen;
+          bit is_read;
+          bit is_atomic;
+          bit is_write;
+          seen = local_events[i];
+          is_read = seen.id >= MID_READ_BASE && seen.id <= LOCAL_READ_LAST;
+          is_atomic = seen.id >= MID_ATOMIC_BASE && seen.id <= LOCAL_ATOMIC_LAST;
+          is_write = seen.id == write_id;
+          if (pass == 0 && ((seen.kind == LOCAL_R_LAST && is_read) ||
+                            (seen.kind == LOCAL_B && (is_write || is_atomic))))
+            open--;
+          if (pass == 1 && ((seen.kind == LOCAL_AR && (is_read || is_atomic)) ||
+                            (seen.kind == LOCAL_AW && is_write)))
+            open++;
+        end
+        if (open > most) most = open;
+      end
+      first = last + 1;
+    end
+    return most < 0 ? 0 : most;
+  endfunction
+
+  // AR and AW handshakes at node B's memory on the blocks of an address range, after a cycle
+  function automatic int unsigned local_requests(longint unsigned low, longint unsigned high,
+                                                 longint unsigned after);
+    int unsigned count;
+    count = 0;
+    foreach (local_events[i])
+      if ((local_events[i].kind == LOCAL_AR || local_events[i].kind == LOCAL_AW) &&
+          local_events[i].cycle > after && local_events[i].block >= (low >> BLOCK_OFS_W) &&
+          local_events[i].block <= (high >> BLOCK_OFS_W))
+        count++;
+    return count;
+  endfunction
+
+  // writes of node A open at node B's memory when node A is reset keep their place in its
+  // admission count, and so do atomics in a second round; no new request of node A reaches
+  // the memory while the limit is full of them
+  task automatic test_peer_reset_admit_writes();
+    int unsigned source;
+    int unsigned write_id;
+    knobs_set_by_test(test_label, "mem_lat_min mem_lat_max");
+    source = node_ids[0];
+    write_id = MID_WRITE_BASE + source;
+    g_node[1].u_mem.latency_min = OLD_LATENCY;
+    g_node[1].u_mem.latency_max = OLD_LATENCY;
+    apb_write(1, REG_CTRL_INTERVAL, RECOVERY_CTRL_INTERVAL);
+    apb_write(1, REG_ADMIT_LIMIT + 12'(4 * source), OLD_ADMIT_LIMIT);
+    watch_links();
+    for (int round = 0; round < 2; round++) begin
+      string what;
+      bit atomics;
+      longint unsigned base;
+      longint unsigned reset_cycle;
+      int unsigned writes_before;
+      int unsigned reads_before;
+      int unsigned exclusive_before;
+      int unsigned held;
+      int unsigned answered;
+      int unsigned issued_early;
+      int unsigned open_most;
+      int unsigned new_same_kind;
+      int unsigned new_reads;
+      atomics = round == 1;
+      what = atomics ? "admit_atomics" : "admit_writes";
+      base = REMOTE_BASE[1] + OLD_WRITE_ADMIT_OFFSET + 64'h1_0000 * round;
+      hdr_events = {};
+      record_headers = 1;
+      local_start();
+      g_node[1].u_mem.hold_low = base;
+      g_node[1].u_mem.hold_high = base + 64'hFFF;
+      g_node[1].u_mem.hold_range = 1;
+      writes_before = g_node[1].u_mem.writes_seen;
+      reads_before = g_node[1].u_mem.reads_seen;
+      exclusive_before = g_node[1].u_mem.exclusive_reads;
+
+      // the limit fills at node B's memory, and two more wait for admission; a write is held
+      // at its B, an atomic at the data of its exclusive read
+      for (int i = 0; i < int'(OLD_ADMIT_LIMIT) + 2; i++) begin
+        acg_tb_txn txn;
+        if (atomics)
+          txn = g_node[0].u_mgr.make_atomic(40 + i, base + 64'h100 * i + 8 * ($urandom % 32), 3,
+                                            ATOP_LOAD_ADD, {64'd0, $urandom, $urandom}, '0);
+        else txn = g_node[0].u_mgr.make_write(i, base + 64'h100 * i, 1, 7, BURST_INCR, 0);
+        issue(0, txn);
+      end
+      wait_requests_at_b(base, base + 64'h7FF, 0, OLD_ADMIT_LIMIT + 2, what);
+      repeat (OLD_HOLD) @(posedge clk);
+      held = atomics ? g_node[1].u_mem.exclusive_reads - exclusive_before :
+          g_node[1].u_mem.writes_seen - writes_before;
+      tb_check(held == OLD_ADMIT_LIMIT && local_open_max(write_id) == OLD_ADMIT_LIMIT,
+               $sformatf("%s: %0d requests held at node B's memory before the reset, limit %0d",
+                         what, held, OLD_ADMIT_LIMIT));
+      answered = 0;
+      foreach (local_events[i])
+        if (local_events[i].kind == LOCAL_B || local_events[i].kind == LOCAL_R_LAST) answered++;
+      tb_check(answered == 0,
+               $sformatf("%s: node B's memory answered %0d old requests before the reset", what,
+                         answered));
+
+      old_session_relink(what, reset_cycle);
+
+      // new requests of the same source, of the same kind and reads, while the old ones are held
+      new_same_kind = 0;
+      new_reads = 0;
+      for (int i = 0; i < int'(OLD_ADMIT_LIMIT); i++) begin
+        acg_tb_txn txn;
+        longint unsigned addr;
+        addr = base + 64'h800 + 64'h100 * i;
+        if (i % 2 == 1) begin
+          txn = g_node[0].u_mgr.make_read(16 + i, addr, 1, 7, BURST_INCR);
+          new_reads++;
+        end else if (atomics) begin
+          txn = g_node[0].u_mgr.make_atomic(50 + i, addr + 8 * ($urandom % 32), 3, ATOP_LOAD_ADD,
+                                            {64'd0, $urandom, $urandom}, '0);
+          new_same_kind++;
+        end else begin
+          txn = g_node[0].u_mgr.make_write(8 + i, addr, 1, 7, BURST_INCR, 0);
+          new_same_kind++;
+        end
+        issue(0, txn);
+      end
+      wait_requests_at_b(base + 64'h800, base + 64'hFFF, reset_cycle, OLD_ADMIT_LIMIT, what);
+      repeat (OLD_HOLD) @(posedge clk);
+      issued_early = local_requests(base + 64'h800, base + 64'hFFF, reset_cycle);
+      $display("FIGURE %s source %0d limit %0d: %0d old requests held, %0d new ones issued %s",
+               what, source, OLD_ADMIT_LIMIT, held, issued_early, "while they were held");
+      tb_check(issued_early == 0,
+               $sformatf("%s: %0d new requests issued past ADMIT_LIMIT %0d while %0d old ones %s",
+                         what, issued_early, OLD_ADMIT_LIMIT, held, "were open"));
+
+      // the old requests are answered, then the new ones are issued within the limit
+      g_node[1].u_mem.hold_range = 0;
+      wait_idle(0, 20000);
+      repeat (500) @(posedge clk);
+      local_watch = 0;
+      open_most = local_open_max(write_id);
+      $display("FIGURE %s requests of source %0d open at node B's memory: at most %0d", what,
+               source, open_most);
+      tb_check(open_most <= OLD_ADMIT_LIMIT,
+               $sformatf("%s: %0d requests of source %0d open at node B's memory, %s %0d", what,
+                         open_most, source, "ADMIT_LIMIT", OLD_ADMIT_LIMIT));
+      if (atomics)
+        tb_check(g_node[1].u_mem.exclusive_reads - exclusive_before ==
+                     OLD_ADMIT_LIMIT + new_same_kind,
+                 $sformatf("%s: %0d exclusive reads at node B's memory, %0d expected", what,
+                           g_node[1].u_mem.exclusive_reads - exclusive_before,
+                           OLD_ADMIT_LIMIT + new_same_kind));
+      tb_check(g_node[1].u_mem.writes_seen - writes_before == OLD_ADMIT_LIMIT + new_same_kind,
+               $sformatf("%s: %0d writes reached node B's memory, %0d expected", what,
+                         g_node[1].u_mem.writes_seen - writes_before,
+                         OLD_ADMIT_LIMIT + new_same_kind));
+      tb_check(g_node[1].u_mem.reads_seen - reads_before -
+                   (g_node[1].u_mem.exclusive_reads - exclusive_before) == new_reads,
+               $sformatf("%s: %0d plain reads reached node B's memory, %0d expected", what,
+                         g_node[1].u_mem.reads_seen - reads_before -
+                         (g_node[1].u_mem.exclusive_reads - exclusive_before), new_reads));
+      recovery_check_responses(what);
+      record_headers = 0;
+      recovery_watch = 0;
+    end
+    apb_write(1, REG_ADMIT_LIMIT + 12'(4 * source), 128);
+    g_node[1].u_mem.hold_low = NEVER;
+    g_node[1].u_mem.hold_high = 0;
+    stop_watching();
+  endtask
+
   `ACG_TB_TEST(test_name == "peer_reset_admit_zero", "",
                test_peer_reset_admit_zero();)
   `ACG_TB_TEST(test_name == "peer_reset_held_reads", "",
@@ -1013,3 +1200,5 @@
                test_peer_reset_block_order();)
   `ACG_TB_TEST(test_name == "peer_reset_admit_count", "",
                test_peer_reset_admit_count();)
+  `ACG_TB_TEST(test_name == "peer_reset_admit_writes", "",
+               test_peer_reset_admit_writes();)

@@ -311,11 +311,8 @@ delays, the analyses of the failing runs and the gate-level runs are described i
   not run on this revision's netlist.
 - `.ci/run` has not been timed on two idle cores for this revision (see Usage).
 - Some rules of the specification have no test that can fail on them: a window or power
-  register taking effect in the cycle after its write, two remote sources meeting on one address
-  at the top level, a read to another node never reaching local memory, and older-epoch writes
-  and atomics staying in their source's admission count after a link reset (reads are tested). `top/memory_errors`
-  accepts an error log entry for a status passed on from local memory, which the specification
-  says is not reported.
+  register taking effect in the cycle after its write, and a read to another node never
+  reaching local memory.
 - The completer intake's `WORDS` parameter exists to size layout runs. Below its default of 2,
   a mask slot for the second word is dropped.
 - The power proxy has little margin. In `top/power` (`make test`) the busiest wide register (the
