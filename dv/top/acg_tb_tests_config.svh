@@ -244,7 +244,6 @@
     range.high = range.low + 64'h100 * NUM_TAGS - 1;
     range.resp = RESP_SLVERR;
     model.memory_errors[1].push_back(range);
-    irq_allowed[1] |= (32'd1 << IRQ_DECERR) | (32'd1 << IRQ_SLVERR);
     g_node[1].u_mon_rx.src_id = -1;
     g_node[1].u_mon_tx.dst_id = -1;
     g_node[0].u_chan.remove_dst = STAND_IN_SOURCE;
