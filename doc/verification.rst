@@ -817,8 +817,8 @@ specification allows and check the outcome that it gives.
        the rest of the grant. Both limits then return to 128
      - every read of node A answered as the reference model predicts, each request of the
        second source answered once, node B's memory read exactly once per request, no credit
-       overflow, no ``HOLD_EXCESS``, and no error log entry or interrupt bit for the SLVERR
-       that node B's memory returns to the second source
+       overflow, no ``HOLD_EXCESS``, and no ``SLVERR`` or ``DECERR`` interrupt bit at node B
+       for the SLVERR that its memory returns to the second source
    * - ``grant_granules``
      - ``GRANT_REQ_DATA`` 200 written at node B before ``CTRL.LINK_EN``, node A's
        ``DST_LIMIT`` for writes 255, and 180 writes of 64 bytes from node A while node B holds
