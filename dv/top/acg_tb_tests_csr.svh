@@ -1560,6 +1560,333 @@
     logs_clean(node, '0, "grant_write_running");
   endtask
 
+  // window 1 of node A as the window tests set it, page and mask over address bits 47:12
+  typedef struct {
+    bit enable;
+    longint unsigned page;
+    longint unsigned mask;
+    int dst;
+  } window_state_t;
+
+  typedef enum int {
+    ROUTE_MISS,
+    ROUTE_PEER,
+    ROUTE_OTHER
+  } route_e;
+
+  localparam logic [11:0] REG_WINDOW_1 = REG_WINDOW + 12'h10;
+  localparam longint unsigned MOVED_BASE = 64'h5_0000_0000;
+  localparam longint unsigned WIDE_OFFSET = 64'h100_0000;
+
+  function automatic window_state_t window_state(bit enable, longint unsigned base,
+                                                 longint unsigned bytes, int dst);
+    window_state_t state;
+    state.enable = enable;
+    state.page = (base >> WINDOW_LSB) & 64'hF_FFFF_FFFF;
+    state.mask = ~((bytes >> WINDOW_LSB) - 1) & 64'hF_FFFF_FFFF;
+    state.dst = dst;
+    return state;
+  endfunction
+
+  // words at offsets 0, 4, 8 and 12 of the window, as the register chapter lays them out
+  function automatic logic [31:0] window_word(window_state_t state, int unsigned word);
+    case (word)
+      0: return state.page[31:0];
+      1: return {state.enable, 17'd0, 6'(state.dst), 4'd0, state.page[35:32]};
+      2: return state.mask[31:0];
+      default: return {28'd0, state.mask[35:32]};
+    endcase
+  endfunction
+
+  function automatic route_e window_route(window_state_t state, longint unsigned addr);
+    longint unsigned page;
+    page = (addr >> WINDOW_LSB) & 64'hF_FFFF_FFFF;
+    if (!state.enable || (page & state.mask) != (state.page & state.mask)) return ROUTE_MISS;
+    return state.dst == node_ids[1] ? ROUTE_PEER : ROUTE_OTHER;
+  endfunction
+
+  function automatic string route_name(route_e route);
+    case (route)
+      ROUTE_MISS: return "window miss";
+      ROUTE_PEER: return "node B";
+      default: return "another node";
+    endcase
+  endfunction
+
+  // with no request in flight
+  task automatic window_program(window_state_t state);
+    apb_write(0, REG_WINDOW_1 + 12'h8, window_word(state, 2));
+    apb_write(0, REG_WINDOW_1 + 12'hC, window_word(state, 3));
+    apb_write(0, REG_WINDOW_1 + 12'h0, window_word(state, 0));
+    apb_write(0, REG_WINDOW_1 + 12'h4, window_word(state, 1));
+    model.set_window(0, 1, state.enable, state.page, state.mask, state.dst);
+  endtask
+
+  // One word written under traffic. The model takes the new window at the falling edge inside
+  // the access phase, so a request accepted at the edge that ends the access phase sees it and
+  // one accepted at the edge that ends the setup phase does not.
+  task automatic window_write(int unsigned word, window_state_t new_state,
+                              output longint unsigned access_end);
+    logic [11:0] addr;
+    addr = REG_WINDOW_1 + 12'(4 * word);
+    fork
+      apb_write(0, addr, window_word(new_state, word));
+      begin
+        do @(negedge clk);
+        while (!(g_node[0].apb_psel && g_node[0].apb_penable && g_node[0].apb_paddr == addr));
+        model.set_window(0, 1, new_state.enable, new_state.page, new_state.mask, new_state.dst);
+      end
+    join
+    access_end = g_node[0].u_apb.released;
+  endtask
+
+  // Requests on one channel back to back while one word of window 1 changes. Each request must
+  // take the window of its own handshake, so the handshakes in the setup and access phases of
+  // the write are required, and the requests that the old window sent to a node must still be
+  // open when the word changes.
+  task automatic window_round(string what, window_state_t old_state, window_state_t new_state,
+                              int unsigned word, bit writes, longint unsigned base);
+    bit seen_setup;
+    bit seen_access;
+    int unsigned in_flight;
+    int unsigned attempts;
+    seen_setup = 0;
+    seen_access = 0;
+    in_flight = 0;
+    attempts = 0;
+    while (attempts < 8 && !(seen_setup && seen_access)) begin
+      acg_tb_txn txns[$];
+      longint unsigned access_end;
+      int unsigned accepted_start;
+      window_program(old_state);
+      quiet(20);
+      hdr_events = {};
+      record_headers = 1;
+      accepted_start = g_node[0].u_mgr.accepted_count;
+      for (int i = 0; i < 40; i++) begin
+        acg_tb_txn txn;
+        longint unsigned addr;
+        addr = base + 64'h1_0000 * attempts + 64'h100 * i;
+        if (writes) txn = g_node[0].u_mgr.make_write(i % 16, addr, 0, 6, BURST_INCR, 0);
+        else txn = g_node[0].u_mgr.make_read(i % 16, addr, 0, 6, BURST_INCR);
+        txns.push_back(txn);
+        issue(0, txn);
+      end
+      while (g_node[0].u_mgr.accepted_count < accepted_start + 12) @(posedge clk);
+      window_write(word, new_state, access_end);
+      wait_idle(0, 20000);
+      quiet(300);
+      record_headers = 0;
+
+      foreach (txns[k]) begin
+        acg_tb_txn txn;
+        bit late;
+        route_e route;
+        logic [AXI_RESP_W-1:0] want;
+        logic [AXI_RESP_W-1:0] got;
+        int unsigned sent;
+        int sent_dst;
+        txn = txns[k];
+        late = txn.t_accept >= access_end;
+        route = window_route(late ? new_state : old_state, txn.addr);
+        if (txn.t_accept == access_end - 1) seen_setup = 1;
+        if (txn.t_accept == access_end) seen_access = 1;
+        if (!late && route != ROUTE_MISS && txn.t_done > access_end) in_flight++;
+        want = route == ROUTE_PEER ? RESP_OKAY : RESP_DECERR;
+        got = writes ? txn.bresp : (txn.rresp.size() != 0 ? txn.rresp[0] : 2'bxx);
+        tb_check(got === want,
+                 $sformatf("%s: %s accepted at %0d, write ended at %0d, answered %0d, expected %0d (%s window, %s)",
+                           what, txn.describe(), txn.t_accept, access_end, got, want,
+                           late ? "new" : "old", route_name(route)));
+        sent = 0;
+        sent_dst = -1;
+        foreach (hdr_events[e])
+          if (hdr_events[e].monitor == 0 && hdr_events[e].opcode < OP_READ_RESP &&
+              hdr_events[e].addr == ADDR_W'(txn.addr)) begin
+            sent++;
+            sent_dst = header_field(hdr_events[e].header, 11, 6);
+          end
+        if (route == ROUTE_MISS)
+          tb_check(sent == 0, $sformatf("%s: %s accepted at %0d, write ended at %0d, %0d headers sent for a miss",
+                                        what, txn.describe(), txn.t_accept, access_end, sent));
+        else
+          tb_check(sent == 1 && sent_dst == (route == ROUTE_PEER ? node_ids[1] : OTHER_NODE),
+                   $sformatf("%s: %s accepted at %0d, write ended at %0d, %0d headers to %0d, expected one to %s",
+                             what, txn.describe(), txn.t_accept, access_end, sent, sent_dst,
+                             route_name(route)));
+      end
+      $display("[%0d] %s attempt %0d: write access phase ended at %0d, requests accepted from %0d to %0d",
+               cycle, what, attempts, access_end, txns[0].t_accept, txns[txns.size()-1].t_accept);
+      attempts++;
+    end
+    tb_check(seen_setup && seen_access,
+             $sformatf("%s: no request accepted in the %s phase of the write after %0d attempts",
+                       what, seen_setup ? "access" : "setup", attempts));
+    if (window_route(old_state, base) != ROUTE_MISS)
+      tb_check(in_flight != 0, $sformatf("%s: no request of the old window open at the write",
+                                         what));
+    $display("FIGURE window_write %s: %0d attempts, %0d requests of the old window answered after the write",
+             what, attempts, in_flight);
+  endtask
+
+  // the enable, base and mask of window 1 change, or only its destination
+  task automatic test_window_write_timing(bit destination);
+    window_state_t off;
+    window_state_t peer;
+    window_state_t other;
+    window_state_t moved;
+    window_state_t narrow;
+    window_state_t wide;
+    int unsigned latency_min;
+    int unsigned latency_max;
+    off = window_state(0, DISABLED_BASE, REGION_BYTES, node_ids[1]);
+    peer = window_state(1, DISABLED_BASE, REGION_BYTES, node_ids[1]);
+    other = window_state(1, DISABLED_BASE, REGION_BYTES, OTHER_NODE);
+    moved = window_state(1, MOVED_BASE, REGION_BYTES, node_ids[1]);
+    narrow = peer;
+    wide = window_state(1, DISABLED_BASE, 16 * REGION_BYTES, node_ids[1]);
+
+    // responses from node B come long after the write, and requests go out back to back
+    latency_min = g_node[1].u_mem.latency_min;
+    latency_max = g_node[1].u_mem.latency_max;
+    g_node[1].u_mem.latency_min = 300;
+    g_node[1].u_mem.latency_max = 300;
+    g_node[0].u_mgr.valid_gap_pct = 0;
+    g_node[0].u_mgr.max_outstanding = 256;
+    g_node[0].u_mon_tx.dst_id = -1;
+    irq_allowed[1] |= irq_bit(IRQ_DECERR);
+
+    if (destination) begin
+      window_round("reads, destination to another node", peer, other, 1, 0, DISABLED_BASE);
+      window_round("reads, destination back to node B", other, peer, 1, 0, DISABLED_BASE);
+      window_round("writes, destination to another node", peer, other, 1, 1,
+                   DISABLED_BASE + 64'h10_0000);
+    end else begin
+      window_round("reads, enable set", off, peer, 1, 0, DISABLED_BASE);
+      window_round("reads, base moved away", peer, moved, 0, 0, DISABLED_BASE);
+      window_round("reads, mask widened", narrow, wide, 2, 0, DISABLED_BASE + WIDE_OFFSET);
+      window_round("reads, enable cleared", peer, off, 1, 0, DISABLED_BASE);
+      window_round("writes, base moved here", moved, peer, 0, 1, DISABLED_BASE + 64'h10_0000);
+      window_round("writes, enable cleared", peer, off, 1, 1, DISABLED_BASE + 64'h10_0000);
+    end
+
+    window_program(off);
+    g_node[1].u_mem.latency_min = latency_min;
+    g_node[1].u_mem.latency_max = latency_max;
+    g_node[0].u_mgr.valid_gap_pct = plusarg_int("axi_gap", 20);
+    g_node[0].u_mgr.max_outstanding = plusarg_int("outstanding", 32);
+    g_node[0].u_mon_tx.dst_id = node_ids[1];
+    traffic_both(plusarg_int("traffic", 100));
+  endtask
+
+  // requests valid on each node's manager port, and the reads that reach it
+  bit port_watch;
+  int unsigned port_requests[2];
+  int unsigned port_foreign[2];
+  int unsigned port_reads[2];
+
+  initial begin
+    port_watch = 0;
+    foreach (port_requests[n]) begin
+      port_requests[n] = 0;
+      port_foreign[n] = 0;
+      port_reads[n] = 0;
+    end
+  end
+
+  // a node's manager port serves only its own memory region
+  function automatic void port_step(int n, logic arvalid, logic arready, logic [ADDR_W-1:0] araddr,
+                                    logic arlock, logic awvalid, logic [ADDR_W-1:0] awaddr,
+                                    logic wvalid);
+    if (!port_watch) return;
+    if (arvalid || awvalid || wvalid) port_requests[n]++;
+    if (arvalid && arready && !arlock) port_reads[n]++;
+    if ((arvalid && (araddr < REMOTE_BASE[n] || araddr >= REMOTE_BASE[n] + REGION_BYTES)) ||
+        (awvalid && (awaddr < REMOTE_BASE[n] || awaddr >= REMOTE_BASE[n] + REGION_BYTES))) begin
+      if (port_foreign[n] < 4)
+        tb_error($sformatf("node %0d manager port: %s at %h, outside the node's own memory at %h",
+                           n, arvalid ? "AR" : "AW", arvalid ? araddr : awaddr, REMOTE_BASE[n]));
+      port_foreign[n]++;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    port_step(0, g_node[0].m_arvalid, g_node[0].m_arready, g_node[0].m_araddr, g_node[0].m_arlock,
+              g_node[0].m_awvalid, g_node[0].m_awaddr, g_node[0].m_wvalid);
+    port_step(1, g_node[1].m_arvalid, g_node[1].m_arready, g_node[1].m_araddr, g_node[1].m_arlock,
+              g_node[1].m_awvalid, g_node[1].m_awaddr, g_node[1].m_wvalid);
+  end
+
+  // pieces of a read as the interface specification cuts a burst
+  function automatic int unsigned read_pieces(acg_tb_txn txn);
+    int unsigned pieces;
+    pieces = 0;
+    for (int unsigned beat = 0; beat <= txn.len; beat++)
+      if (g_node[0].u_mgr.piece_ends(txn, beat)) pieces++;
+    return pieces;
+  endfunction
+
+  // reads that node A sends away never reach its own manager port
+  task automatic test_remote_read_not_local();
+    window_state_t other;
+    acg_tb_txn txn;
+    int unsigned pieces;
+    int unsigned reads_start;
+    other = window_state(1, DISABLED_BASE, REGION_BYTES, OTHER_NODE);
+    g_node[0].u_mon_tx.dst_id = -1;
+    irq_allowed[1] |= irq_bit(IRQ_DECERR);
+    window_program(other);
+
+    // node B silent: nothing may reach node A's manager port, and node B's port takes each read
+    // piece sent to it once
+    port_watch = 1;
+    pieces = 0;
+    for (int i = 0; i < plusarg_int("reads", 300); i++) begin
+      longint unsigned addr;
+      int unsigned len;
+      int unsigned size;
+      int unsigned burst;
+      case (i % 8)
+        6: begin
+          txn = g_node[0].u_mgr.make_read(i % 16, DISABLED_BASE + 64'h100 * i, i % 2, 7,
+                                          BURST_INCR);
+        end
+        7: begin
+          txn = g_node[0].u_mgr.make_read(i % 16, MISS_BASE + 64'h100 * i, i % 2, 7, BURST_INCR);
+        end
+        default: begin
+          g_node[0].u_mgr.random_burst(REMOTE_BASE[1], 64'h1_0000, addr, len, size, burst);
+          txn = g_node[0].u_mgr.make_read(i % 16, addr, len, size, burst);
+          pieces += read_pieces(txn);
+        end
+      endcase
+      issue(0, txn);
+    end
+    wait_idle(0, 40000);
+    quiet(200);
+    $display("[%0d] remote reads: node A port %0d cycles with a request, node B port %0d reads for %0d pieces",
+             cycle, port_requests[0], port_reads[1], pieces);
+    tb_check(port_requests[0] == 0,
+             $sformatf("remote_read_not_local: node A's manager port busy in %0d cycles while only node A sent",
+                       port_requests[0]));
+    tb_check(port_reads[1] == pieces,
+             $sformatf("remote_read_not_local: node B's manager port took %0d reads for %0d read pieces",
+                       port_reads[1], pieces));
+
+    // both directions: each port serves only its own node's memory
+    reads_start = port_reads[0];
+    traffic_both(plusarg_int("traffic", 300));
+    wait_idle(0, 40000);
+    wait_idle(1, 40000);
+    tb_check(port_reads[0] != reads_start,
+             "remote_read_not_local: no read of node B reached node A's manager port");
+    port_watch = 0;
+    $display("FIGURE remote_read_not_local requests outside the own region: node A %0d node B %0d",
+             port_foreign[0], port_foreign[1]);
+    window_program(window_state(0, DISABLED_BASE, REGION_BYTES, node_ids[1]));
+    g_node[0].u_mon_tx.dst_id = node_ids[1];
+  endtask
+
 `ifndef ACG_TB_COMPLETER_B
   `ACG_TB_TEST(test_name == "csr_crc_nak", "",
                test_csr_crc_nak();)
@@ -1599,6 +1926,12 @@
   `ACG_TB_TEST(test_name == "grant_write_running",
                {"grant_node traffic traffic_after ", RANDOM_TRAFFIC_KNOBS},
                test_grant_write_running();)
+  `ACG_TB_TEST(test_name == "window_write_timing", {"traffic ", RANDOM_TRAFFIC_KNOBS},
+               test_window_write_timing(0);)
+  `ACG_TB_TEST(test_name == "window_dst_timing", {"traffic ", RANDOM_TRAFFIC_KNOBS},
+               test_window_write_timing(1);)
+  `ACG_TB_TEST(test_name == "remote_read_not_local", {"reads traffic ", RANDOM_TRAFFIC_KNOBS},
+               test_remote_read_not_local();)
 `endif
 
   `undef ACG_TB_ON_NODE

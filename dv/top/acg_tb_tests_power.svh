@@ -849,6 +849,171 @@
     tb_check(both_headers != 0, "flood_x1: no beat at x1 started a request and a response");
   endtask
 
+  localparam logic [11:0] REG_PM_BACKLOG = 12'h054;
+  localparam logic [11:0] REG_PM_DWELL = 12'h058;
+  localparam logic [11:0] REG_PM_IDLE = 12'h05C;
+  // The specification gives no cycle count from a power register to the ports. The 12 cycles
+  // that it allows from an accepted AR to the first beat of its flit are allowed here for the
+  // path from a register to a port at x4, and four times that at x1.
+  localparam int unsigned PM_PORT_ALLOWANCE = 12;
+
+  task automatic pm_write(logic [11:0] addr, logic [31:0] value,
+                          output longint unsigned access_end);
+    apb_write(0, addr, value);
+    access_end = g_node[0].u_apb.released;
+  endtask
+
+  // From the cycle after the write the new setting opens a change, so the next flit that node A
+  // sends carries the target. On a quiet link that flit is due at once, because the last flit
+  // started more than CTRL_INTERVAL + 1 cycles earlier.
+  task automatic pm_expect_target(string what, width_e width, logic [11:0] addr,
+                                  logic [31:0] value, longint unsigned bound);
+    longint unsigned access_end;
+    longint unsigned start;
+    adv_target[0] = width;
+    adv_cycle[0] = NEVER;
+    adv_armed[0] = 1;
+    pm_write(addr, value, access_end);
+    start = cycle;
+    while (adv_cycle[0] == NEVER && cycle - start < 20000) @(posedge clk);
+    adv_armed[0] = 0;
+    $display("FIGURE power_register %s: first flit advertising %s %0d cycles after the write (bound %0d)",
+             what, width_name(width), adv_cycle[0] == NEVER ? -1 :
+             longint'(adv_cycle[0] - access_end), bound);
+    tb_check(adv_cycle[0] != NEVER && adv_cycle[0] > access_end &&
+             adv_cycle[0] - access_end <= bound,
+             $sformatf("%s: write ended at %0d, first flit of node A advertising %s at %0d, bound %0d cycles",
+                       what, access_end, width_name(width), figure(adv_cycle[0]), bound));
+  endtask
+
+  // a lane request of node A for mask within bound cycles of the write
+  task automatic pm_expect_request(string what, logic [LANES-1:0] mask, logic [11:0] addr,
+                                   logic [31:0] value, longint unsigned bound);
+    longint unsigned access_end;
+    longint unsigned start;
+    longint unsigned seen;
+    pm_write(addr, value, access_end);
+    start = cycle;
+    seen = NEVER;
+    while (cycle - start < 20000) begin
+      if (g_node[0].pcs_req && g_node[0].pcs_lane_mask == mask) begin
+        seen = cycle;
+        break;
+      end
+      @(posedge clk);
+    end
+    $display("FIGURE power_register %s: lane request %b %0d cycles after the write (bound %0d)",
+             what, mask, seen == NEVER ? -1 : longint'(seen - access_end), bound);
+    tb_check(seen != NEVER && seen > access_end && seen - access_end <= bound,
+             $sformatf("%s: write ended at %0d, lane request %b of node A at %0d, bound %0d cycles",
+                       what, access_end, mask, figure(seen), bound));
+  endtask
+
+  // node A holds a setting for a while, and nothing may act on it meanwhile
+  task automatic pm_hold(string what, width_e width, logic [LANES-1:0] lanes,
+                         longint unsigned cycles);
+    longint unsigned start;
+    bit idle_requested;
+    adv_target[0] = width;
+    adv_cycle[0] = NEVER;
+    adv_armed[0] = 1;
+    idle_requested = 0;
+    start = cycle;
+    while (cycle - start < cycles) begin
+      if (g_node[0].pcs_req && g_node[0].pcs_lane_mask == 4'b0000) idle_requested = 1;
+      @(posedge clk);
+    end
+    adv_armed[0] = 0;
+    tb_check(adv_cycle[0] == NEVER,
+             $sformatf("%s: node A advertised %s at %0d while held", what, width_name(width),
+                       figure(adv_cycle[0])));
+    tb_check(!idle_requested, $sformatf("%s: node A requested idle while held", what));
+    tb_check(lanes_settled(lanes), $sformatf("%s: lanes %b %b while held at %b", what,
+                                             lanes_of(0), lanes_of(1), lanes));
+  endtask
+
+  // power registers of node A, each written while the setting it replaces holds a change back
+  task automatic test_power_register_timing();
+    logic [31:0] interval;
+    longint unsigned bound_x4;
+    longint unsigned bound_x1;
+    longint unsigned access_end;
+    longint unsigned took;
+    bit reached;
+    apb_read(0, REG_CTRL_INTERVAL, interval);
+    bound_x4 = interval + 1 + PM_PORT_ALLOWANCE;
+    bound_x1 = interval + 1 + 4 * PM_PORT_ALLOWANCE;
+    // node B follows every change and never idles
+    set_pm(pm_ctrl(0, 0, 0, WIDTH_X4), pm_ctrl(0, 0, 0, WIDTH_X4));
+
+    // the history votes x1 on a quiet link and waits for PM_DWELL, which is then lowered
+    pm_write(REG_PM_DWELL, 32'd65535, access_end);
+    pm_write(REG_PM_CTRL, pm_ctrl(1, 0, 0, WIDTH_IDLE), access_end);
+    pm_hold("PM_DWELL 65535 at x4", WIDTH_X1, 4'b1111, 10 * 1024);
+    pm_expect_target("PM_DWELL lowered to 16", WIDTH_X1, REG_PM_DWELL, 32'd16, bound_x4);
+    wait_lanes(4'b0001, 3 * WIDTH_CHANGE_LIMIT, reached);
+    tb_check(reached, $sformatf("PM_DWELL: lanes %b %b, expected x1", lanes_of(0), lanes_of(1)));
+
+    // a backlog at x1 asks for nothing while PM_BACKLOG is 255, then at once
+    pm_write(REG_PM_DWELL, 32'd65535, access_end);
+    pm_write(REG_PM_BACKLOG, 32'd255, access_end);
+    traffic_stop = 0;
+    fork
+      full_traffic(0, 100);
+      begin
+        pm_hold("PM_BACKLOG 255 at x1", WIDTH_X4, 4'b0001, 4000);
+        pm_expect_target("PM_BACKLOG lowered to 16", WIDTH_X4, REG_PM_BACKLOG, 32'd16,
+                         16 + 1 + bound_x1);
+        wait_lanes(4'b1111, 3 * WIDTH_CHANGE_LIMIT, reached);
+        tb_check(reached, $sformatf("PM_BACKLOG: lanes %b %b, expected x4", lanes_of(0),
+                                    lanes_of(1)));
+        traffic_stop = 1;
+      end
+    join
+    wait_idle(0, 40000);
+    pm_write(REG_PM_BACKLOG, 32'd128, access_end);
+
+    // a forced width waits neither for the dwell time nor for a window
+    pm_write(REG_PM_CTRL, pm_ctrl(0, 0, 0, WIDTH_IDLE), access_end);
+    pm_write(REG_PM_WINDOW, 32'd0, access_end);
+    pm_hold("quiet at x4", WIDTH_X1, 4'b1111, 500);
+    pm_expect_target("PM_CTRL forced to x1", WIDTH_X1, REG_PM_CTRL, pm_ctrl(0, 0, 1, WIDTH_X1),
+                     bound_x4);
+    wait_lanes(4'b0001, 3 * WIDTH_CHANGE_LIMIT, reached);
+    tb_check(reached, $sformatf("PM_CTRL.FORCE: lanes %b %b, expected x1", lanes_of(0),
+                                lanes_of(1)));
+
+    // idle waits for PM_CTRL.IDLE alone, and its clear wakes the side
+    pm_write(REG_PM_WINDOW, 32'd256, access_end);
+    pm_write(REG_PM_IDLE, 32'd1, access_end);
+    pm_write(REG_PM_CTRL, pm_ctrl(1, 0, 0, WIDTH_IDLE), access_end);
+    pm_hold("PM_CTRL.IDLE clear at x1", WIDTH_X4, 4'b0001, 10 * 256);
+    pm_expect_request("PM_CTRL.IDLE set", 4'b0000, REG_PM_CTRL, pm_ctrl(1, 1, 0, WIDTH_IDLE),
+                      PM_PORT_ALLOWANCE);
+    begin
+      longint unsigned start;
+      start = cycle;
+      while (!(lanes_of(0) == 4'b0000 && !pcs_busy(0)) && cycle - start < 20000) @(posedge clk);
+      tb_check(lanes_of(0) == 4'b0000, $sformatf("PM_CTRL.IDLE: node A lanes %b, expected idle",
+                                                 lanes_of(0)));
+    end
+    repeat (200) @(posedge clk);
+    pm_expect_request("PM_CTRL.IDLE cleared", 4'b0001, REG_PM_CTRL, pm_ctrl(1, 0, 0, WIDTH_IDLE),
+                      PM_PORT_ALLOWANCE);
+    wait_lanes(4'b0001, 3 * WIDTH_CHANGE_LIMIT, reached);
+    tb_check(reached, $sformatf("PM_CTRL.IDLE: lanes %b %b, expected x1", lanes_of(0),
+                                lanes_of(1)));
+
+    // back to x4 with the reset settings, and traffic at the end
+    width_change(0, WIDTH_X4, pm_ctrl(0, 0, 1, WIDTH_X4), 0, 3 * WIDTH_CHANGE_LIMIT, took);
+    tb_check(took != NEVER, "return to x4 did not complete");
+    set_pm(pm_ctrl(0, 0, 0, WIDTH_X4), pm_ctrl(0, 0, 0, WIDTH_X4));
+    pm_write(REG_PM_WINDOW, 32'd1024, access_end);
+    pm_write(REG_PM_DWELL, 32'd2048, access_end);
+    pm_write(REG_PM_IDLE, 32'd4, access_end);
+    traffic_both(plusarg_int("traffic", 40));
+  endtask
+
 `ifndef ACG_TB_COMPLETER_B
   `ACG_TB_TEST(test_name == "width_change", "settle hold",
                test_width_change(); power_test_end();)
@@ -870,6 +1035,8 @@
                test_width_peer_reset(); power_test_end();)
   `ACG_TB_TEST(test_name == "flood_x1", {"traffic ", RANDOM_TRAFFIC_KNOBS},
                test_flood_x1(); power_test_end();)
+  `ACG_TB_TEST(test_name == "power_register_timing", {"traffic ", RANDOM_TRAFFIC_KNOBS},
+               test_power_register_timing(); power_test_end();)
 `endif
 
   task automatic power_test_end();
