@@ -842,6 +842,38 @@ specification allows and check the outcome that it gives.
        read back as stored, the link up once on each node after each event and within the
        bound below, the interrupt bits of each event, lanes agreeing after each event, and a
        width change in a round without a link event complete within 2,000 cycles
+   * - ``window_write_timing``
+     - node B's memory answers in 300 cycles. In each round node A sends 40 single-beat
+       requests of 64 bytes back to back while one word of window 1 is written: reads while
+       ``ENABLE`` is set, the base moves away, the mask widens and ``ENABLE`` is cleared, then
+       writes while the base moves onto their addresses and ``ENABLE`` is cleared. A round is
+       repeated, at most eight times, until requests have been accepted in both the setup and
+       the access phase of the APB write
+     - every request accepted in the access phase or later is routed by the new word and every
+       earlier one by the old word, as its status (OKAY from node B, DECERR for a miss) and its
+       request header (one, to node B, or none for a miss) show. Requests of the old window
+       still open at the write are answered by node B
+   * - ``window_dst_timing``
+     - as ``window_write_timing``, with only ``WIN_BASE_HI.DST`` rewritten: reads from node B
+       to node 33 and back, and writes from node B to node 33
+     - as ``window_write_timing``, where a request to node 33 is answered DECERR by node B.
+       The test fails in this revision and is listed among the known issues
+   * - ``remote_read_not_local``
+     - window 1 of node A names node 33. With node B silent, node A sends 300 reads: random
+       bursts to node B, reads through window 1 and reads where no window hits. Then 300 random
+       requests per node in both directions
+     - no request on node A's manager port while only node A sends, one AR at node B's port
+       for each read piece sent to node B and none for the others, and in both directions no
+       AR or AW on a node's manager port outside its own memory region
+   * - ``power_register_timing``
+     - power registers of node A, node B following: on a quiet link at x4 with the predictor
+       on, ``PM_DWELL`` 65,535 for 10,240 cycles, then 16; at x1 under 256-byte writes from node
+       A, ``PM_BACKLOG`` 255 for 4,000 cycles, then 16; at x4 with the predictor off and
+       ``PM_WINDOW`` 0, a forced x1; at x1 with ``PM_WINDOW`` 256 and ``PM_IDLE`` 1,
+       ``PM_CTRL.IDLE`` clear for 2,560 cycles, then set, and cleared again once node A is idle
+     - no change and no idle request while an old value holds, and after each write the first
+       flit of node A with the new ``pm.target``, or its lane request for 0000 or 0001, within
+       the bound below
 
 The bound on the link's return in ``stress_recovery`` is taken from the link-layer rules. After
 a reset it is the quiet time (``REPLAY_TIMEOUT`` at reset), the programming of the reset node,
@@ -855,6 +887,18 @@ channel stops dropping the node's flits. A channel crossing is the channel delay
 of pipeline, an init interval is ``CTRL_INTERVAL`` + 2 cycles and one flit at x1, and 16 cycles
 are added for the polling of ``STATUS``. The specification gives no single figure for this, so
 the bound is a sum of its rules rather than a measured value.
+
+The specification gives no cycle count from a power register to the ports, so
+``power_register_timing`` checks each write against a bound taken from its rules. From the cycle
+after the write a change is open, and on a link that has sent nothing for more than
+``CTRL_INTERVAL`` + 1 cycles the level repeat sends the new fields at once. The first flit that
+carries the new target must therefore start within ``CTRL_INTERVAL`` + 1 cycles and an
+allowance for the transmit path. The allowance is the 12 cycles that the specification gives
+an accepted AR to reach the first beat of its flit, four times that at x1, and ``PM_BACKLOG`` +
+1 cycles more for a backlog run to pass the new limit. A lane request for idle, or for the
+return from it, needs no flit and must follow within 12 cycles. These bounds fail a register
+that waits for a window end, the dwell time or a later event, but not one that takes effect a
+few cycles late.
 
 Completer-only testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -990,6 +1034,14 @@ Every test prints its figures as ``FIGURE`` lines and its cover points as ``COVE
      - ``stress_recovery``, each link event with its time to link up and its bound, each width
        change, the events of each kind, the worst return and its smallest margin, and the
        slowest width change without a link event
+   * - ``window_write``
+     - the window tests, per round: attempts and the requests of the old window answered after
+       the write
+   * - ``power_register``
+     - ``power_register_timing``, cycles from each write to the first flit or lane request that
+       it causes, with its bound
+   * - ``remote_read_not_local``
+     - requests seen outside the node's own memory region at each manager port
    * - ``block_order``, ``admit_count``
      - the cycles of the old request, the reset, the old answer and the new request at node B's
        memory; reads open at node B's memory and new reads issued while the old ones were held
