@@ -887,6 +887,21 @@ specification allows and check the outcome that it gives.
        to node 33 and back, and writes from node B to node 33
      - as ``window_write_timing``, where a request to node 33 is answered DECERR by node B.
        The test fails in this revision and is listed among the known issues
+   * - ``window_write_backlog``
+     - node B's memory answers in 300 cycles and node A's ``DST_LIMIT`` toward node B is 8
+       requests and 4 write pieces. In each round node A sends 24 INCR bursts of 1, 2 or 4 KB
+       (128-byte beats), alternating writes and reads, two in three to window 1 and the rest to
+       window 0, and one word of window 1 is written once four to ten of them have been
+       accepted. The rounds set ``ENABLE``, move the base away, change the destination to node
+       33 and back, and clear ``ENABLE``. A round is repeated, at most eight times, until a read
+       and a write of window 1 accepted before the access phase were still inside node A after
+       it (a piece header sent later, or for a miss its response given later) and a request of
+       window 1 was accepted in the access phase or later before the last of them left
+     - every burst accepted in the access phase or later is routed by the new word and every
+       earlier one by the old word, as the status of each R beat or the B (OKAY from node B,
+       DECERR for a miss or for node 33) and its request headers (one per 256-byte piece, all
+       to one node, or none for a miss) show. The test fails in this revision and is listed
+       among the known issues
    * - ``remote_read_not_local``
      - window 1 of node A names node 33. With node B silent, node A sends 300 reads: random
        bursts to node B, reads through window 1 and reads where no window hits. Then 300 random
@@ -1066,6 +1081,9 @@ Every test prints its figures as ``FIGURE`` lines and its cover points as ``COVE
    * - ``window_write``
      - the window tests, per round: attempts and the requests of the old window answered after
        the write
+   * - ``window_write_backlog``
+     - per round: attempts, the reads and writes of the old window inside node A at the write,
+       and the requests of the new window accepted while they waited
    * - ``power_register``
      - ``power_register_timing``, cycles from each write to the first flit or lane request that
        it causes, with its bound

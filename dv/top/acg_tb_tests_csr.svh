@@ -1887,6 +1887,209 @@
     g_node[0].u_mon_tx.dst_id = node_ids[1];
   endtask
 
+  // request pieces that node A sent for the burst, and the destination and cycle of the last
+  function automatic int unsigned burst_headers(acg_tb_txn txn, output int dst_seen,
+                                                output bit dst_mixed,
+                                                output longint unsigned last_cycle);
+    longint unsigned first;
+    longint unsigned bytes;
+    int unsigned sent;
+    first = txn.addr;
+    bytes = 64'(txn.len + 1) << txn.size;
+    sent = 0;
+    dst_seen = -1;
+    dst_mixed = 0;
+    last_cycle = 0;
+    foreach (hdr_events[e])
+      if (hdr_events[e].monitor == 0 && hdr_events[e].opcode < OP_READ_RESP &&
+          64'(hdr_events[e].addr) >= first && 64'(hdr_events[e].addr) < first + bytes) begin
+        int dst;
+        dst = header_field(hdr_events[e].header, 11, 6);
+        if (sent != 0 && dst != dst_seen) dst_mixed = 1;
+        dst_seen = dst;
+        sent++;
+        if (hdr_events[e].cycle > last_cycle) last_cycle = hdr_events[e].cycle;
+      end
+    return sent;
+  endfunction
+
+  // Bursts of 1 KB to 4 KB on both channels, to window 1 and, in between, to window 0, while
+  // node B's memory answers slowly and node A holds its pieces to node B at a low destination
+  // limit. Requests accepted before the write are then still inside node A when its access
+  // phase comes, and each must keep the window of its own handshake.
+  task automatic window_backlog_round(string what, window_state_t old_state,
+                                      window_state_t new_state, int unsigned word,
+                                      longint unsigned base);
+    int unsigned attempts;
+    int unsigned waited_reads;
+    int unsigned waited_writes;
+    int unsigned behind;
+    int unsigned requests;
+    requests = plusarg_int("requests", 24);
+    attempts = 0;
+    waited_reads = 0;
+    waited_writes = 0;
+    behind = 0;
+    while (attempts < 8 && !(waited_reads != 0 && waited_writes != 0 && behind != 0)) begin
+      acg_tb_txn txns[$];
+      bit probe[$];
+      longint unsigned access_end;
+      longint unsigned backlog_end;
+      int unsigned accepted_start;
+      int unsigned round_reads;
+      int unsigned round_writes;
+      int unsigned round_behind;
+      window_program(old_state);
+      quiet(20);
+      hdr_events = {};
+      record_headers = 1;
+      accepted_start = g_node[0].u_mgr.accepted_count;
+
+      // window 1 takes two requests in three, window 0 the rest
+      for (int i = 0; i < int'(requests); i++) begin
+        acg_tb_txn txn;
+        longint unsigned addr;
+        int unsigned len;
+        bit to_window;
+        to_window = i % 3 != 2;
+        len = (8 << ($urandom % 3)) - 1;
+        if (to_window) addr = base + 64'h10_0000 * attempts + 64'h1000 * i;
+        else addr = REMOTE_BASE[1] + 64'h30_0000 + 64'h10_0000 * attempts + 64'h1000 * i;
+        if (i % 2 == 0) txn = g_node[0].u_mgr.make_write(i, addr, len, 7, BURST_INCR, 0);
+        else txn = g_node[0].u_mgr.make_read(i, addr, len, 7, BURST_INCR);
+        txns.push_back(txn);
+        probe.push_back(to_window);
+        issue(0, txn);
+      end
+
+      // later attempts write the window further into the stream
+      while (g_node[0].u_mgr.accepted_count < accepted_start + 4 + 2 * (attempts % 4))
+        @(posedge clk);
+      window_write(word, new_state, access_end);
+      wait_idle(0, 200000);
+      quiet(300);
+      record_headers = 0;
+
+      // the last request of the old window to leave node A after the write ends the backlog
+      backlog_end = 0;
+      round_reads = 0;
+      round_writes = 0;
+      round_behind = 0;
+      foreach (txns[k]) begin
+        acg_tb_txn txn;
+        bit late;
+        route_e route;
+        logic [AXI_RESP_W-1:0] want;
+        int unsigned pieces;
+        int unsigned sent;
+        int dst_seen;
+        bit dst_mixed;
+        longint unsigned last_header;
+        longint unsigned left;
+        txn = txns[k];
+        late = txn.t_accept >= access_end;
+        if (probe[k]) route = window_route(late ? new_state : old_state, txn.addr);
+        else route = ROUTE_PEER;
+        want = route == ROUTE_PEER ? RESP_OKAY : RESP_DECERR;
+
+        if (txn.kind == TXN_WRITE)
+          tb_check(txn.bresp === want,
+                   $sformatf("%s: %s accepted at %0d, write ended at %0d, B %0d, expected %0d (%s window, %s)",
+                             what, txn.describe(), txn.t_accept, access_end, txn.bresp, want,
+                             late ? "new" : "old", route_name(route)));
+        else begin
+          int unsigned wrong;
+          wrong = 0;
+          foreach (txn.rresp[beat]) if (txn.rresp[beat] !== want) wrong++;
+          tb_check(txn.rresp.size() == txn.r_beats() && wrong == 0,
+                   $sformatf("%s: %s accepted at %0d, write ended at %0d, %0d of %0d R beats not %0d (%s window, %s)",
+                             what, txn.describe(), txn.t_accept, access_end, wrong,
+                             txn.rresp.size(), want, late ? "new" : "old", route_name(route)));
+        end
+
+        pieces = read_pieces(txn);
+        sent = burst_headers(txn, dst_seen, dst_mixed, last_header);
+        if (route == ROUTE_MISS)
+          tb_check(sent == 0,
+                   $sformatf("%s: %s accepted at %0d, write ended at %0d, %0d headers sent for a miss",
+                             what, txn.describe(), txn.t_accept, access_end, sent));
+        else
+          tb_check(sent == pieces && !dst_mixed &&
+                   dst_seen == (route == ROUTE_PEER ? node_ids[1] : OTHER_NODE),
+                   $sformatf("%s: %s accepted at %0d, write ended at %0d, %0d of %0d pieces sent, to %0d%s, expected %s",
+                             what, txn.describe(), txn.t_accept, access_end, sent, pieces,
+                             dst_seen, dst_mixed ? " and others" : "", route_name(route)));
+
+        // a request is inside node A until its last piece leaves or, for a miss, until it is
+        // answered
+        left = route == ROUTE_MISS ? txn.t_done : last_header;
+        if (probe[k] && !late && left > access_end) begin
+          if (txn.kind == TXN_WRITE) round_writes++;
+          else round_reads++;
+          if (left > backlog_end) backlog_end = left;
+        end
+      end
+      foreach (txns[k])
+        if (probe[k] && txns[k].t_accept >= access_end && txns[k].t_accept < backlog_end)
+          round_behind++;
+
+      $display("[%0d] %s attempt %0d: write access phase ended at %0d, requests accepted from %0d to %0d, %0d reads and %0d writes of the old window inside node A, %0d of the new window accepted before %0d",
+               cycle, what, attempts, access_end, txns[0].t_accept,
+               txns[txns.size()-1].t_accept, round_reads, round_writes, round_behind,
+               backlog_end);
+      waited_reads = round_reads;
+      waited_writes = round_writes;
+      behind = round_behind;
+      attempts++;
+    end
+    tb_check(waited_reads != 0 && waited_writes != 0 && behind != 0,
+             $sformatf("%s: no backlog across the write after %0d attempts (%0d reads, %0d writes waiting, %0d behind)",
+                       what, attempts, waited_reads, waited_writes, behind));
+    $display("FIGURE window_write_backlog %s: %0d attempts, %0d reads and %0d writes of the old window waited in node A across the write, %0d requests of the new window accepted behind them",
+             what, attempts, waited_reads, waited_writes, behind);
+  endtask
+
+  task automatic test_window_write_backlog();
+    window_state_t off;
+    window_state_t peer;
+    window_state_t other;
+    window_state_t moved;
+    int unsigned latency_min;
+    int unsigned latency_max;
+    off = window_state(0, DISABLED_BASE, REGION_BYTES, node_ids[1]);
+    peer = window_state(1, DISABLED_BASE, REGION_BYTES, node_ids[1]);
+    other = window_state(1, DISABLED_BASE, REGION_BYTES, OTHER_NODE);
+    moved = window_state(1, MOVED_BASE, REGION_BYTES, node_ids[1]);
+
+    // slow memory at node B and a low limit toward it hold node A's pieces back
+    latency_min = g_node[1].u_mem.latency_min;
+    latency_max = g_node[1].u_mem.latency_max;
+    g_node[1].u_mem.latency_min = 300;
+    g_node[1].u_mem.latency_max = 300;
+    g_node[0].u_mgr.valid_gap_pct = 0;
+    g_node[0].u_mgr.max_outstanding = 256;
+    g_node[0].u_mon_tx.dst_id = -1;
+    irq_allowed[1] |= irq_bit(IRQ_DECERR);
+    apb_write(0, REG_DST_LIMIT + 12'(4 * node_ids[1]),
+              {8'd0, 8'(plusarg_int("dst_write_limit", 4)), 6'd0,
+               10'(plusarg_int("dst_limit", 8))});
+
+    window_backlog_round("enable set", off, peer, 1, DISABLED_BASE);
+    window_backlog_round("base moved away", peer, moved, 0, DISABLED_BASE);
+    window_backlog_round("destination to another node", peer, other, 1, DISABLED_BASE);
+    window_backlog_round("destination back to node B", other, peer, 1, DISABLED_BASE);
+    window_backlog_round("enable cleared", peer, off, 1, DISABLED_BASE);
+
+    apb_write(0, REG_DST_LIMIT + 12'(4 * node_ids[1]), {8'd0, 8'd128, 6'd0, 10'd256});
+    window_program(off);
+    g_node[1].u_mem.latency_min = latency_min;
+    g_node[1].u_mem.latency_max = latency_max;
+    g_node[0].u_mgr.valid_gap_pct = plusarg_int("axi_gap", 20);
+    g_node[0].u_mgr.max_outstanding = plusarg_int("outstanding", 32);
+    g_node[0].u_mon_tx.dst_id = node_ids[1];
+    traffic_both(plusarg_int("traffic", 100));
+  endtask
+
 `ifndef ACG_TB_COMPLETER_B
   `ACG_TB_TEST(test_name == "csr_crc_nak", "",
                test_csr_crc_nak();)
@@ -1930,6 +2133,9 @@
                test_window_write_timing(0);)
   `ACG_TB_TEST(test_name == "window_dst_timing", {"traffic ", RANDOM_TRAFFIC_KNOBS},
                test_window_write_timing(1);)
+  `ACG_TB_TEST(test_name == "window_write_backlog",
+               {"requests dst_limit dst_write_limit traffic ", RANDOM_TRAFFIC_KNOBS},
+               test_window_write_backlog();)
   `ACG_TB_TEST(test_name == "remote_read_not_local", {"reads traffic ", RANDOM_TRAFFIC_KNOBS},
                test_remote_read_not_local();)
 `endif

@@ -91,7 +91,8 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with y
 eqy, rumur, Icarus Verilog and the OpenROAD flow, and jq for `scripts/power_probe.sh`; zlib's
 development package is needed for the CRC reference. A test listed in
 `dv/known_failures.txt` is run and reported as KNOWN when it fails, without failing `make test`;
-each such line is also a known issue below. It lists `top/window_dst_timing`. Each top-level
+each such line is also a known issue below. It lists `top/window_dst_timing` and
+`top/window_write_backlog`. Each top-level
 test is its own process in the testbench, so Verilator compiles the tests apart, and the generated
 C++ is split into small files. `.ci/run` installs zlib's development package and ccache, which
 `make mutants` uses to share compiled files between its copies of the tree. On this revision
@@ -319,9 +320,19 @@ delays, the analyses of the failing runs and the gate-level runs are described i
   new node instead of the old one. In the testbench a request meant for node B is answered DECERR as
   a request to node 33, which does not exist, and one meant for node 33 is executed at node B. In a
   system where both nodes exist, the request is executed at the wrong one. Enable, base and mask
-  follow the rule (`top/window_write_timing`). The fault was found at the ports and its cause was
-  not traced into the RTL. Clearing `ENABLE` while a window is rewritten, as the register chapter
-  advises, should avoid it, but that sequence was not tested.
+  follow the rule (`top/window_write_timing`) while requests flow without waiting. When node A
+  holds earlier requests (long bursts at a low `DST_LIMIT`, `top/window_write_backlog`),
+  requests accepted one to three cycles before the end of the access phase take the new enable,
+  base or destination. An AW accepted in the setup phase of a write that set `ENABLE` was
+  executed at node B instead of being answered DECERR, requests accepted in the two cycles
+  before the end of the access phase of a write that moved the base away were answered DECERR
+  instead of being sent to node B, and a read accepted three cycles before the end of a write
+  of the destination to node 33 was answered DECERR, as a request to node 33 is. The test reaches the testbench's error limit in its third
+  round, so its last two rounds do not run. The fault was found at the ports and its cause was
+  not traced into the RTL.
+  Clearing `ENABLE` while a window is rewritten, as the register chapter advises, should avoid
+  the destination case, but that sequence was not tested, and setting `ENABLE` again is itself
+  affected under a backlog.
 - The completer intake's `WORDS` parameter exists to size layout runs. Below its default of 2,
   a mask slot for the second word is dropped.
 - The power proxy has little margin. In `top/power` (`make test`) the busiest wide register (the
