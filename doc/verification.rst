@@ -885,8 +885,7 @@ specification allows and check the outcome that it gives.
    * - ``window_dst_timing``
      - as ``window_write_timing``, with only ``WIN_BASE_HI.DST`` rewritten: reads from node B
        to node 33 and back, and writes from node B to node 33
-     - as ``window_write_timing``, where a request to node 33 is answered DECERR by node B.
-       The test fails in this revision and is listed among the known issues
+     - as ``window_write_timing``, where a request to node 33 is answered DECERR by node B
    * - ``remote_read_not_local``
      - window 1 of node A names node 33. With node B silent, node A sends 300 reads: random
        bursts to node B, reads through window 1 and reads where no window hits. Then 300 random
@@ -1224,6 +1223,16 @@ local memory has settled (in ``epoch_reset_admit_open`` at the end of the test),
 the rest against its model. ``mask_reads`` sends reads with ``has_mask`` set, with their mask
 slots within one beat or across two, and each must be answered with SLVERR and reported with
 cause 1.
+
+The request engine's ``window_change`` test checks at the unit's ports that a request takes
+the window words of the cycle after its handshake. In each of 24 rounds, alternately on AR and
+AW, a 4 KB burst waits on a pool of two tags while five requests follow it. Once the third of
+these has been accepted, the window of the first gets a new destination node, the lower of two
+windows that both hit the second is disabled, and a window is moved onto the page of the third,
+which no window hit before. These three requests must still go where the old words sent them
+(the third is answered DECERR), and the test fails if any of them was allocated before the
+change. The fourth request's destination and the fifth request's enable change in the cycle
+after their handshakes, and both requests must follow the new words.
 
 Power manager
 ~~~~~~~~~~~~~

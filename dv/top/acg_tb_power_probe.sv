@@ -52,1080 +52,1108 @@ bind acg_link_endpoint acg_tb_power_probe_site #(
     .i_enable(u_core.g_requester.u_ore.req_push)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.g_requester.u_ore.u_ar.s1_decode_r"),
-    .BITS (131)
-) u_power_probe_1 (
-    .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5132)
-);
-bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_ar.u_piece.out_data_r"),
     .BITS (137)
-) u_power_probe_2 (
+) u_power_probe_1 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5122)
+    .i_enable(u_power_enable.enable_5144)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.g_requester.u_ore.u_aw.s1_decode_r"),
-    .BITS (131)
+    .LABEL("u_core.g_requester.u_ore.u_ar.u_queue.store_r[419:280]"),
+    .BITS (140)
+) u_power_probe_2 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_1940)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.g_requester.u_ore.u_ar.u_queue.store_r[279:140]"),
+    .BITS (140)
 ) u_power_probe_3 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5092)
+    .i_enable(u_power_enable.enable_2010)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.g_requester.u_ore.u_ar.u_queue.store_r[139:0]"),
+    .BITS (140)
+) u_power_probe_4 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_2097)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_aw.u_piece.out_data_r"),
     .BITS (137)
-) u_power_probe_4 (
+) u_power_probe_5 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5082)
+    .i_enable(u_power_enable.enable_5101)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_aw.u_piece.skid_data_r[136:2], u_core.g_requester.u_ore.u_aw.u_piece.skid_data_r[0]"),
     .BITS(136)
-) u_power_probe_5 (
+) u_power_probe_6 (
     .i_clk   (i_clk),
     .i_enable(u_core.g_requester.u_ore.u_aw.u_piece.skid_load)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.g_requester.u_ore.u_aw.u_queue.store_r[419:280]"),
+    .BITS (140)
+) u_power_probe_7 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_1681)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.g_requester.u_ore.u_aw.u_queue.store_r[279:140]"),
+    .BITS (140)
+) u_power_probe_8 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_1773)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.g_requester.u_ore.u_aw.u_queue.store_r[139:0]"),
+    .BITS (140)
+) u_power_probe_9 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_1859)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_wbuf.desc_r[273:137]"),
     .BITS (137)
-) u_power_probe_6 (
+) u_power_probe_10 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4889)
+    .i_enable(u_power_enable.enable_5029)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_wbuf.desc_r[136:0]"),
     .BITS (137)
-) u_power_probe_7 (
+) u_power_probe_11 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4890)
-);
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.g_requester.u_ore.u_wbuf.strb_r[511:384]"),
-    .BITS (128)
-) u_power_probe_8 (
-    .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_1430)
-);
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.g_requester.u_ore.u_wbuf.strb_r[383:256]"),
-    .BITS (128)
-) u_power_probe_9 (
-    .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_1764)
+    .i_enable(u_power_enable.enable_5030)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_wbuf.strb_r[255:128]"),
     .BITS (128)
-) u_power_probe_10 (
+) u_power_probe_12 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_1952)
+    .i_enable(u_power_enable.enable_1097)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_ore.u_wbuf.strb_r[127:0]"),
     .BITS (128)
-) u_power_probe_11 (
+) u_power_probe_13 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2146)
+    .i_enable(u_power_enable.enable_1354)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.g_requester.u_ore.u_wbuf.strb_r[511:384]"),
+    .BITS (128)
+) u_power_probe_14 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_524)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.g_requester.u_ore.u_wbuf.strb_r[383:256]"),
+    .BITS (128)
+) u_power_probe_15 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_855)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.g_bank[0].u_bank.stage_r[0]"),
     .BITS (1040)
-) u_power_probe_12 (
+) u_power_probe_16 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3062)
+    .i_enable(u_power_enable.enable_1926)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.g_bank[0].u_bank.stage_r[1]"),
     .BITS (1040)
-) u_power_probe_13 (
+) u_power_probe_17 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3041)
+    .i_enable(u_power_enable.enable_1895)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.g_bank[0].u_bank.stage_r[2]"),
     .BITS (1040)
-) u_power_probe_14 (
+) u_power_probe_18 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2993)
+    .i_enable(u_power_enable.enable_1854)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.g_bank[1].u_bank.stage_r[0]"),
     .BITS (1040)
-) u_power_probe_15 (
+) u_power_probe_19 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3880)
+    .i_enable(u_power_enable.enable_2295)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.g_bank[1].u_bank.stage_r[1]"),
     .BITS (1040)
-) u_power_probe_16 (
+) u_power_probe_20 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2982)
+    .i_enable(u_power_enable.enable_1883)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.g_bank[1].u_bank.stage_r[2]"),
     .BITS (1040)
-) u_power_probe_17 (
+) u_power_probe_21 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3033)
+    .i_enable(u_power_enable.enable_1911)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.late_report_r[135:132], u_core.g_requester.u_rob.late_report_r[127:0]"),
     .BITS(132)
-) u_power_probe_18 (
+) u_power_probe_22 (
     .i_clk   (i_clk),
     .i_enable(u_core.g_requester.u_rob.late)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.rsp_hdr_r"),
     .BITS (128)
-) u_power_probe_19 (
+) u_power_probe_23 (
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_rxu.hdr_valid_r >> 1))
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.u_intake.merge_data_r"),
     .BITS (1024)
-) u_power_probe_20 (
+) u_power_probe_24 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4761)
+    .i_enable(u_power_enable.enable_4883)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.u_intake.slots_r"),
     .BITS (896)
-) u_power_probe_21 (
+) u_power_probe_25 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4800)
+    .i_enable(u_power_enable.enable_4906)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.u_rdrain.out_queue_r[0]"),
     .BITS (1035)
-) u_power_probe_22 (
+) u_power_probe_26 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3153)
+    .i_enable(u_power_enable.enable_3588)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.u_rdrain.out_queue_r[1]"),
     .BITS (1035)
-) u_power_probe_23 (
+) u_power_probe_27 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3919)
+    .i_enable(u_power_enable.enable_3708)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.g_requester.u_rob.u_rdrain.out_queue_r[2]"),
     .BITS (1035)
-) u_power_probe_24 (
+) u_power_probe_28 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_439)
+    .i_enable(u_power_enable.enable_230)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[0].u_log.data_r"),
     .BITS (128)
-) u_power_probe_25 (
+) u_power_probe_29 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2984)
+    .i_enable(u_power_enable.enable_1897)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[10].u_log.data_r"),
     .BITS (128)
-) u_power_probe_26 (
+) u_power_probe_30 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2942)
+    .i_enable(u_power_enable.enable_1844)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[1].u_log.data_r"),
     .BITS (128)
-) u_power_probe_27 (
+) u_power_probe_31 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2978)
+    .i_enable(u_power_enable.enable_1893)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[2].u_log.data_r"),
     .BITS (128)
-) u_power_probe_28 (
+) u_power_probe_32 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2976)
+    .i_enable(u_power_enable.enable_1889)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[3].u_log.data_r"),
     .BITS (128)
-) u_power_probe_29 (
+) u_power_probe_33 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2972)
+    .i_enable(u_power_enable.enable_1886)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[4].u_log.data_r"),
     .BITS (128)
-) u_power_probe_30 (
+) u_power_probe_34 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2969)
+    .i_enable(u_power_enable.enable_1882)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[5].u_log.data_r"),
     .BITS (128)
-) u_power_probe_31 (
+) u_power_probe_35 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2966)
+    .i_enable(u_power_enable.enable_1879)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[6].u_log.data_r"),
     .BITS (128)
-) u_power_probe_32 (
+) u_power_probe_36 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2958)
+    .i_enable(u_power_enable.enable_1867)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[7].u_log.data_r"),
     .BITS (128)
-) u_power_probe_33 (
+) u_power_probe_37 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2953)
+    .i_enable(u_power_enable.enable_1861)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[8].u_log.data_r"),
     .BITS (128)
-) u_power_probe_34 (
+) u_power_probe_38 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2950)
+    .i_enable(u_power_enable.enable_1856)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_csr.g_log[9].u_log.data_r"),
     .BITS (128)
-) u_power_probe_35 (
+) u_power_probe_39 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2946)
+    .i_enable(u_power_enable.enable_1850)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.error_r[135:0]"),
     .BITS (136)
-) u_power_probe_36 (
+) u_power_probe_40 (
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_dll.error_nxt >> 136))
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.header_error_r[127:0]"),
     .BITS (128)
-) u_power_probe_37 (
+) u_power_probe_41 (
     .i_clk   (i_clk),
     .i_enable(u_core.u_dll.malformed)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_replay.ram_wdata_r"),
     .BITS (910)
-) u_power_probe_38 (
+) u_power_probe_42 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2383)
+    .i_enable(u_power_enable.enable_2152)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_replay.skid_r"),
     .BITS (910)
-) u_power_probe_39 (
+) u_power_probe_43 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2386)
+    .i_enable(u_power_enable.enable_2155)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_rx.crc_report_r[135:132], u_core.u_dll.u_rx.crc_report_r[127:0]"),
     .BITS (132)
-) u_power_probe_40 (
+) u_power_probe_44 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2403)
+    .i_enable(u_power_enable.enable_2167)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_rx.hdr_r"),
     .BITS (128)
-) u_power_probe_41 (
+) u_power_probe_45 (
     .i_clk   (i_clk),
     .i_enable(u_core.u_dll.flit_valid)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_rx.hold0_r"),
     .BITS (1024)
-) u_power_probe_42 (
+) u_power_probe_46 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2414)
+    .i_enable(u_power_enable.enable_2176)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_rx.hold1_r"),
     .BITS (1024)
-) u_power_probe_43 (
+) u_power_probe_47 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2412)
+    .i_enable(u_power_enable.enable_2175)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_rx.in_rest_r"),
     .BITS (1024)
-) u_power_probe_44 (
+) u_power_probe_48 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2445)
+    .i_enable(u_power_enable.enable_2198)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_rx.out_beat_r[895:0]"),
     .BITS (896)
-) u_power_probe_45 (
+) u_power_probe_49 (
     .i_clk   (i_clk),
     .i_enable(u_core.u_dll.u_rx.out_load)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_tx.u_crc.b_slots_r"),
     .BITS (896)
-) u_power_probe_46 (
+) u_power_probe_50 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2330)
+    .i_enable(u_power_enable.enable_2105)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_tx.u_frame.a_slots_r"),
     .BITS (896)
-) u_power_probe_47 (
+) u_power_probe_51 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2354)
-);
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_dll.u_tx.u_frame.u_pay_queue.store_r[1821:911]"),
-    .BITS (911)
-) u_power_probe_48 (
-    .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_1401)
+    .i_enable(u_power_enable.enable_2130)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_tx.u_frame.u_pay_queue.store_r[910:0]"),
     .BITS (911)
-) u_power_probe_49 (
+) u_power_probe_52 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4397)
+    .i_enable(u_power_enable.enable_2661)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_dll.u_tx.u_frame.u_pay_queue.store_r[1821:911]"),
+    .BITS (911)
+) u_power_probe_53 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_324)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_dll.u_tx.u_out.out_slots_r"),
     .BITS (896)
-) u_power_probe_50 (
+) u_power_probe_54 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2305)
+    .i_enable(u_power_enable.enable_2083)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.m_r_data_r"),
     .BITS (1024)
-) u_power_probe_51 (
+) u_power_probe_55 (
     .i_clk   (i_clk),
     .i_enable(i_m_rvalid)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_atomic.opnd_r[1023:768]"),
-    .BITS (256)
-) u_power_probe_52 (
-    .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_1105)
-);
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_atomic.opnd_r[767:512]"),
-    .BITS (256)
-) u_power_probe_53 (
-    .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_1673)
-);
-bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.opnd_r[511:256]"),
     .BITS (256)
-) u_power_probe_54 (
+) u_power_probe_56 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2296)
+    .i_enable(u_power_enable.enable_1355)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_ibc.u_atomic.opnd_r[1023:768]"),
+    .BITS (256)
+) u_power_probe_57 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_154)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.opnd_r[255:0]"),
     .BITS (256)
-) u_power_probe_55 (
+) u_power_probe_58 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2672)
-);
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_atomic.opnd_r[1535:1280]"),
-    .BITS (256)
-) u_power_probe_56 (
-    .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_287)
+    .i_enable(u_power_enable.enable_1676)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.opnd_r[2047:1792]"),
     .BITS (256)
-) u_power_probe_57 (
+) u_power_probe_59 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4568)
+    .i_enable(u_power_enable.enable_3606)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.opnd_r[1791:1536]"),
     .BITS (256)
-) u_power_probe_58 (
+) u_power_probe_60 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4952)
+    .i_enable(u_power_enable.enable_3996)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_ibc.u_atomic.opnd_r[1535:1280]"),
+    .BITS (256)
+) u_power_probe_61 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_4520)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.opnd_r[1279:1024]"),
     .BITS (256)
-) u_power_probe_59 (
-    .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_686)
-);
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_atomic.orig_r[2047:1792]"),
-    .BITS (256)
-) u_power_probe_60 (
-    .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3018)
-);
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_atomic.orig_r[1791:1536]"),
-    .BITS (256)
-) u_power_probe_61 (
-    .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3775)
-);
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_atomic.orig_r[1535:1280]"),
-    .BITS (256)
 ) u_power_probe_62 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4015)
+    .i_enable(u_power_enable.enable_4918)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_atomic.orig_r[1279:1024]"),
+    .LABEL("u_core.u_ibc.u_atomic.opnd_r[767:512]"),
     .BITS (256)
 ) u_power_probe_63 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4493)
-);
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_atomic.orig_r[1023:768]"),
-    .BITS (256)
-) u_power_probe_64 (
-    .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4855)
-);
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_atomic.orig_r[511:256]"),
-    .BITS (256)
-) u_power_probe_65 (
-    .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_591)
+    .i_enable(u_power_enable.enable_717)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.orig_r[255:0]"),
     .BITS (256)
+) u_power_probe_64 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_11)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_ibc.u_atomic.orig_r[2047:1792]"),
+    .BITS (256)
+) u_power_probe_65 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_1956)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_ibc.u_atomic.orig_r[1791:1536]"),
+    .BITS (256)
 ) u_power_probe_66 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_927)
+    .i_enable(u_power_enable.enable_2199)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_ibc.u_atomic.orig_r[1535:1280]"),
+    .BITS (256)
+) u_power_probe_67 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_2484)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_ibc.u_atomic.orig_r[1279:1024]"),
+    .BITS (256)
+) u_power_probe_68 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_3546)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_ibc.u_atomic.orig_r[1023:768]"),
+    .BITS (256)
+) u_power_probe_69 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_3913)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.orig_r[767:512]"),
     .BITS (256)
-) u_power_probe_67 (
+) u_power_probe_70 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_97)
+    .i_enable(u_power_enable.enable_4341)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_atomic.result_r[1791:1536]"),
+    .LABEL("u_core.u_ibc.u_atomic.orig_r[511:256]"),
     .BITS (256)
-) u_power_probe_68 (
+) u_power_probe_71 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_1178)
-);
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_ibc.u_atomic.result_r[1535:1280]"),
-    .BITS (256)
-) u_power_probe_69 (
-    .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_1817)
+    .i_enable(u_power_enable.enable_4833)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.result_r[1279:1024]"),
     .BITS (256)
-) u_power_probe_70 (
+) u_power_probe_72 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2391)
+    .i_enable(u_power_enable.enable_1409)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_ibc.u_atomic.result_r[1791:1536]"),
+    .BITS (256)
+) u_power_probe_73 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_155)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.result_r[1023:768]"),
     .BITS (256)
-) u_power_probe_71 (
+) u_power_probe_74 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2778)
+    .i_enable(u_power_enable.enable_1733)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.result_r[767:512]"),
     .BITS (256)
-) u_power_probe_72 (
+) u_power_probe_75 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3080)
+    .i_enable(u_power_enable.enable_2000)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.result_r[511:256]"),
     .BITS (256)
-) u_power_probe_73 (
+) u_power_probe_76 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3816)
+    .i_enable(u_power_enable.enable_2239)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.result_r[255:0]"),
     .BITS (256)
-) u_power_probe_74 (
+) u_power_probe_77 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_4079)
+    .i_enable(u_power_enable.enable_2576)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.result_r[2047:1792]"),
     .BITS (256)
-) u_power_probe_75 (
+) u_power_probe_78 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_665)
+    .i_enable(u_power_enable.enable_4882)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_ibc.u_atomic.result_r[1535:1280]"),
+    .BITS (256)
+) u_power_probe_79 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_837)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.u_alu.s1_opnd_r"),
     .BITS (256)
-) u_power_probe_76 (
+) u_power_probe_80 (
     .i_clk   (i_clk),
     .i_enable(u_core.u_ibc.u_atomic.alu_start)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.u_alu.s1_orig_r"),
     .BITS (256)
-) u_power_probe_77 (
+) u_power_probe_81 (
     .i_clk   (i_clk),
     .i_enable(u_core.u_ibc.u_atomic.alu_start)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_atomic.u_alu.s2_result_r"),
     .BITS (256)
-) u_power_probe_78 (
+) u_power_probe_82 (
     .i_clk   (i_clk),
     .i_enable(u_core.u_ibc.u_atomic.u_alu.s1_valid_r)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_feeder.u_wdata.store_r[4095:3072]"),
     .BITS (1024)
-) u_power_probe_79 (
+) u_power_probe_83 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2639)
+    .i_enable(u_power_enable.enable_2454)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_feeder.u_wdata.store_r[3071:2048]"),
     .BITS (1024)
-) u_power_probe_80 (
+) u_power_probe_84 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2640)
+    .i_enable(u_power_enable.enable_2455)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_feeder.u_wdata.store_r[2047:1024]"),
     .BITS (1024)
-) u_power_probe_81 (
+) u_power_probe_85 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2641)
+    .i_enable(u_power_enable.enable_2456)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_feeder.u_wdata.store_r[1023:0]"),
     .BITS (1024)
-) u_power_probe_82 (
+) u_power_probe_86 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2642)
+    .i_enable(u_power_enable.enable_2458)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_feeder.u_wtail.store_r[515:387]"),
     .BITS (129)
-) u_power_probe_83 (
+) u_power_probe_87 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2631)
+    .i_enable(u_power_enable.enable_2448)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_feeder.u_wtail.store_r[386:258]"),
     .BITS (129)
-) u_power_probe_84 (
+) u_power_probe_88 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2633)
+    .i_enable(u_power_enable.enable_2449)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_feeder.u_wtail.store_r[257:129]"),
     .BITS (129)
-) u_power_probe_85 (
+) u_power_probe_89 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2634)
+    .i_enable(u_power_enable.enable_2450)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_feeder.u_wtail.store_r[128:0]"),
     .BITS (129)
-) u_power_probe_86 (
+) u_power_probe_90 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2635)
+    .i_enable(u_power_enable.enable_2451)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[2047:1920]"),
     .BITS (128)
-) u_power_probe_87 (
+) u_power_probe_91 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5167)
+    .i_enable(u_power_enable.enable_4229)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[1919:1792]"),
     .BITS (128)
-) u_power_probe_88 (
+) u_power_probe_92 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5169)
+    .i_enable(u_power_enable.enable_4231)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[1791:1664]"),
     .BITS (128)
-) u_power_probe_89 (
+) u_power_probe_93 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5170)
+    .i_enable(u_power_enable.enable_4232)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[1663:1536]"),
     .BITS (128)
-) u_power_probe_90 (
+) u_power_probe_94 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5172)
+    .i_enable(u_power_enable.enable_4233)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[1535:1408]"),
     .BITS (128)
-) u_power_probe_91 (
+) u_power_probe_95 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5173)
+    .i_enable(u_power_enable.enable_4235)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[1407:1280]"),
     .BITS (128)
-) u_power_probe_92 (
+) u_power_probe_96 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5174)
+    .i_enable(u_power_enable.enable_4236)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[1279:1152]"),
     .BITS (128)
-) u_power_probe_93 (
+) u_power_probe_97 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5175)
+    .i_enable(u_power_enable.enable_4237)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[1151:1024]"),
     .BITS (128)
-) u_power_probe_94 (
+) u_power_probe_98 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5176)
+    .i_enable(u_power_enable.enable_4238)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[1023:896]"),
     .BITS (128)
-) u_power_probe_95 (
+) u_power_probe_99 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5178)
+    .i_enable(u_power_enable.enable_4239)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[895:768]"),
     .BITS (128)
-) u_power_probe_96 (
+) u_power_probe_100 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5179)
+    .i_enable(u_power_enable.enable_4241)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[767:640]"),
     .BITS (128)
-) u_power_probe_97 (
+) u_power_probe_101 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5180)
+    .i_enable(u_power_enable.enable_4242)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[639:512]"),
     .BITS (128)
-) u_power_probe_98 (
+) u_power_probe_102 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5182)
+    .i_enable(u_power_enable.enable_4244)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[511:384]"),
     .BITS (128)
-) u_power_probe_99 (
+) u_power_probe_103 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5183)
+    .i_enable(u_power_enable.enable_4245)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[383:256]"),
     .BITS (128)
-) u_power_probe_100 (
+) u_power_probe_104 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5184)
+    .i_enable(u_power_enable.enable_4246)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[255:128]"),
     .BITS (128)
-) u_power_probe_101 (
+) u_power_probe_105 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5185)
+    .i_enable(u_power_enable.enable_4247)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.u_accept.asm_data_r[127:0]"),
     .BITS (128)
-) u_power_probe_102 (
+) u_power_probe_106 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5187)
+    .i_enable(u_power_enable.enable_4248)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.u_accept.asm_mask_r[255:128]"),
     .BITS (128)
-) u_power_probe_103 (
+) u_power_probe_107 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5165)
+    .i_enable(u_power_enable.enable_4227)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.u_accept.asm_mask_r[127:0]"),
     .BITS (128)
-) u_power_probe_104 (
+) u_power_probe_108 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_5166)
+    .i_enable(u_power_enable.enable_4228)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.u_accept.req_hdr_r"),
     .BITS (128)
-) u_power_probe_105 (
+) u_power_probe_109 (
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_rxu.hdr_valid_r >> 0))
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.u_route.slots_r[255:128]"),
     .BITS (128)
-) u_power_probe_106 (
+) u_power_probe_110 (
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_rxu.info_r >> 15))
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.u_route.slots_r[383:256]"),
     .BITS (128)
-) u_power_probe_107 (
+) u_power_probe_111 (
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_rxu.info_r >> 23))
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.u_route.slots_r[511:384]"),
     .BITS (128)
-) u_power_probe_108 (
+) u_power_probe_112 (
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_rxu.info_r >> 31))
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.u_route.slots_r[639:512]"),
     .BITS (128)
-) u_power_probe_109 (
+) u_power_probe_113 (
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_rxu.info_r >> 39))
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.u_route.slots_r[767:640]"),
     .BITS (128)
-) u_power_probe_110 (
+) u_power_probe_114 (
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_rxu.info_r >> 47))
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.u_route.slots_r[895:768]"),
     .BITS (128)
-) u_power_probe_111 (
+) u_power_probe_115 (
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_rxu.info_r >> 55))
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_intake.u_route.slots_r[127:0]"),
     .BITS (128)
-) u_power_probe_112 (
+) u_power_probe_116 (
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_rxu.info_r >> 7))
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_rsp.u_data.out_data_r"),
     .BITS (2048)
-) u_power_probe_113 (
+) u_power_probe_117 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3053)
+    .i_enable(u_power_enable.enable_1952)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_rsp.u_data.out_hdr_r"),
     .BITS (128)
-) u_power_probe_114 (
+) u_power_probe_118 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_3169)
+    .i_enable(u_power_enable.enable_1980)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_rsp.u_data.spare_data_r"),
     .BITS (2048)
-) u_power_probe_115 (
+) u_power_probe_119 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2955)
+    .i_enable(u_power_enable.enable_1855)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_rsp.u_select.c1_chunk_r"),
     .BITS (128)
-) u_power_probe_116 (
+) u_power_probe_120 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2603)
+    .i_enable(u_power_enable.enable_2357)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_wbuf.g_bank[0].u_stage.store_r[3503:2336]"),
     .BITS (1168)
-) u_power_probe_117 (
+) u_power_probe_121 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2859)
+    .i_enable(u_power_enable.enable_2645)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_wbuf.g_bank[0].u_stage.store_r[2335:1168]"),
     .BITS (1168)
-) u_power_probe_118 (
+) u_power_probe_122 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2860)
+    .i_enable(u_power_enable.enable_2646)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_wbuf.g_bank[0].u_stage.store_r[1167:0]"),
     .BITS (1168)
-) u_power_probe_119 (
+) u_power_probe_123 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2861)
+    .i_enable(u_power_enable.enable_2647)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_wbuf.g_bank[1].u_stage.store_r[3503:2336]"),
     .BITS (1168)
-) u_power_probe_120 (
+) u_power_probe_124 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2853)
+    .i_enable(u_power_enable.enable_2639)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_wbuf.g_bank[1].u_stage.store_r[2335:1168]"),
     .BITS (1168)
-) u_power_probe_121 (
+) u_power_probe_125 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2854)
+    .i_enable(u_power_enable.enable_2640)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_ibc.u_wbuf.g_bank[1].u_stage.store_r[1167:0]"),
     .BITS (1168)
-) u_power_probe_122 (
+) u_power_probe_126 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2855)
+    .i_enable(u_power_enable.enable_2642)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_rxu.credit_report_r[135:0]"),
     .BITS (136)
-) u_power_probe_123 (
+) u_power_probe_127 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2465)
+    .i_enable(u_power_enable.enable_2213)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_rxu.error_r[135:0]"),
     .BITS (136)
-) u_power_probe_124 (
+) u_power_probe_128 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2467)
+    .i_enable(u_power_enable.enable_2216)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_rxu.hdr_r[255:128]"),
     .BITS (128)
-) u_power_probe_125 (
+) u_power_probe_129 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2470)
+    .i_enable(u_power_enable.enable_2218)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_rxu.hdr_r[127:0]"),
     .BITS (128)
-) u_power_probe_126 (
+) u_power_probe_130 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2471)
+    .i_enable(u_power_enable.enable_2219)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_rxu.slots_r"),
     .BITS (896)
-) u_power_probe_127 (
+) u_power_probe_131 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2468)
+    .i_enable(u_power_enable.enable_2217)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.cur_data_r"),
     .BITS (2048)
-) u_power_probe_128 (
+) u_power_probe_132 (
     .i_clk   (i_clk),
     .i_enable(u_core.u_txp.cur_load)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.cur_mask_r"),
     .BITS (256)
-) u_power_probe_129 (
+) u_power_probe_133 (
     .i_clk   (i_clk),
     .i_enable(u_core.u_txp.cur_load)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.slots_r[127:0]"),
     .BITS (128)
-) u_power_probe_130 (
+) u_power_probe_134 (
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_txp.slot_we >> 0))
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.slots_r[255:128]"),
     .BITS (128)
-) u_power_probe_131 (
+) u_power_probe_135 (
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_txp.slot_we >> 1))
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.slots_r[383:256]"),
     .BITS (128)
-) u_power_probe_132 (
+) u_power_probe_136 (
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_txp.slot_we >> 2))
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.slots_r[511:384]"),
     .BITS (128)
-) u_power_probe_133 (
+) u_power_probe_137 (
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_txp.slot_we >> 3))
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.slots_r[639:512]"),
     .BITS (128)
-) u_power_probe_134 (
+) u_power_probe_138 (
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_txp.slot_we >> 4))
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.slots_r[767:640]"),
     .BITS (128)
-) u_power_probe_135 (
+) u_power_probe_139 (
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_txp.slot_we >> 5))
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.slots_r[895:768]"),
     .BITS (128)
-) u_power_probe_136 (
+) u_power_probe_140 (
     .i_clk   (i_clk),
     .i_enable(1'(u_core.u_txp.slot_we >> 6))
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.g_head[0].u_body.mem_r[9215:6912]"),
     .BITS (2304)
-) u_power_probe_137 (
+) u_power_probe_141 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2547)
+    .i_enable(u_power_enable.enable_2280)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.g_head[0].u_body.mem_r[6911:4608]"),
     .BITS (2304)
-) u_power_probe_138 (
+) u_power_probe_142 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2548)
+    .i_enable(u_power_enable.enable_2281)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.g_head[0].u_body.mem_r[4607:2304]"),
     .BITS (2304)
-) u_power_probe_139 (
+) u_power_probe_143 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2549)
+    .i_enable(u_power_enable.enable_2282)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.g_head[0].u_body.mem_r[2303:0]"),
     .BITS (2304)
-) u_power_probe_140 (
+) u_power_probe_144 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2550)
+    .i_enable(u_power_enable.enable_2283)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.g_head[1].u_body.mem_r[9215:7168]"),
     .BITS (2048)
-) u_power_probe_141 (
+) u_power_probe_145 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2541)
+    .i_enable(u_power_enable.enable_2275)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.g_head[1].u_body.mem_r[6911:4864]"),
     .BITS (2048)
-) u_power_probe_142 (
+) u_power_probe_146 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2542)
+    .i_enable(u_power_enable.enable_2276)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.g_head[1].u_body.mem_r[4607:2560]"),
     .BITS (2048)
-) u_power_probe_143 (
+) u_power_probe_147 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2543)
+    .i_enable(u_power_enable.enable_2277)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.g_head[1].u_body.mem_r[2303:256]"),
     .BITS (2048)
-) u_power_probe_144 (
+) u_power_probe_148 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2544)
-);
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_txp.u_store.hdr_r[639:512]"),
-    .BITS (128)
-) u_power_probe_145 (
-    .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_1350)
-);
-bind acg_link_endpoint acg_tb_power_probe_site #(
-    .LABEL("u_core.u_txp.u_store.hdr_r[511:384]"),
-    .BITS (128)
-) u_power_probe_146 (
-    .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_1731)
+    .i_enable(u_power_enable.enable_2278)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.hdr_r[383:256]"),
     .BITS (128)
-) u_power_probe_147 (
+) u_power_probe_149 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2250)
+    .i_enable(u_power_enable.enable_1212)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.hdr_r[255:128]"),
     .BITS (128)
-) u_power_probe_148 (
+) u_power_probe_150 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2561)
+    .i_enable(u_power_enable.enable_1527)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.hdr_r[127:0]"),
     .BITS (128)
-) u_power_probe_149 (
+) u_power_probe_151 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_2905)
+    .i_enable(u_power_enable.enable_1796)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_txp.u_store.hdr_r[639:512]"),
+    .BITS (128)
+) u_power_probe_152 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_275)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.hdr_r[1023:896]"),
     .BITS (128)
-) u_power_probe_150 (
+) u_power_probe_153 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_296)
+    .i_enable(u_power_enable.enable_4382)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.hdr_r[895:768]"),
     .BITS (128)
-) u_power_probe_151 (
+) u_power_probe_154 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_667)
+    .i_enable(u_power_enable.enable_4848)
 );
 bind acg_link_endpoint acg_tb_power_probe_site #(
     .LABEL("u_core.u_txp.u_store.hdr_r[767:640]"),
     .BITS (128)
-) u_power_probe_152 (
+) u_power_probe_155 (
     .i_clk   (i_clk),
-    .i_enable(u_power_enable.enable_948)
+    .i_enable(u_power_enable.enable_5109)
+);
+bind acg_link_endpoint acg_tb_power_probe_site #(
+    .LABEL("u_core.u_txp.u_store.hdr_r[511:384]"),
+    .BITS (128)
+) u_power_probe_156 (
+    .i_clk   (i_clk),
+    .i_enable(u_power_enable.enable_691)
 );
 bind acg_link_endpoint acg_tb_power_enable u_power_enable (
     .\i_rst_n (i_rst_n),
     .\i_rx_data (i_rx_data),
-    .\u_core.g_requester.u_ore.u_ar.s1_ready (u_core.g_requester.u_ore.u_ar.s1_ready),
     .\u_core.g_requester.u_ore.u_ar.burst_valid_r (u_core.g_requester.u_ore.u_ar.burst_valid_r),
-    .\u_core.g_requester.u_ore.u_ar.u_skid.out_valid_r (u_core.g_requester.u_ore.u_ar.u_skid.out_valid_r),
+    .\u_core.g_requester.u_ore.u_ar.u_queue.wr_ptr_r (u_core.g_requester.u_ore.u_ar.u_queue.wr_ptr_r),
+    .\u_core.g_requester.u_ore.u_ar.u_queue.push (u_core.g_requester.u_ore.u_ar.u_queue.push),
     .\u_core.g_requester.u_ore.u_ar.u_piece.skid_valid_r (u_core.g_requester.u_ore.u_ar.u_piece.skid_valid_r),
     .\u_core.g_requester.u_ore.u_ar.u_piece.out_load (u_core.g_requester.u_ore.u_ar.u_piece.out_load),
-    .\u_core.g_requester.u_ore.u_aw.s1_ready (u_core.g_requester.u_ore.u_aw.s1_ready),
     .\u_core.g_requester.u_ore.u_aw.burst_valid_r (u_core.g_requester.u_ore.u_aw.burst_valid_r),
-    .\u_core.g_requester.u_ore.u_aw.u_skid.out_valid_r (u_core.g_requester.u_ore.u_aw.u_skid.out_valid_r),
+    .\u_core.g_requester.u_ore.u_aw.u_queue.wr_ptr_r (u_core.g_requester.u_ore.u_aw.u_queue.wr_ptr_r),
+    .\u_core.g_requester.u_ore.u_aw.u_queue.push (u_core.g_requester.u_ore.u_aw.u_queue.push),
     .\u_core.g_requester.u_ore.u_aw.u_piece.skid_valid_r (u_core.g_requester.u_ore.u_aw.u_piece.skid_valid_r),
     .\u_core.g_requester.u_ore.u_aw.u_piece.out_load (u_core.g_requester.u_ore.u_aw.u_piece.out_load),
     .\u_core.g_requester.u_ore.u_wbuf.tail_r (u_core.g_requester.u_ore.u_wbuf.tail_r),
@@ -1222,14 +1250,14 @@ bind acg_link_endpoint acg_tb_power_enable u_power_enable (
 module acg_tb_power_enable (
     i_rst_n,
     i_rx_data,
-    \u_core.g_requester.u_ore.u_ar.s1_ready ,
     \u_core.g_requester.u_ore.u_ar.burst_valid_r ,
-    \u_core.g_requester.u_ore.u_ar.u_skid.out_valid_r ,
+    \u_core.g_requester.u_ore.u_ar.u_queue.wr_ptr_r ,
+    \u_core.g_requester.u_ore.u_ar.u_queue.push ,
     \u_core.g_requester.u_ore.u_ar.u_piece.skid_valid_r ,
     \u_core.g_requester.u_ore.u_ar.u_piece.out_load ,
-    \u_core.g_requester.u_ore.u_aw.s1_ready ,
     \u_core.g_requester.u_ore.u_aw.burst_valid_r ,
-    \u_core.g_requester.u_ore.u_aw.u_skid.out_valid_r ,
+    \u_core.g_requester.u_ore.u_aw.u_queue.wr_ptr_r ,
+    \u_core.g_requester.u_ore.u_aw.u_queue.push ,
     \u_core.g_requester.u_ore.u_aw.u_piece.skid_valid_r ,
     \u_core.g_requester.u_ore.u_aw.u_piece.out_load ,
     \u_core.g_requester.u_ore.u_wbuf.tail_r ,
@@ -1377,152 +1405,156 @@ module acg_tb_power_enable (
     n3,
     n2,
     n1,
-    enable_5187,
-    enable_5185,
-    enable_5184,
-    enable_5183,
-    enable_5182,
-    enable_5180,
-    enable_5179,
-    enable_5178,
-    enable_5176,
-    enable_5175,
-    enable_5174
-    , enable_5173,
-    enable_5172,
-    enable_5170,
-    enable_5169,
-    enable_5167,
-    enable_5166,
-    enable_5165,
-    enable_5132,
-    enable_5122,
-    enable_5092,
-    enable_5082,
-    enable_4952,
-    enable_4890,
-    enable_4889,
-    enable_4855,
-    enable_4800,
-    enable_4761,
-    enable_4568,
-    enable_4493,
-    enable_4397,
-    enable_4079
-    , enable_4015,
-    enable_3919,
-    enable_3880,
-    enable_3816,
-    enable_3775,
-    enable_3169,
-    enable_3153,
-    enable_3080,
-    enable_3062,
-    enable_3053,
-    enable_3041,
-    enable_3033,
-    enable_3018,
-    enable_2993,
-    enable_2984,
-    enable_2982,
-    enable_2978,
-    enable_2976,
-    enable_2972,
-    enable_2969,
-    enable_2966
-    , enable_2958,
-    enable_2955,
-    enable_2953,
-    enable_2950,
-    enable_2946,
-    enable_2942,
-    enable_2905,
-    enable_2861,
-    enable_2860,
-    enable_2859,
-    enable_2855,
-    enable_2854,
-    enable_2853,
-    enable_2778,
-    enable_2672,
+    enable_5144,
+    enable_5109,
+    enable_5101,
+    enable_5030,
+    enable_5029,
+    enable_4918,
+    enable_4906,
+    enable_4883,
+    enable_4882,
+    enable_4848,
+    enable_4833
+    , enable_4520,
+    enable_4382,
+    enable_4341,
+    enable_4248,
+    enable_4247,
+    enable_4246,
+    enable_4245,
+    enable_4244,
+    enable_4242,
+    enable_4241,
+    enable_4239,
+    enable_4238,
+    enable_4237,
+    enable_4236,
+    enable_4235,
+    enable_4233,
+    enable_4232,
+    enable_4231,
+    enable_4229,
+    enable_4228,
+    enable_4227
+    , enable_3996,
+    enable_3913,
+    enable_3708,
+    enable_3606,
+    enable_3588,
+    enable_3546,
+    enable_2661,
+    enable_2647,
+    enable_2646,
+    enable_2645,
     enable_2642,
-    enable_2641,
     enable_2640,
     enable_2639,
-    enable_2635,
-    enable_2634
-    , enable_2633,
-    enable_2631,
-    enable_2603,
-    enable_2561,
-    enable_2558,
-    enable_2550,
-    enable_2549,
-    enable_2548,
-    enable_2547,
-    enable_2544,
-    enable_2543,
-    enable_2542,
-    enable_2541,
-    enable_2471,
-    enable_2470,
-    enable_2468,
-    enable_2467,
-    enable_2465,
-    enable_2445,
-    enable_2414,
-    enable_2412
-    , enable_2403,
-    enable_2391,
-    enable_2386,
-    enable_2383,
-    enable_2354,
-    enable_2330,
-    enable_2305,
-    enable_2296,
-    enable_2250,
-    enable_2146,
+    enable_2576,
+    enable_2484,
+    enable_2458,
+    enable_2456,
+    enable_2455,
+    enable_2454,
+    enable_2451,
+    enable_2450
+    , enable_2449,
+    enable_2448,
+    enable_2357,
+    enable_2295,
+    enable_2287,
+    enable_2283,
+    enable_2282,
+    enable_2281,
+    enable_2280,
+    enable_2278,
+    enable_2277,
+    enable_2276,
+    enable_2275,
+    enable_2239,
+    enable_2219,
+    enable_2218,
+    enable_2217,
+    enable_2216,
+    enable_2213,
+    enable_2199,
+    enable_2198
+    , enable_2176,
+    enable_2175,
+    enable_2167,
+    enable_2155,
+    enable_2152,
+    enable_2130,
+    enable_2105,
+    enable_2097,
+    enable_2083,
+    enable_2010,
+    enable_2000,
+    enable_1980,
+    enable_1956,
     enable_1952,
-    enable_1817,
-    enable_1764,
-    enable_1731,
-    enable_1673,
-    enable_1430,
-    enable_1401,
-    enable_1350,
-    enable_1178,
-    enable_1105,
-    enable_948
-    , enable_927,
-    enable_686,
-    enable_667,
-    enable_665,
-    enable_591,
-    enable_439,
-    enable_296,
-    enable_287,
-    enable_97
+    enable_1940,
+    enable_1926,
+    enable_1911,
+    enable_1897,
+    enable_1895,
+    enable_1893,
+    enable_1889
+    , enable_1886,
+    enable_1883,
+    enable_1882,
+    enable_1879,
+    enable_1867,
+    enable_1861,
+    enable_1859,
+    enable_1856,
+    enable_1855,
+    enable_1854,
+    enable_1850,
+    enable_1844,
+    enable_1796,
+    enable_1773,
+    enable_1733,
+    enable_1681,
+    enable_1676,
+    enable_1527,
+    enable_1409,
+    enable_1355,
+    enable_1354
+    , enable_1212,
+    enable_1097,
+    enable_855,
+    enable_837,
+    enable_717,
+    enable_691,
+    enable_524,
+    enable_324,
+    enable_275,
+    enable_230,
+    enable_155,
+    enable_154,
+    enable_11
 );
   input i_rst_n;
   wire i_rst_n;
   input [1023:0] i_rx_data;
   wire [1023:0] i_rx_data;
-  input \u_core.g_requester.u_ore.u_ar.s1_ready ;
-  wire \u_core.g_requester.u_ore.u_ar.s1_ready ;
   input \u_core.g_requester.u_ore.u_ar.burst_valid_r ;
   wire \u_core.g_requester.u_ore.u_ar.burst_valid_r ;
-  input \u_core.g_requester.u_ore.u_ar.u_skid.out_valid_r ;
-  wire \u_core.g_requester.u_ore.u_ar.u_skid.out_valid_r ;
+  input [1:0] \u_core.g_requester.u_ore.u_ar.u_queue.wr_ptr_r ;
+  wire [1:0] \u_core.g_requester.u_ore.u_ar.u_queue.wr_ptr_r ;
+  input \u_core.g_requester.u_ore.u_ar.u_queue.push ;
+  wire \u_core.g_requester.u_ore.u_ar.u_queue.push ;
   input \u_core.g_requester.u_ore.u_ar.u_piece.skid_valid_r ;
   wire \u_core.g_requester.u_ore.u_ar.u_piece.skid_valid_r ;
   input \u_core.g_requester.u_ore.u_ar.u_piece.out_load ;
   wire \u_core.g_requester.u_ore.u_ar.u_piece.out_load ;
-  input \u_core.g_requester.u_ore.u_aw.s1_ready ;
-  wire \u_core.g_requester.u_ore.u_aw.s1_ready ;
   input \u_core.g_requester.u_ore.u_aw.burst_valid_r ;
   wire \u_core.g_requester.u_ore.u_aw.burst_valid_r ;
-  input \u_core.g_requester.u_ore.u_aw.u_skid.out_valid_r ;
-  wire \u_core.g_requester.u_ore.u_aw.u_skid.out_valid_r ;
+  input [1:0] \u_core.g_requester.u_ore.u_aw.u_queue.wr_ptr_r ;
+  wire [1:0] \u_core.g_requester.u_ore.u_aw.u_queue.wr_ptr_r ;
+  input \u_core.g_requester.u_ore.u_aw.u_queue.push ;
+  wire \u_core.g_requester.u_ore.u_aw.u_queue.push ;
   input \u_core.g_requester.u_ore.u_aw.u_piece.skid_valid_r ;
   wire \u_core.g_requester.u_ore.u_aw.u_piece.skid_valid_r ;
   input \u_core.g_requester.u_ore.u_aw.u_piece.out_load ;
@@ -1733,14 +1765,14 @@ module acg_tb_power_enable (
   wire [1:0] n44;
   output n43;
   wire n43;
-  output [7:0] n42;
-  wire [7:0] n42;
+  output n42;
+  wire n42;
   output n41;
   wire n41;
   output n40;
   wire n40;
-  output n39;
-  wire n39;
+  output [7:0] n39;
+  wire [7:0] n39;
   output n38;
   wire n38;
   output n37;
@@ -1817,265 +1849,273 @@ module acg_tb_power_enable (
   wire n2;
   output n1;
   wire n1;
-  output enable_5187;
-  wire enable_5187;
-  output enable_5185;
-  wire enable_5185;
-  output enable_5184;
-  wire enable_5184;
-  output enable_5183;
-  wire enable_5183;
-  output enable_5182;
-  wire enable_5182;
-  output enable_5180;
-  wire enable_5180;
-  output enable_5179;
-  wire enable_5179;
-  output enable_5178;
-  wire enable_5178;
-  output enable_5176;
-  wire enable_5176;
-  output enable_5175;
-  wire enable_5175;
-  output enable_5174;
-  wire enable_5174;
-  output enable_5173;
-  wire enable_5173;
-  output enable_5172;
-  wire enable_5172;
-  output enable_5170;
-  wire enable_5170;
-  output enable_5169;
-  wire enable_5169;
-  output enable_5167;
-  wire enable_5167;
-  output enable_5166;
-  wire enable_5166;
-  output enable_5165;
-  wire enable_5165;
-  output enable_5132;
-  wire enable_5132;
-  output enable_5122;
-  wire enable_5122;
-  output enable_5092;
-  wire enable_5092;
-  output enable_5082;
-  wire enable_5082;
-  output enable_4952;
-  wire enable_4952;
-  output enable_4890;
-  wire enable_4890;
-  output enable_4889;
-  wire enable_4889;
-  output enable_4855;
-  wire enable_4855;
-  output enable_4800;
-  wire enable_4800;
-  output enable_4761;
-  wire enable_4761;
-  output enable_4568;
-  wire enable_4568;
-  output enable_4493;
-  wire enable_4493;
-  output enable_4397;
-  wire enable_4397;
-  output enable_4079;
-  wire enable_4079;
-  output enable_4015;
-  wire enable_4015;
-  output enable_3919;
-  wire enable_3919;
-  output enable_3880;
-  wire enable_3880;
-  output enable_3816;
-  wire enable_3816;
-  output enable_3775;
-  wire enable_3775;
-  output enable_3169;
-  wire enable_3169;
-  output enable_3153;
-  wire enable_3153;
-  output enable_3080;
-  wire enable_3080;
-  output enable_3062;
-  wire enable_3062;
-  output enable_3053;
-  wire enable_3053;
-  output enable_3041;
-  wire enable_3041;
-  output enable_3033;
-  wire enable_3033;
-  output enable_3018;
-  wire enable_3018;
-  output enable_2993;
-  wire enable_2993;
-  output enable_2984;
-  wire enable_2984;
-  output enable_2982;
-  wire enable_2982;
-  output enable_2978;
-  wire enable_2978;
-  output enable_2976;
-  wire enable_2976;
-  output enable_2972;
-  wire enable_2972;
-  output enable_2969;
-  wire enable_2969;
-  output enable_2966;
-  wire enable_2966;
-  output enable_2958;
-  wire enable_2958;
-  output enable_2955;
-  wire enable_2955;
-  output enable_2953;
-  wire enable_2953;
-  output enable_2950;
-  wire enable_2950;
-  output enable_2946;
-  wire enable_2946;
-  output enable_2942;
-  wire enable_2942;
-  output enable_2905;
-  wire enable_2905;
-  output enable_2861;
-  wire enable_2861;
-  output enable_2860;
-  wire enable_2860;
-  output enable_2859;
-  wire enable_2859;
-  output enable_2855;
-  wire enable_2855;
-  output enable_2854;
-  wire enable_2854;
-  output enable_2853;
-  wire enable_2853;
-  output enable_2778;
-  wire enable_2778;
-  output enable_2672;
-  wire enable_2672;
+  output enable_5144;
+  wire enable_5144;
+  output enable_5109;
+  wire enable_5109;
+  output enable_5101;
+  wire enable_5101;
+  output enable_5030;
+  wire enable_5030;
+  output enable_5029;
+  wire enable_5029;
+  output enable_4918;
+  wire enable_4918;
+  output enable_4906;
+  wire enable_4906;
+  output enable_4883;
+  wire enable_4883;
+  output enable_4882;
+  wire enable_4882;
+  output enable_4848;
+  wire enable_4848;
+  output enable_4833;
+  wire enable_4833;
+  output enable_4520;
+  wire enable_4520;
+  output enable_4382;
+  wire enable_4382;
+  output enable_4341;
+  wire enable_4341;
+  output enable_4248;
+  wire enable_4248;
+  output enable_4247;
+  wire enable_4247;
+  output enable_4246;
+  wire enable_4246;
+  output enable_4245;
+  wire enable_4245;
+  output enable_4244;
+  wire enable_4244;
+  output enable_4242;
+  wire enable_4242;
+  output enable_4241;
+  wire enable_4241;
+  output enable_4239;
+  wire enable_4239;
+  output enable_4238;
+  wire enable_4238;
+  output enable_4237;
+  wire enable_4237;
+  output enable_4236;
+  wire enable_4236;
+  output enable_4235;
+  wire enable_4235;
+  output enable_4233;
+  wire enable_4233;
+  output enable_4232;
+  wire enable_4232;
+  output enable_4231;
+  wire enable_4231;
+  output enable_4229;
+  wire enable_4229;
+  output enable_4228;
+  wire enable_4228;
+  output enable_4227;
+  wire enable_4227;
+  output enable_3996;
+  wire enable_3996;
+  output enable_3913;
+  wire enable_3913;
+  output enable_3708;
+  wire enable_3708;
+  output enable_3606;
+  wire enable_3606;
+  output enable_3588;
+  wire enable_3588;
+  output enable_3546;
+  wire enable_3546;
+  output enable_2661;
+  wire enable_2661;
+  output enable_2647;
+  wire enable_2647;
+  output enable_2646;
+  wire enable_2646;
+  output enable_2645;
+  wire enable_2645;
   output enable_2642;
   wire enable_2642;
-  output enable_2641;
-  wire enable_2641;
   output enable_2640;
   wire enable_2640;
   output enable_2639;
   wire enable_2639;
-  output enable_2635;
-  wire enable_2635;
-  output enable_2634;
-  wire enable_2634;
-  output enable_2633;
-  wire enable_2633;
-  output enable_2631;
-  wire enable_2631;
-  output enable_2603;
-  wire enable_2603;
-  output enable_2561;
-  wire enable_2561;
-  output enable_2558;
-  wire enable_2558;
-  output enable_2550;
-  wire enable_2550;
-  output enable_2549;
-  wire enable_2549;
-  output enable_2548;
-  wire enable_2548;
-  output enable_2547;
-  wire enable_2547;
-  output enable_2544;
-  wire enable_2544;
-  output enable_2543;
-  wire enable_2543;
-  output enable_2542;
-  wire enable_2542;
-  output enable_2541;
-  wire enable_2541;
-  output enable_2471;
-  wire enable_2471;
-  output enable_2470;
-  wire enable_2470;
-  output enable_2468;
-  wire enable_2468;
-  output enable_2467;
-  wire enable_2467;
-  output enable_2465;
-  wire enable_2465;
-  output enable_2445;
-  wire enable_2445;
-  output enable_2414;
-  wire enable_2414;
-  output enable_2412;
-  wire enable_2412;
-  output enable_2403;
-  wire enable_2403;
-  output enable_2391;
-  wire enable_2391;
-  output enable_2386;
-  wire enable_2386;
-  output enable_2383;
-  wire enable_2383;
-  output enable_2354;
-  wire enable_2354;
-  output enable_2330;
-  wire enable_2330;
-  output enable_2305;
-  wire enable_2305;
-  output enable_2296;
-  wire enable_2296;
-  output enable_2250;
-  wire enable_2250;
-  output enable_2146;
-  wire enable_2146;
+  output enable_2576;
+  wire enable_2576;
+  output enable_2484;
+  wire enable_2484;
+  output enable_2458;
+  wire enable_2458;
+  output enable_2456;
+  wire enable_2456;
+  output enable_2455;
+  wire enable_2455;
+  output enable_2454;
+  wire enable_2454;
+  output enable_2451;
+  wire enable_2451;
+  output enable_2450;
+  wire enable_2450;
+  output enable_2449;
+  wire enable_2449;
+  output enable_2448;
+  wire enable_2448;
+  output enable_2357;
+  wire enable_2357;
+  output enable_2295;
+  wire enable_2295;
+  output enable_2287;
+  wire enable_2287;
+  output enable_2283;
+  wire enable_2283;
+  output enable_2282;
+  wire enable_2282;
+  output enable_2281;
+  wire enable_2281;
+  output enable_2280;
+  wire enable_2280;
+  output enable_2278;
+  wire enable_2278;
+  output enable_2277;
+  wire enable_2277;
+  output enable_2276;
+  wire enable_2276;
+  output enable_2275;
+  wire enable_2275;
+  output enable_2239;
+  wire enable_2239;
+  output enable_2219;
+  wire enable_2219;
+  output enable_2218;
+  wire enable_2218;
+  output enable_2217;
+  wire enable_2217;
+  output enable_2216;
+  wire enable_2216;
+  output enable_2213;
+  wire enable_2213;
+  output enable_2199;
+  wire enable_2199;
+  output enable_2198;
+  wire enable_2198;
+  output enable_2176;
+  wire enable_2176;
+  output enable_2175;
+  wire enable_2175;
+  output enable_2167;
+  wire enable_2167;
+  output enable_2155;
+  wire enable_2155;
+  output enable_2152;
+  wire enable_2152;
+  output enable_2130;
+  wire enable_2130;
+  output enable_2105;
+  wire enable_2105;
+  output enable_2097;
+  wire enable_2097;
+  output enable_2083;
+  wire enable_2083;
+  output enable_2010;
+  wire enable_2010;
+  output enable_2000;
+  wire enable_2000;
+  output enable_1980;
+  wire enable_1980;
+  output enable_1956;
+  wire enable_1956;
   output enable_1952;
   wire enable_1952;
-  output enable_1817;
-  wire enable_1817;
-  output enable_1764;
-  wire enable_1764;
-  output enable_1731;
-  wire enable_1731;
-  output enable_1673;
-  wire enable_1673;
-  output enable_1430;
-  wire enable_1430;
-  output enable_1401;
-  wire enable_1401;
-  output enable_1350;
-  wire enable_1350;
-  output enable_1178;
-  wire enable_1178;
-  output enable_1105;
-  wire enable_1105;
-  output enable_948;
-  wire enable_948;
-  output enable_927;
-  wire enable_927;
-  output enable_686;
-  wire enable_686;
-  output enable_667;
-  wire enable_667;
-  output enable_665;
-  wire enable_665;
-  output enable_591;
-  wire enable_591;
-  output enable_439;
-  wire enable_439;
-  output enable_296;
-  wire enable_296;
-  output enable_287;
-  wire enable_287;
-  output enable_97;
-  wire enable_97;
-  wire _0000_;
-  wire [273:0] _0001_;
-  wire _0002_;
-  wire [255:0] _0003_;
-  wire _0004_;
-  wire [2047:0] _0005_;
-  wire [2047:0] _0006_;
-  wire _0007_;
-  wire _0008_;
+  output enable_1940;
+  wire enable_1940;
+  output enable_1926;
+  wire enable_1926;
+  output enable_1911;
+  wire enable_1911;
+  output enable_1897;
+  wire enable_1897;
+  output enable_1895;
+  wire enable_1895;
+  output enable_1893;
+  wire enable_1893;
+  output enable_1889;
+  wire enable_1889;
+  output enable_1886;
+  wire enable_1886;
+  output enable_1883;
+  wire enable_1883;
+  output enable_1882;
+  wire enable_1882;
+  output enable_1879;
+  wire enable_1879;
+  output enable_1867;
+  wire enable_1867;
+  output enable_1861;
+  wire enable_1861;
+  output enable_1859;
+  wire enable_1859;
+  output enable_1856;
+  wire enable_1856;
+  output enable_1855;
+  wire enable_1855;
+  output enable_1854;
+  wire enable_1854;
+  output enable_1850;
+  wire enable_1850;
+  output enable_1844;
+  wire enable_1844;
+  output enable_1796;
+  wire enable_1796;
+  output enable_1773;
+  wire enable_1773;
+  output enable_1733;
+  wire enable_1733;
+  output enable_1681;
+  wire enable_1681;
+  output enable_1676;
+  wire enable_1676;
+  output enable_1527;
+  wire enable_1527;
+  output enable_1409;
+  wire enable_1409;
+  output enable_1355;
+  wire enable_1355;
+  output enable_1354;
+  wire enable_1354;
+  output enable_1212;
+  wire enable_1212;
+  output enable_1097;
+  wire enable_1097;
+  output enable_855;
+  wire enable_855;
+  output enable_837;
+  wire enable_837;
+  output enable_717;
+  wire enable_717;
+  output enable_691;
+  wire enable_691;
+  output enable_524;
+  wire enable_524;
+  output enable_324;
+  wire enable_324;
+  output enable_275;
+  wire enable_275;
+  output enable_230;
+  wire enable_230;
+  output enable_155;
+  wire enable_155;
+  output enable_154;
+  wire enable_154;
+  output enable_11;
+  wire enable_11;
+  wire [559:0] _0000_;
+  wire _0001_;
+  wire [273:0] _0002_;
+  wire _0003_;
+  wire [255:0] _0004_;
+  wire _0005_;
+  wire [559:0] _0006_;
+  wire [2047:0] _0007_;
+  wire [2047:0] _0008_;
   wire _0009_;
   wire _0010_;
   wire _0011_;
@@ -2091,8 +2131,8 @@ module acg_tb_power_enable (
   wire _0021_;
   wire _0022_;
   wire _0023_;
-  wire [1821:0] _0024_;
-  wire _0025_;
+  wire _0024_;
+  wire [1821:0] _0025_;
   wire _0026_;
   wire _0027_;
   wire _0028_;
@@ -2153,26 +2193,26 @@ module acg_tb_power_enable (
   wire _0083_;
   wire _0084_;
   wire _0085_;
-  wire [511:0] _0086_;
-  wire [255:0] _0087_;
-  wire [127:0] _0088_;
-  wire [63:0] _0089_;
-  wire [31:0] _0090_;
-  wire [15:0] _0091_;
-  wire [7:0] _0092_;
-  wire [3:0] _0093_;
-  wire [1:0] _0094_;
-  wire [6:0] _0095_;
-  wire [2:0] _0096_;
-  wire [1:0] _0097_;
-  wire [3:0] _0098_;
-  wire [1:0] _0099_;
-  wire _0100_;
-  wire _0101_;
-  wire _0102_;
-  wire _0103_;
-  wire _0104_;
-  wire _0105_;
+  wire _0086_;
+  wire _0087_;
+  wire _0088_;
+  wire _0089_;
+  wire _0090_;
+  wire _0091_;
+  wire [511:0] _0092_;
+  wire [255:0] _0093_;
+  wire [127:0] _0094_;
+  wire [63:0] _0095_;
+  wire [31:0] _0096_;
+  wire [15:0] _0097_;
+  wire [7:0] _0098_;
+  wire [3:0] _0099_;
+  wire [1:0] _0100_;
+  wire [6:0] _0101_;
+  wire [2:0] _0102_;
+  wire [1:0] _0103_;
+  wire [3:0] _0104_;
+  wire [1:0] _0105_;
   wire _0106_;
   wire _0107_;
   wire _0108_;
@@ -2203,1374 +2243,1406 @@ module acg_tb_power_enable (
   wire _0133_;
   wire _0134_;
   wire _0135_;
-  assign _0049_ = ~\u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr [3];
-  assign _0047_ = ~\u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr [1];
-  assign _0050_ = ~\u_core.u_ibc.m_r_id_r [1];
-  assign _0051_ = ~\u_core.u_ibc.m_r_id_r [0];
-  assign _0052_ = ~\u_core.u_ibc.m_r_id_r [2];
-  assign _0059_ = ~\u_core.u_txp.u_store.tail_r [0];
-  assign _0060_ = ~\u_core.u_txp.u_store.tail_r [1];
-  assign _0061_ = ~\u_core.u_txp.u_store.tail_r [2];
-  assign _0062_ = ~\u_core.u_txp.u_store.tail_r [3];
-  assign _0040_ = ~\u_core.g_requester.u_rob.u_rdrain.out_wr_ptr_r [0];
-  assign _0041_ = ~\u_core.g_requester.u_rob.u_rdrain.out_wr_ptr_r [1];
-  assign _0042_ = ~\u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr [0];
-  assign _0044_ = ~\u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr [2];
-  assign _0043_ = ~\u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr [1];
-  assign _0045_ = ~\u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr [3];
-  assign _0046_ = ~\u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr [0];
-  assign _0048_ = ~\u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr [2];
-  assign _0057_ = ~\u_core.u_ibc.u_atomic.u_alu.s2_slot_r [0];
-  assign _0056_ = ~\u_core.u_ibc.u_atomic.u_alu.s2_slot_r [1];
-  assign _0058_ = ~\u_core.u_ibc.u_atomic.u_alu.s2_slot_r [2];
-  assign _0054_ = ~\u_core.u_ibc.u_feeder.f1_slot_r [0];
-  assign _0053_ = ~\u_core.u_ibc.u_feeder.f1_slot_r [1];
-  assign _0055_ = ~\u_core.u_ibc.u_feeder.f1_slot_r [2];
+  wire _0136_;
+  wire _0137_;
+  wire _0138_;
+  wire _0139_;
+  wire _0140_;
+  wire _0141_;
+  wire _0142_;
+  wire _0143_;
+  wire _0144_;
+  wire _0145_;
+  wire _0146_;
+  wire _0147_;
+  assign _0051_ = ~\u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr [3];
+  assign _0049_ = ~\u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr [1];
+  assign _0052_ = ~\u_core.u_ibc.m_r_id_r [1];
+  assign _0053_ = ~\u_core.u_ibc.m_r_id_r [0];
+  assign _0054_ = ~\u_core.u_ibc.m_r_id_r [2];
+  assign _0061_ = ~\u_core.u_txp.u_store.tail_r [0];
+  assign _0062_ = ~\u_core.u_txp.u_store.tail_r [1];
+  assign _0063_ = ~\u_core.u_txp.u_store.tail_r [2];
+  assign _0064_ = ~\u_core.u_txp.u_store.tail_r [3];
+  assign _0042_ = ~\u_core.g_requester.u_rob.u_rdrain.out_wr_ptr_r [0];
+  assign _0043_ = ~\u_core.g_requester.u_rob.u_rdrain.out_wr_ptr_r [1];
+  assign _0044_ = ~\u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr [0];
+  assign _0046_ = ~\u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr [2];
+  assign _0045_ = ~\u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr [1];
+  assign _0047_ = ~\u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr [3];
+  assign _0048_ = ~\u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr [0];
+  assign _0050_ = ~\u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr [2];
+  assign _0059_ = ~\u_core.u_ibc.u_atomic.u_alu.s2_slot_r [0];
+  assign _0058_ = ~\u_core.u_ibc.u_atomic.u_alu.s2_slot_r [1];
+  assign _0060_ = ~\u_core.u_ibc.u_atomic.u_alu.s2_slot_r [2];
+  assign _0056_ = ~\u_core.u_ibc.u_feeder.f1_slot_r [0];
+  assign _0055_ = ~\u_core.u_ibc.u_feeder.f1_slot_r [1];
+  assign _0057_ = ~\u_core.u_ibc.u_feeder.f1_slot_r [2];
+  assign _0065_ = ~\u_core.g_requester.u_ore.u_aw.u_queue.wr_ptr_r [0];
+  assign _0066_ = ~\u_core.g_requester.u_ore.u_aw.u_queue.wr_ptr_r [1];
+  assign _0067_ = ~\u_core.g_requester.u_ore.u_ar.u_queue.wr_ptr_r [0];
+  assign _0068_ = ~\u_core.g_requester.u_ore.u_ar.u_queue.wr_ptr_r [1];
   assign n43 = ~i_rst_n;
-  assign _0063_ = ~n40;
-  assign _0064_ = ~enable_2558;
-  assign n44[1] = _0039_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [1];
-  assign _0039_ = _0048_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr [3];
-  assign n44[0] = _0038_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [0];
-  assign _0038_ = _0046_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr [1];
-  assign n53[1] = _0037_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [1];
-  assign _0037_ = \u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr [2] & _0049_;
-  assign n53[0] = _0036_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [0];
-  assign _0036_ = \u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr [0] & _0047_;
-  assign n56[1] = _0035_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [1];
-  assign _0035_ = _0048_ & _0049_;
-  assign n56[0] = _0034_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [0];
-  assign _0034_ = _0046_ & _0047_;
-  assign n55[1] = _0033_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push [1];
-  assign _0033_ = _0044_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr [3];
-  assign n55[0] = _0032_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push [0];
-  assign _0032_ = _0042_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr [1];
+  assign _0069_ = ~n42;
+  assign _0070_ = ~enable_2287;
+  assign n44[1] = _0041_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [1];
+  assign _0041_ = _0050_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr [3];
+  assign n44[0] = _0040_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [0];
+  assign _0040_ = _0048_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr [1];
+  assign n53[1] = _0039_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [1];
+  assign _0039_ = \u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr [2] & _0051_;
+  assign n53[0] = _0038_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [0];
+  assign _0038_ = \u_core.g_requester.u_rob.g_bank[0].u_bank.push_addr [0] & _0049_;
+  assign n56[1] = _0037_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [1];
+  assign _0037_ = _0050_ & _0051_;
+  assign n56[0] = _0036_ & \u_core.g_requester.u_rob.g_bank[0].u_bank.push [0];
+  assign _0036_ = _0048_ & _0049_;
+  assign n55[1] = _0035_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push [1];
+  assign _0035_ = _0046_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr [3];
+  assign n55[0] = _0034_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push [0];
+  assign _0034_ = _0044_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr [1];
+  assign n54[1] = _0033_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push [1];
+  assign _0033_ = \u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr [2] & _0047_;
+  assign n54[0] = _0032_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push [0];
+  assign _0032_ = \u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr [0] & _0045_;
   assign n45[1] = _0031_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push [1];
-  assign _0031_ = \u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr [2] & _0045_;
+  assign _0031_ = _0046_ & _0047_;
   assign n45[0] = _0030_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push [0];
-  assign _0030_ = \u_core.g_requester.u_rob.g_bank[1].u_bank.push_addr [0] & _0043_;
-  assign n54[1] = _0029_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push [1];
-  assign _0029_ = _0044_ & _0045_;
-  assign n54[0] = _0028_ & \u_core.g_requester.u_rob.g_bank[1].u_bank.push [0];
-  assign _0028_ = _0042_ & _0043_;
-  assign enable_439 = _0027_ & \u_core.g_requester.u_rob.u_rdrain.out_valid_r ;
-  assign _0027_ = _0040_ & \u_core.g_requester.u_rob.u_rdrain.out_wr_ptr_r [1];
-  assign enable_3919 = _0026_ & \u_core.g_requester.u_rob.u_rdrain.out_valid_r ;
-  assign _0026_ = \u_core.g_requester.u_rob.u_rdrain.out_wr_ptr_r [0] & _0041_;
-  assign enable_3153 = _0025_ & \u_core.g_requester.u_rob.u_rdrain.out_valid_r ;
-  assign _0025_ = _0040_ & _0041_;
-  assign n46 = _0074_ | _0052_;
-  assign n41 = _0075_ | _0052_;
-  assign n51 = _0076_ | _0052_;
-  assign _0077_ = _0051_ | _0050_;
-  assign n50 = _0077_ | \u_core.u_ibc.m_r_id_r [2];
-  assign _0074_ = \u_core.u_ibc.m_r_id_r [0] | _0050_;
-  assign n49 = _0074_ | \u_core.u_ibc.m_r_id_r [2];
-  assign _0075_ = _0051_ | \u_core.u_ibc.m_r_id_r [1];
-  assign n48 = _0075_ | \u_core.u_ibc.m_r_id_r [2];
-  assign n47 = _0076_ | \u_core.u_ibc.m_r_id_r [2];
-  assign _0114_ = _0078_ | _0055_;
-  assign _0115_ = _0079_ | _0055_;
-  assign _0116_ = _0080_ | _0055_;
-  assign _0117_ = _0081_ | _0055_;
-  assign _0078_ = _0054_ | _0053_;
-  assign _0118_ = _0078_ | \u_core.u_ibc.u_feeder.f1_slot_r [2];
-  assign _0079_ = \u_core.u_ibc.u_feeder.f1_slot_r [0] | _0053_;
-  assign _0119_ = _0079_ | \u_core.u_ibc.u_feeder.f1_slot_r [2];
-  assign _0080_ = _0054_ | \u_core.u_ibc.u_feeder.f1_slot_r [1];
-  assign _0120_ = _0080_ | \u_core.u_ibc.u_feeder.f1_slot_r [2];
-  assign _0081_ = \u_core.u_ibc.u_feeder.f1_slot_r [0] | \u_core.u_ibc.u_feeder.f1_slot_r [1];
-  assign _0121_ = _0081_ | \u_core.u_ibc.u_feeder.f1_slot_r [2];
-  assign _0076_ = \u_core.u_ibc.m_r_id_r [0] | \u_core.u_ibc.m_r_id_r [1];
-  assign _0122_ = _0082_ | _0058_;
-  assign _0123_ = _0083_ | _0058_;
-  assign _0124_ = _0084_ | _0058_;
-  assign _0125_ = _0085_ | _0058_;
-  assign _0082_ = _0057_ | _0056_;
-  assign _0126_ = _0082_ | \u_core.u_ibc.u_atomic.u_alu.s2_slot_r [2];
-  assign _0083_ = \u_core.u_ibc.u_atomic.u_alu.s2_slot_r [0] | _0056_;
-  assign _0127_ = _0083_ | \u_core.u_ibc.u_atomic.u_alu.s2_slot_r [2];
-  assign _0084_ = _0057_ | \u_core.u_ibc.u_atomic.u_alu.s2_slot_r [1];
-  assign _0128_ = _0084_ | \u_core.u_ibc.u_atomic.u_alu.s2_slot_r [2];
-  assign _0085_ = \u_core.u_ibc.u_atomic.u_alu.s2_slot_r [0] | \u_core.u_ibc.u_atomic.u_alu.s2_slot_r [1];
-  assign _0129_ = _0085_ | \u_core.u_ibc.u_atomic.u_alu.s2_slot_r [2];
-  assign _0086_[0] = \u_core.u_dll.u_rx.rx_rest [0] | \u_core.u_dll.u_rx.rx_rest [1];
-  assign _0086_[1] = \u_core.u_dll.u_rx.rx_rest [2] | \u_core.u_dll.u_rx.rx_rest [3];
-  assign _0086_[2] = \u_core.u_dll.u_rx.rx_rest [4] | \u_core.u_dll.u_rx.rx_rest [5];
-  assign _0086_[3] = \u_core.u_dll.u_rx.rx_rest [6] | \u_core.u_dll.u_rx.rx_rest [7];
-  assign _0086_[4] = \u_core.u_dll.u_rx.rx_rest [8] | \u_core.u_dll.u_rx.rx_rest [9];
-  assign _0086_[5] = \u_core.u_dll.u_rx.rx_rest [10] | \u_core.u_dll.u_rx.rx_rest [11];
-  assign _0086_[6] = \u_core.u_dll.u_rx.rx_rest [12] | \u_core.u_dll.u_rx.rx_rest [13];
-  assign _0086_[7] = \u_core.u_dll.u_rx.rx_rest [14] | \u_core.u_dll.u_rx.rx_rest [15];
-  assign _0086_[8] = \u_core.u_dll.u_rx.rx_rest [16] | \u_core.u_dll.u_rx.rx_rest [17];
-  assign _0086_[9] = \u_core.u_dll.u_rx.rx_rest [18] | \u_core.u_dll.u_rx.rx_rest [19];
-  assign _0086_[10] = \u_core.u_dll.u_rx.rx_rest [20] | \u_core.u_dll.u_rx.rx_rest [21];
-  assign _0086_[11] = \u_core.u_dll.u_rx.rx_rest [22] | \u_core.u_dll.u_rx.rx_rest [23];
-  assign _0086_[12] = \u_core.u_dll.u_rx.rx_rest [24] | \u_core.u_dll.u_rx.rx_rest [25];
-  assign _0086_[13] = \u_core.u_dll.u_rx.rx_rest [26] | \u_core.u_dll.u_rx.rx_rest [27];
-  assign _0086_[14] = \u_core.u_dll.u_rx.rx_rest [28] | \u_core.u_dll.u_rx.rx_rest [29];
-  assign _0086_[15] = \u_core.u_dll.u_rx.rx_rest [30] | \u_core.u_dll.u_rx.rx_rest [31];
-  assign _0086_[16] = \u_core.u_dll.u_rx.rx_rest [32] | \u_core.u_dll.u_rx.rx_rest [33];
-  assign _0086_[17] = \u_core.u_dll.u_rx.rx_rest [34] | \u_core.u_dll.u_rx.rx_rest [35];
-  assign _0086_[18] = \u_core.u_dll.u_rx.rx_rest [36] | \u_core.u_dll.u_rx.rx_rest [37];
-  assign _0086_[19] = \u_core.u_dll.u_rx.rx_rest [38] | \u_core.u_dll.u_rx.rx_rest [39];
-  assign _0086_[20] = \u_core.u_dll.u_rx.rx_rest [40] | \u_core.u_dll.u_rx.rx_rest [41];
-  assign _0086_[21] = \u_core.u_dll.u_rx.rx_rest [42] | \u_core.u_dll.u_rx.rx_rest [43];
-  assign _0086_[22] = \u_core.u_dll.u_rx.rx_rest [44] | \u_core.u_dll.u_rx.rx_rest [45];
-  assign _0086_[23] = \u_core.u_dll.u_rx.rx_rest [46] | \u_core.u_dll.u_rx.rx_rest [47];
-  assign _0086_[24] = \u_core.u_dll.u_rx.rx_rest [48] | \u_core.u_dll.u_rx.rx_rest [49];
-  assign _0086_[25] = \u_core.u_dll.u_rx.rx_rest [50] | \u_core.u_dll.u_rx.rx_rest [51];
-  assign _0086_[26] = \u_core.u_dll.u_rx.rx_rest [52] | \u_core.u_dll.u_rx.rx_rest [53];
-  assign _0086_[27] = \u_core.u_dll.u_rx.rx_rest [54] | \u_core.u_dll.u_rx.rx_rest [55];
-  assign _0086_[28] = \u_core.u_dll.u_rx.rx_rest [56] | \u_core.u_dll.u_rx.rx_rest [57];
-  assign _0086_[29] = \u_core.u_dll.u_rx.rx_rest [58] | \u_core.u_dll.u_rx.rx_rest [59];
-  assign _0086_[30] = \u_core.u_dll.u_rx.rx_rest [60] | \u_core.u_dll.u_rx.rx_rest [61];
-  assign _0086_[31] = \u_core.u_dll.u_rx.rx_rest [62] | \u_core.u_dll.u_rx.rx_rest [63];
-  assign _0086_[32] = \u_core.u_dll.u_rx.rx_rest [64] | \u_core.u_dll.u_rx.rx_rest [65];
-  assign _0086_[33] = \u_core.u_dll.u_rx.rx_rest [66] | \u_core.u_dll.u_rx.rx_rest [67];
-  assign _0086_[34] = \u_core.u_dll.u_rx.rx_rest [68] | \u_core.u_dll.u_rx.rx_rest [69];
-  assign _0086_[35] = \u_core.u_dll.u_rx.rx_rest [70] | \u_core.u_dll.u_rx.rx_rest [71];
-  assign _0086_[36] = \u_core.u_dll.u_rx.rx_rest [72] | \u_core.u_dll.u_rx.rx_rest [73];
-  assign _0086_[37] = \u_core.u_dll.u_rx.rx_rest [74] | \u_core.u_dll.u_rx.rx_rest [75];
-  assign _0086_[38] = \u_core.u_dll.u_rx.rx_rest [76] | \u_core.u_dll.u_rx.rx_rest [77];
-  assign _0086_[39] = \u_core.u_dll.u_rx.rx_rest [78] | \u_core.u_dll.u_rx.rx_rest [79];
-  assign _0086_[40] = \u_core.u_dll.u_rx.rx_rest [80] | \u_core.u_dll.u_rx.rx_rest [81];
-  assign _0086_[41] = \u_core.u_dll.u_rx.rx_rest [82] | \u_core.u_dll.u_rx.rx_rest [83];
-  assign _0086_[42] = \u_core.u_dll.u_rx.rx_rest [84] | \u_core.u_dll.u_rx.rx_rest [85];
-  assign _0086_[43] = \u_core.u_dll.u_rx.rx_rest [86] | \u_core.u_dll.u_rx.rx_rest [87];
-  assign _0086_[44] = \u_core.u_dll.u_rx.rx_rest [88] | \u_core.u_dll.u_rx.rx_rest [89];
-  assign _0086_[45] = \u_core.u_dll.u_rx.rx_rest [90] | \u_core.u_dll.u_rx.rx_rest [91];
-  assign _0086_[46] = \u_core.u_dll.u_rx.rx_rest [92] | \u_core.u_dll.u_rx.rx_rest [93];
-  assign _0086_[47] = \u_core.u_dll.u_rx.rx_rest [94] | \u_core.u_dll.u_rx.rx_rest [95];
-  assign _0086_[48] = \u_core.u_dll.u_rx.rx_rest [96] | \u_core.u_dll.u_rx.rx_rest [97];
-  assign _0086_[49] = \u_core.u_dll.u_rx.rx_rest [98] | \u_core.u_dll.u_rx.rx_rest [99];
-  assign _0086_[50] = \u_core.u_dll.u_rx.rx_rest [100] | \u_core.u_dll.u_rx.rx_rest [101];
-  assign _0086_[51] = \u_core.u_dll.u_rx.rx_rest [102] | \u_core.u_dll.u_rx.rx_rest [103];
-  assign _0086_[52] = \u_core.u_dll.u_rx.rx_rest [104] | \u_core.u_dll.u_rx.rx_rest [105];
-  assign _0086_[53] = \u_core.u_dll.u_rx.rx_rest [106] | \u_core.u_dll.u_rx.rx_rest [107];
-  assign _0086_[54] = \u_core.u_dll.u_rx.rx_rest [108] | \u_core.u_dll.u_rx.rx_rest [109];
-  assign _0086_[55] = \u_core.u_dll.u_rx.rx_rest [110] | \u_core.u_dll.u_rx.rx_rest [111];
-  assign _0086_[56] = \u_core.u_dll.u_rx.rx_rest [112] | \u_core.u_dll.u_rx.rx_rest [113];
-  assign _0086_[57] = \u_core.u_dll.u_rx.rx_rest [114] | \u_core.u_dll.u_rx.rx_rest [115];
-  assign _0086_[58] = \u_core.u_dll.u_rx.rx_rest [116] | \u_core.u_dll.u_rx.rx_rest [117];
-  assign _0086_[59] = \u_core.u_dll.u_rx.rx_rest [118] | \u_core.u_dll.u_rx.rx_rest [119];
-  assign _0086_[60] = \u_core.u_dll.u_rx.rx_rest [120] | \u_core.u_dll.u_rx.rx_rest [121];
-  assign _0086_[61] = i_rx_data[122] | i_rx_data[123];
-  assign _0086_[62] = i_rx_data[124] | i_rx_data[125];
-  assign _0086_[63] = i_rx_data[126] | i_rx_data[127];
-  assign _0086_[64] = i_rx_data[128] | i_rx_data[129];
-  assign _0086_[65] = i_rx_data[130] | i_rx_data[131];
-  assign _0086_[66] = i_rx_data[132] | i_rx_data[133];
-  assign _0086_[67] = i_rx_data[134] | i_rx_data[135];
-  assign _0086_[68] = i_rx_data[136] | i_rx_data[137];
-  assign _0086_[69] = i_rx_data[138] | i_rx_data[139];
-  assign _0086_[70] = i_rx_data[140] | i_rx_data[141];
-  assign _0086_[71] = i_rx_data[142] | i_rx_data[143];
-  assign _0086_[72] = i_rx_data[144] | i_rx_data[145];
-  assign _0086_[73] = i_rx_data[146] | i_rx_data[147];
-  assign _0086_[74] = i_rx_data[148] | i_rx_data[149];
-  assign _0086_[75] = i_rx_data[150] | i_rx_data[151];
-  assign _0086_[76] = i_rx_data[152] | i_rx_data[153];
-  assign _0086_[77] = i_rx_data[154] | i_rx_data[155];
-  assign _0086_[78] = i_rx_data[156] | i_rx_data[157];
-  assign _0086_[79] = i_rx_data[158] | i_rx_data[159];
-  assign _0086_[80] = i_rx_data[160] | i_rx_data[161];
-  assign _0086_[81] = i_rx_data[162] | i_rx_data[163];
-  assign _0086_[82] = i_rx_data[164] | i_rx_data[165];
-  assign _0086_[83] = i_rx_data[166] | i_rx_data[167];
-  assign _0086_[84] = i_rx_data[168] | i_rx_data[169];
-  assign _0086_[85] = i_rx_data[170] | i_rx_data[171];
-  assign _0086_[86] = i_rx_data[172] | i_rx_data[173];
-  assign _0086_[87] = i_rx_data[174] | i_rx_data[175];
-  assign _0086_[88] = i_rx_data[176] | i_rx_data[177];
-  assign _0086_[89] = i_rx_data[178] | i_rx_data[179];
-  assign _0086_[90] = i_rx_data[180] | i_rx_data[181];
-  assign _0086_[91] = i_rx_data[182] | i_rx_data[183];
-  assign _0086_[92] = i_rx_data[184] | i_rx_data[185];
-  assign _0086_[93] = i_rx_data[186] | i_rx_data[187];
-  assign _0086_[94] = i_rx_data[188] | i_rx_data[189];
-  assign _0086_[95] = i_rx_data[190] | i_rx_data[191];
-  assign _0086_[96] = i_rx_data[192] | i_rx_data[193];
-  assign _0086_[97] = i_rx_data[194] | i_rx_data[195];
-  assign _0086_[98] = i_rx_data[196] | i_rx_data[197];
-  assign _0086_[99] = i_rx_data[198] | i_rx_data[199];
-  assign _0086_[100] = i_rx_data[200] | i_rx_data[201];
-  assign _0086_[101] = i_rx_data[202] | i_rx_data[203];
-  assign _0086_[102] = i_rx_data[204] | i_rx_data[205];
-  assign _0086_[103] = i_rx_data[206] | i_rx_data[207];
-  assign _0086_[104] = i_rx_data[208] | i_rx_data[209];
-  assign _0086_[105] = i_rx_data[210] | i_rx_data[211];
-  assign _0086_[106] = i_rx_data[212] | i_rx_data[213];
-  assign _0086_[107] = i_rx_data[214] | i_rx_data[215];
-  assign _0086_[108] = i_rx_data[216] | i_rx_data[217];
-  assign _0086_[109] = i_rx_data[218] | i_rx_data[219];
-  assign _0086_[110] = i_rx_data[220] | i_rx_data[221];
-  assign _0086_[111] = i_rx_data[222] | i_rx_data[223];
-  assign _0086_[112] = i_rx_data[224] | i_rx_data[225];
-  assign _0086_[113] = i_rx_data[226] | i_rx_data[227];
-  assign _0086_[114] = i_rx_data[228] | i_rx_data[229];
-  assign _0086_[115] = i_rx_data[230] | i_rx_data[231];
-  assign _0086_[116] = i_rx_data[232] | i_rx_data[233];
-  assign _0086_[117] = i_rx_data[234] | i_rx_data[235];
-  assign _0086_[118] = i_rx_data[236] | i_rx_data[237];
-  assign _0086_[119] = i_rx_data[238] | i_rx_data[239];
-  assign _0086_[120] = i_rx_data[240] | i_rx_data[241];
-  assign _0086_[121] = i_rx_data[242] | i_rx_data[243];
-  assign _0086_[122] = i_rx_data[244] | i_rx_data[245];
-  assign _0086_[123] = i_rx_data[246] | i_rx_data[247];
-  assign _0086_[124] = i_rx_data[248] | i_rx_data[249];
-  assign _0086_[125] = i_rx_data[250] | i_rx_data[251];
-  assign _0086_[126] = i_rx_data[252] | i_rx_data[253];
-  assign _0086_[127] = i_rx_data[254] | i_rx_data[255];
-  assign _0086_[128] = i_rx_data[256] | i_rx_data[257];
-  assign _0086_[129] = i_rx_data[258] | i_rx_data[259];
-  assign _0086_[130] = i_rx_data[260] | i_rx_data[261];
-  assign _0086_[131] = i_rx_data[262] | i_rx_data[263];
-  assign _0086_[132] = i_rx_data[264] | i_rx_data[265];
-  assign _0086_[133] = i_rx_data[266] | i_rx_data[267];
-  assign _0086_[134] = i_rx_data[268] | i_rx_data[269];
-  assign _0086_[135] = i_rx_data[270] | i_rx_data[271];
-  assign _0086_[136] = i_rx_data[272] | i_rx_data[273];
-  assign _0086_[137] = i_rx_data[274] | i_rx_data[275];
-  assign _0086_[138] = i_rx_data[276] | i_rx_data[277];
-  assign _0086_[139] = i_rx_data[278] | i_rx_data[279];
-  assign _0086_[140] = i_rx_data[280] | i_rx_data[281];
-  assign _0086_[141] = i_rx_data[282] | i_rx_data[283];
-  assign _0086_[142] = i_rx_data[284] | i_rx_data[285];
-  assign _0086_[143] = i_rx_data[286] | i_rx_data[287];
-  assign _0086_[144] = i_rx_data[288] | i_rx_data[289];
-  assign _0086_[145] = i_rx_data[290] | i_rx_data[291];
-  assign _0086_[146] = i_rx_data[292] | i_rx_data[293];
-  assign _0086_[147] = i_rx_data[294] | i_rx_data[295];
-  assign _0086_[148] = i_rx_data[296] | i_rx_data[297];
-  assign _0086_[149] = i_rx_data[298] | i_rx_data[299];
-  assign _0086_[150] = i_rx_data[300] | i_rx_data[301];
-  assign _0086_[151] = i_rx_data[302] | i_rx_data[303];
-  assign _0086_[152] = i_rx_data[304] | i_rx_data[305];
-  assign _0086_[153] = i_rx_data[306] | i_rx_data[307];
-  assign _0086_[154] = i_rx_data[308] | i_rx_data[309];
-  assign _0086_[155] = i_rx_data[310] | i_rx_data[311];
-  assign _0086_[156] = i_rx_data[312] | i_rx_data[313];
-  assign _0086_[157] = i_rx_data[314] | i_rx_data[315];
-  assign _0086_[158] = i_rx_data[316] | i_rx_data[317];
-  assign _0086_[159] = i_rx_data[318] | i_rx_data[319];
-  assign _0086_[160] = i_rx_data[320] | i_rx_data[321];
-  assign _0086_[161] = i_rx_data[322] | i_rx_data[323];
-  assign _0086_[162] = i_rx_data[324] | i_rx_data[325];
-  assign _0086_[163] = i_rx_data[326] | i_rx_data[327];
-  assign _0086_[164] = i_rx_data[328] | i_rx_data[329];
-  assign _0086_[165] = i_rx_data[330] | i_rx_data[331];
-  assign _0086_[166] = i_rx_data[332] | i_rx_data[333];
-  assign _0086_[167] = i_rx_data[334] | i_rx_data[335];
-  assign _0086_[168] = i_rx_data[336] | i_rx_data[337];
-  assign _0086_[169] = i_rx_data[338] | i_rx_data[339];
-  assign _0086_[170] = i_rx_data[340] | i_rx_data[341];
-  assign _0086_[171] = i_rx_data[342] | i_rx_data[343];
-  assign _0086_[172] = i_rx_data[344] | i_rx_data[345];
-  assign _0086_[173] = i_rx_data[346] | i_rx_data[347];
-  assign _0086_[174] = i_rx_data[348] | i_rx_data[349];
-  assign _0086_[175] = i_rx_data[350] | i_rx_data[351];
-  assign _0086_[176] = i_rx_data[352] | i_rx_data[353];
-  assign _0086_[177] = i_rx_data[354] | i_rx_data[355];
-  assign _0086_[178] = i_rx_data[356] | i_rx_data[357];
-  assign _0086_[179] = i_rx_data[358] | i_rx_data[359];
-  assign _0086_[180] = i_rx_data[360] | i_rx_data[361];
-  assign _0086_[181] = i_rx_data[362] | i_rx_data[363];
-  assign _0086_[182] = i_rx_data[364] | i_rx_data[365];
-  assign _0086_[183] = i_rx_data[366] | i_rx_data[367];
-  assign _0086_[184] = i_rx_data[368] | i_rx_data[369];
-  assign _0086_[185] = i_rx_data[370] | i_rx_data[371];
-  assign _0086_[186] = i_rx_data[372] | i_rx_data[373];
-  assign _0086_[187] = i_rx_data[374] | i_rx_data[375];
-  assign _0086_[188] = i_rx_data[376] | i_rx_data[377];
-  assign _0086_[189] = i_rx_data[378] | i_rx_data[379];
-  assign _0086_[190] = i_rx_data[380] | i_rx_data[381];
-  assign _0086_[191] = i_rx_data[382] | i_rx_data[383];
-  assign _0086_[192] = i_rx_data[384] | i_rx_data[385];
-  assign _0086_[193] = i_rx_data[386] | i_rx_data[387];
-  assign _0086_[194] = i_rx_data[388] | i_rx_data[389];
-  assign _0086_[195] = i_rx_data[390] | i_rx_data[391];
-  assign _0086_[196] = i_rx_data[392] | i_rx_data[393];
-  assign _0086_[197] = i_rx_data[394] | i_rx_data[395];
-  assign _0086_[198] = i_rx_data[396] | i_rx_data[397];
-  assign _0086_[199] = i_rx_data[398] | i_rx_data[399];
-  assign _0086_[200] = i_rx_data[400] | i_rx_data[401];
-  assign _0086_[201] = i_rx_data[402] | i_rx_data[403];
-  assign _0086_[202] = i_rx_data[404] | i_rx_data[405];
-  assign _0086_[203] = i_rx_data[406] | i_rx_data[407];
-  assign _0086_[204] = i_rx_data[408] | i_rx_data[409];
-  assign _0086_[205] = i_rx_data[410] | i_rx_data[411];
-  assign _0086_[206] = i_rx_data[412] | i_rx_data[413];
-  assign _0086_[207] = i_rx_data[414] | i_rx_data[415];
-  assign _0086_[208] = i_rx_data[416] | i_rx_data[417];
-  assign _0086_[209] = i_rx_data[418] | i_rx_data[419];
-  assign _0086_[210] = i_rx_data[420] | i_rx_data[421];
-  assign _0086_[211] = i_rx_data[422] | i_rx_data[423];
-  assign _0086_[212] = i_rx_data[424] | i_rx_data[425];
-  assign _0086_[213] = i_rx_data[426] | i_rx_data[427];
-  assign _0086_[214] = i_rx_data[428] | i_rx_data[429];
-  assign _0086_[215] = i_rx_data[430] | i_rx_data[431];
-  assign _0086_[216] = i_rx_data[432] | i_rx_data[433];
-  assign _0086_[217] = i_rx_data[434] | i_rx_data[435];
-  assign _0086_[218] = i_rx_data[436] | i_rx_data[437];
-  assign _0086_[219] = i_rx_data[438] | i_rx_data[439];
-  assign _0086_[220] = i_rx_data[440] | i_rx_data[441];
-  assign _0086_[221] = i_rx_data[442] | i_rx_data[443];
-  assign _0086_[222] = i_rx_data[444] | i_rx_data[445];
-  assign _0086_[223] = i_rx_data[446] | i_rx_data[447];
-  assign _0086_[224] = i_rx_data[448] | i_rx_data[449];
-  assign _0086_[225] = i_rx_data[450] | i_rx_data[451];
-  assign _0086_[226] = i_rx_data[452] | i_rx_data[453];
-  assign _0086_[227] = i_rx_data[454] | i_rx_data[455];
-  assign _0086_[228] = i_rx_data[456] | i_rx_data[457];
-  assign _0086_[229] = i_rx_data[458] | i_rx_data[459];
-  assign _0086_[230] = i_rx_data[460] | i_rx_data[461];
-  assign _0086_[231] = i_rx_data[462] | i_rx_data[463];
-  assign _0086_[232] = i_rx_data[464] | i_rx_data[465];
-  assign _0086_[233] = i_rx_data[466] | i_rx_data[467];
-  assign _0086_[234] = i_rx_data[468] | i_rx_data[469];
-  assign _0086_[235] = i_rx_data[470] | i_rx_data[471];
-  assign _0086_[236] = i_rx_data[472] | i_rx_data[473];
-  assign _0086_[237] = i_rx_data[474] | i_rx_data[475];
-  assign _0086_[238] = i_rx_data[476] | i_rx_data[477];
-  assign _0086_[239] = i_rx_data[478] | i_rx_data[479];
-  assign _0086_[240] = i_rx_data[480] | i_rx_data[481];
-  assign _0086_[241] = i_rx_data[482] | i_rx_data[483];
-  assign _0086_[242] = i_rx_data[484] | i_rx_data[485];
-  assign _0086_[243] = i_rx_data[486] | i_rx_data[487];
-  assign _0086_[244] = i_rx_data[488] | i_rx_data[489];
-  assign _0086_[245] = i_rx_data[490] | i_rx_data[491];
-  assign _0086_[246] = i_rx_data[492] | i_rx_data[493];
-  assign _0086_[247] = i_rx_data[494] | i_rx_data[495];
-  assign _0086_[248] = i_rx_data[496] | i_rx_data[497];
-  assign _0086_[249] = i_rx_data[498] | i_rx_data[499];
-  assign _0086_[250] = i_rx_data[500] | i_rx_data[501];
-  assign _0086_[251] = i_rx_data[502] | i_rx_data[503];
-  assign _0086_[252] = i_rx_data[504] | i_rx_data[505];
-  assign _0086_[253] = i_rx_data[506] | i_rx_data[507];
-  assign _0086_[254] = i_rx_data[508] | i_rx_data[509];
-  assign _0086_[255] = i_rx_data[510] | i_rx_data[511];
-  assign _0086_[256] = i_rx_data[512] | i_rx_data[513];
-  assign _0086_[257] = i_rx_data[514] | i_rx_data[515];
-  assign _0086_[258] = i_rx_data[516] | i_rx_data[517];
-  assign _0086_[259] = i_rx_data[518] | i_rx_data[519];
-  assign _0086_[260] = i_rx_data[520] | i_rx_data[521];
-  assign _0086_[261] = i_rx_data[522] | i_rx_data[523];
-  assign _0086_[262] = i_rx_data[524] | i_rx_data[525];
-  assign _0086_[263] = i_rx_data[526] | i_rx_data[527];
-  assign _0086_[264] = i_rx_data[528] | i_rx_data[529];
-  assign _0086_[265] = i_rx_data[530] | i_rx_data[531];
-  assign _0086_[266] = i_rx_data[532] | i_rx_data[533];
-  assign _0086_[267] = i_rx_data[534] | i_rx_data[535];
-  assign _0086_[268] = i_rx_data[536] | i_rx_data[537];
-  assign _0086_[269] = i_rx_data[538] | i_rx_data[539];
-  assign _0086_[270] = i_rx_data[540] | i_rx_data[541];
-  assign _0086_[271] = i_rx_data[542] | i_rx_data[543];
-  assign _0086_[272] = i_rx_data[544] | i_rx_data[545];
-  assign _0086_[273] = i_rx_data[546] | i_rx_data[547];
-  assign _0086_[274] = i_rx_data[548] | i_rx_data[549];
-  assign _0086_[275] = i_rx_data[550] | i_rx_data[551];
-  assign _0086_[276] = i_rx_data[552] | i_rx_data[553];
-  assign _0086_[277] = i_rx_data[554] | i_rx_data[555];
-  assign _0086_[278] = i_rx_data[556] | i_rx_data[557];
-  assign _0086_[279] = i_rx_data[558] | i_rx_data[559];
-  assign _0086_[280] = i_rx_data[560] | i_rx_data[561];
-  assign _0086_[281] = i_rx_data[562] | i_rx_data[563];
-  assign _0086_[282] = i_rx_data[564] | i_rx_data[565];
-  assign _0086_[283] = i_rx_data[566] | i_rx_data[567];
-  assign _0086_[284] = i_rx_data[568] | i_rx_data[569];
-  assign _0086_[285] = i_rx_data[570] | i_rx_data[571];
-  assign _0086_[286] = i_rx_data[572] | i_rx_data[573];
-  assign _0086_[287] = i_rx_data[574] | i_rx_data[575];
-  assign _0086_[288] = i_rx_data[576] | i_rx_data[577];
-  assign _0086_[289] = i_rx_data[578] | i_rx_data[579];
-  assign _0086_[290] = i_rx_data[580] | i_rx_data[581];
-  assign _0086_[291] = i_rx_data[582] | i_rx_data[583];
-  assign _0086_[292] = i_rx_data[584] | i_rx_data[585];
-  assign _0086_[293] = i_rx_data[586] | i_rx_data[587];
-  assign _0086_[294] = i_rx_data[588] | i_rx_data[589];
-  assign _0086_[295] = i_rx_data[590] | i_rx_data[591];
-  assign _0086_[296] = i_rx_data[592] | i_rx_data[593];
-  assign _0086_[297] = i_rx_data[594] | i_rx_data[595];
-  assign _0086_[298] = i_rx_data[596] | i_rx_data[597];
-  assign _0086_[299] = i_rx_data[598] | i_rx_data[599];
-  assign _0086_[300] = i_rx_data[600] | i_rx_data[601];
-  assign _0086_[301] = i_rx_data[602] | i_rx_data[603];
-  assign _0086_[302] = i_rx_data[604] | i_rx_data[605];
-  assign _0086_[303] = i_rx_data[606] | i_rx_data[607];
-  assign _0086_[304] = i_rx_data[608] | i_rx_data[609];
-  assign _0086_[305] = i_rx_data[610] | i_rx_data[611];
-  assign _0086_[306] = i_rx_data[612] | i_rx_data[613];
-  assign _0086_[307] = i_rx_data[614] | i_rx_data[615];
-  assign _0086_[308] = i_rx_data[616] | i_rx_data[617];
-  assign _0086_[309] = i_rx_data[618] | i_rx_data[619];
-  assign _0086_[310] = i_rx_data[620] | i_rx_data[621];
-  assign _0086_[311] = i_rx_data[622] | i_rx_data[623];
-  assign _0086_[312] = i_rx_data[624] | i_rx_data[625];
-  assign _0086_[313] = i_rx_data[626] | i_rx_data[627];
-  assign _0086_[314] = i_rx_data[628] | i_rx_data[629];
-  assign _0086_[315] = i_rx_data[630] | i_rx_data[631];
-  assign _0086_[316] = i_rx_data[632] | i_rx_data[633];
-  assign _0086_[317] = i_rx_data[634] | i_rx_data[635];
-  assign _0086_[318] = i_rx_data[636] | i_rx_data[637];
-  assign _0086_[319] = i_rx_data[638] | i_rx_data[639];
-  assign _0086_[320] = i_rx_data[640] | i_rx_data[641];
-  assign _0086_[321] = i_rx_data[642] | i_rx_data[643];
-  assign _0086_[322] = i_rx_data[644] | i_rx_data[645];
-  assign _0086_[323] = i_rx_data[646] | i_rx_data[647];
-  assign _0086_[324] = i_rx_data[648] | i_rx_data[649];
-  assign _0086_[325] = i_rx_data[650] | i_rx_data[651];
-  assign _0086_[326] = i_rx_data[652] | i_rx_data[653];
-  assign _0086_[327] = i_rx_data[654] | i_rx_data[655];
-  assign _0086_[328] = i_rx_data[656] | i_rx_data[657];
-  assign _0086_[329] = i_rx_data[658] | i_rx_data[659];
-  assign _0086_[330] = i_rx_data[660] | i_rx_data[661];
-  assign _0086_[331] = i_rx_data[662] | i_rx_data[663];
-  assign _0086_[332] = i_rx_data[664] | i_rx_data[665];
-  assign _0086_[333] = i_rx_data[666] | i_rx_data[667];
-  assign _0086_[334] = i_rx_data[668] | i_rx_data[669];
-  assign _0086_[335] = i_rx_data[670] | i_rx_data[671];
-  assign _0086_[336] = i_rx_data[672] | i_rx_data[673];
-  assign _0086_[337] = i_rx_data[674] | i_rx_data[675];
-  assign _0086_[338] = i_rx_data[676] | i_rx_data[677];
-  assign _0086_[339] = i_rx_data[678] | i_rx_data[679];
-  assign _0086_[340] = i_rx_data[680] | i_rx_data[681];
-  assign _0086_[341] = i_rx_data[682] | i_rx_data[683];
-  assign _0086_[342] = i_rx_data[684] | i_rx_data[685];
-  assign _0086_[343] = i_rx_data[686] | i_rx_data[687];
-  assign _0086_[344] = i_rx_data[688] | i_rx_data[689];
-  assign _0086_[345] = i_rx_data[690] | i_rx_data[691];
-  assign _0086_[346] = i_rx_data[692] | i_rx_data[693];
-  assign _0086_[347] = i_rx_data[694] | i_rx_data[695];
-  assign _0086_[348] = i_rx_data[696] | i_rx_data[697];
-  assign _0086_[349] = i_rx_data[698] | i_rx_data[699];
-  assign _0086_[350] = i_rx_data[700] | i_rx_data[701];
-  assign _0086_[351] = i_rx_data[702] | i_rx_data[703];
-  assign _0086_[352] = i_rx_data[704] | i_rx_data[705];
-  assign _0086_[353] = i_rx_data[706] | i_rx_data[707];
-  assign _0086_[354] = i_rx_data[708] | i_rx_data[709];
-  assign _0086_[355] = i_rx_data[710] | i_rx_data[711];
-  assign _0086_[356] = i_rx_data[712] | i_rx_data[713];
-  assign _0086_[357] = i_rx_data[714] | i_rx_data[715];
-  assign _0086_[358] = i_rx_data[716] | i_rx_data[717];
-  assign _0086_[359] = i_rx_data[718] | i_rx_data[719];
-  assign _0086_[360] = i_rx_data[720] | i_rx_data[721];
-  assign _0086_[361] = i_rx_data[722] | i_rx_data[723];
-  assign _0086_[362] = i_rx_data[724] | i_rx_data[725];
-  assign _0086_[363] = i_rx_data[726] | i_rx_data[727];
-  assign _0086_[364] = i_rx_data[728] | i_rx_data[729];
-  assign _0086_[365] = i_rx_data[730] | i_rx_data[731];
-  assign _0086_[366] = i_rx_data[732] | i_rx_data[733];
-  assign _0086_[367] = i_rx_data[734] | i_rx_data[735];
-  assign _0086_[368] = i_rx_data[736] | i_rx_data[737];
-  assign _0086_[369] = i_rx_data[738] | i_rx_data[739];
-  assign _0086_[370] = i_rx_data[740] | i_rx_data[741];
-  assign _0086_[371] = i_rx_data[742] | i_rx_data[743];
-  assign _0086_[372] = i_rx_data[744] | i_rx_data[745];
-  assign _0086_[373] = i_rx_data[746] | i_rx_data[747];
-  assign _0086_[374] = i_rx_data[748] | i_rx_data[749];
-  assign _0086_[375] = i_rx_data[750] | i_rx_data[751];
-  assign _0086_[376] = i_rx_data[752] | i_rx_data[753];
-  assign _0086_[377] = i_rx_data[754] | i_rx_data[755];
-  assign _0086_[378] = i_rx_data[756] | i_rx_data[757];
-  assign _0086_[379] = i_rx_data[758] | i_rx_data[759];
-  assign _0086_[380] = i_rx_data[760] | i_rx_data[761];
-  assign _0086_[381] = i_rx_data[762] | i_rx_data[763];
-  assign _0086_[382] = i_rx_data[764] | i_rx_data[765];
-  assign _0086_[383] = i_rx_data[766] | i_rx_data[767];
-  assign _0086_[384] = i_rx_data[768] | i_rx_data[769];
-  assign _0086_[385] = i_rx_data[770] | i_rx_data[771];
-  assign _0086_[386] = i_rx_data[772] | i_rx_data[773];
-  assign _0086_[387] = i_rx_data[774] | i_rx_data[775];
-  assign _0086_[388] = i_rx_data[776] | i_rx_data[777];
-  assign _0086_[389] = i_rx_data[778] | i_rx_data[779];
-  assign _0086_[390] = i_rx_data[780] | i_rx_data[781];
-  assign _0086_[391] = i_rx_data[782] | i_rx_data[783];
-  assign _0086_[392] = i_rx_data[784] | i_rx_data[785];
-  assign _0086_[393] = i_rx_data[786] | i_rx_data[787];
-  assign _0086_[394] = i_rx_data[788] | i_rx_data[789];
-  assign _0086_[395] = i_rx_data[790] | i_rx_data[791];
-  assign _0086_[396] = i_rx_data[792] | i_rx_data[793];
-  assign _0086_[397] = i_rx_data[794] | i_rx_data[795];
-  assign _0086_[398] = i_rx_data[796] | i_rx_data[797];
-  assign _0086_[399] = i_rx_data[798] | i_rx_data[799];
-  assign _0086_[400] = i_rx_data[800] | i_rx_data[801];
-  assign _0086_[401] = i_rx_data[802] | i_rx_data[803];
-  assign _0086_[402] = i_rx_data[804] | i_rx_data[805];
-  assign _0086_[403] = i_rx_data[806] | i_rx_data[807];
-  assign _0086_[404] = i_rx_data[808] | i_rx_data[809];
-  assign _0086_[405] = i_rx_data[810] | i_rx_data[811];
-  assign _0086_[406] = i_rx_data[812] | i_rx_data[813];
-  assign _0086_[407] = i_rx_data[814] | i_rx_data[815];
-  assign _0086_[408] = i_rx_data[816] | i_rx_data[817];
-  assign _0086_[409] = i_rx_data[818] | i_rx_data[819];
-  assign _0086_[410] = i_rx_data[820] | i_rx_data[821];
-  assign _0086_[411] = i_rx_data[822] | i_rx_data[823];
-  assign _0086_[412] = i_rx_data[824] | i_rx_data[825];
-  assign _0086_[413] = i_rx_data[826] | i_rx_data[827];
-  assign _0086_[414] = i_rx_data[828] | i_rx_data[829];
-  assign _0086_[415] = i_rx_data[830] | i_rx_data[831];
-  assign _0086_[416] = i_rx_data[832] | i_rx_data[833];
-  assign _0086_[417] = i_rx_data[834] | i_rx_data[835];
-  assign _0086_[418] = i_rx_data[836] | i_rx_data[837];
-  assign _0086_[419] = i_rx_data[838] | i_rx_data[839];
-  assign _0086_[420] = i_rx_data[840] | i_rx_data[841];
-  assign _0086_[421] = i_rx_data[842] | i_rx_data[843];
-  assign _0086_[422] = i_rx_data[844] | i_rx_data[845];
-  assign _0086_[423] = i_rx_data[846] | i_rx_data[847];
-  assign _0086_[424] = i_rx_data[848] | i_rx_data[849];
-  assign _0086_[425] = i_rx_data[850] | i_rx_data[851];
-  assign _0086_[426] = i_rx_data[852] | i_rx_data[853];
-  assign _0086_[427] = i_rx_data[854] | i_rx_data[855];
-  assign _0086_[428] = i_rx_data[856] | i_rx_data[857];
-  assign _0086_[429] = i_rx_data[858] | i_rx_data[859];
-  assign _0086_[430] = i_rx_data[860] | i_rx_data[861];
-  assign _0086_[431] = i_rx_data[862] | i_rx_data[863];
-  assign _0086_[432] = i_rx_data[864] | i_rx_data[865];
-  assign _0086_[433] = i_rx_data[866] | i_rx_data[867];
-  assign _0086_[434] = i_rx_data[868] | i_rx_data[869];
-  assign _0086_[435] = i_rx_data[870] | i_rx_data[871];
-  assign _0086_[436] = i_rx_data[872] | i_rx_data[873];
-  assign _0086_[437] = i_rx_data[874] | i_rx_data[875];
-  assign _0086_[438] = i_rx_data[876] | i_rx_data[877];
-  assign _0086_[439] = i_rx_data[878] | i_rx_data[879];
-  assign _0086_[440] = i_rx_data[880] | i_rx_data[881];
-  assign _0086_[441] = i_rx_data[882] | i_rx_data[883];
-  assign _0086_[442] = i_rx_data[884] | i_rx_data[885];
-  assign _0086_[443] = i_rx_data[886] | i_rx_data[887];
-  assign _0086_[444] = i_rx_data[888] | i_rx_data[889];
-  assign _0086_[445] = i_rx_data[890] | i_rx_data[891];
-  assign _0086_[446] = i_rx_data[892] | i_rx_data[893];
-  assign _0086_[447] = i_rx_data[894] | i_rx_data[895];
-  assign _0086_[448] = \u_core.u_dll.u_rx.rx_rest [896] | \u_core.u_dll.u_rx.rx_rest [897];
-  assign _0086_[449] = \u_core.u_dll.u_rx.rx_rest [898] | \u_core.u_dll.u_rx.rx_rest [899];
-  assign _0086_[450] = \u_core.u_dll.u_rx.rx_rest [900] | \u_core.u_dll.u_rx.rx_rest [901];
-  assign _0086_[451] = \u_core.u_dll.u_rx.rx_rest [902] | \u_core.u_dll.u_rx.rx_rest [903];
-  assign _0086_[452] = \u_core.u_dll.u_rx.rx_rest [904] | \u_core.u_dll.u_rx.rx_rest [905];
-  assign _0086_[453] = \u_core.u_dll.u_rx.rx_rest [906] | \u_core.u_dll.u_rx.rx_rest [907];
-  assign _0086_[454] = \u_core.u_dll.u_rx.rx_rest [908] | \u_core.u_dll.u_rx.rx_rest [909];
-  assign _0086_[455] = i_rx_data[910] | i_rx_data[911];
-  assign _0086_[456] = i_rx_data[912] | i_rx_data[913];
-  assign _0086_[457] = i_rx_data[914] | i_rx_data[915];
-  assign _0086_[458] = i_rx_data[916] | i_rx_data[917];
-  assign _0086_[459] = i_rx_data[918] | i_rx_data[919];
-  assign _0086_[460] = i_rx_data[920] | i_rx_data[921];
-  assign _0086_[461] = i_rx_data[922] | i_rx_data[923];
-  assign _0086_[462] = i_rx_data[924] | i_rx_data[925];
-  assign _0086_[463] = i_rx_data[926] | i_rx_data[927];
-  assign _0086_[464] = i_rx_data[928] | i_rx_data[929];
-  assign _0086_[465] = i_rx_data[930] | i_rx_data[931];
-  assign _0086_[466] = i_rx_data[932] | i_rx_data[933];
-  assign _0086_[467] = i_rx_data[934] | i_rx_data[935];
-  assign _0086_[468] = i_rx_data[936] | i_rx_data[937];
-  assign _0086_[469] = i_rx_data[938] | i_rx_data[939];
-  assign _0086_[470] = i_rx_data[940] | i_rx_data[941];
-  assign _0086_[471] = i_rx_data[942] | i_rx_data[943];
-  assign _0086_[472] = i_rx_data[944] | i_rx_data[945];
-  assign _0086_[473] = i_rx_data[946] | i_rx_data[947];
-  assign _0086_[474] = i_rx_data[948] | i_rx_data[949];
-  assign _0086_[475] = i_rx_data[950] | i_rx_data[951];
-  assign _0086_[476] = i_rx_data[952] | i_rx_data[953];
-  assign _0086_[477] = i_rx_data[954] | i_rx_data[955];
-  assign _0086_[478] = i_rx_data[956] | i_rx_data[957];
-  assign _0086_[479] = i_rx_data[958] | i_rx_data[959];
-  assign _0086_[480] = i_rx_data[960] | i_rx_data[961];
-  assign _0086_[481] = i_rx_data[962] | i_rx_data[963];
-  assign _0086_[482] = i_rx_data[964] | i_rx_data[965];
-  assign _0086_[483] = i_rx_data[966] | i_rx_data[967];
-  assign _0086_[484] = i_rx_data[968] | i_rx_data[969];
-  assign _0086_[485] = i_rx_data[970] | i_rx_data[971];
-  assign _0086_[486] = i_rx_data[972] | i_rx_data[973];
-  assign _0086_[487] = i_rx_data[974] | i_rx_data[975];
-  assign _0086_[488] = i_rx_data[976] | i_rx_data[977];
-  assign _0086_[489] = i_rx_data[978] | i_rx_data[979];
-  assign _0086_[490] = i_rx_data[980] | i_rx_data[981];
-  assign _0086_[491] = i_rx_data[982] | i_rx_data[983];
-  assign _0086_[492] = i_rx_data[984] | i_rx_data[985];
-  assign _0086_[493] = i_rx_data[986] | i_rx_data[987];
-  assign _0086_[494] = i_rx_data[988] | i_rx_data[989];
-  assign _0086_[495] = i_rx_data[990] | i_rx_data[991];
-  assign _0086_[496] = \u_core.u_dll.u_rx.rx_rest [992] | \u_core.u_dll.u_rx.rx_rest [993];
-  assign _0086_[497] = \u_core.u_dll.u_rx.rx_rest [994] | \u_core.u_dll.u_rx.rx_rest [995];
-  assign _0086_[498] = \u_core.u_dll.u_rx.rx_rest [996] | \u_core.u_dll.u_rx.rx_rest [997];
-  assign _0086_[499] = \u_core.u_dll.u_rx.rx_rest [998] | \u_core.u_dll.u_rx.rx_rest [999];
-  assign _0086_[500] = \u_core.u_dll.u_rx.rx_rest [1000] | \u_core.u_dll.u_rx.rx_rest [1001];
-  assign _0086_[501] = \u_core.u_dll.u_rx.rx_rest [1002] | \u_core.u_dll.u_rx.rx_rest [1003];
-  assign _0086_[502] = \u_core.u_dll.u_rx.rx_rest [1004] | \u_core.u_dll.u_rx.rx_rest [1005];
-  assign _0086_[503] = \u_core.u_dll.u_rx.rx_rest [1006] | \u_core.u_dll.u_rx.rx_rest [1007];
-  assign _0086_[504] = \u_core.u_dll.u_rx.rx_rest [1008] | \u_core.u_dll.u_rx.rx_rest [1009];
-  assign _0086_[505] = \u_core.u_dll.u_rx.rx_rest [1010] | \u_core.u_dll.u_rx.rx_rest [1011];
-  assign _0086_[506] = \u_core.u_dll.u_rx.rx_rest [1012] | \u_core.u_dll.u_rx.rx_rest [1013];
-  assign _0086_[507] = \u_core.u_dll.u_rx.rx_rest [1014] | \u_core.u_dll.u_rx.rx_rest [1015];
-  assign _0086_[508] = \u_core.u_dll.u_rx.rx_rest [1016] | \u_core.u_dll.u_rx.rx_rest [1017];
-  assign _0086_[509] = \u_core.u_dll.u_rx.rx_rest [1018] | \u_core.u_dll.u_rx.rx_rest [1019];
-  assign _0086_[510] = \u_core.u_dll.u_rx.rx_rest [1020] | \u_core.u_dll.u_rx.rx_rest [1021];
-  assign _0086_[511] = \u_core.u_dll.u_rx.rx_rest [1022] | \u_core.u_dll.u_rx.rx_rest [1023];
-  assign _0087_[0] = _0086_[0] | _0086_[1];
-  assign _0087_[1] = _0086_[2] | _0086_[3];
-  assign _0087_[2] = _0086_[4] | _0086_[5];
-  assign _0087_[3] = _0086_[6] | _0086_[7];
-  assign _0087_[4] = _0086_[8] | _0086_[9];
-  assign _0087_[5] = _0086_[10] | _0086_[11];
-  assign _0087_[6] = _0086_[12] | _0086_[13];
-  assign _0087_[7] = _0086_[14] | _0086_[15];
-  assign _0087_[8] = _0086_[16] | _0086_[17];
-  assign _0087_[9] = _0086_[18] | _0086_[19];
-  assign _0087_[10] = _0086_[20] | _0086_[21];
-  assign _0087_[11] = _0086_[22] | _0086_[23];
-  assign _0087_[12] = _0086_[24] | _0086_[25];
-  assign _0087_[13] = _0086_[26] | _0086_[27];
-  assign _0087_[14] = _0086_[28] | _0086_[29];
-  assign _0087_[15] = _0086_[30] | _0086_[31];
-  assign _0087_[16] = _0086_[32] | _0086_[33];
-  assign _0087_[17] = _0086_[34] | _0086_[35];
-  assign _0087_[18] = _0086_[36] | _0086_[37];
-  assign _0087_[19] = _0086_[38] | _0086_[39];
-  assign _0087_[20] = _0086_[40] | _0086_[41];
-  assign _0087_[21] = _0086_[42] | _0086_[43];
-  assign _0087_[22] = _0086_[44] | _0086_[45];
-  assign _0087_[23] = _0086_[46] | _0086_[47];
-  assign _0087_[24] = _0086_[48] | _0086_[49];
-  assign _0087_[25] = _0086_[50] | _0086_[51];
-  assign _0087_[26] = _0086_[52] | _0086_[53];
-  assign _0087_[27] = _0086_[54] | _0086_[55];
-  assign _0087_[28] = _0086_[56] | _0086_[57];
-  assign _0087_[29] = _0086_[58] | _0086_[59];
-  assign _0087_[30] = _0086_[60] | _0086_[61];
-  assign _0087_[31] = _0086_[62] | _0086_[63];
-  assign _0087_[32] = _0086_[64] | _0086_[65];
-  assign _0087_[33] = _0086_[66] | _0086_[67];
-  assign _0087_[34] = _0086_[68] | _0086_[69];
-  assign _0087_[35] = _0086_[70] | _0086_[71];
-  assign _0087_[36] = _0086_[72] | _0086_[73];
-  assign _0087_[37] = _0086_[74] | _0086_[75];
-  assign _0087_[38] = _0086_[76] | _0086_[77];
-  assign _0087_[39] = _0086_[78] | _0086_[79];
-  assign _0087_[40] = _0086_[80] | _0086_[81];
-  assign _0087_[41] = _0086_[82] | _0086_[83];
-  assign _0087_[42] = _0086_[84] | _0086_[85];
-  assign _0087_[43] = _0086_[86] | _0086_[87];
-  assign _0087_[44] = _0086_[88] | _0086_[89];
-  assign _0087_[45] = _0086_[90] | _0086_[91];
-  assign _0087_[46] = _0086_[92] | _0086_[93];
-  assign _0087_[47] = _0086_[94] | _0086_[95];
-  assign _0087_[48] = _0086_[96] | _0086_[97];
-  assign _0087_[49] = _0086_[98] | _0086_[99];
-  assign _0087_[50] = _0086_[100] | _0086_[101];
-  assign _0087_[51] = _0086_[102] | _0086_[103];
-  assign _0087_[52] = _0086_[104] | _0086_[105];
-  assign _0087_[53] = _0086_[106] | _0086_[107];
-  assign _0087_[54] = _0086_[108] | _0086_[109];
-  assign _0087_[55] = _0086_[110] | _0086_[111];
-  assign _0087_[56] = _0086_[112] | _0086_[113];
-  assign _0087_[57] = _0086_[114] | _0086_[115];
-  assign _0087_[58] = _0086_[116] | _0086_[117];
-  assign _0087_[59] = _0086_[118] | _0086_[119];
-  assign _0087_[60] = _0086_[120] | _0086_[121];
-  assign _0087_[61] = _0086_[122] | _0086_[123];
-  assign _0087_[62] = _0086_[124] | _0086_[125];
-  assign _0087_[63] = _0086_[126] | _0086_[127];
-  assign _0087_[64] = _0086_[128] | _0086_[129];
-  assign _0087_[65] = _0086_[130] | _0086_[131];
-  assign _0087_[66] = _0086_[132] | _0086_[133];
-  assign _0087_[67] = _0086_[134] | _0086_[135];
-  assign _0087_[68] = _0086_[136] | _0086_[137];
-  assign _0087_[69] = _0086_[138] | _0086_[139];
-  assign _0087_[70] = _0086_[140] | _0086_[141];
-  assign _0087_[71] = _0086_[142] | _0086_[143];
-  assign _0087_[72] = _0086_[144] | _0086_[145];
-  assign _0087_[73] = _0086_[146] | _0086_[147];
-  assign _0087_[74] = _0086_[148] | _0086_[149];
-  assign _0087_[75] = _0086_[150] | _0086_[151];
-  assign _0087_[76] = _0086_[152] | _0086_[153];
-  assign _0087_[77] = _0086_[154] | _0086_[155];
-  assign _0087_[78] = _0086_[156] | _0086_[157];
-  assign _0087_[79] = _0086_[158] | _0086_[159];
-  assign _0087_[80] = _0086_[160] | _0086_[161];
-  assign _0087_[81] = _0086_[162] | _0086_[163];
-  assign _0087_[82] = _0086_[164] | _0086_[165];
-  assign _0087_[83] = _0086_[166] | _0086_[167];
-  assign _0087_[84] = _0086_[168] | _0086_[169];
-  assign _0087_[85] = _0086_[170] | _0086_[171];
-  assign _0087_[86] = _0086_[172] | _0086_[173];
-  assign _0087_[87] = _0086_[174] | _0086_[175];
-  assign _0087_[88] = _0086_[176] | _0086_[177];
-  assign _0087_[89] = _0086_[178] | _0086_[179];
-  assign _0087_[90] = _0086_[180] | _0086_[181];
-  assign _0087_[91] = _0086_[182] | _0086_[183];
-  assign _0087_[92] = _0086_[184] | _0086_[185];
-  assign _0087_[93] = _0086_[186] | _0086_[187];
-  assign _0087_[94] = _0086_[188] | _0086_[189];
-  assign _0087_[95] = _0086_[190] | _0086_[191];
-  assign _0087_[96] = _0086_[192] | _0086_[193];
-  assign _0087_[97] = _0086_[194] | _0086_[195];
-  assign _0087_[98] = _0086_[196] | _0086_[197];
-  assign _0087_[99] = _0086_[198] | _0086_[199];
-  assign _0087_[100] = _0086_[200] | _0086_[201];
-  assign _0087_[101] = _0086_[202] | _0086_[203];
-  assign _0087_[102] = _0086_[204] | _0086_[205];
-  assign _0087_[103] = _0086_[206] | _0086_[207];
-  assign _0087_[104] = _0086_[208] | _0086_[209];
-  assign _0087_[105] = _0086_[210] | _0086_[211];
-  assign _0087_[106] = _0086_[212] | _0086_[213];
-  assign _0087_[107] = _0086_[214] | _0086_[215];
-  assign _0087_[108] = _0086_[216] | _0086_[217];
-  assign _0087_[109] = _0086_[218] | _0086_[219];
-  assign _0087_[110] = _0086_[220] | _0086_[221];
-  assign _0087_[111] = _0086_[222] | _0086_[223];
-  assign _0087_[112] = _0086_[224] | _0086_[225];
-  assign _0087_[113] = _0086_[226] | _0086_[227];
-  assign _0087_[114] = _0086_[228] | _0086_[229];
-  assign _0087_[115] = _0086_[230] | _0086_[231];
-  assign _0087_[116] = _0086_[232] | _0086_[233];
-  assign _0087_[117] = _0086_[234] | _0086_[235];
-  assign _0087_[118] = _0086_[236] | _0086_[237];
-  assign _0087_[119] = _0086_[238] | _0086_[239];
-  assign _0087_[120] = _0086_[240] | _0086_[241];
-  assign _0087_[121] = _0086_[242] | _0086_[243];
-  assign _0087_[122] = _0086_[244] | _0086_[245];
-  assign _0087_[123] = _0086_[246] | _0086_[247];
-  assign _0087_[124] = _0086_[248] | _0086_[249];
-  assign _0087_[125] = _0086_[250] | _0086_[251];
-  assign _0087_[126] = _0086_[252] | _0086_[253];
-  assign _0087_[127] = _0086_[254] | _0086_[255];
-  assign _0087_[128] = _0086_[256] | _0086_[257];
-  assign _0087_[129] = _0086_[258] | _0086_[259];
-  assign _0087_[130] = _0086_[260] | _0086_[261];
-  assign _0087_[131] = _0086_[262] | _0086_[263];
-  assign _0087_[132] = _0086_[264] | _0086_[265];
-  assign _0087_[133] = _0086_[266] | _0086_[267];
-  assign _0087_[134] = _0086_[268] | _0086_[269];
-  assign _0087_[135] = _0086_[270] | _0086_[271];
-  assign _0087_[136] = _0086_[272] | _0086_[273];
-  assign _0087_[137] = _0086_[274] | _0086_[275];
-  assign _0087_[138] = _0086_[276] | _0086_[277];
-  assign _0087_[139] = _0086_[278] | _0086_[279];
-  assign _0087_[140] = _0086_[280] | _0086_[281];
-  assign _0087_[141] = _0086_[282] | _0086_[283];
-  assign _0087_[142] = _0086_[284] | _0086_[285];
-  assign _0087_[143] = _0086_[286] | _0086_[287];
-  assign _0087_[144] = _0086_[288] | _0086_[289];
-  assign _0087_[145] = _0086_[290] | _0086_[291];
-  assign _0087_[146] = _0086_[292] | _0086_[293];
-  assign _0087_[147] = _0086_[294] | _0086_[295];
-  assign _0087_[148] = _0086_[296] | _0086_[297];
-  assign _0087_[149] = _0086_[298] | _0086_[299];
-  assign _0087_[150] = _0086_[300] | _0086_[301];
-  assign _0087_[151] = _0086_[302] | _0086_[303];
-  assign _0087_[152] = _0086_[304] | _0086_[305];
-  assign _0087_[153] = _0086_[306] | _0086_[307];
-  assign _0087_[154] = _0086_[308] | _0086_[309];
-  assign _0087_[155] = _0086_[310] | _0086_[311];
-  assign _0087_[156] = _0086_[312] | _0086_[313];
-  assign _0087_[157] = _0086_[314] | _0086_[315];
-  assign _0087_[158] = _0086_[316] | _0086_[317];
-  assign _0087_[159] = _0086_[318] | _0086_[319];
-  assign _0087_[160] = _0086_[320] | _0086_[321];
-  assign _0087_[161] = _0086_[322] | _0086_[323];
-  assign _0087_[162] = _0086_[324] | _0086_[325];
-  assign _0087_[163] = _0086_[326] | _0086_[327];
-  assign _0087_[164] = _0086_[328] | _0086_[329];
-  assign _0087_[165] = _0086_[330] | _0086_[331];
-  assign _0087_[166] = _0086_[332] | _0086_[333];
-  assign _0087_[167] = _0086_[334] | _0086_[335];
-  assign _0087_[168] = _0086_[336] | _0086_[337];
-  assign _0087_[169] = _0086_[338] | _0086_[339];
-  assign _0087_[170] = _0086_[340] | _0086_[341];
-  assign _0087_[171] = _0086_[342] | _0086_[343];
-  assign _0087_[172] = _0086_[344] | _0086_[345];
-  assign _0087_[173] = _0086_[346] | _0086_[347];
-  assign _0087_[174] = _0086_[348] | _0086_[349];
-  assign _0087_[175] = _0086_[350] | _0086_[351];
-  assign _0087_[176] = _0086_[352] | _0086_[353];
-  assign _0087_[177] = _0086_[354] | _0086_[355];
-  assign _0087_[178] = _0086_[356] | _0086_[357];
-  assign _0087_[179] = _0086_[358] | _0086_[359];
-  assign _0087_[180] = _0086_[360] | _0086_[361];
-  assign _0087_[181] = _0086_[362] | _0086_[363];
-  assign _0087_[182] = _0086_[364] | _0086_[365];
-  assign _0087_[183] = _0086_[366] | _0086_[367];
-  assign _0087_[184] = _0086_[368] | _0086_[369];
-  assign _0087_[185] = _0086_[370] | _0086_[371];
-  assign _0087_[186] = _0086_[372] | _0086_[373];
-  assign _0087_[187] = _0086_[374] | _0086_[375];
-  assign _0087_[188] = _0086_[376] | _0086_[377];
-  assign _0087_[189] = _0086_[378] | _0086_[379];
-  assign _0087_[190] = _0086_[380] | _0086_[381];
-  assign _0087_[191] = _0086_[382] | _0086_[383];
-  assign _0087_[192] = _0086_[384] | _0086_[385];
-  assign _0087_[193] = _0086_[386] | _0086_[387];
-  assign _0087_[194] = _0086_[388] | _0086_[389];
-  assign _0087_[195] = _0086_[390] | _0086_[391];
-  assign _0087_[196] = _0086_[392] | _0086_[393];
-  assign _0087_[197] = _0086_[394] | _0086_[395];
-  assign _0087_[198] = _0086_[396] | _0086_[397];
-  assign _0087_[199] = _0086_[398] | _0086_[399];
-  assign _0087_[200] = _0086_[400] | _0086_[401];
-  assign _0087_[201] = _0086_[402] | _0086_[403];
-  assign _0087_[202] = _0086_[404] | _0086_[405];
-  assign _0087_[203] = _0086_[406] | _0086_[407];
-  assign _0087_[204] = _0086_[408] | _0086_[409];
-  assign _0087_[205] = _0086_[410] | _0086_[411];
-  assign _0087_[206] = _0086_[412] | _0086_[413];
-  assign _0087_[207] = _0086_[414] | _0086_[415];
-  assign _0087_[208] = _0086_[416] | _0086_[417];
-  assign _0087_[209] = _0086_[418] | _0086_[419];
-  assign _0087_[210] = _0086_[420] | _0086_[421];
-  assign _0087_[211] = _0086_[422] | _0086_[423];
-  assign _0087_[212] = _0086_[424] | _0086_[425];
-  assign _0087_[213] = _0086_[426] | _0086_[427];
-  assign _0087_[214] = _0086_[428] | _0086_[429];
-  assign _0087_[215] = _0086_[430] | _0086_[431];
-  assign _0087_[216] = _0086_[432] | _0086_[433];
-  assign _0087_[217] = _0086_[434] | _0086_[435];
-  assign _0087_[218] = _0086_[436] | _0086_[437];
-  assign _0087_[219] = _0086_[438] | _0086_[439];
-  assign _0087_[220] = _0086_[440] | _0086_[441];
-  assign _0087_[221] = _0086_[442] | _0086_[443];
-  assign _0087_[222] = _0086_[444] | _0086_[445];
-  assign _0087_[223] = _0086_[446] | _0086_[447];
-  assign _0087_[224] = _0086_[448] | _0086_[449];
-  assign _0087_[225] = _0086_[450] | _0086_[451];
-  assign _0087_[226] = _0086_[452] | _0086_[453];
-  assign _0087_[227] = _0086_[454] | _0086_[455];
-  assign _0087_[228] = _0086_[456] | _0086_[457];
-  assign _0087_[229] = _0086_[458] | _0086_[459];
-  assign _0087_[230] = _0086_[460] | _0086_[461];
-  assign _0087_[231] = _0086_[462] | _0086_[463];
-  assign _0087_[232] = _0086_[464] | _0086_[465];
-  assign _0087_[233] = _0086_[466] | _0086_[467];
-  assign _0087_[234] = _0086_[468] | _0086_[469];
-  assign _0087_[235] = _0086_[470] | _0086_[471];
-  assign _0087_[236] = _0086_[472] | _0086_[473];
-  assign _0087_[237] = _0086_[474] | _0086_[475];
-  assign _0087_[238] = _0086_[476] | _0086_[477];
-  assign _0087_[239] = _0086_[478] | _0086_[479];
-  assign _0087_[240] = _0086_[480] | _0086_[481];
-  assign _0087_[241] = _0086_[482] | _0086_[483];
-  assign _0087_[242] = _0086_[484] | _0086_[485];
-  assign _0087_[243] = _0086_[486] | _0086_[487];
-  assign _0087_[244] = _0086_[488] | _0086_[489];
-  assign _0087_[245] = _0086_[490] | _0086_[491];
-  assign _0087_[246] = _0086_[492] | _0086_[493];
-  assign _0087_[247] = _0086_[494] | _0086_[495];
-  assign _0087_[248] = _0086_[496] | _0086_[497];
-  assign _0087_[249] = _0086_[498] | _0086_[499];
-  assign _0087_[250] = _0086_[500] | _0086_[501];
-  assign _0087_[251] = _0086_[502] | _0086_[503];
-  assign _0087_[252] = _0086_[504] | _0086_[505];
-  assign _0087_[253] = _0086_[506] | _0086_[507];
-  assign _0087_[254] = _0086_[508] | _0086_[509];
-  assign _0087_[255] = _0086_[510] | _0086_[511];
-  assign _0088_[0] = _0087_[0] | _0087_[1];
-  assign _0088_[1] = _0087_[2] | _0087_[3];
-  assign _0088_[2] = _0087_[4] | _0087_[5];
-  assign _0088_[3] = _0087_[6] | _0087_[7];
-  assign _0088_[4] = _0087_[8] | _0087_[9];
-  assign _0088_[5] = _0087_[10] | _0087_[11];
-  assign _0088_[6] = _0087_[12] | _0087_[13];
-  assign _0088_[7] = _0087_[14] | _0087_[15];
-  assign _0088_[8] = _0087_[16] | _0087_[17];
-  assign _0088_[9] = _0087_[18] | _0087_[19];
-  assign _0088_[10] = _0087_[20] | _0087_[21];
-  assign _0088_[11] = _0087_[22] | _0087_[23];
-  assign _0088_[12] = _0087_[24] | _0087_[25];
-  assign _0088_[13] = _0087_[26] | _0087_[27];
-  assign _0088_[14] = _0087_[28] | _0087_[29];
-  assign _0088_[15] = _0087_[30] | _0087_[31];
-  assign _0088_[16] = _0087_[32] | _0087_[33];
-  assign _0088_[17] = _0087_[34] | _0087_[35];
-  assign _0088_[18] = _0087_[36] | _0087_[37];
-  assign _0088_[19] = _0087_[38] | _0087_[39];
-  assign _0088_[20] = _0087_[40] | _0087_[41];
-  assign _0088_[21] = _0087_[42] | _0087_[43];
-  assign _0088_[22] = _0087_[44] | _0087_[45];
-  assign _0088_[23] = _0087_[46] | _0087_[47];
-  assign _0088_[24] = _0087_[48] | _0087_[49];
-  assign _0088_[25] = _0087_[50] | _0087_[51];
-  assign _0088_[26] = _0087_[52] | _0087_[53];
-  assign _0088_[27] = _0087_[54] | _0087_[55];
-  assign _0088_[28] = _0087_[56] | _0087_[57];
-  assign _0088_[29] = _0087_[58] | _0087_[59];
-  assign _0088_[30] = _0087_[60] | _0087_[61];
-  assign _0088_[31] = _0087_[62] | _0087_[63];
-  assign _0088_[32] = _0087_[64] | _0087_[65];
-  assign _0088_[33] = _0087_[66] | _0087_[67];
-  assign _0088_[34] = _0087_[68] | _0087_[69];
-  assign _0088_[35] = _0087_[70] | _0087_[71];
-  assign _0088_[36] = _0087_[72] | _0087_[73];
-  assign _0088_[37] = _0087_[74] | _0087_[75];
-  assign _0088_[38] = _0087_[76] | _0087_[77];
-  assign _0088_[39] = _0087_[78] | _0087_[79];
-  assign _0088_[40] = _0087_[80] | _0087_[81];
-  assign _0088_[41] = _0087_[82] | _0087_[83];
-  assign _0088_[42] = _0087_[84] | _0087_[85];
-  assign _0088_[43] = _0087_[86] | _0087_[87];
-  assign _0088_[44] = _0087_[88] | _0087_[89];
-  assign _0088_[45] = _0087_[90] | _0087_[91];
-  assign _0088_[46] = _0087_[92] | _0087_[93];
-  assign _0088_[47] = _0087_[94] | _0087_[95];
-  assign _0088_[48] = _0087_[96] | _0087_[97];
-  assign _0088_[49] = _0087_[98] | _0087_[99];
-  assign _0088_[50] = _0087_[100] | _0087_[101];
-  assign _0088_[51] = _0087_[102] | _0087_[103];
-  assign _0088_[52] = _0087_[104] | _0087_[105];
-  assign _0088_[53] = _0087_[106] | _0087_[107];
-  assign _0088_[54] = _0087_[108] | _0087_[109];
-  assign _0088_[55] = _0087_[110] | _0087_[111];
-  assign _0088_[56] = _0087_[112] | _0087_[113];
-  assign _0088_[57] = _0087_[114] | _0087_[115];
-  assign _0088_[58] = _0087_[116] | _0087_[117];
-  assign _0088_[59] = _0087_[118] | _0087_[119];
-  assign _0088_[60] = _0087_[120] | _0087_[121];
-  assign _0088_[61] = _0087_[122] | _0087_[123];
-  assign _0088_[62] = _0087_[124] | _0087_[125];
-  assign _0088_[63] = _0087_[126] | _0087_[127];
-  assign _0088_[64] = _0087_[128] | _0087_[129];
-  assign _0088_[65] = _0087_[130] | _0087_[131];
-  assign _0088_[66] = _0087_[132] | _0087_[133];
-  assign _0088_[67] = _0087_[134] | _0087_[135];
-  assign _0088_[68] = _0087_[136] | _0087_[137];
-  assign _0088_[69] = _0087_[138] | _0087_[139];
-  assign _0088_[70] = _0087_[140] | _0087_[141];
-  assign _0088_[71] = _0087_[142] | _0087_[143];
-  assign _0088_[72] = _0087_[144] | _0087_[145];
-  assign _0088_[73] = _0087_[146] | _0087_[147];
-  assign _0088_[74] = _0087_[148] | _0087_[149];
-  assign _0088_[75] = _0087_[150] | _0087_[151];
-  assign _0088_[76] = _0087_[152] | _0087_[153];
-  assign _0088_[77] = _0087_[154] | _0087_[155];
-  assign _0088_[78] = _0087_[156] | _0087_[157];
-  assign _0088_[79] = _0087_[158] | _0087_[159];
-  assign _0088_[80] = _0087_[160] | _0087_[161];
-  assign _0088_[81] = _0087_[162] | _0087_[163];
-  assign _0088_[82] = _0087_[164] | _0087_[165];
-  assign _0088_[83] = _0087_[166] | _0087_[167];
-  assign _0088_[84] = _0087_[168] | _0087_[169];
-  assign _0088_[85] = _0087_[170] | _0087_[171];
-  assign _0088_[86] = _0087_[172] | _0087_[173];
-  assign _0088_[87] = _0087_[174] | _0087_[175];
-  assign _0088_[88] = _0087_[176] | _0087_[177];
-  assign _0088_[89] = _0087_[178] | _0087_[179];
-  assign _0088_[90] = _0087_[180] | _0087_[181];
-  assign _0088_[91] = _0087_[182] | _0087_[183];
-  assign _0088_[92] = _0087_[184] | _0087_[185];
-  assign _0088_[93] = _0087_[186] | _0087_[187];
-  assign _0088_[94] = _0087_[188] | _0087_[189];
-  assign _0088_[95] = _0087_[190] | _0087_[191];
-  assign _0088_[96] = _0087_[192] | _0087_[193];
-  assign _0088_[97] = _0087_[194] | _0087_[195];
-  assign _0088_[98] = _0087_[196] | _0087_[197];
-  assign _0088_[99] = _0087_[198] | _0087_[199];
-  assign _0088_[100] = _0087_[200] | _0087_[201];
-  assign _0088_[101] = _0087_[202] | _0087_[203];
-  assign _0088_[102] = _0087_[204] | _0087_[205];
-  assign _0088_[103] = _0087_[206] | _0087_[207];
-  assign _0088_[104] = _0087_[208] | _0087_[209];
-  assign _0088_[105] = _0087_[210] | _0087_[211];
-  assign _0088_[106] = _0087_[212] | _0087_[213];
-  assign _0088_[107] = _0087_[214] | _0087_[215];
-  assign _0088_[108] = _0087_[216] | _0087_[217];
-  assign _0088_[109] = _0087_[218] | _0087_[219];
-  assign _0088_[110] = _0087_[220] | _0087_[221];
-  assign _0088_[111] = _0087_[222] | _0087_[223];
-  assign _0088_[112] = _0087_[224] | _0087_[225];
-  assign _0088_[113] = _0087_[226] | _0087_[227];
-  assign _0088_[114] = _0087_[228] | _0087_[229];
-  assign _0088_[115] = _0087_[230] | _0087_[231];
-  assign _0088_[116] = _0087_[232] | _0087_[233];
-  assign _0088_[117] = _0087_[234] | _0087_[235];
-  assign _0088_[118] = _0087_[236] | _0087_[237];
-  assign _0088_[119] = _0087_[238] | _0087_[239];
-  assign _0088_[120] = _0087_[240] | _0087_[241];
-  assign _0088_[121] = _0087_[242] | _0087_[243];
-  assign _0088_[122] = _0087_[244] | _0087_[245];
-  assign _0088_[123] = _0087_[246] | _0087_[247];
-  assign _0088_[124] = _0087_[248] | _0087_[249];
-  assign _0088_[125] = _0087_[250] | _0087_[251];
-  assign _0088_[126] = _0087_[252] | _0087_[253];
-  assign _0088_[127] = _0087_[254] | _0087_[255];
-  assign _0089_[0] = _0088_[0] | _0088_[1];
-  assign _0089_[1] = _0088_[2] | _0088_[3];
-  assign _0089_[2] = _0088_[4] | _0088_[5];
-  assign _0089_[3] = _0088_[6] | _0088_[7];
-  assign _0089_[4] = _0088_[8] | _0088_[9];
-  assign _0089_[5] = _0088_[10] | _0088_[11];
-  assign _0089_[6] = _0088_[12] | _0088_[13];
-  assign _0089_[7] = _0088_[14] | _0088_[15];
-  assign _0089_[8] = _0088_[16] | _0088_[17];
-  assign _0089_[9] = _0088_[18] | _0088_[19];
-  assign _0089_[10] = _0088_[20] | _0088_[21];
-  assign _0089_[11] = _0088_[22] | _0088_[23];
-  assign _0089_[12] = _0088_[24] | _0088_[25];
-  assign _0089_[13] = _0088_[26] | _0088_[27];
-  assign _0089_[14] = _0088_[28] | _0088_[29];
-  assign _0089_[15] = _0088_[30] | _0088_[31];
-  assign _0089_[16] = _0088_[32] | _0088_[33];
-  assign _0089_[17] = _0088_[34] | _0088_[35];
-  assign _0089_[18] = _0088_[36] | _0088_[37];
-  assign _0089_[19] = _0088_[38] | _0088_[39];
-  assign _0089_[20] = _0088_[40] | _0088_[41];
-  assign _0089_[21] = _0088_[42] | _0088_[43];
-  assign _0089_[22] = _0088_[44] | _0088_[45];
-  assign _0089_[23] = _0088_[46] | _0088_[47];
-  assign _0089_[24] = _0088_[48] | _0088_[49];
-  assign _0089_[25] = _0088_[50] | _0088_[51];
-  assign _0089_[26] = _0088_[52] | _0088_[53];
-  assign _0089_[27] = _0088_[54] | _0088_[55];
-  assign _0089_[28] = _0088_[56] | _0088_[57];
-  assign _0089_[29] = _0088_[58] | _0088_[59];
-  assign _0089_[30] = _0088_[60] | _0088_[61];
-  assign _0089_[31] = _0088_[62] | _0088_[63];
-  assign _0089_[32] = _0088_[64] | _0088_[65];
-  assign _0089_[33] = _0088_[66] | _0088_[67];
-  assign _0089_[34] = _0088_[68] | _0088_[69];
-  assign _0089_[35] = _0088_[70] | _0088_[71];
-  assign _0089_[36] = _0088_[72] | _0088_[73];
-  assign _0089_[37] = _0088_[74] | _0088_[75];
-  assign _0089_[38] = _0088_[76] | _0088_[77];
-  assign _0089_[39] = _0088_[78] | _0088_[79];
-  assign _0089_[40] = _0088_[80] | _0088_[81];
-  assign _0089_[41] = _0088_[82] | _0088_[83];
-  assign _0089_[42] = _0088_[84] | _0088_[85];
-  assign _0089_[43] = _0088_[86] | _0088_[87];
-  assign _0089_[44] = _0088_[88] | _0088_[89];
-  assign _0089_[45] = _0088_[90] | _0088_[91];
-  assign _0089_[46] = _0088_[92] | _0088_[93];
-  assign _0089_[47] = _0088_[94] | _0088_[95];
-  assign _0089_[48] = _0088_[96] | _0088_[97];
-  assign _0089_[49] = _0088_[98] | _0088_[99];
-  assign _0089_[50] = _0088_[100] | _0088_[101];
-  assign _0089_[51] = _0088_[102] | _0088_[103];
-  assign _0089_[52] = _0088_[104] | _0088_[105];
-  assign _0089_[53] = _0088_[106] | _0088_[107];
-  assign _0089_[54] = _0088_[108] | _0088_[109];
-  assign _0089_[55] = _0088_[110] | _0088_[111];
-  assign _0089_[56] = _0088_[112] | _0088_[113];
-  assign _0089_[57] = _0088_[114] | _0088_[115];
-  assign _0089_[58] = _0088_[116] | _0088_[117];
-  assign _0089_[59] = _0088_[118] | _0088_[119];
-  assign _0089_[60] = _0088_[120] | _0088_[121];
-  assign _0089_[61] = _0088_[122] | _0088_[123];
-  assign _0089_[62] = _0088_[124] | _0088_[125];
-  assign _0089_[63] = _0088_[126] | _0088_[127];
-  assign _0090_[0] = _0089_[0] | _0089_[1];
-  assign _0090_[1] = _0089_[2] | _0089_[3];
-  assign _0090_[2] = _0089_[4] | _0089_[5];
-  assign _0090_[3] = _0089_[6] | _0089_[7];
-  assign _0090_[4] = _0089_[8] | _0089_[9];
-  assign _0090_[5] = _0089_[10] | _0089_[11];
-  assign _0090_[6] = _0089_[12] | _0089_[13];
-  assign _0090_[7] = _0089_[14] | _0089_[15];
-  assign _0090_[8] = _0089_[16] | _0089_[17];
-  assign _0090_[9] = _0089_[18] | _0089_[19];
-  assign _0090_[10] = _0089_[20] | _0089_[21];
-  assign _0090_[11] = _0089_[22] | _0089_[23];
-  assign _0090_[12] = _0089_[24] | _0089_[25];
-  assign _0090_[13] = _0089_[26] | _0089_[27];
-  assign _0090_[14] = _0089_[28] | _0089_[29];
-  assign _0090_[15] = _0089_[30] | _0089_[31];
-  assign _0090_[16] = _0089_[32] | _0089_[33];
-  assign _0090_[17] = _0089_[34] | _0089_[35];
-  assign _0090_[18] = _0089_[36] | _0089_[37];
-  assign _0090_[19] = _0089_[38] | _0089_[39];
-  assign _0090_[20] = _0089_[40] | _0089_[41];
-  assign _0090_[21] = _0089_[42] | _0089_[43];
-  assign _0090_[22] = _0089_[44] | _0089_[45];
-  assign _0090_[23] = _0089_[46] | _0089_[47];
-  assign _0090_[24] = _0089_[48] | _0089_[49];
-  assign _0090_[25] = _0089_[50] | _0089_[51];
-  assign _0090_[26] = _0089_[52] | _0089_[53];
-  assign _0090_[27] = _0089_[54] | _0089_[55];
-  assign _0090_[28] = _0089_[56] | _0089_[57];
-  assign _0090_[29] = _0089_[58] | _0089_[59];
-  assign _0090_[30] = _0089_[60] | _0089_[61];
-  assign _0090_[31] = _0089_[62] | _0089_[63];
-  assign _0091_[0] = _0090_[0] | _0090_[1];
-  assign _0091_[1] = _0090_[2] | _0090_[3];
-  assign _0091_[2] = _0090_[4] | _0090_[5];
-  assign _0091_[3] = _0090_[6] | _0090_[7];
-  assign _0091_[4] = _0090_[8] | _0090_[9];
-  assign _0091_[5] = _0090_[10] | _0090_[11];
-  assign _0091_[6] = _0090_[12] | _0090_[13];
-  assign _0091_[7] = _0090_[14] | _0090_[15];
-  assign _0091_[8] = _0090_[16] | _0090_[17];
-  assign _0091_[9] = _0090_[18] | _0090_[19];
-  assign _0091_[10] = _0090_[20] | _0090_[21];
-  assign _0091_[11] = _0090_[22] | _0090_[23];
-  assign _0091_[12] = _0090_[24] | _0090_[25];
-  assign _0091_[13] = _0090_[26] | _0090_[27];
-  assign _0091_[14] = _0090_[28] | _0090_[29];
-  assign _0091_[15] = _0090_[30] | _0090_[31];
-  assign _0092_[0] = _0091_[0] | _0091_[1];
-  assign _0092_[1] = _0091_[2] | _0091_[3];
-  assign _0092_[2] = _0091_[4] | _0091_[5];
-  assign _0092_[3] = _0091_[6] | _0091_[7];
-  assign _0092_[4] = _0091_[8] | _0091_[9];
-  assign _0092_[5] = _0091_[10] | _0091_[11];
-  assign _0092_[6] = _0091_[12] | _0091_[13];
-  assign _0092_[7] = _0091_[14] | _0091_[15];
+  assign _0030_ = _0044_ & _0045_;
+  assign enable_230 = _0029_ & \u_core.g_requester.u_rob.u_rdrain.out_valid_r ;
+  assign _0029_ = _0042_ & \u_core.g_requester.u_rob.u_rdrain.out_wr_ptr_r [1];
+  assign enable_3708 = _0028_ & \u_core.g_requester.u_rob.u_rdrain.out_valid_r ;
+  assign _0028_ = \u_core.g_requester.u_rob.u_rdrain.out_wr_ptr_r [0] & _0043_;
+  assign enable_3588 = _0027_ & \u_core.g_requester.u_rob.u_rdrain.out_valid_r ;
+  assign _0027_ = _0042_ & _0043_;
+  assign n46 = _0080_ | _0054_;
+  assign n40 = _0081_ | _0054_;
+  assign n51 = _0082_ | _0054_;
+  assign _0083_ = _0053_ | _0052_;
+  assign n50 = _0083_ | \u_core.u_ibc.m_r_id_r [2];
+  assign _0080_ = \u_core.u_ibc.m_r_id_r [0] | _0052_;
+  assign n49 = _0080_ | \u_core.u_ibc.m_r_id_r [2];
+  assign _0081_ = _0053_ | \u_core.u_ibc.m_r_id_r [1];
+  assign n48 = _0081_ | \u_core.u_ibc.m_r_id_r [2];
+  assign n47 = _0082_ | \u_core.u_ibc.m_r_id_r [2];
+  assign _0120_ = _0084_ | _0057_;
+  assign _0121_ = _0085_ | _0057_;
+  assign _0122_ = _0086_ | _0057_;
+  assign _0123_ = _0087_ | _0057_;
+  assign _0084_ = _0056_ | _0055_;
+  assign _0124_ = _0084_ | \u_core.u_ibc.u_feeder.f1_slot_r [2];
+  assign _0085_ = \u_core.u_ibc.u_feeder.f1_slot_r [0] | _0055_;
+  assign _0125_ = _0085_ | \u_core.u_ibc.u_feeder.f1_slot_r [2];
+  assign _0086_ = _0056_ | \u_core.u_ibc.u_feeder.f1_slot_r [1];
+  assign _0126_ = _0086_ | \u_core.u_ibc.u_feeder.f1_slot_r [2];
+  assign _0087_ = \u_core.u_ibc.u_feeder.f1_slot_r [0] | \u_core.u_ibc.u_feeder.f1_slot_r [1];
+  assign _0127_ = _0087_ | \u_core.u_ibc.u_feeder.f1_slot_r [2];
+  assign _0082_ = \u_core.u_ibc.m_r_id_r [0] | \u_core.u_ibc.m_r_id_r [1];
+  assign _0128_ = _0088_ | _0060_;
+  assign _0129_ = _0089_ | _0060_;
+  assign _0130_ = _0090_ | _0060_;
+  assign _0131_ = _0091_ | _0060_;
+  assign _0088_ = _0059_ | _0058_;
+  assign _0132_ = _0088_ | \u_core.u_ibc.u_atomic.u_alu.s2_slot_r [2];
+  assign _0089_ = \u_core.u_ibc.u_atomic.u_alu.s2_slot_r [0] | _0058_;
+  assign _0133_ = _0089_ | \u_core.u_ibc.u_atomic.u_alu.s2_slot_r [2];
+  assign _0090_ = _0059_ | \u_core.u_ibc.u_atomic.u_alu.s2_slot_r [1];
+  assign _0134_ = _0090_ | \u_core.u_ibc.u_atomic.u_alu.s2_slot_r [2];
+  assign _0091_ = \u_core.u_ibc.u_atomic.u_alu.s2_slot_r [0] | \u_core.u_ibc.u_atomic.u_alu.s2_slot_r [1];
+  assign _0135_ = _0091_ | \u_core.u_ibc.u_atomic.u_alu.s2_slot_r [2];
+  assign _0092_[0] = \u_core.u_dll.u_rx.rx_rest [0] | \u_core.u_dll.u_rx.rx_rest [1];
+  assign _0092_[1] = \u_core.u_dll.u_rx.rx_rest [2] | \u_core.u_dll.u_rx.rx_rest [3];
+  assign _0092_[2] = \u_core.u_dll.u_rx.rx_rest [4] | \u_core.u_dll.u_rx.rx_rest [5];
+  assign _0092_[3] = \u_core.u_dll.u_rx.rx_rest [6] | \u_core.u_dll.u_rx.rx_rest [7];
+  assign _0092_[4] = \u_core.u_dll.u_rx.rx_rest [8] | \u_core.u_dll.u_rx.rx_rest [9];
+  assign _0092_[5] = \u_core.u_dll.u_rx.rx_rest [10] | \u_core.u_dll.u_rx.rx_rest [11];
+  assign _0092_[6] = \u_core.u_dll.u_rx.rx_rest [12] | \u_core.u_dll.u_rx.rx_rest [13];
+  assign _0092_[7] = \u_core.u_dll.u_rx.rx_rest [14] | \u_core.u_dll.u_rx.rx_rest [15];
+  assign _0092_[8] = \u_core.u_dll.u_rx.rx_rest [16] | \u_core.u_dll.u_rx.rx_rest [17];
+  assign _0092_[9] = \u_core.u_dll.u_rx.rx_rest [18] | \u_core.u_dll.u_rx.rx_rest [19];
+  assign _0092_[10] = \u_core.u_dll.u_rx.rx_rest [20] | \u_core.u_dll.u_rx.rx_rest [21];
+  assign _0092_[11] = \u_core.u_dll.u_rx.rx_rest [22] | \u_core.u_dll.u_rx.rx_rest [23];
+  assign _0092_[12] = \u_core.u_dll.u_rx.rx_rest [24] | \u_core.u_dll.u_rx.rx_rest [25];
+  assign _0092_[13] = \u_core.u_dll.u_rx.rx_rest [26] | \u_core.u_dll.u_rx.rx_rest [27];
+  assign _0092_[14] = \u_core.u_dll.u_rx.rx_rest [28] | \u_core.u_dll.u_rx.rx_rest [29];
+  assign _0092_[15] = \u_core.u_dll.u_rx.rx_rest [30] | \u_core.u_dll.u_rx.rx_rest [31];
+  assign _0092_[16] = \u_core.u_dll.u_rx.rx_rest [32] | \u_core.u_dll.u_rx.rx_rest [33];
+  assign _0092_[17] = \u_core.u_dll.u_rx.rx_rest [34] | \u_core.u_dll.u_rx.rx_rest [35];
+  assign _0092_[18] = \u_core.u_dll.u_rx.rx_rest [36] | \u_core.u_dll.u_rx.rx_rest [37];
+  assign _0092_[19] = \u_core.u_dll.u_rx.rx_rest [38] | \u_core.u_dll.u_rx.rx_rest [39];
+  assign _0092_[20] = \u_core.u_dll.u_rx.rx_rest [40] | \u_core.u_dll.u_rx.rx_rest [41];
+  assign _0092_[21] = \u_core.u_dll.u_rx.rx_rest [42] | \u_core.u_dll.u_rx.rx_rest [43];
+  assign _0092_[22] = \u_core.u_dll.u_rx.rx_rest [44] | \u_core.u_dll.u_rx.rx_rest [45];
+  assign _0092_[23] = \u_core.u_dll.u_rx.rx_rest [46] | \u_core.u_dll.u_rx.rx_rest [47];
+  assign _0092_[24] = \u_core.u_dll.u_rx.rx_rest [48] | \u_core.u_dll.u_rx.rx_rest [49];
+  assign _0092_[25] = \u_core.u_dll.u_rx.rx_rest [50] | \u_core.u_dll.u_rx.rx_rest [51];
+  assign _0092_[26] = \u_core.u_dll.u_rx.rx_rest [52] | \u_core.u_dll.u_rx.rx_rest [53];
+  assign _0092_[27] = \u_core.u_dll.u_rx.rx_rest [54] | \u_core.u_dll.u_rx.rx_rest [55];
+  assign _0092_[28] = \u_core.u_dll.u_rx.rx_rest [56] | \u_core.u_dll.u_rx.rx_rest [57];
+  assign _0092_[29] = \u_core.u_dll.u_rx.rx_rest [58] | \u_core.u_dll.u_rx.rx_rest [59];
+  assign _0092_[30] = \u_core.u_dll.u_rx.rx_rest [60] | \u_core.u_dll.u_rx.rx_rest [61];
+  assign _0092_[31] = \u_core.u_dll.u_rx.rx_rest [62] | \u_core.u_dll.u_rx.rx_rest [63];
+  assign _0092_[32] = \u_core.u_dll.u_rx.rx_rest [64] | \u_core.u_dll.u_rx.rx_rest [65];
+  assign _0092_[33] = \u_core.u_dll.u_rx.rx_rest [66] | \u_core.u_dll.u_rx.rx_rest [67];
+  assign _0092_[34] = \u_core.u_dll.u_rx.rx_rest [68] | \u_core.u_dll.u_rx.rx_rest [69];
+  assign _0092_[35] = \u_core.u_dll.u_rx.rx_rest [70] | \u_core.u_dll.u_rx.rx_rest [71];
+  assign _0092_[36] = \u_core.u_dll.u_rx.rx_rest [72] | \u_core.u_dll.u_rx.rx_rest [73];
+  assign _0092_[37] = \u_core.u_dll.u_rx.rx_rest [74] | \u_core.u_dll.u_rx.rx_rest [75];
+  assign _0092_[38] = \u_core.u_dll.u_rx.rx_rest [76] | \u_core.u_dll.u_rx.rx_rest [77];
+  assign _0092_[39] = \u_core.u_dll.u_rx.rx_rest [78] | \u_core.u_dll.u_rx.rx_rest [79];
+  assign _0092_[40] = \u_core.u_dll.u_rx.rx_rest [80] | \u_core.u_dll.u_rx.rx_rest [81];
+  assign _0092_[41] = \u_core.u_dll.u_rx.rx_rest [82] | \u_core.u_dll.u_rx.rx_rest [83];
+  assign _0092_[42] = \u_core.u_dll.u_rx.rx_rest [84] | \u_core.u_dll.u_rx.rx_rest [85];
+  assign _0092_[43] = \u_core.u_dll.u_rx.rx_rest [86] | \u_core.u_dll.u_rx.rx_rest [87];
+  assign _0092_[44] = \u_core.u_dll.u_rx.rx_rest [88] | \u_core.u_dll.u_rx.rx_rest [89];
+  assign _0092_[45] = \u_core.u_dll.u_rx.rx_rest [90] | \u_core.u_dll.u_rx.rx_rest [91];
+  assign _0092_[46] = \u_core.u_dll.u_rx.rx_rest [92] | \u_core.u_dll.u_rx.rx_rest [93];
+  assign _0092_[47] = \u_core.u_dll.u_rx.rx_rest [94] | \u_core.u_dll.u_rx.rx_rest [95];
+  assign _0092_[48] = \u_core.u_dll.u_rx.rx_rest [96] | \u_core.u_dll.u_rx.rx_rest [97];
+  assign _0092_[49] = \u_core.u_dll.u_rx.rx_rest [98] | \u_core.u_dll.u_rx.rx_rest [99];
+  assign _0092_[50] = \u_core.u_dll.u_rx.rx_rest [100] | \u_core.u_dll.u_rx.rx_rest [101];
+  assign _0092_[51] = \u_core.u_dll.u_rx.rx_rest [102] | \u_core.u_dll.u_rx.rx_rest [103];
+  assign _0092_[52] = \u_core.u_dll.u_rx.rx_rest [104] | \u_core.u_dll.u_rx.rx_rest [105];
+  assign _0092_[53] = \u_core.u_dll.u_rx.rx_rest [106] | \u_core.u_dll.u_rx.rx_rest [107];
+  assign _0092_[54] = \u_core.u_dll.u_rx.rx_rest [108] | \u_core.u_dll.u_rx.rx_rest [109];
+  assign _0092_[55] = \u_core.u_dll.u_rx.rx_rest [110] | \u_core.u_dll.u_rx.rx_rest [111];
+  assign _0092_[56] = \u_core.u_dll.u_rx.rx_rest [112] | \u_core.u_dll.u_rx.rx_rest [113];
+  assign _0092_[57] = \u_core.u_dll.u_rx.rx_rest [114] | \u_core.u_dll.u_rx.rx_rest [115];
+  assign _0092_[58] = \u_core.u_dll.u_rx.rx_rest [116] | \u_core.u_dll.u_rx.rx_rest [117];
+  assign _0092_[59] = \u_core.u_dll.u_rx.rx_rest [118] | \u_core.u_dll.u_rx.rx_rest [119];
+  assign _0092_[60] = \u_core.u_dll.u_rx.rx_rest [120] | \u_core.u_dll.u_rx.rx_rest [121];
+  assign _0092_[61] = i_rx_data[122] | i_rx_data[123];
+  assign _0092_[62] = i_rx_data[124] | i_rx_data[125];
+  assign _0092_[63] = i_rx_data[126] | i_rx_data[127];
+  assign _0092_[64] = i_rx_data[128] | i_rx_data[129];
+  assign _0092_[65] = i_rx_data[130] | i_rx_data[131];
+  assign _0092_[66] = i_rx_data[132] | i_rx_data[133];
+  assign _0092_[67] = i_rx_data[134] | i_rx_data[135];
+  assign _0092_[68] = i_rx_data[136] | i_rx_data[137];
+  assign _0092_[69] = i_rx_data[138] | i_rx_data[139];
+  assign _0092_[70] = i_rx_data[140] | i_rx_data[141];
+  assign _0092_[71] = i_rx_data[142] | i_rx_data[143];
+  assign _0092_[72] = i_rx_data[144] | i_rx_data[145];
+  assign _0092_[73] = i_rx_data[146] | i_rx_data[147];
+  assign _0092_[74] = i_rx_data[148] | i_rx_data[149];
+  assign _0092_[75] = i_rx_data[150] | i_rx_data[151];
+  assign _0092_[76] = i_rx_data[152] | i_rx_data[153];
+  assign _0092_[77] = i_rx_data[154] | i_rx_data[155];
+  assign _0092_[78] = i_rx_data[156] | i_rx_data[157];
+  assign _0092_[79] = i_rx_data[158] | i_rx_data[159];
+  assign _0092_[80] = i_rx_data[160] | i_rx_data[161];
+  assign _0092_[81] = i_rx_data[162] | i_rx_data[163];
+  assign _0092_[82] = i_rx_data[164] | i_rx_data[165];
+  assign _0092_[83] = i_rx_data[166] | i_rx_data[167];
+  assign _0092_[84] = i_rx_data[168] | i_rx_data[169];
+  assign _0092_[85] = i_rx_data[170] | i_rx_data[171];
+  assign _0092_[86] = i_rx_data[172] | i_rx_data[173];
+  assign _0092_[87] = i_rx_data[174] | i_rx_data[175];
+  assign _0092_[88] = i_rx_data[176] | i_rx_data[177];
+  assign _0092_[89] = i_rx_data[178] | i_rx_data[179];
+  assign _0092_[90] = i_rx_data[180] | i_rx_data[181];
+  assign _0092_[91] = i_rx_data[182] | i_rx_data[183];
+  assign _0092_[92] = i_rx_data[184] | i_rx_data[185];
+  assign _0092_[93] = i_rx_data[186] | i_rx_data[187];
+  assign _0092_[94] = i_rx_data[188] | i_rx_data[189];
+  assign _0092_[95] = i_rx_data[190] | i_rx_data[191];
+  assign _0092_[96] = i_rx_data[192] | i_rx_data[193];
+  assign _0092_[97] = i_rx_data[194] | i_rx_data[195];
+  assign _0092_[98] = i_rx_data[196] | i_rx_data[197];
+  assign _0092_[99] = i_rx_data[198] | i_rx_data[199];
+  assign _0092_[100] = i_rx_data[200] | i_rx_data[201];
+  assign _0092_[101] = i_rx_data[202] | i_rx_data[203];
+  assign _0092_[102] = i_rx_data[204] | i_rx_data[205];
+  assign _0092_[103] = i_rx_data[206] | i_rx_data[207];
+  assign _0092_[104] = i_rx_data[208] | i_rx_data[209];
+  assign _0092_[105] = i_rx_data[210] | i_rx_data[211];
+  assign _0092_[106] = i_rx_data[212] | i_rx_data[213];
+  assign _0092_[107] = i_rx_data[214] | i_rx_data[215];
+  assign _0092_[108] = i_rx_data[216] | i_rx_data[217];
+  assign _0092_[109] = i_rx_data[218] | i_rx_data[219];
+  assign _0092_[110] = i_rx_data[220] | i_rx_data[221];
+  assign _0092_[111] = i_rx_data[222] | i_rx_data[223];
+  assign _0092_[112] = i_rx_data[224] | i_rx_data[225];
+  assign _0092_[113] = i_rx_data[226] | i_rx_data[227];
+  assign _0092_[114] = i_rx_data[228] | i_rx_data[229];
+  assign _0092_[115] = i_rx_data[230] | i_rx_data[231];
+  assign _0092_[116] = i_rx_data[232] | i_rx_data[233];
+  assign _0092_[117] = i_rx_data[234] | i_rx_data[235];
+  assign _0092_[118] = i_rx_data[236] | i_rx_data[237];
+  assign _0092_[119] = i_rx_data[238] | i_rx_data[239];
+  assign _0092_[120] = i_rx_data[240] | i_rx_data[241];
+  assign _0092_[121] = i_rx_data[242] | i_rx_data[243];
+  assign _0092_[122] = i_rx_data[244] | i_rx_data[245];
+  assign _0092_[123] = i_rx_data[246] | i_rx_data[247];
+  assign _0092_[124] = i_rx_data[248] | i_rx_data[249];
+  assign _0092_[125] = i_rx_data[250] | i_rx_data[251];
+  assign _0092_[126] = i_rx_data[252] | i_rx_data[253];
+  assign _0092_[127] = i_rx_data[254] | i_rx_data[255];
+  assign _0092_[128] = i_rx_data[256] | i_rx_data[257];
+  assign _0092_[129] = i_rx_data[258] | i_rx_data[259];
+  assign _0092_[130] = i_rx_data[260] | i_rx_data[261];
+  assign _0092_[131] = i_rx_data[262] | i_rx_data[263];
+  assign _0092_[132] = i_rx_data[264] | i_rx_data[265];
+  assign _0092_[133] = i_rx_data[266] | i_rx_data[267];
+  assign _0092_[134] = i_rx_data[268] | i_rx_data[269];
+  assign _0092_[135] = i_rx_data[270] | i_rx_data[271];
+  assign _0092_[136] = i_rx_data[272] | i_rx_data[273];
+  assign _0092_[137] = i_rx_data[274] | i_rx_data[275];
+  assign _0092_[138] = i_rx_data[276] | i_rx_data[277];
+  assign _0092_[139] = i_rx_data[278] | i_rx_data[279];
+  assign _0092_[140] = i_rx_data[280] | i_rx_data[281];
+  assign _0092_[141] = i_rx_data[282] | i_rx_data[283];
+  assign _0092_[142] = i_rx_data[284] | i_rx_data[285];
+  assign _0092_[143] = i_rx_data[286] | i_rx_data[287];
+  assign _0092_[144] = i_rx_data[288] | i_rx_data[289];
+  assign _0092_[145] = i_rx_data[290] | i_rx_data[291];
+  assign _0092_[146] = i_rx_data[292] | i_rx_data[293];
+  assign _0092_[147] = i_rx_data[294] | i_rx_data[295];
+  assign _0092_[148] = i_rx_data[296] | i_rx_data[297];
+  assign _0092_[149] = i_rx_data[298] | i_rx_data[299];
+  assign _0092_[150] = i_rx_data[300] | i_rx_data[301];
+  assign _0092_[151] = i_rx_data[302] | i_rx_data[303];
+  assign _0092_[152] = i_rx_data[304] | i_rx_data[305];
+  assign _0092_[153] = i_rx_data[306] | i_rx_data[307];
+  assign _0092_[154] = i_rx_data[308] | i_rx_data[309];
+  assign _0092_[155] = i_rx_data[310] | i_rx_data[311];
+  assign _0092_[156] = i_rx_data[312] | i_rx_data[313];
+  assign _0092_[157] = i_rx_data[314] | i_rx_data[315];
+  assign _0092_[158] = i_rx_data[316] | i_rx_data[317];
+  assign _0092_[159] = i_rx_data[318] | i_rx_data[319];
+  assign _0092_[160] = i_rx_data[320] | i_rx_data[321];
+  assign _0092_[161] = i_rx_data[322] | i_rx_data[323];
+  assign _0092_[162] = i_rx_data[324] | i_rx_data[325];
+  assign _0092_[163] = i_rx_data[326] | i_rx_data[327];
+  assign _0092_[164] = i_rx_data[328] | i_rx_data[329];
+  assign _0092_[165] = i_rx_data[330] | i_rx_data[331];
+  assign _0092_[166] = i_rx_data[332] | i_rx_data[333];
+  assign _0092_[167] = i_rx_data[334] | i_rx_data[335];
+  assign _0092_[168] = i_rx_data[336] | i_rx_data[337];
+  assign _0092_[169] = i_rx_data[338] | i_rx_data[339];
+  assign _0092_[170] = i_rx_data[340] | i_rx_data[341];
+  assign _0092_[171] = i_rx_data[342] | i_rx_data[343];
+  assign _0092_[172] = i_rx_data[344] | i_rx_data[345];
+  assign _0092_[173] = i_rx_data[346] | i_rx_data[347];
+  assign _0092_[174] = i_rx_data[348] | i_rx_data[349];
+  assign _0092_[175] = i_rx_data[350] | i_rx_data[351];
+  assign _0092_[176] = i_rx_data[352] | i_rx_data[353];
+  assign _0092_[177] = i_rx_data[354] | i_rx_data[355];
+  assign _0092_[178] = i_rx_data[356] | i_rx_data[357];
+  assign _0092_[179] = i_rx_data[358] | i_rx_data[359];
+  assign _0092_[180] = i_rx_data[360] | i_rx_data[361];
+  assign _0092_[181] = i_rx_data[362] | i_rx_data[363];
+  assign _0092_[182] = i_rx_data[364] | i_rx_data[365];
+  assign _0092_[183] = i_rx_data[366] | i_rx_data[367];
+  assign _0092_[184] = i_rx_data[368] | i_rx_data[369];
+  assign _0092_[185] = i_rx_data[370] | i_rx_data[371];
+  assign _0092_[186] = i_rx_data[372] | i_rx_data[373];
+  assign _0092_[187] = i_rx_data[374] | i_rx_data[375];
+  assign _0092_[188] = i_rx_data[376] | i_rx_data[377];
+  assign _0092_[189] = i_rx_data[378] | i_rx_data[379];
+  assign _0092_[190] = i_rx_data[380] | i_rx_data[381];
+  assign _0092_[191] = i_rx_data[382] | i_rx_data[383];
+  assign _0092_[192] = i_rx_data[384] | i_rx_data[385];
+  assign _0092_[193] = i_rx_data[386] | i_rx_data[387];
+  assign _0092_[194] = i_rx_data[388] | i_rx_data[389];
+  assign _0092_[195] = i_rx_data[390] | i_rx_data[391];
+  assign _0092_[196] = i_rx_data[392] | i_rx_data[393];
+  assign _0092_[197] = i_rx_data[394] | i_rx_data[395];
+  assign _0092_[198] = i_rx_data[396] | i_rx_data[397];
+  assign _0092_[199] = i_rx_data[398] | i_rx_data[399];
+  assign _0092_[200] = i_rx_data[400] | i_rx_data[401];
+  assign _0092_[201] = i_rx_data[402] | i_rx_data[403];
+  assign _0092_[202] = i_rx_data[404] | i_rx_data[405];
+  assign _0092_[203] = i_rx_data[406] | i_rx_data[407];
+  assign _0092_[204] = i_rx_data[408] | i_rx_data[409];
+  assign _0092_[205] = i_rx_data[410] | i_rx_data[411];
+  assign _0092_[206] = i_rx_data[412] | i_rx_data[413];
+  assign _0092_[207] = i_rx_data[414] | i_rx_data[415];
+  assign _0092_[208] = i_rx_data[416] | i_rx_data[417];
+  assign _0092_[209] = i_rx_data[418] | i_rx_data[419];
+  assign _0092_[210] = i_rx_data[420] | i_rx_data[421];
+  assign _0092_[211] = i_rx_data[422] | i_rx_data[423];
+  assign _0092_[212] = i_rx_data[424] | i_rx_data[425];
+  assign _0092_[213] = i_rx_data[426] | i_rx_data[427];
+  assign _0092_[214] = i_rx_data[428] | i_rx_data[429];
+  assign _0092_[215] = i_rx_data[430] | i_rx_data[431];
+  assign _0092_[216] = i_rx_data[432] | i_rx_data[433];
+  assign _0092_[217] = i_rx_data[434] | i_rx_data[435];
+  assign _0092_[218] = i_rx_data[436] | i_rx_data[437];
+  assign _0092_[219] = i_rx_data[438] | i_rx_data[439];
+  assign _0092_[220] = i_rx_data[440] | i_rx_data[441];
+  assign _0092_[221] = i_rx_data[442] | i_rx_data[443];
+  assign _0092_[222] = i_rx_data[444] | i_rx_data[445];
+  assign _0092_[223] = i_rx_data[446] | i_rx_data[447];
+  assign _0092_[224] = i_rx_data[448] | i_rx_data[449];
+  assign _0092_[225] = i_rx_data[450] | i_rx_data[451];
+  assign _0092_[226] = i_rx_data[452] | i_rx_data[453];
+  assign _0092_[227] = i_rx_data[454] | i_rx_data[455];
+  assign _0092_[228] = i_rx_data[456] | i_rx_data[457];
+  assign _0092_[229] = i_rx_data[458] | i_rx_data[459];
+  assign _0092_[230] = i_rx_data[460] | i_rx_data[461];
+  assign _0092_[231] = i_rx_data[462] | i_rx_data[463];
+  assign _0092_[232] = i_rx_data[464] | i_rx_data[465];
+  assign _0092_[233] = i_rx_data[466] | i_rx_data[467];
+  assign _0092_[234] = i_rx_data[468] | i_rx_data[469];
+  assign _0092_[235] = i_rx_data[470] | i_rx_data[471];
+  assign _0092_[236] = i_rx_data[472] | i_rx_data[473];
+  assign _0092_[237] = i_rx_data[474] | i_rx_data[475];
+  assign _0092_[238] = i_rx_data[476] | i_rx_data[477];
+  assign _0092_[239] = i_rx_data[478] | i_rx_data[479];
+  assign _0092_[240] = i_rx_data[480] | i_rx_data[481];
+  assign _0092_[241] = i_rx_data[482] | i_rx_data[483];
+  assign _0092_[242] = i_rx_data[484] | i_rx_data[485];
+  assign _0092_[243] = i_rx_data[486] | i_rx_data[487];
+  assign _0092_[244] = i_rx_data[488] | i_rx_data[489];
+  assign _0092_[245] = i_rx_data[490] | i_rx_data[491];
+  assign _0092_[246] = i_rx_data[492] | i_rx_data[493];
+  assign _0092_[247] = i_rx_data[494] | i_rx_data[495];
+  assign _0092_[248] = i_rx_data[496] | i_rx_data[497];
+  assign _0092_[249] = i_rx_data[498] | i_rx_data[499];
+  assign _0092_[250] = i_rx_data[500] | i_rx_data[501];
+  assign _0092_[251] = i_rx_data[502] | i_rx_data[503];
+  assign _0092_[252] = i_rx_data[504] | i_rx_data[505];
+  assign _0092_[253] = i_rx_data[506] | i_rx_data[507];
+  assign _0092_[254] = i_rx_data[508] | i_rx_data[509];
+  assign _0092_[255] = i_rx_data[510] | i_rx_data[511];
+  assign _0092_[256] = i_rx_data[512] | i_rx_data[513];
+  assign _0092_[257] = i_rx_data[514] | i_rx_data[515];
+  assign _0092_[258] = i_rx_data[516] | i_rx_data[517];
+  assign _0092_[259] = i_rx_data[518] | i_rx_data[519];
+  assign _0092_[260] = i_rx_data[520] | i_rx_data[521];
+  assign _0092_[261] = i_rx_data[522] | i_rx_data[523];
+  assign _0092_[262] = i_rx_data[524] | i_rx_data[525];
+  assign _0092_[263] = i_rx_data[526] | i_rx_data[527];
+  assign _0092_[264] = i_rx_data[528] | i_rx_data[529];
+  assign _0092_[265] = i_rx_data[530] | i_rx_data[531];
+  assign _0092_[266] = i_rx_data[532] | i_rx_data[533];
+  assign _0092_[267] = i_rx_data[534] | i_rx_data[535];
+  assign _0092_[268] = i_rx_data[536] | i_rx_data[537];
+  assign _0092_[269] = i_rx_data[538] | i_rx_data[539];
+  assign _0092_[270] = i_rx_data[540] | i_rx_data[541];
+  assign _0092_[271] = i_rx_data[542] | i_rx_data[543];
+  assign _0092_[272] = i_rx_data[544] | i_rx_data[545];
+  assign _0092_[273] = i_rx_data[546] | i_rx_data[547];
+  assign _0092_[274] = i_rx_data[548] | i_rx_data[549];
+  assign _0092_[275] = i_rx_data[550] | i_rx_data[551];
+  assign _0092_[276] = i_rx_data[552] | i_rx_data[553];
+  assign _0092_[277] = i_rx_data[554] | i_rx_data[555];
+  assign _0092_[278] = i_rx_data[556] | i_rx_data[557];
+  assign _0092_[279] = i_rx_data[558] | i_rx_data[559];
+  assign _0092_[280] = i_rx_data[560] | i_rx_data[561];
+  assign _0092_[281] = i_rx_data[562] | i_rx_data[563];
+  assign _0092_[282] = i_rx_data[564] | i_rx_data[565];
+  assign _0092_[283] = i_rx_data[566] | i_rx_data[567];
+  assign _0092_[284] = i_rx_data[568] | i_rx_data[569];
+  assign _0092_[285] = i_rx_data[570] | i_rx_data[571];
+  assign _0092_[286] = i_rx_data[572] | i_rx_data[573];
+  assign _0092_[287] = i_rx_data[574] | i_rx_data[575];
+  assign _0092_[288] = i_rx_data[576] | i_rx_data[577];
+  assign _0092_[289] = i_rx_data[578] | i_rx_data[579];
+  assign _0092_[290] = i_rx_data[580] | i_rx_data[581];
+  assign _0092_[291] = i_rx_data[582] | i_rx_data[583];
+  assign _0092_[292] = i_rx_data[584] | i_rx_data[585];
+  assign _0092_[293] = i_rx_data[586] | i_rx_data[587];
+  assign _0092_[294] = i_rx_data[588] | i_rx_data[589];
+  assign _0092_[295] = i_rx_data[590] | i_rx_data[591];
+  assign _0092_[296] = i_rx_data[592] | i_rx_data[593];
+  assign _0092_[297] = i_rx_data[594] | i_rx_data[595];
+  assign _0092_[298] = i_rx_data[596] | i_rx_data[597];
+  assign _0092_[299] = i_rx_data[598] | i_rx_data[599];
+  assign _0092_[300] = i_rx_data[600] | i_rx_data[601];
+  assign _0092_[301] = i_rx_data[602] | i_rx_data[603];
+  assign _0092_[302] = i_rx_data[604] | i_rx_data[605];
+  assign _0092_[303] = i_rx_data[606] | i_rx_data[607];
+  assign _0092_[304] = i_rx_data[608] | i_rx_data[609];
+  assign _0092_[305] = i_rx_data[610] | i_rx_data[611];
+  assign _0092_[306] = i_rx_data[612] | i_rx_data[613];
+  assign _0092_[307] = i_rx_data[614] | i_rx_data[615];
+  assign _0092_[308] = i_rx_data[616] | i_rx_data[617];
+  assign _0092_[309] = i_rx_data[618] | i_rx_data[619];
+  assign _0092_[310] = i_rx_data[620] | i_rx_data[621];
+  assign _0092_[311] = i_rx_data[622] | i_rx_data[623];
+  assign _0092_[312] = i_rx_data[624] | i_rx_data[625];
+  assign _0092_[313] = i_rx_data[626] | i_rx_data[627];
+  assign _0092_[314] = i_rx_data[628] | i_rx_data[629];
+  assign _0092_[315] = i_rx_data[630] | i_rx_data[631];
+  assign _0092_[316] = i_rx_data[632] | i_rx_data[633];
+  assign _0092_[317] = i_rx_data[634] | i_rx_data[635];
+  assign _0092_[318] = i_rx_data[636] | i_rx_data[637];
+  assign _0092_[319] = i_rx_data[638] | i_rx_data[639];
+  assign _0092_[320] = i_rx_data[640] | i_rx_data[641];
+  assign _0092_[321] = i_rx_data[642] | i_rx_data[643];
+  assign _0092_[322] = i_rx_data[644] | i_rx_data[645];
+  assign _0092_[323] = i_rx_data[646] | i_rx_data[647];
+  assign _0092_[324] = i_rx_data[648] | i_rx_data[649];
+  assign _0092_[325] = i_rx_data[650] | i_rx_data[651];
+  assign _0092_[326] = i_rx_data[652] | i_rx_data[653];
+  assign _0092_[327] = i_rx_data[654] | i_rx_data[655];
+  assign _0092_[328] = i_rx_data[656] | i_rx_data[657];
+  assign _0092_[329] = i_rx_data[658] | i_rx_data[659];
+  assign _0092_[330] = i_rx_data[660] | i_rx_data[661];
+  assign _0092_[331] = i_rx_data[662] | i_rx_data[663];
+  assign _0092_[332] = i_rx_data[664] | i_rx_data[665];
+  assign _0092_[333] = i_rx_data[666] | i_rx_data[667];
+  assign _0092_[334] = i_rx_data[668] | i_rx_data[669];
+  assign _0092_[335] = i_rx_data[670] | i_rx_data[671];
+  assign _0092_[336] = i_rx_data[672] | i_rx_data[673];
+  assign _0092_[337] = i_rx_data[674] | i_rx_data[675];
+  assign _0092_[338] = i_rx_data[676] | i_rx_data[677];
+  assign _0092_[339] = i_rx_data[678] | i_rx_data[679];
+  assign _0092_[340] = i_rx_data[680] | i_rx_data[681];
+  assign _0092_[341] = i_rx_data[682] | i_rx_data[683];
+  assign _0092_[342] = i_rx_data[684] | i_rx_data[685];
+  assign _0092_[343] = i_rx_data[686] | i_rx_data[687];
+  assign _0092_[344] = i_rx_data[688] | i_rx_data[689];
+  assign _0092_[345] = i_rx_data[690] | i_rx_data[691];
+  assign _0092_[346] = i_rx_data[692] | i_rx_data[693];
+  assign _0092_[347] = i_rx_data[694] | i_rx_data[695];
+  assign _0092_[348] = i_rx_data[696] | i_rx_data[697];
+  assign _0092_[349] = i_rx_data[698] | i_rx_data[699];
+  assign _0092_[350] = i_rx_data[700] | i_rx_data[701];
+  assign _0092_[351] = i_rx_data[702] | i_rx_data[703];
+  assign _0092_[352] = i_rx_data[704] | i_rx_data[705];
+  assign _0092_[353] = i_rx_data[706] | i_rx_data[707];
+  assign _0092_[354] = i_rx_data[708] | i_rx_data[709];
+  assign _0092_[355] = i_rx_data[710] | i_rx_data[711];
+  assign _0092_[356] = i_rx_data[712] | i_rx_data[713];
+  assign _0092_[357] = i_rx_data[714] | i_rx_data[715];
+  assign _0092_[358] = i_rx_data[716] | i_rx_data[717];
+  assign _0092_[359] = i_rx_data[718] | i_rx_data[719];
+  assign _0092_[360] = i_rx_data[720] | i_rx_data[721];
+  assign _0092_[361] = i_rx_data[722] | i_rx_data[723];
+  assign _0092_[362] = i_rx_data[724] | i_rx_data[725];
+  assign _0092_[363] = i_rx_data[726] | i_rx_data[727];
+  assign _0092_[364] = i_rx_data[728] | i_rx_data[729];
+  assign _0092_[365] = i_rx_data[730] | i_rx_data[731];
+  assign _0092_[366] = i_rx_data[732] | i_rx_data[733];
+  assign _0092_[367] = i_rx_data[734] | i_rx_data[735];
+  assign _0092_[368] = i_rx_data[736] | i_rx_data[737];
+  assign _0092_[369] = i_rx_data[738] | i_rx_data[739];
+  assign _0092_[370] = i_rx_data[740] | i_rx_data[741];
+  assign _0092_[371] = i_rx_data[742] | i_rx_data[743];
+  assign _0092_[372] = i_rx_data[744] | i_rx_data[745];
+  assign _0092_[373] = i_rx_data[746] | i_rx_data[747];
+  assign _0092_[374] = i_rx_data[748] | i_rx_data[749];
+  assign _0092_[375] = i_rx_data[750] | i_rx_data[751];
+  assign _0092_[376] = i_rx_data[752] | i_rx_data[753];
+  assign _0092_[377] = i_rx_data[754] | i_rx_data[755];
+  assign _0092_[378] = i_rx_data[756] | i_rx_data[757];
+  assign _0092_[379] = i_rx_data[758] | i_rx_data[759];
+  assign _0092_[380] = i_rx_data[760] | i_rx_data[761];
+  assign _0092_[381] = i_rx_data[762] | i_rx_data[763];
+  assign _0092_[382] = i_rx_data[764] | i_rx_data[765];
+  assign _0092_[383] = i_rx_data[766] | i_rx_data[767];
+  assign _0092_[384] = i_rx_data[768] | i_rx_data[769];
+  assign _0092_[385] = i_rx_data[770] | i_rx_data[771];
+  assign _0092_[386] = i_rx_data[772] | i_rx_data[773];
+  assign _0092_[387] = i_rx_data[774] | i_rx_data[775];
+  assign _0092_[388] = i_rx_data[776] | i_rx_data[777];
+  assign _0092_[389] = i_rx_data[778] | i_rx_data[779];
+  assign _0092_[390] = i_rx_data[780] | i_rx_data[781];
+  assign _0092_[391] = i_rx_data[782] | i_rx_data[783];
+  assign _0092_[392] = i_rx_data[784] | i_rx_data[785];
+  assign _0092_[393] = i_rx_data[786] | i_rx_data[787];
+  assign _0092_[394] = i_rx_data[788] | i_rx_data[789];
+  assign _0092_[395] = i_rx_data[790] | i_rx_data[791];
+  assign _0092_[396] = i_rx_data[792] | i_rx_data[793];
+  assign _0092_[397] = i_rx_data[794] | i_rx_data[795];
+  assign _0092_[398] = i_rx_data[796] | i_rx_data[797];
+  assign _0092_[399] = i_rx_data[798] | i_rx_data[799];
+  assign _0092_[400] = i_rx_data[800] | i_rx_data[801];
+  assign _0092_[401] = i_rx_data[802] | i_rx_data[803];
+  assign _0092_[402] = i_rx_data[804] | i_rx_data[805];
+  assign _0092_[403] = i_rx_data[806] | i_rx_data[807];
+  assign _0092_[404] = i_rx_data[808] | i_rx_data[809];
+  assign _0092_[405] = i_rx_data[810] | i_rx_data[811];
+  assign _0092_[406] = i_rx_data[812] | i_rx_data[813];
+  assign _0092_[407] = i_rx_data[814] | i_rx_data[815];
+  assign _0092_[408] = i_rx_data[816] | i_rx_data[817];
+  assign _0092_[409] = i_rx_data[818] | i_rx_data[819];
+  assign _0092_[410] = i_rx_data[820] | i_rx_data[821];
+  assign _0092_[411] = i_rx_data[822] | i_rx_data[823];
+  assign _0092_[412] = i_rx_data[824] | i_rx_data[825];
+  assign _0092_[413] = i_rx_data[826] | i_rx_data[827];
+  assign _0092_[414] = i_rx_data[828] | i_rx_data[829];
+  assign _0092_[415] = i_rx_data[830] | i_rx_data[831];
+  assign _0092_[416] = i_rx_data[832] | i_rx_data[833];
+  assign _0092_[417] = i_rx_data[834] | i_rx_data[835];
+  assign _0092_[418] = i_rx_data[836] | i_rx_data[837];
+  assign _0092_[419] = i_rx_data[838] | i_rx_data[839];
+  assign _0092_[420] = i_rx_data[840] | i_rx_data[841];
+  assign _0092_[421] = i_rx_data[842] | i_rx_data[843];
+  assign _0092_[422] = i_rx_data[844] | i_rx_data[845];
+  assign _0092_[423] = i_rx_data[846] | i_rx_data[847];
+  assign _0092_[424] = i_rx_data[848] | i_rx_data[849];
+  assign _0092_[425] = i_rx_data[850] | i_rx_data[851];
+  assign _0092_[426] = i_rx_data[852] | i_rx_data[853];
+  assign _0092_[427] = i_rx_data[854] | i_rx_data[855];
+  assign _0092_[428] = i_rx_data[856] | i_rx_data[857];
+  assign _0092_[429] = i_rx_data[858] | i_rx_data[859];
+  assign _0092_[430] = i_rx_data[860] | i_rx_data[861];
+  assign _0092_[431] = i_rx_data[862] | i_rx_data[863];
+  assign _0092_[432] = i_rx_data[864] | i_rx_data[865];
+  assign _0092_[433] = i_rx_data[866] | i_rx_data[867];
+  assign _0092_[434] = i_rx_data[868] | i_rx_data[869];
+  assign _0092_[435] = i_rx_data[870] | i_rx_data[871];
+  assign _0092_[436] = i_rx_data[872] | i_rx_data[873];
+  assign _0092_[437] = i_rx_data[874] | i_rx_data[875];
+  assign _0092_[438] = i_rx_data[876] | i_rx_data[877];
+  assign _0092_[439] = i_rx_data[878] | i_rx_data[879];
+  assign _0092_[440] = i_rx_data[880] | i_rx_data[881];
+  assign _0092_[441] = i_rx_data[882] | i_rx_data[883];
+  assign _0092_[442] = i_rx_data[884] | i_rx_data[885];
+  assign _0092_[443] = i_rx_data[886] | i_rx_data[887];
+  assign _0092_[444] = i_rx_data[888] | i_rx_data[889];
+  assign _0092_[445] = i_rx_data[890] | i_rx_data[891];
+  assign _0092_[446] = i_rx_data[892] | i_rx_data[893];
+  assign _0092_[447] = i_rx_data[894] | i_rx_data[895];
+  assign _0092_[448] = \u_core.u_dll.u_rx.rx_rest [896] | \u_core.u_dll.u_rx.rx_rest [897];
+  assign _0092_[449] = \u_core.u_dll.u_rx.rx_rest [898] | \u_core.u_dll.u_rx.rx_rest [899];
+  assign _0092_[450] = \u_core.u_dll.u_rx.rx_rest [900] | \u_core.u_dll.u_rx.rx_rest [901];
+  assign _0092_[451] = \u_core.u_dll.u_rx.rx_rest [902] | \u_core.u_dll.u_rx.rx_rest [903];
+  assign _0092_[452] = \u_core.u_dll.u_rx.rx_rest [904] | \u_core.u_dll.u_rx.rx_rest [905];
+  assign _0092_[453] = \u_core.u_dll.u_rx.rx_rest [906] | \u_core.u_dll.u_rx.rx_rest [907];
+  assign _0092_[454] = \u_core.u_dll.u_rx.rx_rest [908] | \u_core.u_dll.u_rx.rx_rest [909];
+  assign _0092_[455] = i_rx_data[910] | i_rx_data[911];
+  assign _0092_[456] = i_rx_data[912] | i_rx_data[913];
+  assign _0092_[457] = i_rx_data[914] | i_rx_data[915];
+  assign _0092_[458] = i_rx_data[916] | i_rx_data[917];
+  assign _0092_[459] = i_rx_data[918] | i_rx_data[919];
+  assign _0092_[460] = i_rx_data[920] | i_rx_data[921];
+  assign _0092_[461] = i_rx_data[922] | i_rx_data[923];
+  assign _0092_[462] = i_rx_data[924] | i_rx_data[925];
+  assign _0092_[463] = i_rx_data[926] | i_rx_data[927];
+  assign _0092_[464] = i_rx_data[928] | i_rx_data[929];
+  assign _0092_[465] = i_rx_data[930] | i_rx_data[931];
+  assign _0092_[466] = i_rx_data[932] | i_rx_data[933];
+  assign _0092_[467] = i_rx_data[934] | i_rx_data[935];
+  assign _0092_[468] = i_rx_data[936] | i_rx_data[937];
+  assign _0092_[469] = i_rx_data[938] | i_rx_data[939];
+  assign _0092_[470] = i_rx_data[940] | i_rx_data[941];
+  assign _0092_[471] = i_rx_data[942] | i_rx_data[943];
+  assign _0092_[472] = i_rx_data[944] | i_rx_data[945];
+  assign _0092_[473] = i_rx_data[946] | i_rx_data[947];
+  assign _0092_[474] = i_rx_data[948] | i_rx_data[949];
+  assign _0092_[475] = i_rx_data[950] | i_rx_data[951];
+  assign _0092_[476] = i_rx_data[952] | i_rx_data[953];
+  assign _0092_[477] = i_rx_data[954] | i_rx_data[955];
+  assign _0092_[478] = i_rx_data[956] | i_rx_data[957];
+  assign _0092_[479] = i_rx_data[958] | i_rx_data[959];
+  assign _0092_[480] = i_rx_data[960] | i_rx_data[961];
+  assign _0092_[481] = i_rx_data[962] | i_rx_data[963];
+  assign _0092_[482] = i_rx_data[964] | i_rx_data[965];
+  assign _0092_[483] = i_rx_data[966] | i_rx_data[967];
+  assign _0092_[484] = i_rx_data[968] | i_rx_data[969];
+  assign _0092_[485] = i_rx_data[970] | i_rx_data[971];
+  assign _0092_[486] = i_rx_data[972] | i_rx_data[973];
+  assign _0092_[487] = i_rx_data[974] | i_rx_data[975];
+  assign _0092_[488] = i_rx_data[976] | i_rx_data[977];
+  assign _0092_[489] = i_rx_data[978] | i_rx_data[979];
+  assign _0092_[490] = i_rx_data[980] | i_rx_data[981];
+  assign _0092_[491] = i_rx_data[982] | i_rx_data[983];
+  assign _0092_[492] = i_rx_data[984] | i_rx_data[985];
+  assign _0092_[493] = i_rx_data[986] | i_rx_data[987];
+  assign _0092_[494] = i_rx_data[988] | i_rx_data[989];
+  assign _0092_[495] = i_rx_data[990] | i_rx_data[991];
+  assign _0092_[496] = \u_core.u_dll.u_rx.rx_rest [992] | \u_core.u_dll.u_rx.rx_rest [993];
+  assign _0092_[497] = \u_core.u_dll.u_rx.rx_rest [994] | \u_core.u_dll.u_rx.rx_rest [995];
+  assign _0092_[498] = \u_core.u_dll.u_rx.rx_rest [996] | \u_core.u_dll.u_rx.rx_rest [997];
+  assign _0092_[499] = \u_core.u_dll.u_rx.rx_rest [998] | \u_core.u_dll.u_rx.rx_rest [999];
+  assign _0092_[500] = \u_core.u_dll.u_rx.rx_rest [1000] | \u_core.u_dll.u_rx.rx_rest [1001];
+  assign _0092_[501] = \u_core.u_dll.u_rx.rx_rest [1002] | \u_core.u_dll.u_rx.rx_rest [1003];
+  assign _0092_[502] = \u_core.u_dll.u_rx.rx_rest [1004] | \u_core.u_dll.u_rx.rx_rest [1005];
+  assign _0092_[503] = \u_core.u_dll.u_rx.rx_rest [1006] | \u_core.u_dll.u_rx.rx_rest [1007];
+  assign _0092_[504] = \u_core.u_dll.u_rx.rx_rest [1008] | \u_core.u_dll.u_rx.rx_rest [1009];
+  assign _0092_[505] = \u_core.u_dll.u_rx.rx_rest [1010] | \u_core.u_dll.u_rx.rx_rest [1011];
+  assign _0092_[506] = \u_core.u_dll.u_rx.rx_rest [1012] | \u_core.u_dll.u_rx.rx_rest [1013];
+  assign _0092_[507] = \u_core.u_dll.u_rx.rx_rest [1014] | \u_core.u_dll.u_rx.rx_rest [1015];
+  assign _0092_[508] = \u_core.u_dll.u_rx.rx_rest [1016] | \u_core.u_dll.u_rx.rx_rest [1017];
+  assign _0092_[509] = \u_core.u_dll.u_rx.rx_rest [1018] | \u_core.u_dll.u_rx.rx_rest [1019];
+  assign _0092_[510] = \u_core.u_dll.u_rx.rx_rest [1020] | \u_core.u_dll.u_rx.rx_rest [1021];
+  assign _0092_[511] = \u_core.u_dll.u_rx.rx_rest [1022] | \u_core.u_dll.u_rx.rx_rest [1023];
   assign _0093_[0] = _0092_[0] | _0092_[1];
   assign _0093_[1] = _0092_[2] | _0092_[3];
   assign _0093_[2] = _0092_[4] | _0092_[5];
   assign _0093_[3] = _0092_[6] | _0092_[7];
+  assign _0093_[4] = _0092_[8] | _0092_[9];
+  assign _0093_[5] = _0092_[10] | _0092_[11];
+  assign _0093_[6] = _0092_[12] | _0092_[13];
+  assign _0093_[7] = _0092_[14] | _0092_[15];
+  assign _0093_[8] = _0092_[16] | _0092_[17];
+  assign _0093_[9] = _0092_[18] | _0092_[19];
+  assign _0093_[10] = _0092_[20] | _0092_[21];
+  assign _0093_[11] = _0092_[22] | _0092_[23];
+  assign _0093_[12] = _0092_[24] | _0092_[25];
+  assign _0093_[13] = _0092_[26] | _0092_[27];
+  assign _0093_[14] = _0092_[28] | _0092_[29];
+  assign _0093_[15] = _0092_[30] | _0092_[31];
+  assign _0093_[16] = _0092_[32] | _0092_[33];
+  assign _0093_[17] = _0092_[34] | _0092_[35];
+  assign _0093_[18] = _0092_[36] | _0092_[37];
+  assign _0093_[19] = _0092_[38] | _0092_[39];
+  assign _0093_[20] = _0092_[40] | _0092_[41];
+  assign _0093_[21] = _0092_[42] | _0092_[43];
+  assign _0093_[22] = _0092_[44] | _0092_[45];
+  assign _0093_[23] = _0092_[46] | _0092_[47];
+  assign _0093_[24] = _0092_[48] | _0092_[49];
+  assign _0093_[25] = _0092_[50] | _0092_[51];
+  assign _0093_[26] = _0092_[52] | _0092_[53];
+  assign _0093_[27] = _0092_[54] | _0092_[55];
+  assign _0093_[28] = _0092_[56] | _0092_[57];
+  assign _0093_[29] = _0092_[58] | _0092_[59];
+  assign _0093_[30] = _0092_[60] | _0092_[61];
+  assign _0093_[31] = _0092_[62] | _0092_[63];
+  assign _0093_[32] = _0092_[64] | _0092_[65];
+  assign _0093_[33] = _0092_[66] | _0092_[67];
+  assign _0093_[34] = _0092_[68] | _0092_[69];
+  assign _0093_[35] = _0092_[70] | _0092_[71];
+  assign _0093_[36] = _0092_[72] | _0092_[73];
+  assign _0093_[37] = _0092_[74] | _0092_[75];
+  assign _0093_[38] = _0092_[76] | _0092_[77];
+  assign _0093_[39] = _0092_[78] | _0092_[79];
+  assign _0093_[40] = _0092_[80] | _0092_[81];
+  assign _0093_[41] = _0092_[82] | _0092_[83];
+  assign _0093_[42] = _0092_[84] | _0092_[85];
+  assign _0093_[43] = _0092_[86] | _0092_[87];
+  assign _0093_[44] = _0092_[88] | _0092_[89];
+  assign _0093_[45] = _0092_[90] | _0092_[91];
+  assign _0093_[46] = _0092_[92] | _0092_[93];
+  assign _0093_[47] = _0092_[94] | _0092_[95];
+  assign _0093_[48] = _0092_[96] | _0092_[97];
+  assign _0093_[49] = _0092_[98] | _0092_[99];
+  assign _0093_[50] = _0092_[100] | _0092_[101];
+  assign _0093_[51] = _0092_[102] | _0092_[103];
+  assign _0093_[52] = _0092_[104] | _0092_[105];
+  assign _0093_[53] = _0092_[106] | _0092_[107];
+  assign _0093_[54] = _0092_[108] | _0092_[109];
+  assign _0093_[55] = _0092_[110] | _0092_[111];
+  assign _0093_[56] = _0092_[112] | _0092_[113];
+  assign _0093_[57] = _0092_[114] | _0092_[115];
+  assign _0093_[58] = _0092_[116] | _0092_[117];
+  assign _0093_[59] = _0092_[118] | _0092_[119];
+  assign _0093_[60] = _0092_[120] | _0092_[121];
+  assign _0093_[61] = _0092_[122] | _0092_[123];
+  assign _0093_[62] = _0092_[124] | _0092_[125];
+  assign _0093_[63] = _0092_[126] | _0092_[127];
+  assign _0093_[64] = _0092_[128] | _0092_[129];
+  assign _0093_[65] = _0092_[130] | _0092_[131];
+  assign _0093_[66] = _0092_[132] | _0092_[133];
+  assign _0093_[67] = _0092_[134] | _0092_[135];
+  assign _0093_[68] = _0092_[136] | _0092_[137];
+  assign _0093_[69] = _0092_[138] | _0092_[139];
+  assign _0093_[70] = _0092_[140] | _0092_[141];
+  assign _0093_[71] = _0092_[142] | _0092_[143];
+  assign _0093_[72] = _0092_[144] | _0092_[145];
+  assign _0093_[73] = _0092_[146] | _0092_[147];
+  assign _0093_[74] = _0092_[148] | _0092_[149];
+  assign _0093_[75] = _0092_[150] | _0092_[151];
+  assign _0093_[76] = _0092_[152] | _0092_[153];
+  assign _0093_[77] = _0092_[154] | _0092_[155];
+  assign _0093_[78] = _0092_[156] | _0092_[157];
+  assign _0093_[79] = _0092_[158] | _0092_[159];
+  assign _0093_[80] = _0092_[160] | _0092_[161];
+  assign _0093_[81] = _0092_[162] | _0092_[163];
+  assign _0093_[82] = _0092_[164] | _0092_[165];
+  assign _0093_[83] = _0092_[166] | _0092_[167];
+  assign _0093_[84] = _0092_[168] | _0092_[169];
+  assign _0093_[85] = _0092_[170] | _0092_[171];
+  assign _0093_[86] = _0092_[172] | _0092_[173];
+  assign _0093_[87] = _0092_[174] | _0092_[175];
+  assign _0093_[88] = _0092_[176] | _0092_[177];
+  assign _0093_[89] = _0092_[178] | _0092_[179];
+  assign _0093_[90] = _0092_[180] | _0092_[181];
+  assign _0093_[91] = _0092_[182] | _0092_[183];
+  assign _0093_[92] = _0092_[184] | _0092_[185];
+  assign _0093_[93] = _0092_[186] | _0092_[187];
+  assign _0093_[94] = _0092_[188] | _0092_[189];
+  assign _0093_[95] = _0092_[190] | _0092_[191];
+  assign _0093_[96] = _0092_[192] | _0092_[193];
+  assign _0093_[97] = _0092_[194] | _0092_[195];
+  assign _0093_[98] = _0092_[196] | _0092_[197];
+  assign _0093_[99] = _0092_[198] | _0092_[199];
+  assign _0093_[100] = _0092_[200] | _0092_[201];
+  assign _0093_[101] = _0092_[202] | _0092_[203];
+  assign _0093_[102] = _0092_[204] | _0092_[205];
+  assign _0093_[103] = _0092_[206] | _0092_[207];
+  assign _0093_[104] = _0092_[208] | _0092_[209];
+  assign _0093_[105] = _0092_[210] | _0092_[211];
+  assign _0093_[106] = _0092_[212] | _0092_[213];
+  assign _0093_[107] = _0092_[214] | _0092_[215];
+  assign _0093_[108] = _0092_[216] | _0092_[217];
+  assign _0093_[109] = _0092_[218] | _0092_[219];
+  assign _0093_[110] = _0092_[220] | _0092_[221];
+  assign _0093_[111] = _0092_[222] | _0092_[223];
+  assign _0093_[112] = _0092_[224] | _0092_[225];
+  assign _0093_[113] = _0092_[226] | _0092_[227];
+  assign _0093_[114] = _0092_[228] | _0092_[229];
+  assign _0093_[115] = _0092_[230] | _0092_[231];
+  assign _0093_[116] = _0092_[232] | _0092_[233];
+  assign _0093_[117] = _0092_[234] | _0092_[235];
+  assign _0093_[118] = _0092_[236] | _0092_[237];
+  assign _0093_[119] = _0092_[238] | _0092_[239];
+  assign _0093_[120] = _0092_[240] | _0092_[241];
+  assign _0093_[121] = _0092_[242] | _0092_[243];
+  assign _0093_[122] = _0092_[244] | _0092_[245];
+  assign _0093_[123] = _0092_[246] | _0092_[247];
+  assign _0093_[124] = _0092_[248] | _0092_[249];
+  assign _0093_[125] = _0092_[250] | _0092_[251];
+  assign _0093_[126] = _0092_[252] | _0092_[253];
+  assign _0093_[127] = _0092_[254] | _0092_[255];
+  assign _0093_[128] = _0092_[256] | _0092_[257];
+  assign _0093_[129] = _0092_[258] | _0092_[259];
+  assign _0093_[130] = _0092_[260] | _0092_[261];
+  assign _0093_[131] = _0092_[262] | _0092_[263];
+  assign _0093_[132] = _0092_[264] | _0092_[265];
+  assign _0093_[133] = _0092_[266] | _0092_[267];
+  assign _0093_[134] = _0092_[268] | _0092_[269];
+  assign _0093_[135] = _0092_[270] | _0092_[271];
+  assign _0093_[136] = _0092_[272] | _0092_[273];
+  assign _0093_[137] = _0092_[274] | _0092_[275];
+  assign _0093_[138] = _0092_[276] | _0092_[277];
+  assign _0093_[139] = _0092_[278] | _0092_[279];
+  assign _0093_[140] = _0092_[280] | _0092_[281];
+  assign _0093_[141] = _0092_[282] | _0092_[283];
+  assign _0093_[142] = _0092_[284] | _0092_[285];
+  assign _0093_[143] = _0092_[286] | _0092_[287];
+  assign _0093_[144] = _0092_[288] | _0092_[289];
+  assign _0093_[145] = _0092_[290] | _0092_[291];
+  assign _0093_[146] = _0092_[292] | _0092_[293];
+  assign _0093_[147] = _0092_[294] | _0092_[295];
+  assign _0093_[148] = _0092_[296] | _0092_[297];
+  assign _0093_[149] = _0092_[298] | _0092_[299];
+  assign _0093_[150] = _0092_[300] | _0092_[301];
+  assign _0093_[151] = _0092_[302] | _0092_[303];
+  assign _0093_[152] = _0092_[304] | _0092_[305];
+  assign _0093_[153] = _0092_[306] | _0092_[307];
+  assign _0093_[154] = _0092_[308] | _0092_[309];
+  assign _0093_[155] = _0092_[310] | _0092_[311];
+  assign _0093_[156] = _0092_[312] | _0092_[313];
+  assign _0093_[157] = _0092_[314] | _0092_[315];
+  assign _0093_[158] = _0092_[316] | _0092_[317];
+  assign _0093_[159] = _0092_[318] | _0092_[319];
+  assign _0093_[160] = _0092_[320] | _0092_[321];
+  assign _0093_[161] = _0092_[322] | _0092_[323];
+  assign _0093_[162] = _0092_[324] | _0092_[325];
+  assign _0093_[163] = _0092_[326] | _0092_[327];
+  assign _0093_[164] = _0092_[328] | _0092_[329];
+  assign _0093_[165] = _0092_[330] | _0092_[331];
+  assign _0093_[166] = _0092_[332] | _0092_[333];
+  assign _0093_[167] = _0092_[334] | _0092_[335];
+  assign _0093_[168] = _0092_[336] | _0092_[337];
+  assign _0093_[169] = _0092_[338] | _0092_[339];
+  assign _0093_[170] = _0092_[340] | _0092_[341];
+  assign _0093_[171] = _0092_[342] | _0092_[343];
+  assign _0093_[172] = _0092_[344] | _0092_[345];
+  assign _0093_[173] = _0092_[346] | _0092_[347];
+  assign _0093_[174] = _0092_[348] | _0092_[349];
+  assign _0093_[175] = _0092_[350] | _0092_[351];
+  assign _0093_[176] = _0092_[352] | _0092_[353];
+  assign _0093_[177] = _0092_[354] | _0092_[355];
+  assign _0093_[178] = _0092_[356] | _0092_[357];
+  assign _0093_[179] = _0092_[358] | _0092_[359];
+  assign _0093_[180] = _0092_[360] | _0092_[361];
+  assign _0093_[181] = _0092_[362] | _0092_[363];
+  assign _0093_[182] = _0092_[364] | _0092_[365];
+  assign _0093_[183] = _0092_[366] | _0092_[367];
+  assign _0093_[184] = _0092_[368] | _0092_[369];
+  assign _0093_[185] = _0092_[370] | _0092_[371];
+  assign _0093_[186] = _0092_[372] | _0092_[373];
+  assign _0093_[187] = _0092_[374] | _0092_[375];
+  assign _0093_[188] = _0092_[376] | _0092_[377];
+  assign _0093_[189] = _0092_[378] | _0092_[379];
+  assign _0093_[190] = _0092_[380] | _0092_[381];
+  assign _0093_[191] = _0092_[382] | _0092_[383];
+  assign _0093_[192] = _0092_[384] | _0092_[385];
+  assign _0093_[193] = _0092_[386] | _0092_[387];
+  assign _0093_[194] = _0092_[388] | _0092_[389];
+  assign _0093_[195] = _0092_[390] | _0092_[391];
+  assign _0093_[196] = _0092_[392] | _0092_[393];
+  assign _0093_[197] = _0092_[394] | _0092_[395];
+  assign _0093_[198] = _0092_[396] | _0092_[397];
+  assign _0093_[199] = _0092_[398] | _0092_[399];
+  assign _0093_[200] = _0092_[400] | _0092_[401];
+  assign _0093_[201] = _0092_[402] | _0092_[403];
+  assign _0093_[202] = _0092_[404] | _0092_[405];
+  assign _0093_[203] = _0092_[406] | _0092_[407];
+  assign _0093_[204] = _0092_[408] | _0092_[409];
+  assign _0093_[205] = _0092_[410] | _0092_[411];
+  assign _0093_[206] = _0092_[412] | _0092_[413];
+  assign _0093_[207] = _0092_[414] | _0092_[415];
+  assign _0093_[208] = _0092_[416] | _0092_[417];
+  assign _0093_[209] = _0092_[418] | _0092_[419];
+  assign _0093_[210] = _0092_[420] | _0092_[421];
+  assign _0093_[211] = _0092_[422] | _0092_[423];
+  assign _0093_[212] = _0092_[424] | _0092_[425];
+  assign _0093_[213] = _0092_[426] | _0092_[427];
+  assign _0093_[214] = _0092_[428] | _0092_[429];
+  assign _0093_[215] = _0092_[430] | _0092_[431];
+  assign _0093_[216] = _0092_[432] | _0092_[433];
+  assign _0093_[217] = _0092_[434] | _0092_[435];
+  assign _0093_[218] = _0092_[436] | _0092_[437];
+  assign _0093_[219] = _0092_[438] | _0092_[439];
+  assign _0093_[220] = _0092_[440] | _0092_[441];
+  assign _0093_[221] = _0092_[442] | _0092_[443];
+  assign _0093_[222] = _0092_[444] | _0092_[445];
+  assign _0093_[223] = _0092_[446] | _0092_[447];
+  assign _0093_[224] = _0092_[448] | _0092_[449];
+  assign _0093_[225] = _0092_[450] | _0092_[451];
+  assign _0093_[226] = _0092_[452] | _0092_[453];
+  assign _0093_[227] = _0092_[454] | _0092_[455];
+  assign _0093_[228] = _0092_[456] | _0092_[457];
+  assign _0093_[229] = _0092_[458] | _0092_[459];
+  assign _0093_[230] = _0092_[460] | _0092_[461];
+  assign _0093_[231] = _0092_[462] | _0092_[463];
+  assign _0093_[232] = _0092_[464] | _0092_[465];
+  assign _0093_[233] = _0092_[466] | _0092_[467];
+  assign _0093_[234] = _0092_[468] | _0092_[469];
+  assign _0093_[235] = _0092_[470] | _0092_[471];
+  assign _0093_[236] = _0092_[472] | _0092_[473];
+  assign _0093_[237] = _0092_[474] | _0092_[475];
+  assign _0093_[238] = _0092_[476] | _0092_[477];
+  assign _0093_[239] = _0092_[478] | _0092_[479];
+  assign _0093_[240] = _0092_[480] | _0092_[481];
+  assign _0093_[241] = _0092_[482] | _0092_[483];
+  assign _0093_[242] = _0092_[484] | _0092_[485];
+  assign _0093_[243] = _0092_[486] | _0092_[487];
+  assign _0093_[244] = _0092_[488] | _0092_[489];
+  assign _0093_[245] = _0092_[490] | _0092_[491];
+  assign _0093_[246] = _0092_[492] | _0092_[493];
+  assign _0093_[247] = _0092_[494] | _0092_[495];
+  assign _0093_[248] = _0092_[496] | _0092_[497];
+  assign _0093_[249] = _0092_[498] | _0092_[499];
+  assign _0093_[250] = _0092_[500] | _0092_[501];
+  assign _0093_[251] = _0092_[502] | _0092_[503];
+  assign _0093_[252] = _0092_[504] | _0092_[505];
+  assign _0093_[253] = _0092_[506] | _0092_[507];
+  assign _0093_[254] = _0092_[508] | _0092_[509];
+  assign _0093_[255] = _0092_[510] | _0092_[511];
   assign _0094_[0] = _0093_[0] | _0093_[1];
   assign _0094_[1] = _0093_[2] | _0093_[3];
-  assign _0020_ = _0094_[0] | _0094_[1];
-  assign _0095_[0] = \u_core.u_dll.u_rx.out_beat_r [896] | \u_core.u_dll.u_rx.out_beat_r [897];
-  assign _0095_[1] = \u_core.u_dll.u_rx.out_beat_r [898] | \u_core.u_dll.u_rx.out_beat_r [899];
-  assign _0095_[2] = \u_core.u_dll.u_rx.out_beat_r [900] | \u_core.u_dll.u_rx.out_beat_r [901];
-  assign _0095_[3] = \u_core.u_dll.u_rx.out_beat_r [902] | \u_core.u_dll.u_rx.out_beat_r [903];
-  assign _0095_[4] = \u_core.u_dll.u_rx.out_beat_r [904] | \u_core.u_dll.u_rx.out_beat_r [905];
-  assign _0095_[5] = \u_core.u_dll.u_rx.out_beat_r [906] | \u_core.u_dll.u_rx.out_beat_r [907];
-  assign _0095_[6] = \u_core.u_dll.u_rx.out_beat_r [908] | \u_core.u_dll.u_rx.out_beat_r [909];
+  assign _0094_[2] = _0093_[4] | _0093_[5];
+  assign _0094_[3] = _0093_[6] | _0093_[7];
+  assign _0094_[4] = _0093_[8] | _0093_[9];
+  assign _0094_[5] = _0093_[10] | _0093_[11];
+  assign _0094_[6] = _0093_[12] | _0093_[13];
+  assign _0094_[7] = _0093_[14] | _0093_[15];
+  assign _0094_[8] = _0093_[16] | _0093_[17];
+  assign _0094_[9] = _0093_[18] | _0093_[19];
+  assign _0094_[10] = _0093_[20] | _0093_[21];
+  assign _0094_[11] = _0093_[22] | _0093_[23];
+  assign _0094_[12] = _0093_[24] | _0093_[25];
+  assign _0094_[13] = _0093_[26] | _0093_[27];
+  assign _0094_[14] = _0093_[28] | _0093_[29];
+  assign _0094_[15] = _0093_[30] | _0093_[31];
+  assign _0094_[16] = _0093_[32] | _0093_[33];
+  assign _0094_[17] = _0093_[34] | _0093_[35];
+  assign _0094_[18] = _0093_[36] | _0093_[37];
+  assign _0094_[19] = _0093_[38] | _0093_[39];
+  assign _0094_[20] = _0093_[40] | _0093_[41];
+  assign _0094_[21] = _0093_[42] | _0093_[43];
+  assign _0094_[22] = _0093_[44] | _0093_[45];
+  assign _0094_[23] = _0093_[46] | _0093_[47];
+  assign _0094_[24] = _0093_[48] | _0093_[49];
+  assign _0094_[25] = _0093_[50] | _0093_[51];
+  assign _0094_[26] = _0093_[52] | _0093_[53];
+  assign _0094_[27] = _0093_[54] | _0093_[55];
+  assign _0094_[28] = _0093_[56] | _0093_[57];
+  assign _0094_[29] = _0093_[58] | _0093_[59];
+  assign _0094_[30] = _0093_[60] | _0093_[61];
+  assign _0094_[31] = _0093_[62] | _0093_[63];
+  assign _0094_[32] = _0093_[64] | _0093_[65];
+  assign _0094_[33] = _0093_[66] | _0093_[67];
+  assign _0094_[34] = _0093_[68] | _0093_[69];
+  assign _0094_[35] = _0093_[70] | _0093_[71];
+  assign _0094_[36] = _0093_[72] | _0093_[73];
+  assign _0094_[37] = _0093_[74] | _0093_[75];
+  assign _0094_[38] = _0093_[76] | _0093_[77];
+  assign _0094_[39] = _0093_[78] | _0093_[79];
+  assign _0094_[40] = _0093_[80] | _0093_[81];
+  assign _0094_[41] = _0093_[82] | _0093_[83];
+  assign _0094_[42] = _0093_[84] | _0093_[85];
+  assign _0094_[43] = _0093_[86] | _0093_[87];
+  assign _0094_[44] = _0093_[88] | _0093_[89];
+  assign _0094_[45] = _0093_[90] | _0093_[91];
+  assign _0094_[46] = _0093_[92] | _0093_[93];
+  assign _0094_[47] = _0093_[94] | _0093_[95];
+  assign _0094_[48] = _0093_[96] | _0093_[97];
+  assign _0094_[49] = _0093_[98] | _0093_[99];
+  assign _0094_[50] = _0093_[100] | _0093_[101];
+  assign _0094_[51] = _0093_[102] | _0093_[103];
+  assign _0094_[52] = _0093_[104] | _0093_[105];
+  assign _0094_[53] = _0093_[106] | _0093_[107];
+  assign _0094_[54] = _0093_[108] | _0093_[109];
+  assign _0094_[55] = _0093_[110] | _0093_[111];
+  assign _0094_[56] = _0093_[112] | _0093_[113];
+  assign _0094_[57] = _0093_[114] | _0093_[115];
+  assign _0094_[58] = _0093_[116] | _0093_[117];
+  assign _0094_[59] = _0093_[118] | _0093_[119];
+  assign _0094_[60] = _0093_[120] | _0093_[121];
+  assign _0094_[61] = _0093_[122] | _0093_[123];
+  assign _0094_[62] = _0093_[124] | _0093_[125];
+  assign _0094_[63] = _0093_[126] | _0093_[127];
+  assign _0094_[64] = _0093_[128] | _0093_[129];
+  assign _0094_[65] = _0093_[130] | _0093_[131];
+  assign _0094_[66] = _0093_[132] | _0093_[133];
+  assign _0094_[67] = _0093_[134] | _0093_[135];
+  assign _0094_[68] = _0093_[136] | _0093_[137];
+  assign _0094_[69] = _0093_[138] | _0093_[139];
+  assign _0094_[70] = _0093_[140] | _0093_[141];
+  assign _0094_[71] = _0093_[142] | _0093_[143];
+  assign _0094_[72] = _0093_[144] | _0093_[145];
+  assign _0094_[73] = _0093_[146] | _0093_[147];
+  assign _0094_[74] = _0093_[148] | _0093_[149];
+  assign _0094_[75] = _0093_[150] | _0093_[151];
+  assign _0094_[76] = _0093_[152] | _0093_[153];
+  assign _0094_[77] = _0093_[154] | _0093_[155];
+  assign _0094_[78] = _0093_[156] | _0093_[157];
+  assign _0094_[79] = _0093_[158] | _0093_[159];
+  assign _0094_[80] = _0093_[160] | _0093_[161];
+  assign _0094_[81] = _0093_[162] | _0093_[163];
+  assign _0094_[82] = _0093_[164] | _0093_[165];
+  assign _0094_[83] = _0093_[166] | _0093_[167];
+  assign _0094_[84] = _0093_[168] | _0093_[169];
+  assign _0094_[85] = _0093_[170] | _0093_[171];
+  assign _0094_[86] = _0093_[172] | _0093_[173];
+  assign _0094_[87] = _0093_[174] | _0093_[175];
+  assign _0094_[88] = _0093_[176] | _0093_[177];
+  assign _0094_[89] = _0093_[178] | _0093_[179];
+  assign _0094_[90] = _0093_[180] | _0093_[181];
+  assign _0094_[91] = _0093_[182] | _0093_[183];
+  assign _0094_[92] = _0093_[184] | _0093_[185];
+  assign _0094_[93] = _0093_[186] | _0093_[187];
+  assign _0094_[94] = _0093_[188] | _0093_[189];
+  assign _0094_[95] = _0093_[190] | _0093_[191];
+  assign _0094_[96] = _0093_[192] | _0093_[193];
+  assign _0094_[97] = _0093_[194] | _0093_[195];
+  assign _0094_[98] = _0093_[196] | _0093_[197];
+  assign _0094_[99] = _0093_[198] | _0093_[199];
+  assign _0094_[100] = _0093_[200] | _0093_[201];
+  assign _0094_[101] = _0093_[202] | _0093_[203];
+  assign _0094_[102] = _0093_[204] | _0093_[205];
+  assign _0094_[103] = _0093_[206] | _0093_[207];
+  assign _0094_[104] = _0093_[208] | _0093_[209];
+  assign _0094_[105] = _0093_[210] | _0093_[211];
+  assign _0094_[106] = _0093_[212] | _0093_[213];
+  assign _0094_[107] = _0093_[214] | _0093_[215];
+  assign _0094_[108] = _0093_[216] | _0093_[217];
+  assign _0094_[109] = _0093_[218] | _0093_[219];
+  assign _0094_[110] = _0093_[220] | _0093_[221];
+  assign _0094_[111] = _0093_[222] | _0093_[223];
+  assign _0094_[112] = _0093_[224] | _0093_[225];
+  assign _0094_[113] = _0093_[226] | _0093_[227];
+  assign _0094_[114] = _0093_[228] | _0093_[229];
+  assign _0094_[115] = _0093_[230] | _0093_[231];
+  assign _0094_[116] = _0093_[232] | _0093_[233];
+  assign _0094_[117] = _0093_[234] | _0093_[235];
+  assign _0094_[118] = _0093_[236] | _0093_[237];
+  assign _0094_[119] = _0093_[238] | _0093_[239];
+  assign _0094_[120] = _0093_[240] | _0093_[241];
+  assign _0094_[121] = _0093_[242] | _0093_[243];
+  assign _0094_[122] = _0093_[244] | _0093_[245];
+  assign _0094_[123] = _0093_[246] | _0093_[247];
+  assign _0094_[124] = _0093_[248] | _0093_[249];
+  assign _0094_[125] = _0093_[250] | _0093_[251];
+  assign _0094_[126] = _0093_[252] | _0093_[253];
+  assign _0094_[127] = _0093_[254] | _0093_[255];
+  assign _0095_[0] = _0094_[0] | _0094_[1];
+  assign _0095_[1] = _0094_[2] | _0094_[3];
+  assign _0095_[2] = _0094_[4] | _0094_[5];
+  assign _0095_[3] = _0094_[6] | _0094_[7];
+  assign _0095_[4] = _0094_[8] | _0094_[9];
+  assign _0095_[5] = _0094_[10] | _0094_[11];
+  assign _0095_[6] = _0094_[12] | _0094_[13];
+  assign _0095_[7] = _0094_[14] | _0094_[15];
+  assign _0095_[8] = _0094_[16] | _0094_[17];
+  assign _0095_[9] = _0094_[18] | _0094_[19];
+  assign _0095_[10] = _0094_[20] | _0094_[21];
+  assign _0095_[11] = _0094_[22] | _0094_[23];
+  assign _0095_[12] = _0094_[24] | _0094_[25];
+  assign _0095_[13] = _0094_[26] | _0094_[27];
+  assign _0095_[14] = _0094_[28] | _0094_[29];
+  assign _0095_[15] = _0094_[30] | _0094_[31];
+  assign _0095_[16] = _0094_[32] | _0094_[33];
+  assign _0095_[17] = _0094_[34] | _0094_[35];
+  assign _0095_[18] = _0094_[36] | _0094_[37];
+  assign _0095_[19] = _0094_[38] | _0094_[39];
+  assign _0095_[20] = _0094_[40] | _0094_[41];
+  assign _0095_[21] = _0094_[42] | _0094_[43];
+  assign _0095_[22] = _0094_[44] | _0094_[45];
+  assign _0095_[23] = _0094_[46] | _0094_[47];
+  assign _0095_[24] = _0094_[48] | _0094_[49];
+  assign _0095_[25] = _0094_[50] | _0094_[51];
+  assign _0095_[26] = _0094_[52] | _0094_[53];
+  assign _0095_[27] = _0094_[54] | _0094_[55];
+  assign _0095_[28] = _0094_[56] | _0094_[57];
+  assign _0095_[29] = _0094_[58] | _0094_[59];
+  assign _0095_[30] = _0094_[60] | _0094_[61];
+  assign _0095_[31] = _0094_[62] | _0094_[63];
+  assign _0095_[32] = _0094_[64] | _0094_[65];
+  assign _0095_[33] = _0094_[66] | _0094_[67];
+  assign _0095_[34] = _0094_[68] | _0094_[69];
+  assign _0095_[35] = _0094_[70] | _0094_[71];
+  assign _0095_[36] = _0094_[72] | _0094_[73];
+  assign _0095_[37] = _0094_[74] | _0094_[75];
+  assign _0095_[38] = _0094_[76] | _0094_[77];
+  assign _0095_[39] = _0094_[78] | _0094_[79];
+  assign _0095_[40] = _0094_[80] | _0094_[81];
+  assign _0095_[41] = _0094_[82] | _0094_[83];
+  assign _0095_[42] = _0094_[84] | _0094_[85];
+  assign _0095_[43] = _0094_[86] | _0094_[87];
+  assign _0095_[44] = _0094_[88] | _0094_[89];
+  assign _0095_[45] = _0094_[90] | _0094_[91];
+  assign _0095_[46] = _0094_[92] | _0094_[93];
+  assign _0095_[47] = _0094_[94] | _0094_[95];
+  assign _0095_[48] = _0094_[96] | _0094_[97];
+  assign _0095_[49] = _0094_[98] | _0094_[99];
+  assign _0095_[50] = _0094_[100] | _0094_[101];
+  assign _0095_[51] = _0094_[102] | _0094_[103];
+  assign _0095_[52] = _0094_[104] | _0094_[105];
+  assign _0095_[53] = _0094_[106] | _0094_[107];
+  assign _0095_[54] = _0094_[108] | _0094_[109];
+  assign _0095_[55] = _0094_[110] | _0094_[111];
+  assign _0095_[56] = _0094_[112] | _0094_[113];
+  assign _0095_[57] = _0094_[114] | _0094_[115];
+  assign _0095_[58] = _0094_[116] | _0094_[117];
+  assign _0095_[59] = _0094_[118] | _0094_[119];
+  assign _0095_[60] = _0094_[120] | _0094_[121];
+  assign _0095_[61] = _0094_[122] | _0094_[123];
+  assign _0095_[62] = _0094_[124] | _0094_[125];
+  assign _0095_[63] = _0094_[126] | _0094_[127];
   assign _0096_[0] = _0095_[0] | _0095_[1];
   assign _0096_[1] = _0095_[2] | _0095_[3];
   assign _0096_[2] = _0095_[4] | _0095_[5];
+  assign _0096_[3] = _0095_[6] | _0095_[7];
+  assign _0096_[4] = _0095_[8] | _0095_[9];
+  assign _0096_[5] = _0095_[10] | _0095_[11];
+  assign _0096_[6] = _0095_[12] | _0095_[13];
+  assign _0096_[7] = _0095_[14] | _0095_[15];
+  assign _0096_[8] = _0095_[16] | _0095_[17];
+  assign _0096_[9] = _0095_[18] | _0095_[19];
+  assign _0096_[10] = _0095_[20] | _0095_[21];
+  assign _0096_[11] = _0095_[22] | _0095_[23];
+  assign _0096_[12] = _0095_[24] | _0095_[25];
+  assign _0096_[13] = _0095_[26] | _0095_[27];
+  assign _0096_[14] = _0095_[28] | _0095_[29];
+  assign _0096_[15] = _0095_[30] | _0095_[31];
+  assign _0096_[16] = _0095_[32] | _0095_[33];
+  assign _0096_[17] = _0095_[34] | _0095_[35];
+  assign _0096_[18] = _0095_[36] | _0095_[37];
+  assign _0096_[19] = _0095_[38] | _0095_[39];
+  assign _0096_[20] = _0095_[40] | _0095_[41];
+  assign _0096_[21] = _0095_[42] | _0095_[43];
+  assign _0096_[22] = _0095_[44] | _0095_[45];
+  assign _0096_[23] = _0095_[46] | _0095_[47];
+  assign _0096_[24] = _0095_[48] | _0095_[49];
+  assign _0096_[25] = _0095_[50] | _0095_[51];
+  assign _0096_[26] = _0095_[52] | _0095_[53];
+  assign _0096_[27] = _0095_[54] | _0095_[55];
+  assign _0096_[28] = _0095_[56] | _0095_[57];
+  assign _0096_[29] = _0095_[58] | _0095_[59];
+  assign _0096_[30] = _0095_[60] | _0095_[61];
+  assign _0096_[31] = _0095_[62] | _0095_[63];
   assign _0097_[0] = _0096_[0] | _0096_[1];
-  assign _0097_[1] = _0096_[2] | _0095_[6];
-  assign _0016_ = _0097_[0] | _0097_[1];
-  assign _0133_ = _0061_ | _0062_;
-  assign _0134_ = \u_core.u_txp.u_store.tail_r [2] | _0062_;
-  assign _0135_ = _0061_ | \u_core.u_txp.u_store.tail_r [3];
-  assign _0130_ = _0059_ | _0060_;
-  assign _0131_ = \u_core.u_txp.u_store.tail_r [0] | _0060_;
-  assign _0132_ = _0059_ | \u_core.u_txp.u_store.tail_r [1];
-  assign n52 = _0077_ | _0052_;
-  assign _0098_[0] = \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [0] | \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [1];
-  assign _0098_[1] = \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [2] | \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [3];
-  assign _0098_[2] = \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [4] | \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [5];
-  assign _0098_[3] = \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [6] | \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [7];
+  assign _0097_[1] = _0096_[2] | _0096_[3];
+  assign _0097_[2] = _0096_[4] | _0096_[5];
+  assign _0097_[3] = _0096_[6] | _0096_[7];
+  assign _0097_[4] = _0096_[8] | _0096_[9];
+  assign _0097_[5] = _0096_[10] | _0096_[11];
+  assign _0097_[6] = _0096_[12] | _0096_[13];
+  assign _0097_[7] = _0096_[14] | _0096_[15];
+  assign _0097_[8] = _0096_[16] | _0096_[17];
+  assign _0097_[9] = _0096_[18] | _0096_[19];
+  assign _0097_[10] = _0096_[20] | _0096_[21];
+  assign _0097_[11] = _0096_[22] | _0096_[23];
+  assign _0097_[12] = _0096_[24] | _0096_[25];
+  assign _0097_[13] = _0096_[26] | _0096_[27];
+  assign _0097_[14] = _0096_[28] | _0096_[29];
+  assign _0097_[15] = _0096_[30] | _0096_[31];
+  assign _0098_[0] = _0097_[0] | _0097_[1];
+  assign _0098_[1] = _0097_[2] | _0097_[3];
+  assign _0098_[2] = _0097_[4] | _0097_[5];
+  assign _0098_[3] = _0097_[6] | _0097_[7];
+  assign _0098_[4] = _0097_[8] | _0097_[9];
+  assign _0098_[5] = _0097_[10] | _0097_[11];
+  assign _0098_[6] = _0097_[12] | _0097_[13];
+  assign _0098_[7] = _0097_[14] | _0097_[15];
   assign _0099_[0] = _0098_[0] | _0098_[1];
   assign _0099_[1] = _0098_[2] | _0098_[3];
-  assign _0004_ = _0099_[0] | _0099_[1];
-  assign enable_4800 = \u_core.g_requester.u_rob.u_intake.any_in [0] | \u_core.g_requester.u_rob.u_intake.any_in [1];
-  assign enable_2993 = n44[0] | n44[1];
-  assign enable_3041 = n53[0] | n53[1];
-  assign enable_3062 = n56[0] | n56[1];
-  assign enable_3033 = n55[0] | n55[1];
-  assign enable_2982 = n45[0] | n45[1];
-  assign enable_3880 = n54[0] | n54[1];
-  assign _0100_ = n43 | \u_core.u_csr.g_log[10].u_log.i_clear ;
-  assign enable_2942 = _0100_ | \u_core.u_csr.g_log[10].u_log.capture ;
-  assign _0101_ = n43 | \u_core.u_csr.g_log[9].u_log.i_clear ;
-  assign enable_2946 = _0101_ | \u_core.u_csr.g_log[9].u_log.capture ;
-  assign _0102_ = n43 | \u_core.u_csr.g_log[8].u_log.i_clear ;
-  assign enable_2950 = _0102_ | \u_core.u_csr.g_log[8].u_log.capture ;
-  assign _0103_ = n43 | \u_core.u_csr.g_log[7].u_log.i_clear ;
-  assign enable_2953 = _0103_ | \u_core.u_csr.g_log[7].u_log.capture ;
-  assign _0104_ = n43 | \u_core.u_csr.g_log[6].u_log.i_clear ;
-  assign enable_2958 = _0104_ | \u_core.u_csr.g_log[6].u_log.capture ;
-  assign _0105_ = n43 | \u_core.u_csr.g_log[5].u_log.i_clear ;
-  assign enable_2966 = _0105_ | \u_core.u_csr.g_log[5].u_log.capture ;
-  assign _0106_ = n43 | \u_core.u_csr.g_log[4].u_log.i_clear ;
-  assign enable_2969 = _0106_ | \u_core.u_csr.g_log[4].u_log.capture ;
-  assign _0107_ = n43 | \u_core.u_csr.g_log[3].u_log.i_clear ;
-  assign enable_2972 = _0107_ | \u_core.u_csr.g_log[3].u_log.capture ;
-  assign _0108_ = n43 | \u_core.u_csr.g_log[2].u_log.i_clear ;
-  assign enable_2976 = _0108_ | \u_core.u_csr.g_log[2].u_log.capture ;
-  assign _0109_ = n43 | \u_core.u_csr.g_log[1].u_log.i_clear ;
-  assign enable_2978 = _0109_ | \u_core.u_csr.g_log[1].u_log.capture ;
-  assign _0110_ = n43 | \u_core.u_csr.g_log[0].u_log.i_clear ;
-  assign enable_2984 = _0110_ | \u_core.u_csr.g_log[0].u_log.capture ;
-  assign enable_1401 = \u_core.u_dll.u_tx.u_frame.u_pay_queue.push  & \u_core.u_dll.u_tx.u_frame.u_pay_queue.wr_ptr_r ;
-  assign enable_4397 = \u_core.u_dll.u_tx.u_frame.u_pay_queue.push & _0024_[0];
-  assign enable_296 = \u_core.u_txp.u_store.hdr_write [1] & _0015_;
-  assign enable_667 = \u_core.u_txp.u_store.hdr_write [1] & _0014_;
-  assign enable_948 = \u_core.u_txp.u_store.hdr_write [1] & _0013_;
-  assign enable_1350 = \u_core.u_txp.u_store.hdr_write [1] & _0012_;
-  assign enable_1731 = \u_core.u_txp.u_store.hdr_write [0] & _0011_;
-  assign enable_2250 = \u_core.u_txp.u_store.hdr_write [0] & _0010_;
-  assign enable_2561 = \u_core.u_txp.u_store.hdr_write [0] & _0009_;
-  assign enable_2905 = \u_core.u_txp.u_store.hdr_write [0] & _0008_;
-  assign enable_2955 = _0073_ & enable_2558;
-  assign _0073_ = \u_core.u_ibc.u_rsp.u_data.rsp_hdr [93] | _0064_;
-  assign enable_3053 = _0111_ & enable_3169;
-  assign enable_3169 = n40 | n39;
-  assign _0072_ = \u_core.u_ibc.u_rsp.u_data.spare_hdr_r [93] | _0063_;
-  assign _0071_ = \u_core.u_ibc.u_rsp.u_data.rsp_hdr [93] | n40;
-  assign _0111_ = _0071_ & _0072_;
-  assign enable_665 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0006_[1792];
-  assign enable_1178 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0006_[1536];
-  assign enable_1817 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0006_[1280];
-  assign enable_2391 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0006_[1024];
-  assign enable_2778 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0006_[768];
-  assign enable_3080 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0006_[512];
-  assign enable_3816 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0006_[256];
-  assign enable_4079 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0006_[0];
-  assign enable_4568 = \u_core.u_ibc.opnd_valid & _0005_[1792];
-  assign enable_4952 = \u_core.u_ibc.opnd_valid & _0005_[1536];
-  assign enable_287 = \u_core.u_ibc.opnd_valid & _0005_[1280];
-  assign enable_686 = \u_core.u_ibc.opnd_valid & _0005_[1024];
-  assign enable_1105 = \u_core.u_ibc.opnd_valid & _0005_[768];
-  assign enable_1673 = \u_core.u_ibc.opnd_valid & _0005_[512];
-  assign enable_2296 = \u_core.u_ibc.opnd_valid & _0005_[256];
-  assign enable_2672 = \u_core.u_ibc.opnd_valid & _0005_[0];
-  assign enable_3018 = \u_core.u_ibc.atomic_r_valid & n42[7];
-  assign enable_3775 = \u_core.u_ibc.atomic_r_valid & n42[6];
-  assign enable_4015 = \u_core.u_ibc.atomic_r_valid & n42[5];
-  assign enable_4493 = \u_core.u_ibc.atomic_r_valid & n42[4];
-  assign enable_4855 = \u_core.u_ibc.atomic_r_valid & n42[3];
-  assign enable_97 = \u_core.u_ibc.atomic_r_valid & n42[2];
-  assign enable_591 = \u_core.u_ibc.atomic_r_valid & n42[1];
-  assign enable_927 = \u_core.u_ibc.atomic_r_valid & n42[0];
-  assign enable_5165 = n34 | n35;
-  assign enable_5166 = n14 | n27;
-  assign enable_5167 = n37 | n33;
-  assign enable_5169 = n32 | n28;
-  assign enable_5170 = n5 | n31;
-  assign enable_5172 = n7 | n30;
-  assign enable_5173 = n38 | n29;
-  assign enable_5174 = n24 | n25;
-  assign enable_5175 = n19 | n21;
-  assign enable_5176 = n22 | n17;
-  assign enable_5178 = n15 | n3;
-  assign enable_5179 = n4 | n9;
-  assign enable_5180 = n12 | n11;
-  assign enable_5182 = n8 | n10;
-  assign enable_5183 = n36 | n23;
-  assign enable_5184 = n18 | n20;
-  assign enable_5185 = n26 | n13;
-  assign enable_5187 = n6 | n16;
-  assign enable_1430 = _0068_ & _0070_;
-  assign _0070_ = enable_4889 | \u_core.g_requester.u_ore.u_wbuf.fill_ofs_r [7];
-  assign _0068_ = enable_4889 | n2;
-  assign enable_1764 = _0068_ & _0069_;
-  assign _0069_ = enable_4889 | _0003_[0];
-  assign enable_1952 = _0065_ & _0067_;
-  assign _0067_ = enable_4890 | \u_core.g_requester.u_ore.u_wbuf.fill_ofs_r [7];
-  assign _0065_ = enable_4890 | n1;
-  assign enable_2146 = _0065_ & _0066_;
-  assign _0066_ = enable_4890 | _0003_[0];
-  assign enable_4889 = \u_core.g_requester.u_ore.u_wbuf.load  & \u_core.g_requester.u_ore.u_wbuf.tail_r ;
-  assign enable_4890 = \u_core.g_requester.u_ore.u_wbuf.load & _0001_[0];
-  assign _0112_ = \u_core.u_txp.u_store.tail_r [2] | \u_core.u_txp.u_store.tail_r [3];
-  assign _0113_ = \u_core.u_txp.u_store.tail_r [0] | \u_core.u_txp.u_store.tail_r [1];
-  assign n42[6] = ~n46;
-  assign n42[5] = ~n41;
-  assign n42[4] = ~n51;
-  assign n42[3] = ~n50;
-  assign n42[2] = ~n49;
-  assign n42[1] = ~n48;
-  assign n42[0] = ~n47;
-  assign _0023_ = ~\u_core.u_dll.u_replay.write_blank ;
-  assign _0022_ = ~\u_core.u_dll.u_init.i_flit_valid ;
-  assign _0021_ = ~\u_core.u_dll.u_rx.in_last_r ;
-  assign _0017_ = ~\u_core.u_rxu.beat_bad ;
-  assign _0007_ = ~\u_core.u_ibc.u_rsp.u_data.out_advance ;
-  assign enable_2305 = \u_core.u_dll.u_tx.u_out.out_load & \u_core.u_dll.u_tx.u_crc.b_full_r ;
-  assign enable_2330 = \u_core.u_dll.u_tx.u_crc.b_load & \u_core.u_dll.u_tx.u_frame.a_full_r ;
-  assign enable_2354 = \u_core.u_dll.u_tx.u_frame.a_load & \u_core.u_dll.u_tx.u_frame.load_full ;
-  assign enable_2383 = \u_core.u_dll.u_replay.i_write & _0023_;
-  assign enable_2386 = \u_core.u_dll.u_replay.fetch_r & \u_core.u_dll.u_replay.ram_valid_r ;
-  assign enable_2403 = \u_core.u_dll.u_rx.check_r & _0022_;
-  assign enable_2412 = \u_core.u_dll.u_rx.in_valid_r & \u_core.u_dll.u_rx.in_last_r ;
-  assign enable_2414 = \u_core.u_dll.u_rx.in_valid_r & _0021_;
-  assign enable_2445 = \u_core.u_dll.u_rx.i_rx_valid & _0020_;
-  assign enable_2465 = _0018_ & \u_core.u_rxu.over_any ;
-  assign _0018_ = \u_core.u_rxu.beat_in & _0017_;
-  assign enable_2467 = \u_core.u_rxu.beat_in & \u_core.u_rxu.beat_bad ;
-  assign enable_2468 = \u_core.u_rxu.beat_ok & _0016_;
-  assign enable_2470 = \u_core.u_rxu.beat_ok & \u_core.u_rxu.hdr_any [1];
-  assign enable_2471 = \u_core.u_rxu.beat_ok & \u_core.u_rxu.hdr_any [0];
-  assign enable_2541 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0015_;
-  assign enable_2542 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0014_;
-  assign enable_2543 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0013_;
-  assign enable_2544 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0012_;
-  assign enable_2547 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0011_;
-  assign enable_2548 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0010_;
-  assign enable_2549 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0009_;
-  assign enable_2550 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0008_;
-  assign enable_2558 = _0007_ & \u_core.u_ibc.u_rsp.u_data.i_load ;
-  assign n39 = \u_core.u_ibc.u_rsp.u_data.out_advance & \u_core.u_ibc.u_rsp.u_data.i_load ;
-  assign n40 = \u_core.u_ibc.u_rsp.u_data.out_advance & \u_core.u_ibc.u_rsp.u_data.spare_valid_r ;
-  assign enable_2603 = \u_core.u_ibc.u_rsp.u_select.c0_go  & \u_core.u_ibc.u_rsp.u_select.c0_grant [2];
-  assign enable_2631 = \u_core.u_ibc.u_feeder.u_wtail.take_first [3] | \u_core.u_ibc.u_feeder.u_wtail.take_second [3];
-  assign enable_2633 = \u_core.u_ibc.u_feeder.u_wtail.take_first [2] | \u_core.u_ibc.u_feeder.u_wtail.take_second [2];
-  assign enable_2634 = \u_core.u_ibc.u_feeder.u_wtail.take_first [1] | \u_core.u_ibc.u_feeder.u_wtail.take_second [1];
-  assign enable_2635 = \u_core.u_ibc.u_feeder.u_wtail.take_first [0] | \u_core.u_ibc.u_feeder.u_wtail.take_second [0];
-  assign enable_2639 = \u_core.u_ibc.u_feeder.u_wdata.take_first [3] | \u_core.u_ibc.u_feeder.u_wdata.take_second [3];
-  assign enable_2640 = \u_core.u_ibc.u_feeder.u_wdata.take_first [2] | \u_core.u_ibc.u_feeder.u_wdata.take_second [2];
-  assign enable_2641 = \u_core.u_ibc.u_feeder.u_wdata.take_first [1] | \u_core.u_ibc.u_feeder.u_wdata.take_second [1];
-  assign enable_2642 = \u_core.u_ibc.u_feeder.u_wdata.take_first [0] | \u_core.u_ibc.u_feeder.u_wdata.take_second [0];
-  assign enable_2853 = \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first [2] | \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second [2];
-  assign enable_2854 = \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first [1] | \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second [1];
-  assign enable_2855 = \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first [0] | \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second [0];
-  assign enable_2859 = \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first [2] | \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second [2];
-  assign enable_2860 = \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first [1] | \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second [1];
-  assign enable_2861 = \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first [0] | \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second [0];
-  assign n35 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_mask_hit [3];
-  assign n34 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_mask_hit [1];
-  assign n33 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [31];
-  assign n37 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [15];
-  assign n28 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [30];
-  assign n32 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [14];
-  assign n31 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [29];
-  assign n5 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [13];
-  assign n30 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [28];
-  assign n7 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [12];
-  assign n29 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [27];
-  assign n38 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [11];
-  assign n25 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [26];
-  assign n24 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [10];
-  assign n21 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [25];
-  assign n19 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [9];
-  assign n17 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [24];
-  assign n22 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [8];
-  assign n27 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_mask_hit [2];
-  assign n14 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_mask_hit [0];
-  assign n3 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [23];
-  assign n15 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [7];
-  assign n9 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [22];
-  assign n4 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [6];
-  assign n11 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [21];
-  assign n12 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [5];
-  assign n10 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [20];
-  assign n8 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [4];
-  assign n23 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [19];
-  assign n36 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [3];
-  assign n20 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [18];
-  assign n18 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [2];
-  assign n13 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [17];
-  assign n26 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [1];
+  assign _0099_[2] = _0098_[4] | _0098_[5];
+  assign _0099_[3] = _0098_[6] | _0098_[7];
+  assign _0100_[0] = _0099_[0] | _0099_[1];
+  assign _0100_[1] = _0099_[2] | _0099_[3];
+  assign _0021_ = _0100_[0] | _0100_[1];
+  assign _0101_[0] = \u_core.u_dll.u_rx.out_beat_r [896] | \u_core.u_dll.u_rx.out_beat_r [897];
+  assign _0101_[1] = \u_core.u_dll.u_rx.out_beat_r [898] | \u_core.u_dll.u_rx.out_beat_r [899];
+  assign _0101_[2] = \u_core.u_dll.u_rx.out_beat_r [900] | \u_core.u_dll.u_rx.out_beat_r [901];
+  assign _0101_[3] = \u_core.u_dll.u_rx.out_beat_r [902] | \u_core.u_dll.u_rx.out_beat_r [903];
+  assign _0101_[4] = \u_core.u_dll.u_rx.out_beat_r [904] | \u_core.u_dll.u_rx.out_beat_r [905];
+  assign _0101_[5] = \u_core.u_dll.u_rx.out_beat_r [906] | \u_core.u_dll.u_rx.out_beat_r [907];
+  assign _0101_[6] = \u_core.u_dll.u_rx.out_beat_r [908] | \u_core.u_dll.u_rx.out_beat_r [909];
+  assign _0102_[0] = _0101_[0] | _0101_[1];
+  assign _0102_[1] = _0101_[2] | _0101_[3];
+  assign _0102_[2] = _0101_[4] | _0101_[5];
+  assign _0103_[0] = _0102_[0] | _0102_[1];
+  assign _0103_[1] = _0102_[2] | _0101_[6];
+  assign _0018_ = _0103_[0] | _0103_[1];
+  assign _0139_ = _0063_ | _0064_;
+  assign _0140_ = \u_core.u_txp.u_store.tail_r [2] | _0064_;
+  assign _0141_ = _0063_ | \u_core.u_txp.u_store.tail_r [3];
+  assign _0136_ = _0061_ | _0062_;
+  assign _0137_ = \u_core.u_txp.u_store.tail_r [0] | _0062_;
+  assign _0138_ = _0061_ | \u_core.u_txp.u_store.tail_r [1];
+  assign n52 = _0083_ | _0054_;
+  assign _0104_[0] = \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [0] | \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [1];
+  assign _0104_[1] = \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [2] | \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [3];
+  assign _0104_[2] = \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [4] | \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [5];
+  assign _0104_[3] = \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [6] | \u_core.g_requester.u_rob.u_intake.merge_mask_nxt [7];
+  assign _0105_[0] = _0104_[0] | _0104_[1];
+  assign _0105_[1] = _0104_[2] | _0104_[3];
+  assign _0005_ = _0105_[0] | _0105_[1];
+  assign enable_4906 = \u_core.g_requester.u_rob.u_intake.any_in [0] | \u_core.g_requester.u_rob.u_intake.any_in [1];
+  assign enable_1854 = n44[0] | n44[1];
+  assign enable_1895 = n53[0] | n53[1];
+  assign enable_1926 = n56[0] | n56[1];
+  assign enable_1911 = n55[0] | n55[1];
+  assign enable_1883 = n54[0] | n54[1];
+  assign enable_2295 = n45[0] | n45[1];
+  assign _0106_ = n43 | \u_core.u_csr.g_log[10].u_log.i_clear ;
+  assign enable_1844 = _0106_ | \u_core.u_csr.g_log[10].u_log.capture ;
+  assign _0107_ = n43 | \u_core.u_csr.g_log[9].u_log.i_clear ;
+  assign enable_1850 = _0107_ | \u_core.u_csr.g_log[9].u_log.capture ;
+  assign _0108_ = n43 | \u_core.u_csr.g_log[8].u_log.i_clear ;
+  assign enable_1856 = _0108_ | \u_core.u_csr.g_log[8].u_log.capture ;
+  assign _0109_ = n43 | \u_core.u_csr.g_log[7].u_log.i_clear ;
+  assign enable_1861 = _0109_ | \u_core.u_csr.g_log[7].u_log.capture ;
+  assign _0110_ = n43 | \u_core.u_csr.g_log[6].u_log.i_clear ;
+  assign enable_1867 = _0110_ | \u_core.u_csr.g_log[6].u_log.capture ;
+  assign _0111_ = n43 | \u_core.u_csr.g_log[5].u_log.i_clear ;
+  assign enable_1879 = _0111_ | \u_core.u_csr.g_log[5].u_log.capture ;
+  assign _0112_ = n43 | \u_core.u_csr.g_log[4].u_log.i_clear ;
+  assign enable_1882 = _0112_ | \u_core.u_csr.g_log[4].u_log.capture ;
+  assign _0113_ = n43 | \u_core.u_csr.g_log[3].u_log.i_clear ;
+  assign enable_1886 = _0113_ | \u_core.u_csr.g_log[3].u_log.capture ;
+  assign _0114_ = n43 | \u_core.u_csr.g_log[2].u_log.i_clear ;
+  assign enable_1889 = _0114_ | \u_core.u_csr.g_log[2].u_log.capture ;
+  assign _0115_ = n43 | \u_core.u_csr.g_log[1].u_log.i_clear ;
+  assign enable_1893 = _0115_ | \u_core.u_csr.g_log[1].u_log.capture ;
+  assign _0116_ = n43 | \u_core.u_csr.g_log[0].u_log.i_clear ;
+  assign enable_1897 = _0116_ | \u_core.u_csr.g_log[0].u_log.capture ;
+  assign enable_324 = \u_core.u_dll.u_tx.u_frame.u_pay_queue.push  & \u_core.u_dll.u_tx.u_frame.u_pay_queue.wr_ptr_r ;
+  assign enable_2661 = \u_core.u_dll.u_tx.u_frame.u_pay_queue.push & _0025_[0];
+  assign enable_4382 = \u_core.u_txp.u_store.hdr_write [1] & _0017_;
+  assign enable_4848 = \u_core.u_txp.u_store.hdr_write [1] & _0016_;
+  assign enable_5109 = \u_core.u_txp.u_store.hdr_write [1] & _0015_;
+  assign enable_275 = \u_core.u_txp.u_store.hdr_write [1] & _0014_;
+  assign enable_691 = \u_core.u_txp.u_store.hdr_write [0] & _0013_;
+  assign enable_1212 = \u_core.u_txp.u_store.hdr_write [0] & _0012_;
+  assign enable_1527 = \u_core.u_txp.u_store.hdr_write [0] & _0011_;
+  assign enable_1796 = \u_core.u_txp.u_store.hdr_write [0] & _0010_;
+  assign enable_1855 = _0079_ & enable_2287;
+  assign _0079_ = \u_core.u_ibc.u_rsp.u_data.rsp_hdr [93] | _0070_;
+  assign enable_1952 = _0117_ & enable_1980;
+  assign enable_1980 = n42 | n41;
+  assign _0078_ = \u_core.u_ibc.u_rsp.u_data.spare_hdr_r [93] | _0069_;
+  assign _0077_ = \u_core.u_ibc.u_rsp.u_data.rsp_hdr [93] | n42;
+  assign _0117_ = _0077_ & _0078_;
+  assign enable_4882 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0008_[1792];
+  assign enable_155 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0008_[1536];
+  assign enable_837 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0008_[1280];
+  assign enable_1409 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0008_[1024];
+  assign enable_1733 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0008_[768];
+  assign enable_2000 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0008_[512];
+  assign enable_2239 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0008_[256];
+  assign enable_2576 = \u_core.u_ibc.u_atomic.u_alu.s2_valid_r & _0008_[0];
+  assign enable_3606 = \u_core.u_ibc.opnd_valid & _0007_[1792];
+  assign enable_3996 = \u_core.u_ibc.opnd_valid & _0007_[1536];
+  assign enable_4520 = \u_core.u_ibc.opnd_valid & _0007_[1280];
+  assign enable_4918 = \u_core.u_ibc.opnd_valid & _0007_[1024];
+  assign enable_154 = \u_core.u_ibc.opnd_valid & _0007_[768];
+  assign enable_717 = \u_core.u_ibc.opnd_valid & _0007_[512];
+  assign enable_1355 = \u_core.u_ibc.opnd_valid & _0007_[256];
+  assign enable_1676 = \u_core.u_ibc.opnd_valid & _0007_[0];
+  assign enable_1956 = \u_core.u_ibc.atomic_r_valid & n39[7];
+  assign enable_2199 = \u_core.u_ibc.atomic_r_valid & n39[6];
+  assign enable_2484 = \u_core.u_ibc.atomic_r_valid & n39[5];
+  assign enable_3546 = \u_core.u_ibc.atomic_r_valid & n39[4];
+  assign enable_3913 = \u_core.u_ibc.atomic_r_valid & n39[3];
+  assign enable_4341 = \u_core.u_ibc.atomic_r_valid & n39[2];
+  assign enable_4833 = \u_core.u_ibc.atomic_r_valid & n39[1];
+  assign enable_11 = \u_core.u_ibc.atomic_r_valid & n39[0];
+  assign enable_4227 = n28 | n29;
+  assign enable_4228 = n8 | n26;
+  assign enable_4229 = n25 | n27;
+  assign enable_4231 = n22 | n13;
+  assign enable_4232 = n23 | n15;
+  assign enable_4233 = n3 | n4;
+  assign enable_4235 = n18 | n17;
+  assign enable_4236 = n38 | n10;
+  assign enable_4237 = n35 | n34;
+  assign enable_4238 = n37 | n36;
+  assign enable_4239 = n33 | n24;
+  assign enable_4241 = n6 | n5;
+  assign enable_4242 = n30 | n7;
+  assign enable_4244 = n11 | n12;
+  assign enable_4245 = n14 | n31;
+  assign enable_4246 = n19 | n21;
+  assign enable_4247 = n32 | n20;
+  assign enable_4248 = n9 | n16;
+  assign enable_524 = _0074_ & _0076_;
+  assign _0076_ = enable_5029 | \u_core.g_requester.u_ore.u_wbuf.fill_ofs_r [7];
+  assign _0074_ = enable_5029 | n1;
+  assign enable_855 = _0074_ & _0075_;
+  assign _0075_ = enable_5029 | _0004_[0];
+  assign enable_1097 = _0071_ & _0073_;
+  assign _0073_ = enable_5030 | \u_core.g_requester.u_ore.u_wbuf.fill_ofs_r [7];
+  assign _0071_ = enable_5030 | n2;
+  assign enable_1354 = _0071_ & _0072_;
+  assign _0072_ = enable_5030 | _0004_[0];
+  assign enable_5029 = \u_core.g_requester.u_ore.u_wbuf.load  & \u_core.g_requester.u_ore.u_wbuf.tail_r ;
+  assign enable_5030 = \u_core.g_requester.u_ore.u_wbuf.load & _0002_[0];
+  assign enable_1681 = \u_core.g_requester.u_ore.u_aw.u_queue.push & _0000_[280];
+  assign enable_1773 = \u_core.g_requester.u_ore.u_aw.u_queue.push & _0000_[140];
+  assign enable_1859 = \u_core.g_requester.u_ore.u_aw.u_queue.push & _0000_[0];
+  assign enable_1940 = \u_core.g_requester.u_ore.u_ar.u_queue.push & _0006_[280];
+  assign enable_2010 = \u_core.g_requester.u_ore.u_ar.u_queue.push & _0006_[140];
+  assign enable_2097 = \u_core.g_requester.u_ore.u_ar.u_queue.push & _0006_[0];
+  assign _0142_ = \u_core.g_requester.u_ore.u_ar.u_queue.wr_ptr_r [0] | _0068_;
+  assign _0143_ = _0067_ | \u_core.g_requester.u_ore.u_ar.u_queue.wr_ptr_r [1];
+  assign _0144_ = \u_core.g_requester.u_ore.u_ar.u_queue.wr_ptr_r [0] | \u_core.g_requester.u_ore.u_ar.u_queue.wr_ptr_r [1];
+  assign _0145_ = \u_core.g_requester.u_ore.u_aw.u_queue.wr_ptr_r [0] | _0066_;
+  assign _0146_ = _0065_ | \u_core.g_requester.u_ore.u_aw.u_queue.wr_ptr_r [1];
+  assign _0147_ = \u_core.g_requester.u_ore.u_aw.u_queue.wr_ptr_r [0] | \u_core.g_requester.u_ore.u_aw.u_queue.wr_ptr_r [1];
+  assign _0118_ = \u_core.u_txp.u_store.tail_r [2] | \u_core.u_txp.u_store.tail_r [3];
+  assign _0119_ = \u_core.u_txp.u_store.tail_r [0] | \u_core.u_txp.u_store.tail_r [1];
+  assign n39[6] = ~n46;
+  assign n39[5] = ~n40;
+  assign n39[4] = ~n51;
+  assign n39[3] = ~n50;
+  assign n39[2] = ~n49;
+  assign n39[1] = ~n48;
+  assign n39[0] = ~n47;
+  assign _0024_ = ~\u_core.u_dll.u_replay.write_blank ;
+  assign _0023_ = ~\u_core.u_dll.u_init.i_flit_valid ;
+  assign _0022_ = ~\u_core.u_dll.u_rx.in_last_r ;
+  assign _0019_ = ~\u_core.u_rxu.beat_bad ;
+  assign _0009_ = ~\u_core.u_ibc.u_rsp.u_data.out_advance ;
+  assign enable_2083 = \u_core.u_dll.u_tx.u_out.out_load & \u_core.u_dll.u_tx.u_crc.b_full_r ;
+  assign enable_2105 = \u_core.u_dll.u_tx.u_crc.b_load & \u_core.u_dll.u_tx.u_frame.a_full_r ;
+  assign enable_2130 = \u_core.u_dll.u_tx.u_frame.a_load & \u_core.u_dll.u_tx.u_frame.load_full ;
+  assign enable_2152 = \u_core.u_dll.u_replay.i_write & _0024_;
+  assign enable_2155 = \u_core.u_dll.u_replay.fetch_r & \u_core.u_dll.u_replay.ram_valid_r ;
+  assign enable_2167 = \u_core.u_dll.u_rx.check_r & _0023_;
+  assign enable_2175 = \u_core.u_dll.u_rx.in_valid_r & \u_core.u_dll.u_rx.in_last_r ;
+  assign enable_2176 = \u_core.u_dll.u_rx.in_valid_r & _0022_;
+  assign enable_2198 = \u_core.u_dll.u_rx.i_rx_valid & _0021_;
+  assign enable_2213 = _0020_ & \u_core.u_rxu.over_any ;
+  assign _0020_ = \u_core.u_rxu.beat_in & _0019_;
+  assign enable_2216 = \u_core.u_rxu.beat_in & \u_core.u_rxu.beat_bad ;
+  assign enable_2217 = \u_core.u_rxu.beat_ok & _0018_;
+  assign enable_2218 = \u_core.u_rxu.beat_ok & \u_core.u_rxu.hdr_any [1];
+  assign enable_2219 = \u_core.u_rxu.beat_ok & \u_core.u_rxu.hdr_any [0];
+  assign enable_2275 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0017_;
+  assign enable_2276 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0016_;
+  assign enable_2277 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0015_;
+  assign enable_2278 = \u_core.u_txp.u_store.g_head[1].u_body.i_wen & _0014_;
+  assign enable_2280 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0013_;
+  assign enable_2281 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0012_;
+  assign enable_2282 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0011_;
+  assign enable_2283 = \u_core.u_txp.u_store.g_head[0].u_body.i_wen & _0010_;
+  assign enable_2287 = _0009_ & \u_core.u_ibc.u_rsp.u_data.i_load ;
+  assign n41 = \u_core.u_ibc.u_rsp.u_data.out_advance & \u_core.u_ibc.u_rsp.u_data.i_load ;
+  assign n42 = \u_core.u_ibc.u_rsp.u_data.out_advance & \u_core.u_ibc.u_rsp.u_data.spare_valid_r ;
+  assign enable_2357 = \u_core.u_ibc.u_rsp.u_select.c0_go  & \u_core.u_ibc.u_rsp.u_select.c0_grant [2];
+  assign enable_2448 = \u_core.u_ibc.u_feeder.u_wtail.take_first [3] | \u_core.u_ibc.u_feeder.u_wtail.take_second [3];
+  assign enable_2449 = \u_core.u_ibc.u_feeder.u_wtail.take_first [2] | \u_core.u_ibc.u_feeder.u_wtail.take_second [2];
+  assign enable_2450 = \u_core.u_ibc.u_feeder.u_wtail.take_first [1] | \u_core.u_ibc.u_feeder.u_wtail.take_second [1];
+  assign enable_2451 = \u_core.u_ibc.u_feeder.u_wtail.take_first [0] | \u_core.u_ibc.u_feeder.u_wtail.take_second [0];
+  assign enable_2454 = \u_core.u_ibc.u_feeder.u_wdata.take_first [3] | \u_core.u_ibc.u_feeder.u_wdata.take_second [3];
+  assign enable_2455 = \u_core.u_ibc.u_feeder.u_wdata.take_first [2] | \u_core.u_ibc.u_feeder.u_wdata.take_second [2];
+  assign enable_2456 = \u_core.u_ibc.u_feeder.u_wdata.take_first [1] | \u_core.u_ibc.u_feeder.u_wdata.take_second [1];
+  assign enable_2458 = \u_core.u_ibc.u_feeder.u_wdata.take_first [0] | \u_core.u_ibc.u_feeder.u_wdata.take_second [0];
+  assign enable_2639 = \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first [2] | \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second [2];
+  assign enable_2640 = \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first [1] | \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second [1];
+  assign enable_2642 = \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_first [0] | \u_core.u_ibc.u_wbuf.g_bank[1].u_stage.take_second [0];
+  assign enable_2645 = \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first [2] | \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second [2];
+  assign enable_2646 = \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first [1] | \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second [1];
+  assign enable_2647 = \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_first [0] | \u_core.u_ibc.u_wbuf.g_bank[0].u_stage.take_second [0];
+  assign n29 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_mask_hit [3];
+  assign n28 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_mask_hit [1];
+  assign n27 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [31];
+  assign n25 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [15];
+  assign n13 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [30];
+  assign n22 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [14];
+  assign n15 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [29];
+  assign n23 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [13];
+  assign n4 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [28];
+  assign n3 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [12];
+  assign n17 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [27];
+  assign n18 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [11];
+  assign n10 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [26];
+  assign n38 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [10];
+  assign n34 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [25];
+  assign n35 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [9];
+  assign n36 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [24];
+  assign n37 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [8];
+  assign n26 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_mask_hit [2];
+  assign n8 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_mask_hit [0];
+  assign n24 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [23];
+  assign n33 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [7];
+  assign n5 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [22];
+  assign n6 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [6];
+  assign n7 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [21];
+  assign n30 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [5];
+  assign n12 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [20];
+  assign n11 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [4];
+  assign n31 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [19];
+  assign n14 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [3];
+  assign n21 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [18];
+  assign n19 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [2];
+  assign n20 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [17];
+  assign n32 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [1];
   assign n16 = \u_core.u_ibc.u_intake.u_accept.new_opens  & \u_core.u_ibc.u_intake.u_accept.i_lanes [16];
-  assign n6 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [0];
-  assign enable_4761 = \u_core.g_requester.u_rob.u_intake.merge_load & _0004_;
-  assign n2 = \u_core.g_requester.u_ore.u_wbuf.write_en  & \u_core.g_requester.u_ore.u_wbuf.fill_buf_r ;
-  assign n1 = \u_core.g_requester.u_ore.u_wbuf.write_en & _0002_;
-  assign enable_5082 = \u_core.g_requester.u_ore.u_aw.u_piece.out_load & _0000_;
-  assign _0000_ = \u_core.g_requester.u_ore.u_aw.u_piece.skid_valid_r  | \u_core.g_requester.u_ore.u_aw.burst_valid_r ;
-  assign enable_5092 = \u_core.g_requester.u_ore.u_aw.u_skid.out_valid_r  & \u_core.g_requester.u_ore.u_aw.s1_ready ;
-  assign enable_5122 = \u_core.g_requester.u_ore.u_ar.u_piece.out_load & _0019_;
-  assign _0019_ = \u_core.g_requester.u_ore.u_ar.u_piece.skid_valid_r  | \u_core.g_requester.u_ore.u_ar.burst_valid_r ;
-  assign enable_5132 = \u_core.g_requester.u_ore.u_ar.u_skid.out_valid_r  & \u_core.g_requester.u_ore.u_ar.s1_ready ;
-  assign _0005_[1536] = ~_0115_;
-  assign _0005_[1280] = ~_0116_;
-  assign _0005_[1024] = ~_0117_;
-  assign _0005_[768] = ~_0118_;
-  assign _0005_[512] = ~_0119_;
-  assign _0005_[256] = ~_0120_;
-  assign _0005_[0] = ~_0121_;
-  assign _0006_[1536] = ~_0123_;
-  assign _0006_[1280] = ~_0124_;
-  assign _0006_[1024] = ~_0125_;
-  assign _0006_[768] = ~_0126_;
-  assign _0006_[512] = ~_0127_;
-  assign _0006_[256] = ~_0128_;
-  assign _0006_[0] = ~_0129_;
-  assign _0010_ = ~_0131_;
-  assign _0009_ = ~_0132_;
-  assign _0008_ = ~_0113_;
-  assign _0014_ = ~_0134_;
-  assign _0013_ = ~_0135_;
-  assign _0012_ = ~_0112_;
-  assign _0024_[0] = ~\u_core.u_dll.u_tx.u_frame.u_pay_queue.wr_ptr_r ;
-  assign _0015_ = ~_0133_;
-  assign _0011_ = ~_0130_;
-  assign _0006_[1792] = ~_0122_;
-  assign n42[7] = ~n52;
-  assign _0005_[1792] = ~_0114_;
-  assign _0001_[0] = ~\u_core.g_requester.u_ore.u_wbuf.tail_r ;
-  assign _0003_[0] = ~\u_core.g_requester.u_ore.u_wbuf.fill_ofs_r [7];
-  assign _0002_ = ~\u_core.g_requester.u_ore.u_wbuf.fill_buf_r ;
+  assign n9 = \u_core.u_ibc.u_intake.u_accept.old_continues  & \u_core.u_ibc.u_intake.u_accept.i_lanes [0];
+  assign enable_4883 = \u_core.g_requester.u_rob.u_intake.merge_load & _0005_;
+  assign n1 = \u_core.g_requester.u_ore.u_wbuf.write_en  & \u_core.g_requester.u_ore.u_wbuf.fill_buf_r ;
+  assign n2 = \u_core.g_requester.u_ore.u_wbuf.write_en & _0003_;
+  assign enable_5101 = \u_core.g_requester.u_ore.u_aw.u_piece.out_load & _0001_;
+  assign _0001_ = \u_core.g_requester.u_ore.u_aw.u_piece.skid_valid_r  | \u_core.g_requester.u_ore.u_aw.burst_valid_r ;
+  assign enable_5144 = \u_core.g_requester.u_ore.u_ar.u_piece.out_load & _0026_;
+  assign _0026_ = \u_core.g_requester.u_ore.u_ar.u_piece.skid_valid_r  | \u_core.g_requester.u_ore.u_ar.burst_valid_r ;
+  assign _0007_[1536] = ~_0121_;
+  assign _0007_[1280] = ~_0122_;
+  assign _0007_[1024] = ~_0123_;
+  assign _0007_[768] = ~_0124_;
+  assign _0007_[512] = ~_0125_;
+  assign _0007_[256] = ~_0126_;
+  assign _0007_[0] = ~_0127_;
+  assign _0008_[1536] = ~_0129_;
+  assign _0008_[1280] = ~_0130_;
+  assign _0008_[1024] = ~_0131_;
+  assign _0008_[768] = ~_0132_;
+  assign _0008_[512] = ~_0133_;
+  assign _0008_[256] = ~_0134_;
+  assign _0008_[0] = ~_0135_;
+  assign _0012_ = ~_0137_;
+  assign _0011_ = ~_0138_;
+  assign _0010_ = ~_0119_;
+  assign _0016_ = ~_0140_;
+  assign _0015_ = ~_0141_;
+  assign _0014_ = ~_0118_;
+  assign _0025_[0] = ~\u_core.u_dll.u_tx.u_frame.u_pay_queue.wr_ptr_r ;
+  assign _0017_ = ~_0139_;
+  assign _0013_ = ~_0136_;
+  assign _0008_[1792] = ~_0128_;
+  assign n39[7] = ~n52;
+  assign _0007_[1792] = ~_0120_;
+  assign _0006_[280] = ~_0142_;
+  assign _0006_[140] = ~_0143_;
+  assign _0006_[0] = ~_0144_;
+  assign _0000_[280] = ~_0145_;
+  assign _0000_[140] = ~_0146_;
+  assign _0000_[0] = ~_0147_;
+  assign _0002_[0] = ~\u_core.g_requester.u_ore.u_wbuf.tail_r ;
+  assign _0004_[0] = ~\u_core.g_requester.u_ore.u_wbuf.fill_ofs_r [7];
+  assign _0003_ = ~\u_core.g_requester.u_ore.u_wbuf.fill_buf_r ;
 endmodule

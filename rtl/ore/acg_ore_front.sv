@@ -19,6 +19,8 @@ module acg_ore_front
   localparam int unsigned WRAP_W = 11;
   localparam logic [AXI_SIZE_W-1:0] MAX_PLAIN_ATOMIC_SIZE = 3'd3;
   localparam logic [AXI_SIZE_W-1:0] MAX_COMPARE_SIZE = 3'd5;
+  localparam int unsigned QUEUE_DEPTH = 3;
+  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
   // fixed for the whole burst
   typedef struct packed {
@@ -39,56 +41,68 @@ module acg_ore_front
     logic [BLOCK_OFS_W-1:0]  burst_last_ofs;
   } burst_t;
 
+  // a request with its window decision
   typedef struct packed {
-    burst_t               burst;
-    logic [ADDR_W-1:0]    addr;
-    logic [AXI_LEN_W-1:0] len;
+    burst_t                burst;
+    logic [ADDR_W-1:0]     addr;
+    logic [AXI_LEN_W-1:0]  len;
+    logic [NODE_W-1:0]     dst;
+    logic                  local_err;
+    logic [AXI_RESP_W-1:0] local_resp;
   } decode_t;
 
-  logic                      accept_r;
-  logic                      skid_ready;
-  logic                      skid_valid;
-  areq_t                     skid_req;
+  typedef struct packed {
+    logic              hit;
+    logic [NODE_W-1:0] dst;
+  } match_t;
 
-  burst_t                    burst_info;
-  logic                      atomic_err;
-  logic    [BLOCK_OFS_W-1:0] size_mask;
-  logic    [BLOCK_OFS_W-1:0] len_shift;
-  logic    [BLOCK_OFS_W-1:0] end_sum;
-  logic    [BLOCK_OFS_W-1:0] align_mask;
-  logic                      atomic_known;
-  logic                      atomic_size_ok;
-  logic                      atomic_wrap_ok;
-  logic                      atomic_burst_ok;
-  logic    [NUM_WINDOWS-1:0] hit;
-  logic    [           15:0] page_end;
+  logic                        accept_r;
+  logic                        ready_r;
+  logic                        ready_nxt;
+  logic                        take;
+  logic                        stage_valid_r;
+  areq_t                       skid_req;
 
-  logic                      s1_valid_r;
-  logic                      s1_ready;
-  decode_t                   s1_decode_r;
-  logic    [NUM_WINDOWS-1:0] s1_hit_r;
-  logic    [NUM_WINDOWS-1:0] s1_hit_lowest;
-  logic    [     NODE_W-1:0] s1_dst;
+  burst_t                      burst_info;
+  logic                        atomic_err;
+  logic    [  BLOCK_OFS_W-1:0] size_mask;
+  logic    [  BLOCK_OFS_W-1:0] len_shift;
+  logic    [  BLOCK_OFS_W-1:0] end_sum;
+  logic    [  BLOCK_OFS_W-1:0] align_mask;
+  logic                        atomic_known;
+  logic                        atomic_size_ok;
+  logic                        atomic_wrap_ok;
+  logic                        atomic_burst_ok;
+  logic    [             15:0] page_end;
 
-  logic                      burst_valid_r;
-  logic                      burst_load;
-  burst_t                    burst_r;
-  logic    [     ADDR_W-1:0] cur_r;
-  logic    [    BEATS_W-1:0] rem_r;
-  logic    [     NODE_W-1:0] dst_r;
-  logic                      local_r;
-  logic    [ AXI_RESP_W-1:0] local_resp_r;
+  match_t  [  NUM_WINDOWS-1:0] match;
+  decode_t                     stage_decode;
 
-  logic    [BLOCK_OFS_W-1:0] cur_size_mask;
-  logic    [BLOCK_OFS_W-1:0] index;
-  logic    [    BEATS_W-1:0] to_bound;
-  logic                      last;
-  logic    [    BEATS_W-1:0] piece_beats;
-  logic    [     ADDR_W-1:0] cur_nxt;
-  piece_t                    piece;
+  logic                        queue_ready;
+  logic                        queue_valid;
+  decode_t                     queue_decode;
+  logic    [QUEUE_COUNT_W-1:0] queue_count;
+  logic    [  QUEUE_COUNT_W:0] queue_count_nxt;
 
-  logic                      piece_ready;
-  logic                      piece_load;
+  logic                        burst_valid_r;
+  logic                        burst_load;
+  burst_t                      burst_r;
+  logic    [       ADDR_W-1:0] cur_r;
+  logic    [      BEATS_W-1:0] rem_r;
+  logic    [       NODE_W-1:0] dst_r;
+  logic                        local_r;
+  logic    [   AXI_RESP_W-1:0] local_resp_r;
+
+  logic    [  BLOCK_OFS_W-1:0] cur_size_mask;
+  logic    [  BLOCK_OFS_W-1:0] index;
+  logic    [      BEATS_W-1:0] to_bound;
+  logic                        last;
+  logic    [      BEATS_W-1:0] piece_beats;
+  logic    [       ADDR_W-1:0] cur_nxt;
+  piece_t                      piece;
+
+  logic                        piece_ready;
+  logic                        piece_load;
 
   // port opens one cycle after reset
   always_ff @(posedge i_clk) begin
@@ -96,20 +110,18 @@ module acg_ore_front
     else accept_r <= 1'b1;
   end
 
-  assign o_ready = skid_ready && accept_r;
+  assign o_ready = ready_r && accept_r;
+  assign take    = i_valid && o_ready;
 
-  acg_skid #(
-      .WIDTH($bits(areq_t))
-  ) u_skid (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_valid && accept_r),
-      .o_ready(skid_ready),
-      .i_data (i_req),
-      .o_valid(skid_valid),
-      .i_ready(s1_ready),
-      .o_data (skid_req)
-  );
+  // request stage, never stalls
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) stage_valid_r <= 1'b0;
+    else stage_valid_r <= take;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take) skid_req <= i_req;
+  end
 
   // burst decode
   always_comb begin
@@ -192,41 +204,62 @@ module acg_ore_front
     else burst_info.proto = PROTO_NONE;
   end
 
-  // window compare
+  // The window table is read only here, in the cycle after the handshake, so that a window
+  // write never reaches a request accepted before its access phase, however long it waits.
   always_comb begin
     for (int window = 0; window < NUM_WINDOWS; window++) begin
-      hit[window] = i_windows[window].enable &&
+      match[window].hit = i_windows[window].enable &&
           (((skid_req.addr[ADDR_W-1:WINDOW_LSB] ^ i_windows[window].base) &
             i_windows[window].mask) == PAGE_W'(0));
+      match[window].dst = i_windows[window].dst;
     end
-  end
 
-  // stage 1
-  assign s1_ready = !s1_valid_r || burst_load;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) s1_valid_r <= 1'b0;
-    else if (s1_ready) s1_valid_r <= skid_valid;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (skid_valid && s1_ready) begin
-      s1_decode_r <= '{burst: burst_info, addr: skid_req.addr, len: skid_req.len};
-      s1_hit_r    <= hit;
+    // lowest hit, as a tree of pairs
+    for (int step = 1; step < NUM_WINDOWS; step *= 2) begin
+      for (int window = 0; window + step < NUM_WINDOWS; window += 2 * step) begin
+        if (!match[window].hit) match[window] = match[window+step];
+      end
     end
+
+    stage_decode.burst      = burst_info;
+    stage_decode.addr       = skid_req.addr;
+    stage_decode.len        = skid_req.len;
+    stage_decode.dst        = match[0].dst;
+    stage_decode.local_err  = !match[0].hit || (burst_info.proto != PROTO_NONE);
+    stage_decode.local_resp = match[0].hit ? RESP_SLVERR : RESP_DECERR;
   end
 
-  // stage 2, lowest hit
-  assign s1_hit_lowest = s1_hit_r & (~s1_hit_r + 1'b1);
+  // request queue
+  acg_fifo #(
+      .WIDTH($bits(decode_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
+      .i_valid(stage_valid_r),
+      .o_ready(queue_ready),
+      .i_data (stage_decode),
+      .o_valid(queue_valid),
+      .i_ready(burst_load),
+      .o_data (queue_decode),
+      .o_count(queue_count)
+  );
 
+  // The ready is a flop, so it must leave room for the request in the stage and for one
+  // taken in this cycle, both of which reach the queue before the ready can fall.
   always_comb begin
-    s1_dst = '0;
-    for (int window = 0; window < NUM_WINDOWS; window++) begin
-      s1_dst |= s1_hit_lowest[window] ? i_windows[window].dst : '0;
-    end
+    queue_count_nxt = (QUEUE_COUNT_W + 1)'(queue_count) + (QUEUE_COUNT_W + 1)'(stage_valid_r) -
+        (QUEUE_COUNT_W + 1)'(burst_load);
+    ready_nxt = (queue_count_nxt + (QUEUE_COUNT_W + 1)'(take)) < (QUEUE_COUNT_W + 1)'(QUEUE_DEPTH);
   end
 
-  assign burst_load = s1_valid_r && (!burst_valid_r || (piece_load && last));
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) ready_r <= 1'b1;
+    else ready_r <= ready_nxt;
+  end
+
+  assign burst_load = queue_valid && (!burst_valid_r || (piece_load && last));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) burst_valid_r <= 1'b0;
@@ -236,12 +269,12 @@ module acg_ore_front
 
   always_ff @(posedge i_clk) begin
     if (burst_load) begin
-      burst_r      <= s1_decode_r.burst;
-      cur_r        <= s1_decode_r.addr;
-      rem_r        <= BEATS_W'(s1_decode_r.len) + 1'b1;
-      dst_r        <= s1_dst;
-      local_r      <= (s1_hit_r == '0) || (s1_decode_r.burst.proto != PROTO_NONE);
-      local_resp_r <= (s1_hit_r == '0) ? RESP_DECERR : RESP_SLVERR;
+      burst_r      <= queue_decode.burst;
+      cur_r        <= queue_decode.addr;
+      rem_r        <= BEATS_W'(queue_decode.len) + 1'b1;
+      dst_r        <= queue_decode.dst;
+      local_r      <= queue_decode.local_err;
+      local_resp_r <= queue_decode.local_resp;
     end else if (piece_load) begin
       cur_r <= cur_nxt;
       rem_r <= rem_r - to_bound;
@@ -331,6 +364,13 @@ module acg_ore_front
       burst_valid_r |-> piece_beats != '0 && piece_beats <= rem_r);
   a_closed_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_ready);
+  a_queue_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_valid_r |-> queue_ready);
+  a_queue_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) burst_load |-> queue_count != '0);
+  a_ready_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ready |-> 32'(queue_count) + 32'(stage_valid_r) < QUEUE_DEPTH);
   // verible-verilog-format on
 `endif
 

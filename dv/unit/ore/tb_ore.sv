@@ -194,6 +194,11 @@ module tb_ore;
   int                              max_writes;
   int                              reinit_resumes;
 
+  // address handshakes and window changes
+  int                              ar_fires;
+  int                              aw_fires;
+  int                              changes_while_waiting;
+
   acg_ore u_dut (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
@@ -998,6 +1003,8 @@ module tb_ore;
       end
       in_reset_prev = 1'b0;
       if (ar_fire && ar_fire_cycle < 0) ar_fire_cycle = cycle;
+      if (ar_fire) ar_fires++;
+      if (aw_fire) aw_fires++;
       if (w_fire) begin
         if (first_w_cycle < 0) first_w_cycle = cycle;
         last_w_cycle = cycle;
@@ -1639,6 +1646,135 @@ module tb_ore;
     end
   endtask
 
+  // window words rewritten while requests wait behind a long burst
+  function automatic bit burst_pending(input int unsigned number);
+    foreach (rd_exp[entry]) if (rd_exp[entry].burst_number == number) return 1'b1;
+    foreach (wr_exp[entry]) if (wr_exp[entry].burst_number == number) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic logic [NODE_W-1:0] other_dst(input logic [NODE_W-1:0] dst);
+    return NODE_W'((int'(dst) + urange(1, num_dsts - 1)) % num_dsts);
+  endfunction
+
+  task automatic wait_fires(input bit is_write, input int count);
+    do @(negedge clk); while ((is_write ? aw_fires : ar_fires) < count);
+  endtask
+
+  // Each round sends, on one channel, a 4 KB burst A that waits on the tag pool and then
+  // requests B to F. The window of B changes its destination, the lower of C's two windows is
+  // disabled and a window moves onto D's page, all once D has been accepted, so B, C and D
+  // must keep the windows of their handshakes. E's destination and F's enable change in the
+  // cycle after their handshakes, so E and F must take the new words.
+  task automatic window_change_test();
+    for (int round = 0; round < n_bursts; round++) begin
+      bit is_write;
+      int fires;
+      int order[$];
+      int window_a;
+      int window_b;
+      int window_c_low;
+      int window_c_high;
+      int window_d;
+      int window_e;
+      int window_f;
+      int unsigned first_burst;
+      logic [ADDR_W-WINDOW_LSB-1:0] page_high;
+      logic [ADDR_W-WINDOW_LSB-1:0] page[7];
+      areq_t request[6];
+      logic [NODE_W-1:0] dst_e_old;
+      logic [NODE_W-1:0] dst_e_new;
+
+      is_write = round[0];
+      fires    = is_write ? aw_fires : ar_fires;
+
+      // windows
+      order.delete();
+      for (int window = 0; window < NUM_WINDOWS; window++) begin
+        windows[window].enable = 1'b0;
+        windows[window].dst    = NODE_W'($urandom % num_dsts);
+        windows[window].mask   = '1;
+        windows[window].base   = {$urandom, $urandom};
+        order.push_back(window);
+      end
+      order.shuffle();
+      window_a      = order[0];
+      window_b      = order[1];
+      window_c_low  = (order[2] < order[3]) ? order[2] : order[3];
+      window_c_high = (order[2] < order[3]) ? order[3] : order[2];
+      window_d      = order[4];
+      window_e      = order[5];
+      window_f      = order[6];
+      page_high     = {$urandom, $urandom};
+      page_high[ADDR_W-WINDOW_LSB-1] = 1'b0;
+      foreach (page[number]) page[number] = {page_high[ADDR_W-WINDOW_LSB-1:3], 3'(number)};
+      windows[window_a].base      = page[0];
+      windows[window_b].base      = page[1];
+      windows[window_c_low].base  = page[2];
+      windows[window_c_high].base = page[2];
+      windows[window_c_high].dst  = other_dst(windows[window_c_low].dst);
+      windows[window_d].base      = page[4];
+      windows[window_e].base      = page[5];
+      windows[window_f].base      = page[6];
+      foreach (order[entry]) if (entry < 6) windows[order[entry]].enable = 1'b1;
+
+      // requests; D's page 3 has no window
+      request[0] = '{
+          id: AXI_ID_MAX_W'($urandom),
+          addr: {page[0], 12'h000},
+          len: 8'd31,
+          size: 3'd7,
+          burst: BURST_INCR,
+          atop: '0
+      };
+      for (int number = 1; number < 6; number++) begin
+        request[number] = '{
+            id: AXI_ID_MAX_W'($urandom),
+            addr: {page[number+(number>=4)], 4'($urandom), 8'h00},
+            len: 8'd1,
+            size: 3'd7,
+            burst: BURST_INCR,
+            atop: '0
+        };
+      end
+
+      // expected routes: A to D by the words as they stand, E and F by the words they follow
+      first_burst = burst_count;
+      for (int number = 0; number < 4; number++) queue_burst(is_write, request[number]);
+      dst_e_old = windows[window_e].dst;
+      dst_e_new = other_dst(dst_e_old);
+      windows[window_e].dst = dst_e_new;
+      queue_burst(is_write, request[4]);
+      windows[window_e].dst = dst_e_old;
+      windows[window_f].enable = 1'b1;
+      queue_burst(is_write, request[5]);
+      windows[window_f].enable = 1'b0;
+
+      // B, C and D waiting
+      wait_fires(is_write, fires + 4);
+      repeat (urange(1, 4)) @(negedge clk);
+      for (int number = 1; number < 4; number++) begin
+        if (burst_pending(first_burst + number)) begin
+          changes_while_waiting++;
+        end else begin
+          $error("round %0d: request %0d was allocated before its window changed", round, number);
+          errors++;
+        end
+      end
+      windows[window_b].dst          = other_dst(windows[window_b].dst);
+      windows[window_c_low].enable   = 1'b0;
+      windows[window_d].base         = page[3];
+
+      // E and F in the cycle after their handshakes
+      wait_fires(is_write, fires + 5);
+      windows[window_e].dst = dst_e_new;
+      wait_fires(is_write, fires + 6);
+      windows[window_f].enable = 1'b1;
+      wait_drain();
+    end
+    $display("%0d window changes landed while their requests waited", changes_while_waiting);
+  endtask
+
   // the limit tests must have met what they aim at
   task automatic check_coverage();
     if (req_limit_max > 0 || req_limit < 8) begin
@@ -1749,6 +1885,9 @@ module tb_ore;
     max_reqs          = 0;
     max_writes        = 0;
     reinit_resumes    = 0;
+    ar_fires          = 0;
+    aw_fires          = 0;
+    changes_while_waiting = 0;
     release_valid     = 1'b0;
     release_tag       = '0;
     release_dst       = '0;
@@ -1774,6 +1913,7 @@ module tb_ore;
       "write_stream": stream_test(1'b1, n_bursts, 2);
       "write_stream_short": stream_test(1'b1, n_bursts, 1);
       "w_stall": w_stall_test();
+      "window_change": window_change_test();
       default: run_traffic(n_bursts);
     endcase
 

@@ -91,7 +91,7 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with y
 eqy, rumur, Icarus Verilog and the OpenROAD flow, and jq for `scripts/power_probe.sh`; zlib's
 development package is needed for the CRC reference. A test listed in
 `dv/known_failures.txt` is run and reported as KNOWN when it fails, without failing `make test`;
-each such line is also a known issue below. It lists `top/window_dst_timing`. Each top-level
+each such line is also a known issue below. It is empty in this revision. Each top-level
 test is its own process in the testbench, so Verilator compiles the tests apart, and the generated
 C++ is split into small files. `.ci/run` installs zlib's development package and ccache, which
 `make mutants` uses to share compiled files between its copies of the tree. On this revision
@@ -313,15 +313,6 @@ delays, the analyses of the failing runs and the gate-level runs are described i
 - A power register is checked to take effect within a bound (`top/power_register_timing`), not
   in the exact cycle after its write, because the specification gives no cycle count from a
   power register to the ports.
-- A write of `WIN_BASE_HI` that changes a window's destination node applies the new node to the
-  request accepted in the setup phase of that APB write, one cycle before the access phase from
-  which the register chapter applies the word (`top/window_dst_timing`). That request goes to the
-  new node instead of the old one. In the testbench a request meant for node B is answered DECERR as
-  a request to node 33, which does not exist, and one meant for node 33 is executed at node B. In a
-  system where both nodes exist, the request is executed at the wrong one. Enable, base and mask
-  follow the rule (`top/window_write_timing`). The fault was found at the ports and its cause was
-  not traced into the RTL. Clearing `ENABLE` while a window is rewritten, as the register chapter
-  advises, should avoid it, but that sequence was not tested.
 - The completer intake's `WORDS` parameter exists to size layout runs. Below its default of 2,
   a mask slot for the second word is dropped.
 - The power proxy has little margin. In `top/power` (`make test`) the busiest wide register (the
