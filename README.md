@@ -141,8 +141,13 @@ a module of its own and the proofs' shadow state, which synthesis does not read)
 The endpoint is too large for one synthesis run on a 24 GB machine, so `make synth` synthesizes
 every unit as its own netlist with the stock OpenROAD flow, and the glue above the units once per
 build. OpenSTA links both builds from the same unit netlists and times them at the slow corner
-with `syn/constraints.sdc`. The figures below come from a run of `make synth` on this
-revision's RTL.
+with `syn/constraints.sdc`. The figures below come from a run of `make synth` on the revision
+before this one, which differs only in `acg_ore_front`. Each front now takes its window decision
+in the cycle after the AXI handshake and queues it with the request. acg_ore was synthesized and
+timed again on its own (`make synth-units UNITS=acg_ore`): 66,290 cells (AR front 9,735, AW front
+9,370), worst setup slack +116.2 ps against the port budgets (`i_tag_valid` into the request
+limits), +238.4 ps between registers, and +768.0 ps on the window path from `i_windows` into a
+front's request queue. The linked endpoint was not timed again.
 
 | Figure | Endpoint, linked | Make target |
 | --- | --- | --- |
