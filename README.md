@@ -266,8 +266,8 @@ delays, the analyses of the failing runs and the gate-level runs are described i
 
 | Check | Last run | Result | Make target |
 | --- | --- | --- | --- |
-| whole endpoint netlist from X in Icarus, every control output known after reset | 22 December 2026, netlist of this revision | pass, 3,600 control bits known over 200 cycles, 4.3 minutes, 10.7 GB | `make gls-reset` |
-| `top/smoke` with the whole endpoint as netlist in both nodes | 22 December 2026, netlist of this revision | no result: stopped after 8 minutes in the build of the acg_rob library (two Verilator processes of 6.1 and 2.5 GB), when the available memory of the machine fell below 3 GB beside layout runs | `make gls` |
+| whole endpoint netlist from X in Icarus, every control output known after reset | 22 December 2026, netlist of the revision before this one, which differs only in `acg_ore_front` | pass, 3,600 control bits known over 200 cycles, 4.3 minutes, 10.7 GB | `make gls-reset` |
+| `top/smoke` with the whole endpoint as netlist in both nodes | 22 December 2026, netlist of the revision before this one | no result: stopped after 8 minutes in the build of the acg_rob library (two Verilator processes of 6.1 and 2.5 GB), when the available memory of the machine fell below 3 GB beside layout runs | `make gls` |
 | `top/smoke` with acg_txp as netlist and the rest as RTL | 21 December 2026 | pass | `make gls` with `GLS_NETLIST` and `GLS_RTL` |
 
 ## Known issues
@@ -309,8 +309,8 @@ delays, the analyses of the failing runs and the gate-level runs are described i
   that granule. The specification leaves those bytes undefined, but they can hold another
   request's data. Found by reading `acg_rob_intake` and `acg_rob_rdrain`, not by a test.
 - `make gls` has not passed on the whole endpoint. With each unit as one block, `top/smoke`
-  passes with the packer as netlist and the other units as RTL. On this revision's netlist the
-  whole-endpoint run was stopped in the build of the acg_rob library, before acg_ibc and the
+  passes with the packer as netlist and the other units as RTL. On the netlist of the revision
+  before this one the whole-endpoint run was stopped in the build of the acg_rob library, before acg_ibc and the
   test, when the available memory of the machine fell below 3 GB beside layout runs. The build
   of one unit library holds two Verilator processes at once (6.1 and 2.5 GB for acg_rob), and
   acg_ibc has the larger netlist.
