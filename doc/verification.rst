@@ -1393,8 +1393,8 @@ Measured figures
 ~~~~~~~~~~~~~~~~
 
 The figures below come from one run of ``.ci/run`` on a fresh clone of this revision with an
-empty home folder, on an 8-core machine that also ran layouts. Every one of the 319 tests
-(201 in the seven unit testbenches, 84 in ``dv/top`` and 34 in ``dv/top_completer``) passed.
+empty home folder, on an 8-core machine that also ran layouts. Every one of the 336 tests
+(209 in the seven unit testbenches, 91 in ``dv/top`` and 36 in ``dv/top_completer``) passed.
 
 .. list-table::
    :header-rows: 1
@@ -1404,13 +1404,13 @@ empty home folder, on an 8-core machine that also ran layouts. Every one of the 
      - Branches
    * - ``common``
      - 58 of 58 (100%)
-     - 1,194 of 1,282 (93.1%)
+     - 1,218 of 1,318 (92.4%)
    * - ``csr``
      - 182 of 182 (100%)
      - 750 of 759 (98.8%)
    * - ``dll``
      - 502 of 502 (100%)
-     - 1,934 of 1,947 (99.3%)
+     - 1,935 of 1,947 (99.4%)
    * - ``ibc``
      - 1,003 of 1,003 (100%)
      - 4,166 of 4,188 (99.5%)
@@ -1418,8 +1418,8 @@ empty home folder, on an 8-core machine that also ran layouts. Every one of the 
      - 250 of 250 (100%)
      - 1,130 of 1,188 (95.1%)
    * - ``ore``
-     - 329 of 329 (100%)
-     - 1,640 of 1,695 (96.8%)
+     - 340 of 340 (100%)
+     - 1,726 of 1,779 (97.0%)
    * - ``pkg``
      - 15 of 15 (100%)
      - 0 of 0
@@ -1436,8 +1436,8 @@ empty home folder, on an 8-core machine that also ran layouts. Every one of the 
      - 195 of 195 (100%)
      - 845 of 849 (99.5%)
    * - total
-     - 3,399 of 3,399 (100%)
-     - 15,211 of 15,472 (98.3%)
+     - 3,410 of 3,410 (100%)
+     - 15,322 of 15,592 (98.3%)
 
 Every cover point was reached in that run. ``race_local_write_after_atomic`` is reached
 because every fourth atomic race round of ``top/atomics`` and ``top/atomics_noexcl`` writes locally 200
@@ -1449,8 +1449,8 @@ instance of ``acg_ore_front``, whose atomic branches cannot be taken because its
 carry no atomic opcode, or FIFO instances whose flush input is tied low. They are left in the
 count because the exclusion file works on whole lines.
 
-In that run the two-endpoint testbench took 770 s with its build and its 80 tests, eight at a
-time, and the completer-only testbench 269 s with its build.
+In that run the two-endpoint testbench took 515 s with its build and its 91 tests, eight at a
+time, and the completer-only testbench 174 s with its build.
 
 Planted faults
 --------------
