@@ -193,14 +193,13 @@ macros, is packed tighter there to shorten its clock trees.
 The minimum port delays of `syn/constraints.sdc` changed in this revision (zero on inputs, 50 ps
 on outputs, no load on outputs for hold), so that the hold slacks of two joined units add up;
 [Implementation](doc/implementation.rst) gives the reasoning and an OpenSTA check of it. A hold
-result is a sign-off only under these budgets. The runs below were made on this revision with
-them. Every other run has to be made again, and its earlier result, under a 5% minimum delay on
-both inputs and outputs, follows in the second table.
+result is a sign-off only under these budgets. The runs below were made with them on this
+revision's RTL. Every other run has to be made again, and its earlier result follows in the
+second table.
 
 | Run | Cells | Routed | Router DRC | Setup WC / BC | Hold WC / BC | Result | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | acg_dll_init | 501 | every net | 0 | +451.8 / +662.0 ps | +27.3 / +11.6 ps | pass, 4 minutes, 1.2 GB (second attempt; the first stopped at the 40% hold buffer limit at -13.4 ps) | `make pnr UNITS=acg_dll_init` |
-| acg_ore_front:IS_WRITE=1 | 8,156 | every net | 0 | +241.5 / +884.0 ps | +91.1 / +15.1 ps | pass at 7% core utilization, 76 minutes, 9.9 GB | `make pnr UNITS=acg_ore_front:IS_WRITE=1` |
 | acg_csr_count:COUNT=18 | 3,315 | every net | 0 | +162.9 / +529.0 ps | +41.3 / +7.9 ps | pass, 19 minutes, 3.5 GB | `make pnr UNITS=acg_csr_count:COUNT=18` |
 | acg_csr_log | 1,225 | every net | 0 | +924.0 / +1,166.8 ps | +56.6 / +8.7 ps | pass, 13 minutes, 2.6 GB (second attempt; the first stopped at the 40% hold buffer limit at -1.8 ps) | `make pnr UNITS=acg_csr_log` |
 | acg_txp_credit | 1,455 | every net | 0 | +602.8 / +991.8 ps | +34.7 / +15.6 ps | pass, 6 minutes, 1.3 GB | `make pnr UNITS=acg_txp_credit` |
@@ -209,29 +208,34 @@ both inputs and outputs, follows in the second table.
 | acg_rob_free_list:ENTRIES=512,WIDTH=12 | 481 and 4 register-file macros | every net | 0 | +912.8 / +1,147.1 ps | +45.3 / +11.5 ps | pass, 10 minutes, 1.6 GB | `make pnr UNITS=acg_rob_free_list:ENTRIES=512,WIDTH=12` |
 | acg_rob_free_list:ENTRIES=256,WIDTH=8 | 354 and 2 register-file macros | every net | 0 | +957.4 / +1,159.0 ps | +28.6 / +10.0 ps | pass, 6 minutes, 1.3 GB | `make pnr UNITS=acg_rob_free_list:ENTRIES=256,WIDTH=8` |
 | acg_csr_count:COUNT=64 | 11,525 | every net | 0 | +24.5 / +393.3 ps | +43.9 / +15.9 ps | pass, 68 minutes, 4.6 GB | `make pnr UNITS=acg_csr_count:COUNT=64` |
-| acg_ore_limit | 14,156 | every net | 0 | +98.7 / +745.0 ps | +48.9 / -0.8 ps (2 endpoints at BC) | fails hold at BC, 92 minutes, 5.1 GB (first attempt) | `make pnr UNITS=acg_ore_limit` |
 | acg_rob_tags:TAGS=256 | 30,276 | every net | 0 | -42.6 / +369.7 ps (14 endpoints at WC) | +79.3 / +17.3 ps | fails setup at WC, 242 minutes, 10.7 GB (third attempt, on the tag table without per-tag data flags, continued from global route after the kernel stopped its detailed routing) | `make pnr UNITS=acg_rob_tags:TAGS=256` |
 | acg_lpm | 1,651 | every net | 0 | +621.7 / +1,023.7 ps | +36.2 / +11.5 ps | pass, 6 minutes, 1.5 GB, 228 hold buffers | `make pnr UNITS=acg_lpm` |
 | acg_dll_tx_out | 6,926 | every net | 0 | +670.2 / +747.2 ps | +45.6 / +4.6 ps | pass at 15% core utilization, 108 minutes, 5.0 GB, 4,719 hold buffers | `make pnr UNITS=acg_dll_tx_out` |
 | acg_rob_rdrain | 19,331 and 4 register-file macros | every net | 0 | +296.3 / +593.8 ps | +69.4 / +17.4 ps | pass, 207 minutes, 8.4 GB, 15,693 hold buffers | `make pnr UNITS=acg_rob_rdrain` |
+| acg_rxu | 11,351 | every net | 0 | +86.8 / +780.0 ps | +47.6 / +1.4 ps | pass, 67 minutes, 5.1 GB, 5,056 hold buffers | `make pnr UNITS=acg_rxu` |
+| acg_dll_rx | 29,783 | every net | 0 | +180.9 / +779.9 ps | +84.0 / +16.0 ps | pass, 97 minutes, 11.9 GB, 13,686 hold buffers | `make pnr UNITS=acg_dll_rx` |
+| acg_dll_tx_crc | 18,956 | every net | 0 | +139.7 / +713.4 ps | +40.4 / +1.6 ps | pass, 76 minutes, 7.1 GB, 4,514 hold buffers | `make pnr UNITS=acg_dll_tx_crc` |
+| acg_ibc_hold | 17,320 | every net | 0 | +386.7 / +875.1 ps | +62.8 / +1.6 ps | pass, 60 minutes, 5.4 GB, 2,077 hold buffers | `make pnr UNITS=acg_ibc_hold` |
+| acg_rob_ready_queue | 12,856 | every net | 0 | +328.0 / +720.1 ps | +64.6 / +19.3 ps | pass, 38 minutes, 4.8 GB, 3,494 hold buffers | `make pnr UNITS=acg_rob_ready_queue` |
+| acg_ore_limit | 14,156 | every net | 0 | +52.2 / +726.2 ps | +70.5 / +19.4 ps | pass with hold repaired to a 40 ps margin, 50 minutes, 5.1 GB, 2,719 hold buffers (second attempt; the first, at 20 ps, failed hold at BC by 0.8 ps on 2 endpoints) | `make pnr UNITS=acg_ore_limit` |
 
 The small units' outputs are padded with hold buffers up to the neighbour's 150 ps tree, which
 took three runs past the earlier limit of 40% of the instance count; `syn/pnr.sh` now allows as
 many buffers as instances. The kernel stopped the detailed routing of acg_rob_tags:TAGS=256
 when the machine ran out of memory beside `make synth`.
 
-Earlier runs, under the earlier minimum port delays of 5% of the period on inputs and outputs.
-The hold figures of these runs do not compose across unit boundaries, and the runs of
-acg_ore_front:IS_WRITE=0, acg_rob_intake and acg_rob_tags are also of RTL that has changed since.
+Earlier runs. All but one were made under the earlier minimum port delays of 5% of the period
+on inputs and outputs, so their hold figures do not compose across unit boundaries, and the runs
+of acg_ore_front:IS_WRITE=0, acg_rob_intake and acg_rob_tags are also of RTL that has changed
+since. The run of acg_ore_front:IS_WRITE=1 was made under the present budgets, on the front as
+it was before it gained its window stage and request queue.
 
 | Run | Cells | Routed | Router DRC | Setup WC / BC | Hold WC / BC | Result | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| acg_rxu | 11,351 | every net | 0 | +142.2 / +780.6 ps | +90.5 / +16.8 ps | pass, 53 minutes, 4.9 GB (earlier run) | `make pnr UNITS=acg_rxu` |
-| acg_dll_rx | 30,060 | every net | 0 | +120.8 / +776.3 ps | +57.7 / +16.5 ps | pass, 128 minutes, 12.2 GB, 8,855 hold buffers (second attempt) | `make pnr UNITS=acg_dll_rx` |
 | acg_dll_replay | 12,589 and 16 RAM macros | not reached | not reached | not reached | -301.9 ps after 3,823 hold buffers | fails in clock tree synthesis (two attempts, on an earlier revision) | `make pnr UNITS=acg_dll_replay` |
 | acg_ore_front:IS_WRITE=0 | 7,369 | not reached | not reached | not reached | -6.5 ps after 3,115 hold buffers | fails in clock tree synthesis at 7% core utilization (second attempt; the first failed in pin placement) | `make pnr UNITS=acg_ore_front:IS_WRITE=0` |
+| acg_ore_front:IS_WRITE=1 | 8,156 | every net | 0 | +241.5 / +884.0 ps | +91.1 / +15.1 ps | pass at 7% core utilization, 76 minutes, 9.9 GB (on the front before its window stage) | `make pnr UNITS=acg_ore_front:IS_WRITE=1` |
 | acg_txp_store:NUM_VC=1,DEPTH=2 | 27,571 | not reached | not reached | not reached | stopped at the 40% buffer limit after 13,410 hold buffers (4,869 endpoints) | fails in clock tree synthesis at 15% core utilization (first attempt) | `make pnr UNITS=acg_txp_store:NUM_VC=1,DEPTH=2` |
-| acg_ibc_hold | 17,320 | every net | 0 | +383.1 / +872.6 ps | +87.0 / +16.5 ps | pass, 41 minutes, 5.6 GB (earlier run) | `make pnr UNITS=acg_ibc_hold` |
 | acg_ibc_wbuf:BANKS=1 | 21,002 and 9 RAM macros | not reached | not reached | not reached | not reached | fails in detailed placement at 40% core utilization, output buffers not placed (first attempt) | `CORE_UTILIZATION=40 make pnr UNITS=acg_ibc_wbuf:BANKS=1` |
 | acg_rob_intake | 28,707 and 4 register-file macros | every net | 0 | +223.4 / +656.0 ps | +46.9 / +16.7 ps | pass at 25% core utilization, 96 minutes, 14.1 GB, 6,787 hold buffers (second attempt; the first failed in pin placement at 40%) | `make pnr UNITS=acg_rob_intake` |
 | acg_rob_tags:TAGS=256 | 30,774 | every net | 0 | -67.5 / +357.3 ps (83 endpoints at WC) | +73.3 / +17.2 ps | fails setup at WC, 74 minutes, 11.2 GB, 1,943 hold buffers (second attempt, on the reworked tag table, continued from global route after the kernel stopped its detailed routing; the first attempt failed by -88.4 ps on 9 endpoints) | `make pnr UNITS=acg_rob_tags:TAGS=256` |
@@ -239,15 +243,13 @@ acg_ore_front:IS_WRITE=0, acg_rob_intake and acg_rob_tags are also of RTL that h
 Cells are counted after the flow's synthesis, before buffering and hold repair. Run times are
 wall-clock times with two threads on a machine shared with other jobs, and they grow when the
 machine runs more jobs than it has cores. The runs in neither table have not been made to the
-end: acg_dll_tx_frame and acg_dll_tx_crc (at most 18,956 cells each), the two parts of the
-completer's intake (acg_ibc_route, acg_ibc_accept) and the three of its response generator
-(acg_ibc_rsp_select, acg_ibc_rsp_wlist, acg_ibc_rsp_data), each at most 25,118 cells,
-acg_ore_wbuf, acg_ibc_feeder:W_DEPTH=3, acg_ibc_atomic:POOL=4, acg_ibc_sched:SOURCES=32,ISSUED=64,
-acg_rob_list:ID_W=7, acg_rob_bank and acg_rob_ready_queue. Runs of acg_dll_tx_frame,
-acg_ibc_route, acg_rob_list, acg_ore_wbuf and acg_ibc_atomic were started and stopped in
-detailed routing or earlier, because the machine ran out of memory beside larger runs, and so
-was the new-budget run of acg_dll_rx. A second attempt at acg_ore_limit, with a hold margin of
-40 ps instead of 20 ps, was started and stopped before it finished.
+end: acg_dll_tx_frame (at most 18,956 cells), the two parts of the completer's intake
+(acg_ibc_route, acg_ibc_accept) and the three of its response generator (acg_ibc_rsp_select,
+acg_ibc_rsp_wlist, acg_ibc_rsp_data), each at most 25,118 cells, acg_ore_wbuf,
+acg_ibc_feeder:W_DEPTH=3, acg_ibc_atomic:POOL=4, acg_ibc_sched:SOURCES=32,ISSUED=64,
+acg_rob_list:ID_W=7 and acg_rob_bank. Earlier runs of acg_dll_tx_frame, acg_ibc_route,
+acg_rob_list, acg_ore_wbuf and acg_ibc_atomic were stopped in detailed routing or earlier,
+because the machine ran out of memory beside larger runs.
 
 The corner report took its worst slack from the first clock group only until 21 December 2026,
 and `syn/pnr_report.sh` judged a run by that slack alone. Both now use every group, and a run
@@ -287,20 +289,23 @@ delays, the analyses of the failing runs and the gate-level runs are described i
 - The packer's two body stores (9,216 bits each) and the completer's atomic slot payload (8
   entries of 864 bits) stay in flops although each is over 4,096 bits, because they are written
   and read by several ports in one cycle.
-- Layout is incomplete (`make pnr`, see Layout). Under this revision's port budgets 13 runs pass,
-  acg_ore_limit fails hold at BC by 0.8 ps on 2 endpoints (first attempt), and every other run is
-  still to be made; their earlier results rest on budgets whose hold figures do not compose.
-  acg_rob_tags:TAGS=256 fails setup at WC after three attempts, best -42.6 ps on 14 endpoints
-  (third attempt, this revision), on paths from a drain's tag port through the one-bit 256-way
-  select of the tag state to `o_r_release_free` and into the per-tag state update. acg_dll_replay
-  failed hold in clock tree synthesis twice (best -301.9 ps after 3,823 hold buffers), because
-  its register tree was skewed against its RAM macros. A third attempt with a set floorplan and
-  delay cells for the hold repair met hold after clock tree synthesis (2,897 buffers) and setup
-  after global routing (+2.5 ps at WC), and was stopped in detailed routing with 2,446
-  violations open, when the machine ran out of memory. The read side of `acg_ore_front` failed
-  hold at 7% core utilization (best -6.5 ps after 3,115 buffers). acg_txp_store:NUM_VC=1,DEPTH=2
-  stopped at the hold buffer limit of 40% in clock tree synthesis (first attempt), and
-  acg_ibc_wbuf:BANKS=1 failed detailed placement at 40% core utilization (first attempt).
+- Layout is incomplete (`make pnr`, see Layout). Under this revision's port budgets and RTL 18
+  runs pass, one fails, and 18 are still to be made; the earlier results of six of these rest
+  on budgets whose hold figures do not compose or on RTL that has changed since. acg_rob_tags:TAGS=256 fails setup at WC
+  after three attempts, best -42.6 ps on 14 endpoints (third attempt, this revision), on paths
+  from a drain's tag port through the one-bit 256-way select of the tag state to
+  `o_r_release_free` and into the per-tag state update. acg_dll_replay failed hold in clock tree
+  synthesis twice (best -301.9 ps after 3,823 hold buffers), because its register tree was
+  skewed against its RAM macros. A third attempt with a set floorplan and delay cells for the
+  hold repair met hold after clock tree synthesis (2,897 buffers) and setup after global routing
+  (+2.5 ps at WC), and was stopped in detailed routing with 2,446 violations open, when the
+  machine ran out of memory. The read side of `acg_ore_front` failed hold at 7% core utilization
+  before its window stage was added (best -6.5 ps after 3,115 buffers), and both sides of the
+  present front are still to be laid out. acg_txp_store:NUM_VC=1,DEPTH=2 stopped at the hold
+  buffer limit of 40% in clock tree synthesis (first attempt), and acg_ibc_wbuf:BANKS=1 failed
+  detailed placement at 40% core utilization (first attempt). Four passing runs end with less
+  than 2 ps of hold slack at BC (acg_rxu +1.4 ps, acg_dll_tx_crc and acg_ibc_hold +1.6 ps,
+  acg_rob_bdrain +2.1 ps).
 - A grant register can be rewritten while the link is up or initializing, by clearing
   `CTRL.LINK_EN`, writing the grant and setting it again. Later init flits then advertise the
   new grant, which a peer that is already up does not take, so a smaller grant is checked
