@@ -289,10 +289,13 @@ The README's layout table lists the runs made so far and the runs not yet made.
 Notes on the passing runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The detailed router of acg_rxu was stopped once when the machine ran out of memory, and the run
-was continued from its global route with the same settings. Its hold repair added 2,594 buffers
-(10% of the area), because 1,465 endpoints were within the 20 ps margin after clock tree
-synthesis.
+Under the earlier port budgets the detailed router of acg_rxu was stopped once when the machine
+ran out of memory, and the run was continued from its global route with the same settings. Its
+hold repair added 2,594 buffers (10% of the area), because 1,465 endpoints were within the 20 ps
+margin after clock tree synthesis. Under the present budgets the repair adds 5,056 buffers.
+
+acg_ore_limit ended 0.8 ps short of hold at BC on 2 endpoints with the default repair margin of
+20 ps, and passes with a margin of 40 ps (``syn/pnr_hold_margin.txt``), at +19.4 ps.
 
 Clock insertion delay
 ~~~~~~~~~~~~~~~~~~~~~
@@ -338,7 +341,7 @@ on its 587 cells). Larger units are deeper, so their inputs straight into regist
 In acg_dll_rx (4,422 clock sinks) they miss by up to 39.8 ps at WC after clock tree synthesis
 (``i_accept`` into ``o_hdr_accept``, 4,357 endpoints below the margin). With the tool's limit of
 20% the repair stopped 16 ps short of the margin after 6,478 buffers. At 40% it placed 8,855 and
-the run passed.
+the run passed under the earlier budgets, and under the present budgets it places 13,686.
 
 Hold failures
 ~~~~~~~~~~~~~
