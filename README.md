@@ -218,23 +218,21 @@ second table.
 | acg_ibc_hold | 17,320 | every net | 0 | +386.7 / +875.1 ps | +62.8 / +1.6 ps | pass, 60 minutes, 5.4 GB, 2,077 hold buffers | `make pnr UNITS=acg_ibc_hold` |
 | acg_rob_ready_queue | 12,856 | every net | 0 | +328.0 / +720.1 ps | +64.6 / +19.3 ps | pass, 38 minutes, 4.8 GB, 3,494 hold buffers | `make pnr UNITS=acg_rob_ready_queue` |
 | acg_ore_limit | 14,156 | every net | 0 | +52.2 / +726.2 ps | +70.5 / +19.4 ps | pass with hold repaired to a 40 ps margin, 50 minutes, 5.1 GB, 2,719 hold buffers (second attempt; the first, at 20 ps, failed hold at BC by 0.8 ps on 2 endpoints) | `make pnr UNITS=acg_ore_limit` |
+| acg_ore_front:IS_WRITE=0 | 9,290 | every net | 0 | +275.0 / +862.7 ps | +74.3 / +2.9 ps | pass at 7% core utilization, 44 minutes, 10.1 GB, 1,899 hold buffers (first run of the front with its window stage; both runs of the earlier front failed hold in clock tree synthesis, best -6.5 ps) | `make pnr UNITS=acg_ore_front:IS_WRITE=0` |
+| acg_ore_front:IS_WRITE=1 | 9,308 | every net | 0 | +229.8 / +856.7 ps | +77.3 / -0.7 ps (1 endpoint at BC) | fails hold at BC at 7% core utilization, 44 minutes, 10.4 GB (first run of the front with its window stage; the earlier front passed) | `make pnr UNITS=acg_ore_front:IS_WRITE=1` |
 
 The small units' outputs are padded with hold buffers up to the neighbour's 150 ps tree, which
 took three runs past the earlier limit of 40% of the instance count; `syn/pnr.sh` now allows as
 many buffers as instances. The kernel stopped the detailed routing of acg_rob_tags:TAGS=256
 when the machine ran out of memory beside `make synth`.
 
-Earlier runs. All but one were made under the earlier minimum port delays of 5% of the period
-on inputs and outputs, so their hold figures do not compose across unit boundaries, and the runs
-of acg_ore_front:IS_WRITE=0, acg_rob_intake and acg_rob_tags are also of RTL that has changed
-since. The run of acg_ore_front:IS_WRITE=1 was made under the present budgets, on the front as
-it was before it gained its window stage and request queue.
+Earlier runs, under the earlier minimum port delays of 5% of the period on inputs and outputs.
+The hold figures of these runs do not compose across unit boundaries, and the runs of
+acg_rob_intake and acg_rob_tags are also of RTL that has changed since.
 
 | Run | Cells | Routed | Router DRC | Setup WC / BC | Hold WC / BC | Result | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | acg_dll_replay | 12,589 and 16 RAM macros | not reached | not reached | not reached | -301.9 ps after 3,823 hold buffers | fails in clock tree synthesis (two attempts, on an earlier revision) | `make pnr UNITS=acg_dll_replay` |
-| acg_ore_front:IS_WRITE=0 | 7,369 | not reached | not reached | not reached | -6.5 ps after 3,115 hold buffers | fails in clock tree synthesis at 7% core utilization (second attempt; the first failed in pin placement) | `make pnr UNITS=acg_ore_front:IS_WRITE=0` |
-| acg_ore_front:IS_WRITE=1 | 8,156 | every net | 0 | +241.5 / +884.0 ps | +91.1 / +15.1 ps | pass at 7% core utilization, 76 minutes, 9.9 GB (on the front before its window stage) | `make pnr UNITS=acg_ore_front:IS_WRITE=1` |
 | acg_txp_store:NUM_VC=1,DEPTH=2 | 27,571 | not reached | not reached | not reached | stopped at the 40% buffer limit after 13,410 hold buffers (4,869 endpoints) | fails in clock tree synthesis at 15% core utilization (first attempt) | `make pnr UNITS=acg_txp_store:NUM_VC=1,DEPTH=2` |
 | acg_ibc_wbuf:BANKS=1 | 21,002 and 9 RAM macros | not reached | not reached | not reached | not reached | fails in detailed placement at 40% core utilization, output buffers not placed (first attempt) | `CORE_UTILIZATION=40 make pnr UNITS=acg_ibc_wbuf:BANKS=1` |
 | acg_rob_intake | 28,707 and 4 register-file macros | every net | 0 | +223.4 / +656.0 ps | +46.9 / +16.7 ps | pass at 25% core utilization, 96 minutes, 14.1 GB, 6,787 hold buffers (second attempt; the first failed in pin placement at 40%) | `make pnr UNITS=acg_rob_intake` |
@@ -249,7 +247,8 @@ acg_ibc_rsp_wlist, acg_ibc_rsp_data), each at most 25,118 cells, acg_ore_wbuf,
 acg_ibc_feeder:W_DEPTH=3, acg_ibc_atomic:POOL=4, acg_ibc_sched:SOURCES=32,ISSUED=64,
 acg_rob_list:ID_W=7 and acg_rob_bank. Earlier runs of acg_dll_tx_frame, acg_ibc_route,
 acg_rob_list, acg_ore_wbuf and acg_ibc_atomic were stopped in detailed routing or earlier,
-because the machine ran out of memory beside larger runs.
+because the machine ran out of memory beside larger runs. A run of acg_rob_intake under the
+present budgets was stopped in detailed routing for the same reason.
 
 The corner report took its worst slack from the first clock group only until 21 December 2026,
 and `syn/pnr_report.sh` judged a run by that slack alone. Both now use every group, and a run
@@ -269,7 +268,8 @@ delays, the analyses of the failing runs and the gate-level runs are described i
 
 | Check | Last run | Result | Make target |
 | --- | --- | --- | --- |
-| whole endpoint netlist from X in Icarus, every control output known after reset | 22 December 2026, netlist of the revision before this one, which differs only in `acg_ore_front` | pass, 3,600 control bits known over 200 cycles, 4.3 minutes, 10.7 GB | `make gls-reset` |
+| whole endpoint netlist from X in Icarus, every control output known after reset | 22 December 2026, netlist of this revision: the glue and seven units from `make synth` on the revision before, and acg_ore, the only unit that changed, from `make synth-units UNITS=acg_ore` | pass, 3,600 control bits known over 200 cycles, 3.5 minutes, 10.8 GB | `make gls-reset` with `GLS_NETLIST` |
+| the same, on the netlist of the revision before this one | 22 December 2026 | pass, 3,600 control bits known over 200 cycles, 4.3 minutes, 10.7 GB | `make gls-reset` |
 | `top/smoke` with the whole endpoint as netlist in both nodes | 22 December 2026, netlist of the revision before this one | no result: stopped after 8 minutes in the build of the acg_rob library (two Verilator processes of 6.1 and 2.5 GB), when the available memory of the machine fell below 3 GB beside layout runs | `make gls` |
 | `top/smoke` with acg_txp as netlist and the rest as RTL | 21 December 2026 | pass | `make gls` with `GLS_NETLIST` and `GLS_RTL` |
 
@@ -289,9 +289,10 @@ delays, the analyses of the failing runs and the gate-level runs are described i
 - The packer's two body stores (9,216 bits each) and the completer's atomic slot payload (8
   entries of 864 bits) stay in flops although each is over 4,096 bits, because they are written
   and read by several ports in one cycle.
-- Layout is incomplete (`make pnr`, see Layout). Under this revision's port budgets and RTL 18
-  runs pass, one fails, and 18 are still to be made; the earlier results of six of these rest
-  on budgets whose hold figures do not compose or on RTL that has changed since. acg_rob_tags:TAGS=256 fails setup at WC
+- Layout is incomplete (`make pnr`, see Layout). Under this revision's port budgets and RTL 19
+  runs pass, two fail, and 16 are still to be made; the earlier results of four of these rest
+  on budgets whose hold figures do not compose. The write side of `acg_ore_front` fails hold at
+  BC by 0.7 ps on one endpoint (first attempt). acg_rob_tags:TAGS=256 fails setup at WC
   after three attempts, best -42.6 ps on 14 endpoints (third attempt, this revision), on paths
   from a drain's tag port through the one-bit 256-way select of the tag state to
   `o_r_release_free` and into the per-tag state update. acg_dll_replay failed hold in clock tree
@@ -299,9 +300,7 @@ delays, the analyses of the failing runs and the gate-level runs are described i
   skewed against its RAM macros. A third attempt with a set floorplan and delay cells for the
   hold repair met hold after clock tree synthesis (2,897 buffers) and setup after global routing
   (+2.5 ps at WC), and was stopped in detailed routing with 2,446 violations open, when the
-  machine ran out of memory. The read side of `acg_ore_front` failed hold at 7% core utilization
-  before its window stage was added (best -6.5 ps after 3,115 buffers), and both sides of the
-  present front are still to be laid out. acg_txp_store:NUM_VC=1,DEPTH=2 stopped at the hold
+  machine ran out of memory. acg_txp_store:NUM_VC=1,DEPTH=2 stopped at the hold
   buffer limit of 40% in clock tree synthesis (first attempt), and acg_ibc_wbuf:BANKS=1 failed
   detailed placement at 40% core utilization (first attempt). Four passing runs end with less
   than 2 ps of hold slack at BC (acg_rxu +1.4 ps, acg_dll_tx_crc and acg_ibc_hold +1.6 ps,
