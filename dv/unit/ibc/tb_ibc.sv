@@ -1757,6 +1757,24 @@ module tb_ibc;
 
   // Older-epoch requests across a link reset. The peer gets no response and no credit for any
   // of them, and the store must free within its bound whatever the admission limits.
+  // a read and a write of src that must not reach local memory within 500 cycles
+  task automatic probe_new_requests(input int unsigned src, input string filler);
+    txn_t txn;
+    probe_src    = src;
+    probe_src_on = 1;
+    txn          = plain_txn(src, take_tag(src), 0, region_of(src) + 256 * 24, 64);
+    expect_plain(txn);
+    queue_txn(txn, 0, 0, 0);
+    txn = plain_txn(src, take_tag(src), 1, region_of(src) + 256 * 25, 64);
+    expect_plain(txn);
+    queue_txn(txn, 0, 0, 0);
+    wait_placed();
+    repeat (500) @(posedge clk);
+    if (probe_src_cycle >= 0)
+      fail($sformatf("a new request passed an admission limit filled by %s of the older link",
+                     filler));
+  endtask
+
   task automatic stale_run();
     int unsigned src;
     int unsigned queued;
@@ -2036,18 +2054,7 @@ module tb_ibc;
       wait_store_free(16, "issued writes");
       req_open[src] += 2;
 
-      probe_src    = src;
-      probe_src_on = 1;
-      txn          = plain_txn(src, take_tag(src), 0, region_of(src) + 256 * 24, 64);
-      expect_plain(txn);
-      queue_txn(txn, 0, 0, 0);
-      txn = plain_txn(src, take_tag(src), 1, region_of(src) + 256 * 25, 64);
-      expect_plain(txn);
-      queue_txn(txn, 0, 0, 0);
-      wait_placed();
-      repeat (500) @(posedge clk);
-      if (probe_src_cycle >= 0)
-        fail("a new request passed an admission limit filled by writes of the older link");
+      probe_new_requests(src, "writes");
       hold_b = 0;
       begin
         int unsigned start;
@@ -2093,18 +2100,7 @@ module tb_ibc;
       wait_store_free(16, "issued atomic");
       req_open[src] += 1;
 
-      probe_src    = src;
-      probe_src_on = 1;
-      txn          = plain_txn(src, take_tag(src), 0, region_of(src) + 256 * 24, 64);
-      expect_plain(txn);
-      queue_txn(txn, 0, 0, 0);
-      txn = plain_txn(src, take_tag(src), 1, region_of(src) + 256 * 25, 64);
-      expect_plain(txn);
-      queue_txn(txn, 0, 0, 0);
-      wait_placed();
-      repeat (500) @(posedge clk);
-      if (probe_src_cycle >= 0)
-        fail("a new request passed an admission limit filled by an atomic of the older link");
+      probe_new_requests(src, "an atomic");
 
       // the exclusive read returns, and the exclusive write waits for its B
       writes_before = aw_taken;
