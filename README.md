@@ -219,7 +219,7 @@ second table.
 | acg_rob_ready_queue | 12,856 | every net | 0 | +328.0 / +720.1 ps | +64.6 / +19.3 ps | pass, 38 minutes, 4.8 GB, 3,494 hold buffers | `make pnr UNITS=acg_rob_ready_queue` |
 | acg_ore_limit | 14,156 | every net | 0 | +52.2 / +726.2 ps | +70.5 / +19.4 ps | pass with hold repaired to a 40 ps margin, 50 minutes, 5.1 GB, 2,719 hold buffers (second attempt; the first, at 20 ps, failed hold at BC by 0.8 ps on 2 endpoints) | `make pnr UNITS=acg_ore_limit` |
 | acg_ore_front:IS_WRITE=0 | 9,290 | every net | 0 | +275.0 / +862.7 ps | +74.3 / +2.9 ps | pass at 7% core utilization, 44 minutes, 10.1 GB, 1,899 hold buffers (first run of the front with its window stage; both runs of the earlier front failed hold in clock tree synthesis, best -6.5 ps) | `make pnr UNITS=acg_ore_front:IS_WRITE=0` |
-| acg_ore_front:IS_WRITE=1 | 9,308 | every net | 0 | +229.8 / +856.7 ps | +77.3 / -0.7 ps (1 endpoint at BC) | fails hold at BC at 7% core utilization, 44 minutes, 10.4 GB (first run of the front with its window stage; the earlier front passed) | `make pnr UNITS=acg_ore_front:IS_WRITE=1` |
+| acg_ore_front:IS_WRITE=1 | 9,308 | every net | 0 | +229.8 / +856.7 ps | +77.3 / -0.7 ps (1 endpoint at BC) | fails hold at BC at 7% core utilization, 44 minutes, 10.4 GB, 1,798 hold buffers (first run of the front with its window stage; the earlier front passed) | `make pnr UNITS=acg_ore_front:IS_WRITE=1` |
 
 The small units' outputs are padded with hold buffers up to the neighbour's 150 ps tree, which
 took three runs past the earlier limit of 40% of the instance count; `syn/pnr.sh` now allows as
