@@ -295,7 +295,11 @@ hold repair added 2,594 buffers (10% of the area), because 1,465 endpoints were 
 margin after clock tree synthesis. Under the present budgets the repair adds 5,056 buffers.
 
 acg_ore_limit ended 0.8 ps short of hold at BC on 2 endpoints with the default repair margin of
-20 ps, and passes with a margin of 40 ps (``syn/pnr_hold_margin.txt``), at +19.4 ps.
+20 ps, and passes with a margin of 40 ps (``syn/pnr_hold_margin.txt``), at +19.4 ps. The write
+side of ``acg_ore_front`` ended 0.7 ps short on one output (``u_piece.o_data[122]`` through one
+buffer to ``o_piece[122]``, with the unit's tree at 81.6 ps against the neighbour's 150 ps),
+because the routed parasitics moved that path by more than 20 ps after the repair. With a
+40 ps margin it passes at +8.1 ps.
 
 Clock insertion delay
 ~~~~~~~~~~~~~~~~~~~~~

@@ -219,7 +219,7 @@ second table.
 | acg_rob_ready_queue | 12,856 | every net | 0 | +328.0 / +720.1 ps | +64.6 / +19.3 ps | pass, 38 minutes, 4.8 GB, 3,494 hold buffers | `make pnr UNITS=acg_rob_ready_queue` |
 | acg_ore_limit | 14,156 | every net | 0 | +52.2 / +726.2 ps | +70.5 / +19.4 ps | pass with hold repaired to a 40 ps margin, 50 minutes, 5.1 GB, 2,719 hold buffers (second attempt; the first, at 20 ps, failed hold at BC by 0.8 ps on 2 endpoints) | `make pnr UNITS=acg_ore_limit` |
 | acg_ore_front:IS_WRITE=0 | 9,290 | every net | 0 | +275.0 / +862.7 ps | +74.3 / +2.9 ps | pass at 7% core utilization, 44 minutes, 10.1 GB, 1,899 hold buffers (first run of the front with its window stage; both runs of the earlier front failed hold in clock tree synthesis, best -6.5 ps) | `make pnr UNITS=acg_ore_front:IS_WRITE=0` |
-| acg_ore_front:IS_WRITE=1 | 9,308 | every net | 0 | +229.8 / +856.7 ps | +77.3 / -0.7 ps (1 endpoint at BC) | fails hold at BC at 7% core utilization, 44 minutes, 10.4 GB, 1,798 hold buffers (first run of the front with its window stage; the earlier front passed) | `make pnr UNITS=acg_ore_front:IS_WRITE=1` |
+| acg_ore_front:IS_WRITE=1 | 9,308 | every net | 0 | +200.3 / +842.3 ps | +98.9 / +8.1 ps | pass at 7% core utilization with hold repaired to a 40 ps margin, 20 minutes with seven threads, 12.2 GB, 3,790 hold buffers (second run of the front with its window stage; the first, at 20 ps, failed hold at BC by 0.7 ps on one output) | `make pnr UNITS=acg_ore_front:IS_WRITE=1` |
 
 The small units' outputs are padded with hold buffers up to the neighbour's 150 ps tree, which
 took three runs past the earlier limit of 40% of the instance count; `syn/pnr.sh` now allows as
@@ -289,10 +289,9 @@ delays, the analyses of the failing runs and the gate-level runs are described i
 - The packer's two body stores (9,216 bits each) and the completer's atomic slot payload (8
   entries of 864 bits) stay in flops although each is over 4,096 bits, because they are written
   and read by several ports in one cycle.
-- Layout is incomplete (`make pnr`, see Layout). Under this revision's port budgets and RTL 19
-  runs pass, two fail, and 16 are still to be made; the earlier results of four of these rest
-  on budgets whose hold figures do not compose. The write side of `acg_ore_front` fails hold at
-  BC by 0.7 ps on one endpoint (first attempt). acg_rob_tags:TAGS=256 fails setup at WC
+- Layout is incomplete (`make pnr`, see Layout). Under this revision's port budgets and RTL 20
+  runs pass, one fails, and 16 are still to be made; the earlier results of four of these rest
+  on budgets whose hold figures do not compose. acg_rob_tags:TAGS=256 fails setup at WC
   after three attempts, best -42.6 ps on 14 endpoints (third attempt, this revision), on paths
   from a drain's tag port through the one-bit 256-way select of the tag state to
   `o_r_release_free` and into the per-tag state update. acg_dll_replay failed hold in clock tree
