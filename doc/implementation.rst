@@ -408,9 +408,10 @@ out of memory beside four other layout runs. The unit therefore has no routed re
 Both AXI front ends of acg_ore have 5,274 ports, which do not fit on the die that 40% core
 utilization gives their 7,400 cells (222 µm of perimeter for 2,250 pin positions). The pin
 placer asks for 506 µm, so these runs are made at 7% core utilization (``CORE_UTILIZATION=7``).
-The clock tree of that larger die puts the read side's inputs 168 ps short of hold. Its second
-attempt, with the tool's 20% buffer limit, stopped 6.5 ps short after 3,115 buffers. The write
-side, at the 40% limit, passed.
+The clock tree of that larger die puts the read side's inputs 168 ps short of hold. With the
+tool's 20% buffer limit the repair of the earlier front stopped 6.5 ps short after 3,115
+buffers. With the present limit of as many buffers as instances, both sides of the present front
+(about 9,300 cells each) pass.
 
 The completer's intake is laid out as its two parts, ``acg_ibc_route`` (slot register, routing
 and lane rotation, 18,577 cells and 3,552 ports) and ``acg_ibc_accept`` (header check, free
