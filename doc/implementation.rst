@@ -406,7 +406,7 @@ the router's second pass with 2,446 violations left and 12.2 GB in use, because 
 out of memory beside four other layout runs. The unit therefore has no routed result yet.
 
 Both AXI front ends of acg_ore have 5,274 ports, which do not fit on the die that 40% core
-utilization gives their 7,400 cells (222 µm of perimeter for 2,250 pin positions). The pin
+utilization gives the earlier fronts' 7,400 cells (222 µm of perimeter for 2,250 pin positions). The pin
 placer asks for 506 µm, so these runs are made at 7% core utilization (``CORE_UTILIZATION=7``).
 The clock tree of that larger die puts the read side's inputs 168 ps short of hold. With the
 tool's 20% buffer limit the repair of the earlier front stopped 6.5 ps short after 3,115
