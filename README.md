@@ -302,7 +302,7 @@ delays, the analyses of the failing runs and the gate-level runs are described i
   machine ran out of memory. acg_txp_store:NUM_VC=1,DEPTH=2 stopped at the hold
   buffer limit of 40% in clock tree synthesis (first attempt), and acg_ibc_wbuf:BANKS=1 failed
   detailed placement at 40% core utilization (first attempt). Four passing runs end with less
-  than 2 ps of hold slack at BC (acg_rxu +1.4 ps, acg_dll_tx_crc and acg_ibc_hold +1.6 ps,
+  than 2.5 ps of hold slack at BC (acg_rxu +1.4 ps, acg_dll_tx_crc and acg_ibc_hold +1.6 ps,
   acg_rob_bdrain +2.1 ps).
 - A grant register can be rewritten while the link is up or initializing, by clearing
   `CTRL.LINK_EN`, writing the grant and setting it again. Later init flits then advertise the
