@@ -1757,6 +1757,14 @@ module tb_ibc;
 
   // Older-epoch requests across a link reset. The peer gets no response and no credit for any
   // of them, and the store must free within its bound whatever the admission limits.
+  // every expected response given within the timeout
+  task automatic wait_answered(input string what);
+    int unsigned start;
+    start = cycle;
+    while (expected.size() != 0 && cycle - start < timeout_cycles) @(posedge clk);
+    if (expected.size() != 0) fail($sformatf("%s never answered", what));
+  endtask
+
   // a read and a write of src that must not reach local memory within 500 cycles
   task automatic probe_new_requests(input int unsigned src, input string filler);
     txn_t txn;
@@ -1922,12 +1930,7 @@ module tb_ibc;
       expect_plain(write_txn);
       queue_txn(write_txn, 0, 0, 0);
       wait_placed();
-      begin
-        int unsigned start;
-        start = cycle;
-        while (expected.size() != 0 && cycle - start < timeout_cycles) @(posedge clk);
-        if (expected.size() != 0) fail("the new write was never answered");
-      end
+      wait_answered("the new write was");
       repeat (50) @(posedge clk);
       if (hdr_pulses - hdr_before != 1 || data_pulses - data_before != 1)
         fail($sformatf(
@@ -2014,12 +2017,7 @@ module tb_ibc;
       if (writes_of[other] != writes_before)
         fail("a new write passed an atomic of the older link to its block");
       hold_r = 0;
-      begin
-        int unsigned start;
-        start = cycle;
-        while (expected.size() != 0 && cycle - start < timeout_cycles) @(posedge clk);
-        if (expected.size() != 0) fail("the new requests were never answered");
-      end
+      wait_answered("the new requests were");
       if (probe_ar_cycle < 0 || probe_b_cycle < 0 || probe_ar_cycle <= probe_b_cycle)
         fail($sformatf(
              "new read of the written block in cycle %0d, B of the older write in cycle %0d",
@@ -2056,12 +2054,7 @@ module tb_ibc;
 
       probe_new_requests(src, "writes");
       hold_b = 0;
-      begin
-        int unsigned start;
-        start = cycle;
-        while (expected.size() != 0 && cycle - start < timeout_cycles) @(posedge clk);
-        if (expected.size() != 0) fail("the new requests were never answered");
-      end
+      wait_answered("the new requests were");
       $display("older write B in cycle %0d, first new request at local memory in cycle %0d",
                probe_b_cycle, probe_src_cycle);
       if (probe_b_cycle < 0 || probe_src_cycle < 0 || probe_src_cycle <= probe_b_cycle)
@@ -2115,12 +2108,7 @@ module tb_ibc;
       if (probe_src_cycle >= 0)
         fail("a new request passed an older atomic that had not completed its write");
       hold_b = 0;
-      begin
-        int unsigned start;
-        start = cycle;
-        while (expected.size() != 0 && cycle - start < timeout_cycles) @(posedge clk);
-        if (expected.size() != 0) fail("the new requests were never answered");
-      end
+      wait_answered("the new requests were");
       $display("older atomic B in cycle %0d, first new request at local memory in cycle %0d",
                probe_atomic_b_cycle, probe_src_cycle);
       if (probe_atomic_b_cycle < 0 || probe_src_cycle < 0 ||
