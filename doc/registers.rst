@@ -773,8 +773,8 @@ subordinate's report is kept and both are counted.
      - Meaning
      - Data
    * - 1
-     - an AXI request hit no window at the subordinate, reported when the request is answered,
-       as ``AXI_PROTOCOL`` causes 1 to 5 are
+     - an AXI request hit no window at the subordinate, reported when its local answer is
+       queued, as ``AXI_PROTOCOL`` causes 1 to 5 are
      - AXI request record (below)
    * - 2
      - the completer received a request addressed to another node
@@ -820,9 +820,12 @@ specification). The data is the excess transaction header, and the slot is its f
      - response data granules
 
 AXI_PROTOCOL (class 10) is reported by the subordinate with the causes of *AXI protocol
-violations* in the interface specification. Causes 1 to 5 are reported when the request is
-answered, cause 6 when the W beat is accepted. When a cause 6 report meets one of causes 1
-to 5 in one cycle, the cause 1 to 5 report is kept and both are counted.
+violations* in the interface specification. Causes 1 to 5 are reported when the subordinate
+queues the local answer. Reads are queued in their order of acceptance, and writes in theirs
+after their last W beat, while a read and a write can be queued in either order. The report
+can come before the R or B. Cause 6 is reported when the W beat is accepted. When a cause 6
+report meets one of causes 1 to 5 in one cycle, the cause 1 to 5 report is kept and both are
+counted.
 
 The AXI request record of classes 7 and 10 is laid out as follows.
 
