@@ -170,11 +170,8 @@ PCS lane handshake
 
 Every lane request is four-phase: the block raises ``o_pcs_req`` with the mask, waits for
 ``i_pcs_ack`` high, lowers ``o_pcs_req`` and waits for ``i_pcs_ack`` low before it raises
-another. ``o_pcs_lane_mask`` is 4'b1111 with ``o_pcs_req`` low after reset. After
-``CTRL.LINK_EN`` is set, initialization flits are offered at once. The block requests the mask
-carried by the peer's first initialization flit, or 4'b1111 when that flit carries 4'b0000 or
-when a flit has waited 1,024 cycles with no beat accepted since reset (untrained lanes, as at
-power-on). The rules of lane changes are in *Link-layer protocol*. The PCS keeps
+another. ``o_pcs_lane_mask`` is 4'b1111 with ``o_pcs_req`` low after reset. The masks that
+the block requests are specified in *Link-layer protocol*. The PCS keeps
 ``i_tx_ready`` low while lanes are training, raises it every cycle at x4, one cycle in two
 at x2 (mask 4'b0011) and one cycle in four at x1 (mask 4'b0001). A lane-count change is
 trained jointly, so the PCS acknowledges both sides only after both have requested the
@@ -243,42 +240,16 @@ piece waits at either limit. A piece on the other channel bound for another dest
 up. Pieces answered locally (a window miss or an AXI protocol violation) are neither counted nor
 held.
 
-The reset limits are 256 requests and 128 write pieces per destination. One source that reads
-at 90% of the x4 payload capacity over a 1 µs round trip has about 185 requests in flight,
-so the reset request limit does not hold it back. Writes are counted for the whole round trip
-too, so at the reset write limit one source's 256-byte writes to one destination reach at
-most about 65% of the payload capacity over a 1 µs round trip.
+One source that reads at 90% of the x4 payload capacity over a 1 µs round trip has about 185
+requests in flight, so the reset request limit does not hold it back. Writes are counted for
+the whole round trip too, so at the reset write limit one source's 256-byte writes to one
+destination reach at most about 65% of the payload capacity over a 1 µs round trip.
 
 A new limit applies to pieces offered to the request queue from the second cycle after its
 register write. Lowering a limit cancels nothing. A piece that was offered before the new
 limit applied is still sent, so a count can stand above a lowered limit by the requests
 already in flight and that one piece. Further pieces to the destination wait until the count
 has fallen below the new limit. A limit of zero stops every request to the destination.
-
-Isolation at a completer
-~~~~~~~~~~~~~~~~~~~~~~~~
-
-A completer keeps the requests of all its sources in one pool of 512 request header entries
-and 128 write-data granules. A request leaves the requester's count only after the completer
-has released everything it held for it, so the requesters' limits bound what each source can
-hold in a completer. A link reset restarts the requesters' counts while requests already issued
-to local memory still complete there, but those stay in their source's admission count at the
-completer (*Buffers and admission*) until local memory completes them, so the issued-request entries that
-they hold come out of their own source's share. Isolation between sources is strict when, for every completer, the
-request limits that all requesters set toward it sum to at most 512 and their write limits
-sum to at most 128. Every source then finds room for its requests up to its own limits,
-however slowly the completer's local memory serves the other sources.
-
-A write holds its granule only until its data has been written to local memory, but it is
-counted for the whole round trip. The write configurations that isolate strictly are those
-whose write limits toward one completer sum to at most 128, for example one writing source at
-the reset limit of 128, or four sources at 32 each. Two sources at the reset write limit
-oversubscribe the granules of a completer that both write to.
-
-Oversubscribed limits are allowed. Every request is still executed and answered exactly once,
-and no source holds more in a completer than its own limits allow. A source may then wait for
-header credits or granules that other sources hold, so its latency and bandwidth depend on
-theirs until they release them.
 
 Timeouts and late responses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -349,11 +320,11 @@ Inbound requests
 A request from the peer is checked, buffered in a per-source queue and issued to local
 memory. Requests addressed to another node (destination field not equal to
 ``CTRL.NODE_ID``) are answered with DECERR and do not reach local memory. A request that
-cannot be parsed is answered with SLVERR: an opcode outside the request set, a chunk range
-that does not match the address and length or leaves the 256-byte block, a ``has_data`` or
-``has_mask`` flag that does not fit the opcode, an atomic with an illegal size, operation or
-alignment, and a request whose mask or data slots were cut off by a following header. Both
-are counted.
+parses but is not legal is answered with SLVERR: an opcode outside the request set, a chunk
+range that does not match the address and length or leaves the 256-byte block, a ``has_data``
+or ``has_mask`` flag that does not fit the opcode, an atomic with an illegal size, operation or
+alignment, and a request whose mask or data slots were cut off by a following header. Both are
+counted.
 
 Local memory transactions use the following IDs and shapes:
 
@@ -448,8 +419,7 @@ end-to-end limit by which the completer's buffers were divided.
 Isolation of sources
 ~~~~~~~~~~~~~~~~~~~~
 
-Requesters keep an end-to-end limit per destination node (``DST_LIMIT[d].REQ`` for requests
-and ``DST_LIMIT[d].WRITE`` for write pieces), counted from tag allocation to the response. A
+Requesters keep an end-to-end limit per destination node (see *Destination limits*). A
 request holds its header entry and granule only between its arrival and its response, so a
 source never holds more of them than its requester's limits allow. The completer isolates
 sources by these rules:
@@ -465,16 +435,16 @@ sources by these rules:
   wait at the admission limit, behind a hazard, or for a local memory that does not take W
   data. Write limits that sum to more than 128 therefore isolate only while no source's
   writes wait.
-* Oversubscribed limits are allowed. A source can then hold header entries or granules that
-  the requests of other sources need, and those requests wait for credit at their requesters
-  until it frees them. A source still never delays another at the scheduler, and the
-  ``HOLD_EXCESS`` event names the requests that take a source past its ``HOLD_LIMIT``.
+* Oversubscribed limits are allowed, and every request is still executed and answered exactly
+  once. A source can then hold header entries or granules that the requests of other sources
+  need, and those requests wait for credit at their requesters until it frees them. A source
+  still never delays another at the scheduler.
 * An issued request holds an issued-request entry, and an atomic one of the eight atomic
   slots, until its response has been built. A request that finds no entry free, or an atomic
   that finds no slot free, holds up the issue of every source until one is freed. A source
-  holds at most ``ADMIT_LIMIT[s]`` of each, so isolation from a source on slow local memory
-  also needs the admission limits to sum to at most 128, and the atomics that such sources
-  may have issued to stay below eight.
+  holds at most ``ADMIT_LIMIT[s]`` of each, requests issued before a link reset included, so
+  isolation from a source on slow local memory also needs the admission limits to sum to at
+  most 128, and the atomics that such sources may have issued to stay below eight.
 * Local memory delays the transactions of one source on behalf of another only where they
   share an AXI ID, as listed above.
 
@@ -536,7 +506,7 @@ Errors
      - see *AXI protocol violations*
    * - request addressed to another node
      - DECERR response from the completer, counted
-   * - request that cannot be parsed
+   * - request that parses but is not legal
      - SLVERR response, counted
    * - request that takes its source past its ``HOLD_LIMIT``
      - executed and answered as usual, with a ``HOLD_EXCESS`` event
@@ -553,8 +523,9 @@ Errors
    * - flit with a CRC error or the FEC flag
      - discarded and counted; recovered by replay (see *Link-layer protocol*)
    * - flit contents that break the slot rules with a good CRC
-     - link protocol error: the flit's payload is dropped, the error is logged and counted
-       (see *First-error log*), and the link goes down and is initialized again
+     - link protocol error: the beat that holds the first broken slot and every later beat
+       deliver nothing, the error is logged and counted (see *First-error log*), and the link
+       goes down and is initialized again
    * - peer sends more headers or data granules on a channel than this side granted
      - link protocol error, handled as a malformed flit (see *Credit overflow*)
    * - link down or peer reset
@@ -564,9 +535,10 @@ Errors
        down, or waiting for a tag, a response granule or its destination's limit)
      - not failed: it is sent once the link is up again
 
-Every case in the table but a status passed on from local memory is also reported to the
-error log of its class (see *Error log contents* in *Registers*), which keeps the first report
-and counts the rest.
+Every case in the table except a status passed on from local memory, a ``HOLD_EXCESS``
+event, a response dropped by the completer-only variant and a request without a tag is also
+reported to the error log of its class (see *Error log contents* in *Registers*), which keeps
+the first report and counts the rest.
 
 AXI protocol violations
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -619,18 +591,16 @@ The unpacker keeps, for each of the four credit pools, the count that the peer h
 current link session: headers and data granules received and not yet returned. A header
 takes one header credit of its channel, and a header with ``has_data`` set also takes one
 data credit. The counts are zero while the link is down. The grant that a count is checked
-against is the value of the ``GRANT_*`` register that this side advertised in its init flits,
-taken while the link was down. The registers refuse writes with ``PSLVERR`` while
-``CTRL.LINK_EN`` is set, so the grant that is checked is always the one the peer recorded. A
-credit return counts from the cycle after it is made, because the peer cannot have
-used it earlier.
+against is the value of the ``GRANT_*`` register when the link came up. It is the grant that
+the peer recorded from this side's init flits, unless software rewrote the register by clearing
+``CTRL.LINK_EN`` after the peer had come up. A peer that then keeps to the grant it recorded
+can exceed the one that is checked. A credit return counts from the cycle after it is made,
+because the peer cannot have used it earlier.
 
-A header that would take a count past its grant is a link protocol error. Its beat delivers
-nothing, no later beat is delivered, and the link is taken down and initialized again, as
-for a malformed flit, so every request outstanding to the peer completes with SLVERR exactly
-once and the excess request or response never reaches the completer or the reorder unit.
-If both channels overflow in one beat, the request channel is reported. The check cannot
-fire while the peer keeps to its credits, including the first flits after link
+A header that would take a count past its grant is a link protocol error and is handled as a
+malformed flit, so the excess request or response never reaches the completer or the reorder
+unit. If both channels overflow in one beat, the request channel is reported. The check cannot
+fire while the peer keeps to the grant that is checked, including the first flits after link
 initialization and after a peer reset, because both sides start the session from zero.
 
 Flit format
@@ -644,9 +614,7 @@ beat.
 
 The CRC is the IEEE 802.3 CRC-32 computed as zlib ``crc32`` (reflected, initial value
 0xFFFFFFFF, final inversion) over flit bytes 0 to 251, and is stored in bytes 252 to 255
-(trailer bits 127 to 96) with its least significant byte at byte 252. A payload flit whose
-beat 0 has left when the link goes down, and whose beat 1 had not yet been framed, is
-completed with the inverted CRC, so that a peer still up discards it as damaged.
+(trailer bits 127 to 96) with its least significant byte at byte 252.
 
 Link header (slot 0)
 ~~~~~~~~~~~~~~~~~~~~
@@ -861,25 +829,18 @@ Credits
 -------
 
 Each side grants its peer four credit pools in its init flits: request headers (header
-entries, default 512), request data (256-byte write-data granules, default 128),
-response headers (default 512) and response data (response granules, default 256). The
-grants are taken from the ``GRANT_*`` registers. A request takes one request-header credit
-and, when it carries data, one request-data credit; a response takes one response-header
-credit and, when it carries data, one response-data credit. A transaction is sent only when
-every credit it needs is available, so it is never cut by a lack of credit.
+entries), request data (256-byte write-data granules), response headers (tags) and response
+data (response granules). The grants are taken from the ``GRANT_*`` registers. A request takes
+one request-header credit and, when it carries data, one request-data credit, and a response
+takes one response-header credit and, when it carries data, one response-data credit. A
+transaction is sent only when every credit it needs is available, so it is never cut by a lack
+of credit.
 
-Credits are returned as four cumulative 12-bit counters in every link header, counted from
-link initialization and wrapping at 4096. The completer returns a request-header credit
-when the request is issued to local memory and a request-data credit when its data has been
-read out. The reorder unit returns the response-header credit, and the response-data credit of
-a response that carries data, when it takes the response header. The data is written to the
-granule reserved when the tag was allocated, and the return waits neither for the R channel
-nor for other responses. Because every field is cumulative, a
-lost or corrupted flit loses no credit as long as another flit follows. A credit return is
-owed until a payload flit has carried it, because payload flits are acknowledged and replayed
-and control flits are not. When a return is still owed ``ACK_DELAY`` cycles after it arose
-and no payload flit is ready, the link layer sends a payload flit whose slots are all empty.
-This is the only payload flit without a transaction slot.
+The completer returns request credits as given in *Buffers and admission*. The reorder unit
+returns the response-header credit, and the response-data credit of a response that carries
+data, when it takes the response header. The data is written to the granule reserved when the
+tag was allocated, and the return waits neither for the R channel nor for other responses. How
+returns travel is specified in *Credit returns*.
 
 The available credit of a pool is the grant plus the credits returned minus those used. It
 never falls below zero and never exceeds the grant.

@@ -147,21 +147,17 @@ are not sent while the power manager holds payload.
 
 REPLAY_TIMEOUT must exceed the acknowledge round trip at x4.
 
-An init answer has no timer. A side that is up answers every init flit of the recorded epoch
-with one control flit, and on an idle link at x4 its first beat leaves 7 cycles after the last
-beat of the init flit arrives. The peer repeats its init flits until it is up, so a lost answer
-is replaced by the answer to the next one.
-
 Credit returns
 --------------
 
 Every payload and control flit carries the cumulative credit returns of each channel since
 the link came up. The transmitter adds the difference to the last value it saw, modulo 4096,
 to its available credit. A transaction takes its credits once, when it is first sent, and
-replays take none. Available credit never falls below zero and never exceeds the grant.
+replays take none.
 
-A credit return is owed until a payload flit has carried it. With nothing else to send within
-ACK_DELAY cycles, the link layer sends a payload flit whose slots are all empty. It is
+A credit return is owed until a payload flit has carried it. When a return is still owed
+ACK_DELAY cycles after it arose and no payload flit is ready, the link layer sends a payload
+flit whose slots are all empty, the only payload flit without a transaction slot. It is
 acknowledged and replayed like any other payload flit. A control flit also carries the
 returns, but it is not acknowledged, so a lost one would leave a waiting peer without
 credit for good on a quiet link.
@@ -182,9 +178,12 @@ epoch and credit grants of every good init flit with a nonzero epoch, and comes 
 first good flit of any kind whose epoch is the one recorded and whose peer_epoch is its own.
 A payload or control flit that brings a side up is then handled as a flit of the new link.
 
-A side that is up answers an init flit of the recorded epoch with a control flit and changes
-nothing else. An init flit with any other epoch, 0 included, means that the peer was reset
-or took the link down. The side then takes the link down itself.
+A side that is up answers every init flit of the recorded epoch with one control flit and
+changes nothing else. On an idle link at x4 the first beat of the answer leaves 7 cycles after
+the last beat of the init flit arrives. The answer has no timer, because the peer repeats its
+init flits until it is up, so a lost answer is replaced by the answer to the next one. An init
+flit with any other epoch, 0 included, means that the peer was reset or took the link down. The
+side then takes the link down itself.
 
 While a side is up, a good flit of unknown kind, or a payload or control flit whose epochs are
 not those of the session, is dropped and logged as malformed, and the link stays up. A
@@ -250,9 +249,9 @@ software (``PM_CTRL.FORCE`` with ``PM_CTRL.FORCE_WIDTH`` 1 to 3) takes precedenc
 transmit backlog, then the traffic history. With ``PM_CTRL.PREDICT`` clear and no width forced,
 a side starts no change of its own, but it still follows every change that its peer starts.
 
-The history is kept in windows of ``PM_WINDOW`` cycles (0 means 65,536). A window counts the
-beats transmitted (every flit kind) and the beats received, each direction on its own, and is
-classed by the busier of the two.
+The history is kept in windows of ``PM_WINDOW`` cycles. A window counts the beats transmitted
+(every flit kind) and the beats received, each direction on its own, and is classed by the
+busier of the two.
 
 .. list-table::
    :header-rows: 1
@@ -296,7 +295,7 @@ that a width is judged on traffic seen at that width. Leaving idle is not a lane
 The backlog is a run of cycles in which the packer holds a transaction waiting behind the one
 it is packing. A run longer than ``PM_BACKLOG`` cycles asks for x4 at once, without the
 history and without the dwell time, because a collective must not wait for eight windows. A
-forced width does not wait for the dwell time either. ``PM_BACKLOG`` at 255 never asks.
+forced width does not wait for the dwell time either.
 
 Transactions that wait while payload is held for a lane change or for idle are not a backlog.
 They are still queued when payload resumes, and at x1 they can take longer than
@@ -340,16 +339,15 @@ has taken the initiator's target, and the initiator quiesces when the responder'
 arrives.
 
 The target is fixed from the request until the acknowledge, and a request is never withdrawn.
-The PCS acknowledges a change in the number of lanes only when both sides request the same
-mask, and it accepts beats at the old width until training starts. While a change is open,
-control flits repeat the power fields at the level repeat interval, so a lost advertisement
-or agreement is sent again. Because a repeat waits until the flit before it has been taken
-whole, the transmit pipeline empties between repeats at every ``CTRL_INTERVAL``, and the lane
-request can follow the flit that carried the quiesced fields. Acknowledges owed for payload
-that the peer sends before it quiesces also go out as control flits, and with ``ACK_DELAY`` at
-0 they can keep the pipeline busy, so the request then comes after the last of them. A side takes the new width at
-the rising acknowledge, resumes payload and lowers its request, and it raises no new request
-before the acknowledge has fallen. Sequence numbers, the replay buffer and credits are untouched.
+While a change is open, control flits repeat the power fields at the level repeat interval, so
+a lost advertisement or agreement is sent again. Because a repeat waits until the flit before
+it has been taken whole, the transmit pipeline empties between repeats at every
+``CTRL_INTERVAL``, and the lane request can follow the flit that carried the quiesced fields.
+Acknowledges owed for payload that the peer sends before it quiesces also go out as control
+flits, and with ``ACK_DELAY`` at 0 they can keep the pipeline busy, so the request then comes
+after the last of them. A side takes the new width at the rising acknowledge, resumes payload
+and lowers its request, and it raises no new request before the acknowledge has fallen.
+Sequence numbers, the replay buffer and credits are untouched.
 
 The replay timeout and the nak repeat scale with pm.mask, and both timers stop from the hold
 of payload until the new width is taken. A change takes about two channel delays and a few
@@ -365,20 +363,19 @@ Idle belongs to one side. A side enters idle when ``PM_CTRL.IDLE`` is set and al
 following hold: it is up and at rest at x1, its own choice is x1 or none, the peer advertises
 no change, ``PM_IDLE`` windows in a row have carried no beat in either direction, and the link
 layer has nothing to send, nothing unacknowledged, no acknowledge, nak or credit return owed
-and no backlog. It requests mask 0000, and the PCS acknowledges without the peer. The transmit
-half of lane 0 then sleeps, and the receive half stays on. Idle does not change the power
-fields, so entering it sends no flit. The link layer reports that it has nothing to send
-from a register, one cycle late. Work that arrives in that cycle can meet an idle request, and
-the side then leaves idle as soon as the acknowledge has come, with nothing lost.
+and no backlog. It requests mask 0000. The transmit half of lane 0 then sleeps, and the receive
+half stays on. Idle does not change the power fields, so entering it sends no flit. The link
+layer reports that it has nothing to send from a register, one cycle late. Work that arrives in
+that cycle can meet an idle request, and the side then leaves idle as soon as the acknowledge
+has come, with nothing lost.
 
-A side leaves idle by requesting 0001 and waiting for the acknowledge, which again needs no
-peer, before it sends anything. It leaves as soon as the link layer has something to send
-(a payload beat, an acknowledge, nak or credit return owed, or a changed power field), the
-link goes down, a beat is received, the packer holds a transaction, ``PM_CTRL.IDLE`` is
-cleared or its own choice is wider than x1. A peer's advertisement arrives on a flit, so it
-wakes the side as well. Payload waits in the link layer until the acknowledge. The PCS keeps a
-transmit half in low-power idle only while its side presents mask 0000, so a side that is
-reset while idle can send again.
+A side leaves idle by requesting 0001 and waiting for the acknowledge before it sends anything.
+It leaves as soon as the link layer has something to send (a payload beat, an acknowledge, nak
+or credit return owed, or a changed power field), the link goes down, a beat is received, the
+packer holds a transaction, ``PM_CTRL.IDLE`` is cleared or its own choice is wider than x1. A
+peer's advertisement arrives on a flit, so it wakes the side as well. Payload waits in the link
+layer until the acknowledge. The PCS keeps a transmit half in low-power idle only while its
+side presents mask 0000, so a side that is reset while idle can send again.
 
 Reset during a width change
 ---------------------------
@@ -397,14 +394,13 @@ the link is up and the side's lanes are acknowledged.
 Lanes after reset
 -----------------
 
-``o_pcs_lane_mask`` leaves reset at 1111 with ``o_pcs_req`` low, which wakes a transmit half
-that was left in low-power idle. Init flits are offered as soon as ``CTRL.LINK_EN`` is set.
-Untrained lanes accept no beat and would never carry the peer's init flit, so a side that has
-had an init flit waiting for 1,024 cycles, with no beat accepted since reset, requests 1111
-without the peer's mask. This is the path at power-on, where the PCS trains untrained lanes for
-each side alone. If the lanes were trained after all, for example because the PCS was slow to
-wake the transmit half, and 1111 is not their width, the pending request is the side's
-advertised target once the link is up, and the peer joins it like any other change.
+Init flits are offered as soon as ``CTRL.LINK_EN`` is set. Untrained lanes accept no beat and
+would never carry the peer's init flit, so a side that has had an init flit waiting for 1,024
+cycles, with no beat accepted since reset, requests 1111 without the peer's mask. This is the
+path at power-on, where the PCS trains untrained lanes for each side alone. If the lanes were
+trained after all, for example because the PCS was slow to wake the transmit half, and 1111 is
+not their width, the pending request is the side's advertised target once the link is up, and
+the peer joins it like any other change.
 
 Model checking
 --------------
@@ -461,8 +457,7 @@ receiver's current acknowledge and nak count at any time. The CRC and FEC are a 
 Findings
 --------
 
-The models found two faults in the first version of these rules, and each is now a directed
-test.
+The models found two faults in the rules as first written, and each is a directed test.
 
 1. Reset without a quiet time. Side A is reset, and B sees the peer reset and answers with
    init flits of its new epoch, which the channel duplicates. A takes the new epoch plus one
@@ -475,8 +470,8 @@ test.
    reproduces this trace.
 2. Lost credit return on a quiet link. The receiver releases a granule and returns the
    credit on a control flit, which is lost. The transmitter waits for credit, and neither
-   side has anything else to send. Credit returns now ride on payload flits, an empty one if
-   needed, so a loss is repaired by replay.
+   side has anything else to send. Credit returns therefore ride on payload flits, an empty
+   one if needed, so a loss is repaired by replay.
 
 Decisions taken while writing the models:
 

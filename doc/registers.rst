@@ -89,29 +89,25 @@ its class, data words included, and touches no other log.
      - 11:0
      - RW
      - 512
-     - request header credits granted to the peer, 1 to 512 (header entries), writable only while
-       ``CTRL.LINK_EN`` is clear
+     - request header credits granted to the peer, 1 to 512 (header entries)
    * - 0x014
      - ``GRANT_REQ_DATA``
      - 11:0
      - RW
      - 128
-     - request data granules granted to the peer, 1 to 128 (write-data granules),
-       writable only while ``CTRL.LINK_EN`` is clear
+     - request data granules granted to the peer, 1 to 128 (write-data granules)
    * - 0x018
      - ``GRANT_RSP_HDR``
      - 11:0
      - RW
      - 512
-     - response header credits granted to the peer, 1 to 512 (tags), writable only while
-       ``CTRL.LINK_EN`` is clear
+     - response header credits granted to the peer, 1 to 512 (tags)
    * - 0x01C
      - ``GRANT_RSP_DATA``
      - 11:0
      - RW
      - 256
-     - response data granules granted to the peer, 1 to 256 (response granules),
-       writable only while ``CTRL.LINK_EN`` is clear
+     - response data granules granted to the peer, 1 to 256 (response granules)
    * - 0x020
      - ``TAG_TIMEOUT``
      - 15:0
@@ -142,9 +138,8 @@ its class, data words included, and touches no other log.
      - 7:0
      - RW
      - 64
-     - spacing of init flits and of repeated link header levels, in cycles. At x4 init flits
-       start CTRL_INTERVAL + 2 cycles apart, and a nak or width handshake is repeated
-       CTRL_INTERVAL + 1 cycles after the start of the last flit, or 5 cycles for values below 4
+     - spacing of init flits and of repeated link header levels, in cycles (see
+       *Initialization and epochs* and *Naks and replay*)
    * - 0x034
      - ``RSP_GRANT_LIMIT``
      - 7:0
@@ -187,7 +182,7 @@ its class, data words included, and touches no other log.
      - 4
      - RW
      - 0
-     - the width is forced to ``PM_CTRL.FORCE_WIDTH`` without waiting for the dwell time
+     - the width is forced to ``PM_CTRL.FORCE_WIDTH``
    * - 0x048
      - ``PM_CTRL.FORCE_WIDTH``
      - 6:5
@@ -236,14 +231,14 @@ its class, data words included, and touches no other log.
      - 7:0
      - RW
      - 128
-     - requests of source node s (0 to 63) in flight to local memory, 0 blocks the source
+     - requests of source node s (0 to 63) in flight to local memory (see *Buffers and
+       admission*)
    * - 0x200 + 4d
      - ``DST_LIMIT[d].REQ``
      - 9:0
      - RW
      - 256
-     - remote requests in flight to destination node d (0 to 63), 0 stops requests to the
-       node (see *Destination limits*)
+     - remote requests in flight to destination node d (0 to 63) (see *Destination limits*)
    * - 0x200 + 4d
      - ``DST_LIMIT[d].WRITE``
      - 23:16
@@ -513,21 +508,16 @@ handshake and idle).
 Address windows
 ---------------
 
-An outbound address hits window i when ``ENABLE`` is set and address bits 47:12, masked by
-the window's mask, equal its base under the same mask. The lowest index that hits is used.
-A request that hits no window is answered with DECERR and never reaches the link. Each
-word of a window applies to every AR or AW accepted in the access phase of its write or later.
-Software should clear ``ENABLE`` while it rewrites a window that is in use, to avoid matches
-on a half-written window.
+An outbound address hits window i when ``ENABLE`` is set and address bits 47:12, masked by the
+window's mask, equal its base under the same mask. Each word of a window applies to every AR or
+AW accepted in the access phase of its write or later. Software should clear ``ENABLE`` while
+it rewrites a window that is in use, to avoid matches on a half-written window.
 
 Counters
 --------
 
 Every counter is 32 bits wide, counts up by one in each cycle in which its event pulse is
-present, and wraps from 0xFFFF_FFFF to zero. The four ``CYCLES_*`` counters count the cycles
-in which ``STATUS.LINK_UP`` is set and ``STATUS.WIDTH`` has their width, and none of them
-counts while the link is down. ``ADMIT_STALL[s]`` counts the cycles in which source node s
-has a request waiting in the completer and is held back by ``ADMIT_LIMIT[s]``.
+present, and wraps from 0xFFFF_FFFF to zero.
 
 Flits that arrive in the quiet time after reset are neither counted in ``FLIT_RX_*`` nor checked
 for ``CRC_ERRORS``. Every later flit is counted, whether or not ``CTRL.LINK_EN`` is set.
@@ -635,12 +625,10 @@ applies to it.
      - the link header of a good flit of unknown kind, or of a payload or control flit whose
        epochs are not those of the link session
 
-Causes 1 to 6 are found by the unpacker. The beat that holds the slot delivers nothing, no
-later beat is delivered, and the link is taken down and initialized again, so every request
-outstanding to the peer completes with SLVERR exactly once. A request header with an opcode
-outside the request set is not malformed, because it can be parsed, and the completer answers
-it with SLVERR. Cause 7 drops only that flit, which replay then recovers, and the link stays
-up.
+Causes 1 to 6 are found by the unpacker and take the link down (see *Errors*). Cause 7 is
+found by the link layer and leaves the link up (see *Initialization and epochs*). A request
+header with an opcode outside the request set is not malformed, because it can be parsed, and
+the completer answers it with SLVERR.
 
 Error log contents
 ------------------
@@ -689,9 +677,8 @@ sends.
      - as cause 1, with bytes 3:2 zero
 
 REPLAY_LIMIT (class 3) and LINK_DOWN (class 4) are reported by the link layer. A link taken
-down by the replay limit is reported in both. A peer reset is logged in LINK_DOWN with cause
-4, although it sets ``IRQ_STATUS.PEER_RESET`` rather than ``LINK_DOWN``. The data of both is a
-record of the link state in the cycle the link left the up state.
+down by the replay limit is reported in both. A peer reset is logged in LINK_DOWN with cause 4.
+The data of both is a record of the link state in the cycle the link left the up state.
 
 .. list-table::
    :header-rows: 1
