@@ -208,7 +208,7 @@ is looked up in the window table (see *Registers*) by address bits 47 to 12. Win
 entries are 4 KB aligned, so a legal burst never crosses a window. The lowest enabled
 matching entry gives the destination node. A burst that hits no window completes locally
 with DECERR and sends nothing on the link: a read returns ``arlen + 1`` beats with
-DECERR and zero data, and a write returns one B with DECERR after its WLAST beat has been
+DECERR and zero data, and a write returns one B with DECERR after its last W beat has been
 accepted.
 
 Each burst is cut into pieces. A piece is a contiguous increasing byte range within one
@@ -219,12 +219,12 @@ and an atomic that returns data, also reserves one 256-byte response granule, so
 response always has space when it arrives. When tags, granules or request-queue space run
 out, the piece waits and the AR or AW channel stalls behind it.
 
-A write piece takes its tag only after all of its W beats have been accepted. A write
-response can therefore never be produced before WLAST. Write data keeps its position in the
-256-byte block; a piece carries the 16-byte chunks that its range touches. When a strobe
-inside the range is zero, a 256-bit byte mask is sent ahead of the data, and only the bytes
-with strobes set are written at the destination. Strobes outside the beat's active byte
-lanes are ignored.
+A write piece takes its tag only after all of its W beats have been accepted. A write response
+can therefore never be produced before its last W beat. Write data keeps its position in the
+256-byte block; a piece carries the 16-byte chunks that its range touches. When a strobe inside
+the range is zero, a 256-bit byte mask is sent ahead of the data, and only the bytes with
+strobes set are written at the destination. Strobes outside the beat's active byte lanes are
+ignored.
 
 Destination limits
 ~~~~~~~~~~~~~~~~~~
@@ -264,10 +264,10 @@ by a replay. A response header and a timeout that reach one tag in the same cycl
 favour of the response.
 
 The timeout runs on while the link layer recovers lost flits. A lost flit that no later flit
-exposes is resent only when the replay timer runs out (``REPLAY_TIMEOUT`` cycles at x4, more
-at narrower widths), so a ``TAG_TIMEOUT`` of a few ticks can time out requests after one or two
-such losses although their responses are on the way. Software should set ``TAG_TIMEOUT`` well
-above the replay limit times the replay timeout at the narrowest width in use.
+exposes is resent only when the replay timer runs out (see *Naks and replay*), so a
+``TAG_TIMEOUT`` of a few ticks can time out requests after one or two such losses although
+their responses are on the way. Software should set ``TAG_TIMEOUT`` well above the replay limit
+times the replay timeout at the narrowest width in use.
 
 A timed-out tag is quarantined. Its response granule is freed once its SLVERR has been
 returned, but the tag is not used again and the request stays in its destination's counts,
@@ -516,10 +516,9 @@ Errors
      - SLVERR in its place in AXI order, and the tag is quarantined (see *Timeouts and late
        responses*)
    * - response for a timed-out tag (late response)
-     - dropped before it reaches the data buffer and counted, its credits are returned, and
-       the quarantine of its tag ends
+     - dropped and counted (see *Timeouts and late responses*)
    * - response received by the completer-only variant
-     - dropped and counted in ``RSP_DROPPED``, and its credits are returned
+     - dropped and counted (see *Completer-only variant*)
    * - flit with a CRC error or the FEC flag
      - discarded and counted; recovered by replay (see *Link-layer protocol*)
    * - flit contents that break the slot rules with a good CRC
@@ -544,12 +543,9 @@ AXI protocol violations
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The subordinate checks every AR and AW request against the rules below. A request that breaks
-one is answered locally, exactly as a window miss is answered, but with SLVERR, and nothing
-is sent on the link. A read returns ``arlen + 1`` beats with SLVERR and zero data. A write
-still takes the ``awlen + 1`` W beats that its AWLEN gives and returns one B with SLVERR
-after the last of them. A request that also hits no window is answered with DECERR. The
-request is not counted against its destination's limits, and its answer keeps its place in
-the AXI order of its ID. Each violation is reported with the cause below.
+one is answered locally, exactly as a window miss is answered, but with SLVERR, and nothing is
+sent on the link. A request that also hits no window is answered with DECERR. Its answer keeps
+its place in the AXI order of its ID. Each violation is reported with the cause below.
 
 .. list-table::
    :header-rows: 1

@@ -189,11 +189,11 @@ While a side is up, a good flit of unknown kind, or a payload or control flit wh
 not those of the session, is dropped and logged as malformed, and the link stays up. A
 malformed transaction stream found by the unpacker takes the link down.
 
-When a side takes the link down, by this rule, by the replay limit or for a malformed
-transaction stream, it increments its own epoch, keeps the recorded peer epoch and returns to
-initialization. A payload flit that is half sent at that moment has lost the rest of its
-packer beats, so it is completed with the CRC inverted and the peer counts it as a CRC error.
-Link-dependent state is dropped as follows:
+When a side takes the link down, on a peer reset, by the replay limit, for a malformed
+transaction stream or for a credit overflow, it increments its own epoch, keeps the recorded
+peer epoch and returns to initialization. A payload flit that is half sent at that moment has
+lost the rest of its packer beats, so it is completed with the CRC inverted and the peer counts
+it as a CRC error. Link-dependent state is dropped as follows:
 
 .. list-table::
    :header-rows: 1
