@@ -170,14 +170,14 @@ PCS lane handshake
 
 Every lane request is four-phase: the block raises ``o_pcs_req`` with the mask, waits for
 ``i_pcs_ack`` high, lowers ``o_pcs_req`` and waits for ``i_pcs_ack`` low before it raises
-another. ``o_pcs_lane_mask`` is 4'b1111 with ``o_pcs_req`` low after reset. The masks that
-the block requests are specified in *Link-layer protocol*. The PCS keeps
-``i_tx_ready`` low while lanes are training, raises it every cycle at x4, one cycle in two
-at x2 (mask 4'b0011) and one cycle in four at x1 (mask 4'b0001). A lane-count change is
-trained jointly, so the PCS acknowledges both sides only after both have requested the
-same mask, and until both have, it accepts beats at the old width. Idle (mask 4'b0000) and the
-return from idle to 4'b0001 are acknowledged per side, and lanes that keep their training
-across a reset of one side carry that side's beats at once.
+another. ``o_pcs_lane_mask`` is 4'b1111 with ``o_pcs_req`` low after reset. The masks that the
+block requests are specified in *Link-layer protocol*. The PCS keeps ``i_tx_ready`` low while
+lanes are training, raises it every cycle at x4, one cycle in two at x2 (mask 4'b0011) and one
+cycle in four at x1 (mask 4'b0001). A lane-count change is trained jointly, so the PCS
+acknowledges both sides only after both have requested the same mask, and until both have, it
+accepts beats at the old width. Idle (mask 4'b0000) and the return from idle to 4'b0001 are
+acknowledged per side, and lanes that keep their training across a reset of one side carry that
+side's beats at once.
 
 Completer-only variant
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -317,14 +317,14 @@ the addressed half).
 Inbound requests
 ----------------
 
-A request from the peer is checked, buffered in a per-source queue and issued to local
-memory. Requests addressed to another node (destination field not equal to
-``CTRL.NODE_ID``) are answered with DECERR and do not reach local memory. A request that
-parses but is not legal is answered with SLVERR: an opcode outside the request set, a chunk
-range that does not match the address and length or leaves the 256-byte block, a ``has_data``
-or ``has_mask`` flag that does not fit the opcode, an atomic with an illegal size, operation or
-alignment, and a request whose mask or data slots were cut off by a following header. Both are
-counted.
+A request from the peer is checked, buffered in a per-source queue and issued to local memory.
+Requests addressed to another node (destination field not equal to ``CTRL.NODE_ID``) are
+answered with DECERR and do not reach local memory. A request that parses but is not legal is
+answered with SLVERR: an opcode outside the request set, a chunk range that does not match the
+address and length or leaves the 256-byte block (with ``has_data`` set, a last chunk below the
+first makes the flit malformed), a ``has_data`` or ``has_mask`` flag that does not fit the
+opcode, an atomic with an illegal size, operation or alignment, and a request whose mask or
+data slots were cut off by a following header. Both are counted.
 
 Local memory transactions use the following IDs and shapes:
 
@@ -584,14 +584,14 @@ Credit overflow
 ~~~~~~~~~~~~~~~
 
 The unpacker keeps, for each of the four credit pools, the count that the peer holds in the
-current link session: headers and data granules received and not yet returned. A header
-takes one header credit of its channel, and a header with ``has_data`` set also takes one
-data credit. The counts are zero while the link is down. The grant that a count is checked
-against is the value of the ``GRANT_*`` register when the link came up. It is the grant that
-the peer recorded from this side's init flits, unless software rewrote the register by clearing
-``CTRL.LINK_EN`` after the peer had come up. A peer that then keeps to the grant it recorded
-can exceed the one that is checked. A credit return counts from the cycle after it is made,
-because the peer cannot have used it earlier.
+current link session: headers and data granules received and not yet returned. A header takes
+one header credit of its channel, and a header with ``has_data`` set also takes one data
+credit. The counts are zero while the link is down. The grant that a count is checked against
+is the value of the ``GRANT_*`` register when the link came up. It is the grant that the peer
+recorded from this side's init flits, unless software rewrote the register, by clearing
+``CTRL.LINK_EN``, while this side was initializing and the peer was already up. A peer that
+then keeps to the grant it recorded can exceed the one that is checked. A credit return counts
+from the cycle after it is made, because the peer cannot have used it earlier.
 
 A header that would take a count past its grant is a link protocol error and is handled as a
 malformed flit, so the excess request or response never reaches the completer or the reorder
