@@ -108,8 +108,9 @@ A replay resends, oldest first, every flit from the one after the acknowledged n
 the newest flit sent. It is also started when the oldest unacknowledged flit has waited for
 the replay timeout. A nak or timeout during a replay restarts it from the oldest
 unacknowledged flit at the next flit boundary. Fresh flits wait while a replay runs, and a
-full replay buffer stops them too. REPLAY_LIMIT replays in a row without an acknowledge that
-frees a flit take the link down.
+full replay buffer stops them too. After REPLAY_LIMIT replays in a row without an
+acknowledge that frees a flit, the next nak or timeout takes the link down instead of starting
+a replay.
 
 The replay buffer is indexed by its own read and write pointers, which wrap at 144 flits,
 and never by the sequence number. Its address, enable and write data come from registers, so

@@ -120,7 +120,8 @@ its class, data words included, and touches no other log.
      - 15:0
      - RW
      - 1024
-     - replay timeout of the oldest unacknowledged flit, in cycles
+     - replay timeout of the oldest unacknowledged flit, in cycles, 0 disables it and the nak
+       repeat
    * - 0x028
      - ``REPLAY_LIMIT``
      - 7:0
