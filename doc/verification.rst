@@ -942,6 +942,67 @@ return from it, needs no flit and must follow within 12 cycles. These bounds fai
 that waits for a window end, the dwell time or a later event, but not one that takes effect a
 few cycles late.
 
+AXI subordinate probes
+~~~~~~~~~~~~~~~~~~~~~~
+
+These tests take node A's subordinate through the atomic rules of the interface specification
+and the time at which a locally answered request is logged. Each request is sent alone, with
+the expected old value and memory image taken from node B's memory just before it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Measures or requires
+   * - ``axi_compare_halves``
+     - AtomicCompare of every outbound size from 2 to 32 bytes: INCR at the lower half and at
+       the upper half of its window, each with the compare value equal and differing, and WRAP
+       at the upper half; then WRAP at the lower half, FIXED and the reserved burst type at both
+       halves, and, from 4 bytes up, a compare value not aligned to half the window with each
+       burst type; then outbound sizes 1, 64 and 128 bytes
+     - executed cases answered B OKAY and one R beat OKAY with the original value of the
+       addressed half and zero in the chunks outside the window, the addressed half swapped on
+       a match and the other half untouched, one request of opcode 0x5 with the chunks of the
+       window and one response whose chunks are those of the addressed half for 32 bytes and
+       of the window otherwise, and no ``AXI_PROTOCOL`` report; every other case SLVERR (with
+       an R beat of zeros), nothing sent, memory unchanged and one report of cause 5 with its
+       request record
+   * - ``axi_atomic_rules``
+     - AtomicStore and AtomicLoad at 1, 2, 4 and 8 bytes with each endianness bit, each of the
+       eight operations once per operation kind, and AtomicSwap at the same sizes, each at an
+       aligned address and then at every address inside the operand that is not aligned to
+       it; then 16 and 32 bytes, FIXED, WRAP and the reserved burst type for each kind, and an
+       AtomicStore with ``awlen`` 1 and 3
+     - aligned cases answered OKAY with the old value in the R beat of a load or swap, the
+       memory image computed by the reference model's arithmetic and one request with the
+       ``size`` and ``atop`` sent; every other case as the rejected compares above
+   * - ``axi_log_order``
+     - node B's memory holds a remote read on ID 1 while node A sends on ID 1 a WRAP read of
+       three beats and a window miss, and then on ID 2 a read of the reserved burst type and a
+       window miss. The same is done with writes (a 4 KB crossing, then a misaligned WRAP).
+       Then a write of the reserved burst type over four W beats, a window-miss write over three
+       and a misaligned AtomicLoad, with W beats let through one at a time and BREADY low.
+       Last, a 4 KB-crossing write of two beats with WLAST on the first
+     - the first report of ``AXI_PROTOCOL`` and of ``DECERR`` is the one of the held ID, with a
+       count of 2, read while the held ID is still unanswered when the ID 2 answers have
+       arrived, or after the release when they waited (which AXI allows); nothing logged
+       again after the release; for the stepped writes, an empty log before the last W beat
+       and the report present while the B waits for BREADY; for the early WLAST, three
+       reports with cause 6 kept, because the first beat is reported as it is taken and the
+       crossing only after the last beat
+   * - ``axi_burst_edges``
+     - reads and writes with unaligned INCR starts of 4 to 128 bytes whose aligned span ends
+       exactly at a 4 KB boundary, the same bursts one beat longer, INCR bursts of 256 beats
+       of 1 and 16 bytes and of 32 beats of 128 bytes (a whole page), one of them starting 16
+       bytes into the page; then a reserved-burst read, a 4 KB-crossing write and a misaligned
+       AtomicLoad where no window hits
+     - bursts inside the page executed with OKAY and the data the reference model predicts,
+       the longer ones answered SLVERR with one report of cause 4 and nothing sent; the
+       violations on a miss answered DECERR with zero data, nothing sent, and a report in the
+       ``DECERR`` log (cause 1), the ``AXI_PROTOCOL`` log (its own cause) or both, because the
+       specification does not say which
+
 Completer-only testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1107,7 +1168,10 @@ reached at the top level (CRC cause 3, NAK cause 2, LATE_RSP cause 2, SLVERR cau
 CREDIT_OVERFLOW causes 2 to 4), and counter wrap, log count saturation and same-cycle set and
 clear races are left to the register block's own testbench. The link-down record's data bytes
 are not compared. Injected responses in ``rsp_dropped`` always fit inside one flit and are not
-combined with link errors. The same-cycle retire and
+combined with link errors. The subordinate is not sent reserved AtomicSwap and
+AtomicCompare encodings (``awatop`` 11 with bits 3 to 0 other than 0000 and 0001), nor an
+AtomicLoad, AtomicSwap or AtomicCompare with ``awlen`` above 0, because the specification does
+not say how many R beats answer them. The same-cycle retire and
 arrival race of the reorder unit's ready queue is internal and is not visible at the ports.
 
 Unit testbenches
