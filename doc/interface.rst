@@ -544,8 +544,9 @@ AXI protocol violations
 
 The subordinate checks every AR and AW request against the rules below. A request that breaks
 one is answered locally, exactly as a window miss is answered, but with SLVERR, and nothing is
-sent on the link. A request that also hits no window is answered with DECERR. Its answer keeps
-its place in the AXI order of its ID. Each violation is reported with the cause below.
+sent on the link. A request that also hits no window is answered with DECERR and is reported
+to both logs, with DECERR cause 1 and with its own violation's cause. Its answer keeps its
+place in the AXI order of its ID. Each violation is reported with the cause below.
 
 .. list-table::
    :header-rows: 1

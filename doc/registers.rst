@@ -824,7 +824,8 @@ The AXI request record of classes 7 and 10 is laid out as follows.
    * - Bits
      - Field
    * - 47:0
-     - address of the request, or of the 256-byte piece for cause 6
+     - address of the request, or for cause 6 of the 256-byte piece that the W beat belongs to
+       (the request's own address when the request is answered locally)
    * - 55:48
      - AXI ID
    * - 63:56
