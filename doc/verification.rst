@@ -999,9 +999,8 @@ the expected old value and memory image taken from node B's memory just before i
        AtomicLoad where no window hits
      - bursts inside the page executed with OKAY and the data the reference model predicts,
        the longer ones answered SLVERR with one report of cause 4 and nothing sent; the
-       violations on a miss answered DECERR with zero data, nothing sent, and a report in the
-       ``DECERR`` log (cause 1), the ``AXI_PROTOCOL`` log (its own cause) or both, because the
-       specification does not say which
+       violations on a miss answered DECERR with zero data, nothing sent, and one report in
+       each of the ``DECERR`` log (cause 1) and the ``AXI_PROTOCOL`` log (its own cause)
 
 Completer-only testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~

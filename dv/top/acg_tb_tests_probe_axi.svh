@@ -552,9 +552,7 @@
     end
   endtask
 
-  // a violation that also hits no window is answered DECERR; the specification does not say
-  // whether it is logged as a window miss, a protocol violation or both, so either log may
-  // hold it, with its own cause and the request record
+  // a violation that also hits no window is answered DECERR and logged in both classes
   task automatic probe_miss_violation(acg_tb_txn txn, int unsigned cause, string what);
     logic [31:0] decerr_info;
     logic [31:0] protocol_info;
@@ -579,16 +577,12 @@
     $display("[%0d] %s: DECERR log count %0d cause %0d, AXI_PROTOCOL log count %0d cause %0d",
              cycle, what, decerr_info[31:16], decerr_info[3:0], protocol_info[31:16],
              protocol_info[3:0]);
-    tb_check(decerr_info[31:16] + protocol_info[31:16] != 0,
-             $sformatf("%s: logged in neither DECERR nor AXI_PROTOCOL", what));
-    if (decerr_info[31:16] != 0)
-      tb_check(decerr_info[31:16] == 1 && decerr_info[3:0] == 4'(CAUSE_DECERR_MISS) &&
-               (decerr_data & AXI_RECORD_MASK) == (axi_record(txn) & AXI_RECORD_MASK),
-               $sformatf("%s: DECERR log %h %h", what, decerr_info, decerr_data));
-    if (protocol_info[31:16] != 0)
-      tb_check(protocol_info[31:16] == 1 && protocol_info[3:0] == 4'(cause) &&
-               (protocol_data & AXI_RECORD_MASK) == (axi_record(txn) & AXI_RECORD_MASK),
-               $sformatf("%s: AXI_PROTOCOL log %h %h", what, protocol_info, protocol_data));
+    tb_check(decerr_info[31:16] == 1 && decerr_info[3:0] == 4'(CAUSE_DECERR_MISS) &&
+             (decerr_data & AXI_RECORD_MASK) == (axi_record(txn) & AXI_RECORD_MASK),
+             $sformatf("%s: DECERR log %h %h", what, decerr_info, decerr_data));
+    tb_check(protocol_info[31:16] == 1 && protocol_info[3:0] == 4'(cause) &&
+             (protocol_data & AXI_RECORD_MASK) == (axi_record(txn) & AXI_RECORD_MASK),
+             $sformatf("%s: AXI_PROTOCOL log %h %h", what, protocol_info, protocol_data));
     apb_write(0, log_base(ERR_DECERR), 32'hFFFF_FFFF);
     apb_write(0, log_base(ERR_AXI_PROTOCOL), 32'hFFFF_FFFF);
   endtask
