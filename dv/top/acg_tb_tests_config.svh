@@ -3,7 +3,6 @@
     else g_node[1].STMT;
   `define ACG_TB_NODE_VALUE(NODE, EXPR) ((NODE) == 0 ? g_node[0].EXPR : g_node[1].EXPR)
 
-  localparam logic [31:0] CTRL_INTERVAL_RESET = 32'd64;
   localparam logic [31:0] ADMIT_LIMIT_RESET = 32'd128;
   localparam logic [31:0] DST_LIMIT_RESET = {8'd0, 8'd128, 6'd0, 10'd256};
   localparam longint unsigned COMPARE_OFFSET = 64'h50_0000;
@@ -178,13 +177,16 @@
     wait_idle(0, 20000);
   endtask
 
-  // both nodes start again, node B with one grant written before its link is enabled; a
-  // refused write is shown, because the bound on a grant may come from the write or the link
+  // Both nodes start again, node B with one grant written before its link is enabled. A value
+  // above the register's range stores the top of the range, which is the pool's size and the
+  // reset value, and that is what node B's init flits must carry.
   task automatic relink_with_grant(int pool, logic [31:0] value);
     logic [31:0] unused;
     logic [31:0] readback;
+    logic [31:0] held;
     bit refused;
     bit error;
+    held = value > GRANT_RESET[pool] ? GRANT_RESET[pool] : value;
     hold_reset(1, 1, 16);
     g_node[0].u_mgr.reset_state();
     g_node[1].u_mgr.reset_state();
@@ -192,7 +194,13 @@
     apb_access(1, 1'b0, REG_GRANT[pool], '0, readback, error);
     $display("[%0d] node B GRANT pool %0d written %0d, PSLVERR %0d, reads %0d", cycle, pool, value,
              refused, readback);
+    tb_check(!refused && !error && readback == held,
+             $sformatf("node B GRANT pool %0d written %0d with the link disabled: PSLVERR %0d, reads %0d, expected %0d",
+                       pool, value, refused, readback, held));
     bring_up();
+    tb_check(g_node[1].u_mon_tx.grant_known && g_node[1].u_mon_tx.grant[pool] == CREDIT_W'(held),
+             $sformatf("node B advertised %0d for GRANT pool %0d, expected %0d",
+                       g_node[1].u_mon_tx.grant[pool], pool, held));
     $display("FIGURE grant node B advertised to node A req_hdr %0d req_data %0d rsp_hdr %0d rsp_data %0d, kept back for the second source %0d",
              g_node[0].u_mon_rx.grant[CR_REQ_HDR] + g_node[0].u_chan.grant_kept[CR_REQ_HDR],
              g_node[0].u_mon_rx.grant[CR_REQ_DATA], g_node[0].u_mon_rx.grant[CR_RSP_HDR],

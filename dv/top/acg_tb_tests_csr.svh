@@ -1493,9 +1493,15 @@
         grant_write(node, 0, 32'h0000_00FF, 4'b0001, 1'b1, "running, one byte");
         grant_expect(node, 0, GRANT_RESET[0], "running, one byte");
 
-        // the refusal covers the grants only
-        apb_access(node, 1'b1, REG_TAG_TIMEOUT, 32'd0, value, error);
+        // The refusal covers the grants only. TAG_TIMEOUT resets to 0, so FFFF ticks, far beyond
+        // the test, are written and read back before 0 is restored.
+        apb_access(node, 1'b1, REG_TAG_TIMEOUT, 32'hFFFF, value, error);
         tb_check(!error, "grant_write_running: TAG_TIMEOUT write refused while the link runs");
+        apb_access(node, 1'b0, REG_TAG_TIMEOUT, '0, value, error);
+        tb_check(!error && value == 32'hFFFF,
+                 $sformatf("grant_write_running: TAG_TIMEOUT reads %h after a write of FFFF while the link runs",
+                           value));
+        apb_access(node, 1'b1, REG_TAG_TIMEOUT, 32'd0, value, error);
         tb_check(outstanding_of(0) != 0 && outstanding_of(1) != 0,
                  "grant_write_running: traffic ended before the grant writes did");
       end

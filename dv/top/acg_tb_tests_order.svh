@@ -24,12 +24,29 @@
     end
   endtask
 
-  // nothing may be read from the block while its earlier write waits for WREADY
-  task automatic release_writes(int unsigned reads_before, string what);
+  // request headers on a block that node B has received since a cycle
+  function automatic int unsigned block_requests_at_b(longint unsigned block,
+                                                      longint unsigned after);
+    int unsigned count;
+    count = 0;
+    foreach (hdr_events[k])
+      if (hdr_events[k].monitor == 3 && hdr_events[k].opcode < OP_READ_RESP &&
+          hdr_events[k].cycle >= after && (64'(hdr_events[k].addr) >> 8) == (block >> 8))
+        count++;
+    return count;
+  endfunction
+
+  // Nothing may be read from the block while its earlier write waits for WREADY. The later
+  // request must have reached node B by then, or the wait would prove nothing.
+  task automatic release_writes(int unsigned reads_before, longint unsigned block,
+                                longint unsigned sent, string what);
     repeat (plusarg_int("hold", 800)) @(posedge clk);
     tb_check(g_node[1].u_mem.reads_seen == reads_before,
              $sformatf("%s: %0d reads issued to local memory while the write was open", what,
                        g_node[1].u_mem.reads_seen - reads_before));
+    tb_check(block_requests_at_b(block, sent) == 1,
+             $sformatf("%s: %0d later requests had reached node B when the write was released",
+                       what, block_requests_at_b(block, sent)));
     g_node[1].u_mem.hold_wready = 0;
     wait_idle(0, 20000);
   endtask
@@ -45,6 +62,8 @@
   task automatic test_hazard_same_block();
     int unsigned rounds;
     rounds = plusarg_int("rounds", 8);
+    hdr_events = {};
+    record_headers = 1;
     for (int unsigned round = 0; round < rounds; round++) begin
       longint unsigned block;
       longint unsigned operand_at;
@@ -57,6 +76,7 @@
       int unsigned reads_before;
       int unsigned latency_min;
       int unsigned latency_max;
+      longint unsigned sent;
       string what;
       block = REMOTE_BASE[1] + HAZARD_OFFSET + 64'h100 * round;
       operand_at = block + 8 * ($urandom % 32);
@@ -71,8 +91,9 @@
           wait_write_issued(what);
           reads_before = g_node[1].u_mem.reads_seen;
           read = g_node[0].u_mgr.make_read(2, block, 1, 7, BURST_INCR);
+          sent = cycle;
           issue(0, read);
-          release_writes(reads_before, what);
+          release_writes(reads_before, block, sent, what);
           for (int beat = 0; beat < 2; beat++)
             tb_check(read.rdata.size() == 2 && read.rdata[beat] == write.wdata[beat],
                      $sformatf("%s: read beat %0d does not return the earlier write", what,
@@ -89,8 +110,9 @@
           wait_write_issued(what);
           reads_before = g_node[1].u_mem.reads_seen;
           read = g_node[0].u_mgr.make_read(2, block, 1, 7, BURST_INCR);
+          sent = cycle;
           issue(0, read);
-          release_writes(reads_before, what);
+          release_writes(reads_before, block, sent, what);
           tb_check(peek_b(operand_at) == result,
                    $sformatf("%s: memory %h after the atomic, expected %h", what,
                              peek_b(operand_at), result));
@@ -107,8 +129,9 @@
           reads_before = g_node[1].u_mem.reads_seen;
           atomic = g_node[0].u_mgr.make_atomic(41, operand_at, 3, ATOP_LOAD_ADD, 128'(operand),
                                                '0);
+          sent = cycle;
           issue(0, atomic);
-          release_writes(reads_before, what);
+          release_writes(reads_before, block, sent, what);
           old = write.wdata[(operand_at % 256) / 128][(operand_at % 128)*8+:64];
           result = 64'(atomic_result(ATOP_LOAD_ADD, 8, 128'(old), 128'(operand), '0));
           tb_check(atomic.rdata.size() == 1 &&
@@ -146,6 +169,7 @@
       endcase
       $display("[%0d] %s done", cycle, what);
     end
+    record_headers = 0;
   endtask
 
   // node B's local memory answers one block with SLVERR and the next with DECERR
@@ -232,6 +256,8 @@
     txn = g_node[0].u_mgr.make_read(8, base, 7, 7, BURST_INCR);
     issue(0, txn);
     wait_idle(0, 20000);
+    tb_check(txn.rdata.size() == 8,
+             $sformatf("read-back of the working blocks: %0d of 8 R beats", txn.rdata.size()));
     for (int beat = 0; beat < 2 && txn.rdata.size() == 8; beat++) begin
       logic [127:0] got;
       tb_check(txn.rresp[beat] == RESP_OKAY && txn.rresp[beat+6] == RESP_OKAY,

@@ -1,6 +1,7 @@
   localparam logic [11:0] REG_TAG_TIMEOUT = 12'h020;
   localparam logic [11:0] REG_PM_CTRL = 12'h048;
   localparam logic [11:0] REG_PM_WINDOW = 12'h04C;
+  localparam logic [31:0] CTRL_INTERVAL_RESET = 32'd64;
   localparam logic [11:0] REG_DST_LIMIT = 12'h200;
   localparam logic [11:0] REG_HOLD_LIMIT = 12'h300;
   localparam int unsigned X4_PAYLOAD_BYTES_PER_CYCLE = 112;
@@ -940,9 +941,13 @@
     longint unsigned access_end;
     longint unsigned took;
     bit reached;
+    // bounds from the reset interval, not from the read-back
     apb_read(0, REG_CTRL_INTERVAL, interval);
-    bound_x4 = interval + 1 + PM_PORT_ALLOWANCE;
-    bound_x1 = interval + 1 + 4 * PM_PORT_ALLOWANCE;
+    tb_check(interval == CTRL_INTERVAL_RESET,
+             $sformatf("power_register_timing: CTRL_INTERVAL reads %0d, reset value %0d", interval,
+                       CTRL_INTERVAL_RESET));
+    bound_x4 = CTRL_INTERVAL_RESET + 1 + PM_PORT_ALLOWANCE;
+    bound_x1 = CTRL_INTERVAL_RESET + 1 + 4 * PM_PORT_ALLOWANCE;
     // node B follows every change and never idles
     set_pm(pm_ctrl(0, 0, 0, WIDTH_X4), pm_ctrl(0, 0, 0, WIDTH_X4));
 

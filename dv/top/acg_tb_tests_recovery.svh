@@ -549,6 +549,11 @@
       if (hdr_events[k].monitor == 1 && hdr_events[k].opcode == SPEC_OP_READ_RESP) early++;
     $display("FIGURE %s responses sent by node B while the first two blocks were held: %0d", what,
              early);
+    // the two reads behind the held ones take both response-data credits, so the held reads
+    // can only follow on credits that node A returns before their R beats can leave
+    tb_check(early == 2,
+             $sformatf("%s: node B sent %0d responses while the first two blocks were held, expected the other two",
+                       what, early));
     g_node[1].u_mem.hold_range = 0;
     released = cycle;
     wait_idle(0, 10000);
