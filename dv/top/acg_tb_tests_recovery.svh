@@ -175,9 +175,14 @@
     join
     in_time = link_rises[0] > rises_a && link_rises[1] > rises_b && link_seen_up[0] &&
         link_seen_up[1];
-    if (in_time)
+    if (in_time) begin
       $display("FIGURE %s link up on both nodes %0d cycles after the reset", what,
                cycle - reset_cycle);
+      // the wait above starts once node A is programmed, so the bound is checked from the reset
+      tb_check(cycle - reset_cycle <= RECOVERY_LINK_LIMIT,
+               $sformatf("%s: link up on both nodes %0d cycles after the reset, limit %0d", what,
+                         cycle - reset_cycle, RECOVERY_LINK_LIMIT));
+    end
   endtask
 
   // every response that node B sends once it is down answers, once, a request that node A sent
@@ -528,6 +533,10 @@
     g_node[1].u_mgr.reset_state();
     apb_write(0, REG_GRANT_RSP_DATA, RECOVERY_RSP_GRANT);
     bring_up();
+    tb_check(g_node[0].u_mon_tx.grant_known &&
+             g_node[0].u_mon_tx.grant[CR_RSP_DATA] == CREDIT_W'(RECOVERY_RSP_GRANT),
+             $sformatf("%s: node A advertised %0d response data granules, written %0d", what,
+                       g_node[0].u_mon_tx.grant[CR_RSP_DATA], RECOVERY_RSP_GRANT));
     g_node[1].u_mem.latency_min = 10;
     g_node[1].u_mem.latency_max = 60;
     hdr_events = {};
