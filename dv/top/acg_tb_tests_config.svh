@@ -235,6 +235,8 @@
     int unsigned carriers;
     int unsigned memory_reads;
     int unsigned accepted;
+    int unsigned sent;
+    int unsigned room;
     int unsigned tag_uses[NUM_TAGS];
     longint unsigned start;
     memory_error_t range;
@@ -279,14 +281,28 @@
 
     // node A's source held too, and node A reads up to its own limits
     apb_write(1, REG_ADMIT_LIMIT + 12'(4 * node_ids[0]), 0);
+    hdr_events = {};
+    record_headers = 1;
     for (int unsigned i = 0; i < own_reads; i++) begin
       acg_tb_txn txn;
       single_read(0, i % 16, REMOTE_BASE[1] + 64'h1_0000 + 64'h100 * i, 0, txn);
       own.push_back(txn);
     end
     quiet(plusarg_int("hold", 3000));
+    record_headers = 0;
     $display("[%0d] grant_headers: node A has %0d reads open, both sources held", cycle,
              outstanding_of(0));
+
+    // with nothing issued at node B, node A sends what is left of the stored grant
+    sent = 0;
+    foreach (hdr_events[k])
+      if (hdr_events[k].monitor == 0 && hdr_events[k].opcode == SPEC_OP_READ) sent++;
+    room = GRANT_RESET[CR_REQ_HDR] - kept;
+    $display("FIGURE grant_headers reads of node A sent while both sources were held %0d, room %0d",
+             sent, room);
+    tb_check(sent == (own_reads < room ? own_reads : room),
+             $sformatf("grant_headers: node A sent %0d of %0d reads while both sources were held, header credits left %0d",
+                       sent, own_reads, room));
 
     // both sources released
     apb_write(1, REG_ADMIT_LIMIT + 12'(4 * node_ids[0]), ADMIT_LIMIT_RESET);
@@ -339,6 +355,7 @@
   task automatic test_grant_granules();
     int unsigned writes;
     int unsigned memory_writes;
+    int unsigned headers;
     acg_tb_txn sent[$];
     writes = plusarg_int("writes", 180);
     relink_with_grant(CR_REQ_DATA, plusarg_int("grant", 200));
@@ -347,6 +364,8 @@
     apb_write(0, REG_DST_LIMIT + 12'(4 * node_ids[1]), {8'd0, 8'd255, 6'd0, 10'd256});
     apb_write(1, REG_ADMIT_LIMIT + 12'(4 * node_ids[0]), 0);
     memory_writes = g_node[1].u_mem.writes_seen;
+    hdr_events = {};
+    record_headers = 1;
     for (int unsigned i = 0; i < writes; i++) begin
       acg_tb_txn txn;
       txn = g_node[0].u_mgr.make_write(i % 16, REMOTE_BASE[1] + 64'h100 * i + 64'h40 * (i % 4), 0,
@@ -355,6 +374,17 @@
       issue(0, txn);
     end
     quiet(plusarg_int("hold", 3000));
+    record_headers = 0;
+
+    // no granule is freed while the source is held, so the stored grant bounds what is sent
+    headers = 0;
+    foreach (hdr_events[k])
+      if (hdr_events[k].monitor == 0 && hdr_events[k].opcode == SPEC_OP_WRITE) headers++;
+    $display("FIGURE grant_granules writes of node A sent while its source was held %0d, grant %0d",
+             headers, GRANT_RESET[CR_REQ_DATA]);
+    tb_check(headers == (writes < GRANT_RESET[CR_REQ_DATA] ? writes : GRANT_RESET[CR_REQ_DATA]),
+             $sformatf("grant_granules: node A sent %0d of %0d writes while its source was held, grant %0d",
+                       headers, writes, GRANT_RESET[CR_REQ_DATA]));
     $display("[%0d] grant_granules: node A has %0d writes open, its source held at node B", cycle,
              outstanding_of(0));
     apb_write(1, REG_ADMIT_LIMIT + 12'(4 * node_ids[0]), ADMIT_LIMIT_RESET);

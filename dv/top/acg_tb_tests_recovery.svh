@@ -437,6 +437,7 @@
     longint unsigned write_addr;
     longint unsigned reset_cycle;
     bit in_time;
+    int unsigned crafted_seen;
     acg_tb_txn write;
     knobs_set_by_test(test_label, "mem_lat_min mem_lat_max");
     what = "last_flit";
@@ -486,6 +487,17 @@
     recovery_relink(reset_cycle, rises[0], rises[1], what, in_time);
     tb_check(g_node[1].u_chan.crafted_count == 1, $sformatf(
              "%s: the made-up flit was sent %0d times", what, g_node[1].u_chan.crafted_count));
+    // node B's receive monitor takes headers only from good flits in sequence order, so both
+    // requests of the made-up flit must be among them
+    crafted_seen = 0;
+    foreach (hdr_events[k])
+      if (hdr_events[k].monitor == 3 &&
+          ((hdr_events[k].opcode == SPEC_OP_READ && hdr_events[k].addr == ADDR_W'(read_addr)) ||
+           (hdr_events[k].opcode == SPEC_OP_WRITE && hdr_events[k].addr == ADDR_W'(write_addr))))
+        crafted_seen++;
+    tb_check(crafted_seen == 2,
+             $sformatf("%s: %0d of the two requests of the made-up flit reached node B in sequence",
+                       what, crafted_seen));
     if (!in_time) wait_relink(rises[0], rises[1], 40000, what);
     tb_check(link_rises[0] - rises[0] == 1 && link_rises[1] - rises[1] == 1,
              $sformatf("%s: link came up %0d times on node A and %0d on node B", what,
