@@ -175,9 +175,14 @@
     join
     in_time = link_rises[0] > rises_a && link_rises[1] > rises_b && link_seen_up[0] &&
         link_seen_up[1];
-    if (in_time)
+    if (in_time) begin
       $display("FIGURE %s link up on both nodes %0d cycles after the reset", what,
                cycle - reset_cycle);
+      // the wait above starts once node A is programmed, so the bound is checked from the reset
+      tb_check(cycle - reset_cycle <= RECOVERY_LINK_LIMIT,
+               $sformatf("%s: link up on both nodes %0d cycles after the reset, limit %0d", what,
+                         cycle - reset_cycle, RECOVERY_LINK_LIMIT));
+    end
   endtask
 
   // every response that node B sends once it is down answers, once, a request that node A sent
@@ -432,6 +437,7 @@
     longint unsigned write_addr;
     longint unsigned reset_cycle;
     bit in_time;
+    int unsigned crafted_seen;
     acg_tb_txn write;
     knobs_set_by_test(test_label, "mem_lat_min mem_lat_max");
     what = "last_flit";
@@ -481,6 +487,17 @@
     recovery_relink(reset_cycle, rises[0], rises[1], what, in_time);
     tb_check(g_node[1].u_chan.crafted_count == 1, $sformatf(
              "%s: the made-up flit was sent %0d times", what, g_node[1].u_chan.crafted_count));
+    // node B's receive monitor takes headers only from good flits in sequence order, so both
+    // requests of the made-up flit must be among them
+    crafted_seen = 0;
+    foreach (hdr_events[k])
+      if (hdr_events[k].monitor == 3 &&
+          ((hdr_events[k].opcode == SPEC_OP_READ && hdr_events[k].addr == ADDR_W'(read_addr)) ||
+           (hdr_events[k].opcode == SPEC_OP_WRITE && hdr_events[k].addr == ADDR_W'(write_addr))))
+        crafted_seen++;
+    tb_check(crafted_seen == 2,
+             $sformatf("%s: %0d of the two requests of the made-up flit reached node B in sequence",
+                       what, crafted_seen));
     if (!in_time) wait_relink(rises[0], rises[1], 40000, what);
     tb_check(link_rises[0] - rises[0] == 1 && link_rises[1] - rises[1] == 1,
              $sformatf("%s: link came up %0d times on node A and %0d on node B", what,
@@ -528,6 +545,10 @@
     g_node[1].u_mgr.reset_state();
     apb_write(0, REG_GRANT_RSP_DATA, RECOVERY_RSP_GRANT);
     bring_up();
+    tb_check(g_node[0].u_mon_tx.grant_known &&
+             g_node[0].u_mon_tx.grant[CR_RSP_DATA] == CREDIT_W'(RECOVERY_RSP_GRANT),
+             $sformatf("%s: node A advertised %0d response data granules, written %0d", what,
+                       g_node[0].u_mon_tx.grant[CR_RSP_DATA], RECOVERY_RSP_GRANT));
     g_node[1].u_mem.latency_min = 10;
     g_node[1].u_mem.latency_max = 60;
     hdr_events = {};
@@ -549,6 +570,11 @@
       if (hdr_events[k].monitor == 1 && hdr_events[k].opcode == SPEC_OP_READ_RESP) early++;
     $display("FIGURE %s responses sent by node B while the first two blocks were held: %0d", what,
              early);
+    // the two reads behind the held ones take both response-data credits, so the held reads
+    // can only follow on credits that node A returns before their R beats can leave
+    tb_check(early == 2,
+             $sformatf("%s: node B sent %0d responses while the first two blocks were held, expected the other two",
+                       what, early));
     g_node[1].u_mem.hold_range = 0;
     released = cycle;
     wait_idle(0, 10000);
