@@ -570,7 +570,8 @@ the test, and so does a channel impairment with a nonzero rate that met no flit.
        a read, a write then an AtomicLoad, each second request sent while node B's memory holds
        WREADY low for the first, and an AtomicSwap then a write sent while the atomic's
        exclusive read waits 400 cycles
-     - no read reaches node B's memory while the earlier write or atomic is open, the read
+     - the later request's header reaches node B in every round while the first is held, no
+       read reaches node B's memory while the earlier write or atomic is open, the read
        returns the written data or the atomic's result, the atomic sees the earlier write, and
        the block holds the later write after an atomic
    * - ``memory_errors``
@@ -578,7 +579,8 @@ the test, and so does a channel impairment with a nonzero rate that met no flit.
        block and of all four, writes over four, two and one blocks, an AtomicLoad and an
        AtomicStore on the failing blocks, then eight reads on one ID and eight writes on
        another that alternate failing and working blocks
-     - each R beat with the status of its block and zero data on errors, B with the worst
+     - every read returns all its beats, each R beat with the status of its block and zero
+       data on errors, B with the worst
        status of the burst (DECERR, SLVERR, OKAY), the atomics answered with their block's
        status and memory unchanged, the working blocks written and read back, and the
        statuses of one ID in request order. Before the random traffic at the end, the DECERR
@@ -608,7 +610,7 @@ the test, and so does a channel impairment with a nonzero rate that met no flit.
        reads new ones
      - node B's first init flit within ``CTRL_INTERVAL`` plus 32 cycles of the arrival of node
        A's first init flit of epoch 0, and no wider gap between its init flits. The link up
-       exactly once on each node within 6,000 cycles of the reset. Every response that node B
+       exactly once on each node within 6,000 cycles of the reset of node A. Every response that node B
        sends once it is down answers a request that node A sent after its reset, exactly once,
        and node B returns no request credit that node A has not used in the session. None of
        the requests queued at the reset reaches node B's memory
@@ -622,14 +624,16 @@ the test, and so does a channel impairment with a nonzero rate that met no flit.
        made-up flit ahead of its first init flit carries a 96-byte read of source 21 in beat 0
        and a 64-byte write of source 22 (tag 0, offset 0x60_0000) with its data in beat 1.
        Then a write to offset 0x64_0000 and reads of both blocks
-     - as ``peer_reset_admit_zero`` except the last point, so neither a response nor a credit
-       of the two requests reaches node A in the new session
+     - both requests of the made-up flit reach node B in sequence, and otherwise as
+       ``peer_reset_admit_zero`` except the last point, so neither a response nor a credit of
+       the two requests reaches node A in the new session
    * - ``rsp_data_grant_small``
      - both nodes reset with ``GRANT_RSP_DATA`` of 2 on node A. Four 256-byte reads on one AXI
        ID while node B's memory holds the first two blocks for 3,000 cycles, then 24 bursts of
        1 KB on two IDs with a memory latency of 10 to 400 cycles
-     - the four reads done within 10,000 cycles of the release, and every read answered as
-       the model predicts
+     - node A advertises a grant of 2, node B sends exactly the two responses that are not
+       held while the first two blocks are held, the four reads done within 10,000 cycles of
+       the release, and every read answered as the model predicts
    * - ``read_has_mask``
      - three reads of node A (256, 64 and 128 bytes) whose request header the channel gives
        ``has_mask`` and two mask slots, then random traffic
@@ -815,7 +819,8 @@ specification allows and check the outcome that it gives.
        256-byte reads it carries in node A's flits while node B holds that source at
        ``ADMIT_LIMIT`` 0. Node A's source is then held too, and node A sends 256 reads under
        the rest of the grant. Both limits then return to 128
-     - every read of node A answered as the reference model predicts, each request of the
+     - the write taken and read back as 512, and 512 advertised in node B's init flits; exactly
+       68 reads of node A sent while its source is held; every read of node A answered as the reference model predicts, each request of the
        second source answered once, node B's memory read exactly once per request, no credit
        overflow, no ``HOLD_EXCESS``, and no ``SLVERR`` or ``DECERR`` interrupt bit at node B
        for the SLVERR that its memory returns to the second source
@@ -823,7 +828,8 @@ specification allows and check the outcome that it gives.
      - ``GRANT_REQ_DATA`` 200 written at node B before ``CTRL.LINK_EN``, node A's
        ``DST_LIMIT`` for writes 255, and 180 writes of 64 bytes from node A while node B holds
        its source at ``ADMIT_LIMIT`` 0, then released
-     - every write answered OKAY, node B's memory written exactly once per write, the data
+     - the write taken and read back as 128, and 128 advertised in node B's init flits;
+       exactly 128 writes sent while the source is held; every write answered OKAY, node B's memory written exactly once per write, the data
        read back as the reference model predicts, no credit overflow and no ``HOLD_EXCESS``
    * - ``two_source_writes``
      - four rounds on blocks of their own at offset 0x69_0000 of node B's memory. Node A
