@@ -916,6 +916,51 @@ specification allows and check the outcome that it gives.
      - no change and no idle request while an old value holds, and after each write the first
        flit of node A with the new ``pm.target``, or its lane request for 0000 or 0001, within
        the bound below
+   * - ``regs_limits_high``
+     - node A's ``DST_LIMIT`` toward node B at 1,023 requests and 255 write pieces, its
+       ``TAG_TIMEOUT`` at 0x8001 and ``RSP_GRANT_LIMIT`` at 255; node B's ``ADMIT_LIMIT`` for
+       node A at 255, ``HOLD_LIMIT`` at 1,023 and 255, ``TAG_TIMEOUT`` at 0xFFFF; the other
+       direction's ``DST_LIMIT`` and ``HOLD_LIMIT`` at 0x200 and 0x80. Node B's memory answers
+       in 2,500 to 3,000 cycles while node A sends 256 writes and then 288 reads of 256 bytes,
+       with up to 512 open, and node B sends 100 random requests
+     - every value read back as written, more than 256 requests and more than 128 write pieces
+       of node A on the wire at once (request headers sent less response headers received), at
+       most 255 write pieces and 512 requests, at most 128 reads open at node B's memory, no
+       ``HOLD_EXCESS`` or ``TAG_TIMEOUT``, and every response as the reference model predicts
+   * - ``regs_limits_low``
+     - node A's ``DST_LIMIT`` toward node B at 1 request with node B's ``HOLD_LIMIT`` for node A
+       at 1 and 1, under 24 reads, writes and AtomicLoads; then 0 write pieces with four writes
+       and six reads, raised to 1; then ``HOLD_LIMIT`` of 0 granules and 1,023 headers under
+       four reads and then two writes, and of 255 granules and 0 headers under two reads; then
+       ``RSP_GRANT_LIMIT`` 0 on both nodes under 150 random requests each
+     - one request on the wire at a time and no ``HOLD_EXCESS`` at a limit of 1; at a write
+       limit of 0 the reads answered and no write header sent for 1,000 cycles after them, then
+       one write piece at a time once it is 1; ``HOLD_EXCESS`` not raised by reads at a granule
+       limit of 0, and raised by writes there and by reads at a header limit of 0, with every
+       request answered OKAY; every request answered with no response grant
+   * - ``regs_link_timers``
+     - ``REPLAY_LIMIT`` 0 on both nodes; every flit from node A lost while it has eight reads
+       open, until it has made 20 replays, then the channel restored. Then ``ACK_DELAY`` 0 on
+       node A and 255 on node B under 150 random requests from each node
+     - the link stays up on both nodes, the eight reads answered OKAY, no ``REPLAY_LIMIT``,
+       ``LINK_DOWN`` or ``PEER_RESET`` event, an empty link-down log, and ``REPLAYS`` equal to
+       the channel's count; every request answered as the reference model predicts at both
+       acknowledge delays
+   * - ``regs_pm_thresholds``
+     - predictor on in both nodes with ``PM_CTRL.FORCE`` set and ``FORCE_WIDTH`` 0,
+       ``PM_DWELL`` 0 and ``PM_BACKLOG`` 255, under 256-byte requests at 5% of the x4 payload
+       capacity each way: thresholds of 0 and 65,535 with ``PM_WINDOW`` 256, then thresholds
+       of 2 and 2 with ``PM_WINDOW`` 1, then node A's ``PM_BACKLOG`` 0 and eight 256-byte
+       writes from node A sent together, then thresholds of 0 and 0 with ``PM_WINDOW`` 256
+     - every window medium, so the link settles at x2; every window of one cycle quiet, so it
+       settles at x1; node A advertises x4 for the backlog, which ``PM_BACKLOG`` 255 never
+       asks for, within the bound of ``power_register_timing`` plus 100 cycles for the writes to
+       reach the packer, counted from the write or from the end of the drain time after the
+       change to x1, whichever is later; every window with a beat busy, so the link settles at
+       x4. At the reset thresholds this load would give x1 in the first and last step, and a
+       window of 256 cycles would be busy in the second. Each width reached within three
+       width-change times plus the windows that the vote needs and held for 3,000 cycles with
+       no lane request, and no PCS protocol violation
 
 The bound on the link's return in ``stress_recovery`` is taken from the link-layer rules. After
 a reset it is the quiet time (``REPLAY_TIMEOUT`` at reset), the programming of the reset node,
@@ -1094,6 +1139,12 @@ Every test prints its figures as ``FIGURE`` lines and its cover points as ``COVE
    * - ``two_source_writes``
      - per round, whether WREADY was held and which write was written last, and how often each
        order was seen
+   * - ``regs_limits_high``, ``regs_limits_low``
+     - the most requests and write pieces of node A on the wire at once, and in
+       ``regs_limits_high`` the most reads open at node B's memory
+   * - ``regs_pm_thresholds``
+     - the cycles of node A's first flit with target x1, of the lanes at x1, of the end of the
+       drain time, of the ``PM_BACKLOG`` write and of the flit with target x4, and the bound
 
 Tag, granule and issued-request table occupancy are not visible at the ports. The figures
 above bound them from outside.
