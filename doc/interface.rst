@@ -323,8 +323,7 @@ answered with DECERR and do not reach local memory. A request that parses but is
 answered with SLVERR: an opcode outside the request set, a chunk range that does not match the
 address and length or leaves the 256-byte block (with ``has_data`` set, a last chunk below the
 first makes the flit malformed), a ``has_data`` or ``has_mask`` flag that does not fit the
-opcode, an atomic with an illegal size, operation or alignment, and a request whose mask or
-data slots were cut off by a following header. Both are counted.
+opcode, and an atomic with an illegal size, operation or alignment. Both are counted.
 
 Local memory transactions use the following IDs and shapes:
 

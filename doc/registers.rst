@@ -784,7 +784,9 @@ in one cycle, the cause 1 or 2 report is kept and both are counted.
      - a request that parses but is not legal (opcode, atomic, range or flag error)
    * - 2
      - a request whose mask or data slots were cut off before the last one, because a new
-       header arrived while they were still open
+       header arrived while they were still open. The unpacker takes a header inside a
+       transaction as a malformed flit and delivers nothing from its beat on, so this cause
+       is not reported in operation at the ports
    * - 3
      - an atomic whose exclusive write failed more often than ``ATOMIC_RETRY_LIMIT`` allows
 
