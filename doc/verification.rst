@@ -664,6 +664,50 @@ the test, and so does a channel impairment with a nonzero rate that met no flit.
        there at any time (a write from AW to B, a read from AR to its last R beat, an atomic
        from its exclusive AR to the B of its write), and the two old requests that waited for
        admission at the reset never reach it
+   * - ``epoch_response_edge``
+     - node B grants four request headers and two request data granules. A 64-byte read of
+       node A is held at node B's memory until its acknowledge has reached node A, and its
+       response flit is then kept in the channel and put back at an offset from the flit that
+       takes node A's link down. Node B is reset alone, with the response 8 to 2 cycles ahead
+       of node B's first init flit or 2 to 5 cycles behind it, and again 4 to 2 cycles ahead
+       with the response moved into beat 1 of its flit. A made-up flit with a slot of
+       kind 3 goes in the response flit's place, with the response flit one sequence number
+       later 2 to 12 cycles behind it, and the response flit itself is given a slot of kind 3
+       after the response, in either beat
+     - each read answered exactly once, with its data or with SLVERR; data when the response
+       arrives 8 or more cycles ahead of node B's init flit, and SLVERR when it arrives behind
+       it or in or behind the beat with the slot of kind 3. The link comes up once on each node
+       with the interrupt bits of each event. After
+       every link up, with node B's admission limit at 0, node A sends one read and two of
+       three writes, then four of five reads, so its credits equal node B's grants
+   * - ``epoch_replay_edge``
+     - as ``epoch_response_edge``, but every flit of node A is lost after a second read, with
+       ``REPLAY_LIMIT`` 2 and ``REPLAY_TIMEOUT`` 400 on node A. The first probe measures the
+       time from the second read's flit to node A's first init flit, and the response then
+       arrives from 60 cycles before to 2 cycles after that init flit leaves node A
+     - as ``epoch_response_edge``, with data when the response arrives 60 or more cycles
+       before node A's first init flit leaves and SLVERR when it arrives after, and the second
+       read always answered SLVERR
+   * - ``epoch_stale_answers``
+     - node A's 64-byte read (then write) to a block whose reads (write responses) node B's
+       memory holds is kept in the channel while node A is reset alone, and put back 10 to 2
+       cycles ahead of node A's first init flit at node B or 2 cycles behind it. Once the link
+       is up node A sends reads one at a time until one carries the old request's wire tag,
+       and node B's memory then lets the old request go
+     - as ``peer_reset_admit_zero`` except the last point; a new read reuses the wire tag while
+       the old request is held and is answered, the old request reaches node B's memory at
+       most once, and never when it arrived behind the init flit
+   * - ``epoch_init_granules``
+     - in four rounds with node B's ``ADMIT_LIMIT`` for node A at 0, 1, 3 and 128, node A sends
+       six 256-byte writes while node B's memory holds WREADY low, and is reset alone. The
+       limit returns to 128 20 cycles after node A's first init flit reaches node B, and WREADY
+       is released 2,000 cycles after it. Node A sends 128 writes of 256 bytes as soon as it is
+       programmed, and blocks of them are read back at the end
+     - node B's first init flit within 2N + 16 cycles, an init interval and 32 cycles of the
+       later of node A's init flit and the last W beat of an old write issued to its memory,
+       and before the release when no old write was issued. No more old writes reach node B's
+       memory than the limit of their round, each of them completes there, the link comes up
+       once on each node, and every new write is answered OKAY
 
 The power test measures the width share from the PCS lanes of each node, counting the cycles
 at mask 0001 or with the transmit half idle, and a lane-count change as the old width until its

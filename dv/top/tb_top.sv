@@ -1189,6 +1189,7 @@ module tb_top;
   `include "dv/top/acg_tb_tests_recovery.svh"
   `include "dv/top/acg_tb_tests_config.svh"
   `include "dv/top/acg_tb_tests_stress.svh"
+  `include "dv/top/acg_tb_tests_probe_epoch.svh"
 
 `ifdef ACG_TB_COMPLETER_B
   `include "dv/top_completer/acg_tb_tests_completer.svh"
