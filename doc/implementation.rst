@@ -26,9 +26,11 @@ the unit outputs below 200 ps. Reset paths are left out before placement. A miss
 figure fails the run.
 
 The last run of ``make synth`` was made on this revision's RTL, with ``SYNTH_JOBS=2`` on an
-8-core machine that also ran two layouts and the test suites. It took 43 minutes (2,578 s) and at most 4.2 GB in one process. acg_rob took
-14 minutes and acg_ibc 10 minutes with area mapping, and the timing of the two builds took 16
-and 17 minutes, side by side. Both builds' reports were complete.
+8-core machine that also ran four layouts and Verilator builds of the test suites. It took 91
+minutes (5,453 s) and at most 4.1 GB in one process, the timing of the endpoint. acg_rob took 23
+minutes and acg_ibc 13 minutes with area mapping. The timing of the two builds took 44 and 47
+minutes side by side, while the machine was out of free memory and swapping. Both
+builds' reports were complete.
 
 Signals between units
 ~~~~~~~~~~~~~~~~~~~~~
@@ -43,7 +45,7 @@ paths all end where another port of the same unit is worse therefore shows only 
 is fixed. The report closes with the number of unregistered ports below 200 ps.
 
 Every such port is an exception. In the last run of ``make synth`` there is one, ``o_alloc``
-from acg_ore to acg_rob, at +90.7 ps. The linked endpoint meets 450 MHz with +58.5 ps. It
+from acg_ore to acg_rob, at +94.9 ps. The linked endpoint meets 450 MHz with +58.5 ps. It
 leaves 22 levels of allocation logic in acg_ore. Registering it would make the reorder unit
 record a tag's allocation a cycle after acg_ore takes the tag from the free list.
 

@@ -142,38 +142,32 @@ its window stage and a three-entry request queue, which `make power` has not mea
 The endpoint is too large for one synthesis run on a 24 GB machine, so `make synth` synthesizes
 every unit as its own netlist with the stock OpenROAD flow, and the glue above the units once per
 build. OpenSTA links both builds from the same unit netlists and times them at the slow corner
-with `syn/constraints.sdc`. The figures below come from a run of `make synth` on the revision
-before this one, which differs only in `acg_ore_front`. Each front now takes its window decision
-in the cycle after the AXI handshake and queues it with the request. acg_ore was synthesized and
-timed again on its own (`make synth-units UNITS=acg_ore`): 66,290 cells (AR front 9,735, AW front
-9,370), worst setup slack +116.2 ps against the port budgets (`i_tag_valid` into the request
-limits), +238.4 ps between registers, and +768.0 ps on the window path from `i_windows` into a
-front's request queue. The linked endpoint was not timed again.
+with `syn/constraints.sdc`. The figures below come from a run of `make synth` on this revision.
 
 | Figure | Endpoint, linked | Make target |
 | --- | --- | --- |
-| cells, area | 1,017,100 cells, 223,266 µm² (328 cells of glue) | `make synth` |
+| cells, area | 1,020,651 cells, 223,675 µm² (328 cells of glue) | `make synth` |
 | worst setup slack, total negative slack | +58.5 ps, 0 ps, no failing endpoint | `make synth` |
 | worst path | +58.5 ps, 53 levels, inside acg_rob: R drain beat (`u_rdrain/beat_valid_r`) into the tag state (`u_tags/state_r`) | `make synth` |
-| worst path between units | +90.7 ps, 40 levels, acg_ore write buffer head (`u_wbuf/head_r`) through allocation and `o_alloc` into a reorder list (`queued_r`) | `make synth` |
-| unit outputs below 200 ps | one: `o_alloc` of acg_ore (22 levels of allocation logic in acg_ore), +90.7 ps | `make synth` |
-| worst path inside each unit | acg_rob +58.5, acg_ore +189.7, acg_ibc +435.9, acg_txp +664.4, acg_dll +846.9, acg_rxu +1,178.3, acg_lpm +1,446.9, acg_csr +1,483.8 ps | `make synth` |
+| worst path between units | +94.9 ps, 40 levels, acg_ore write buffer head (`u_wbuf/head_r`) through allocation and `o_alloc` into a reorder list (`queued_r`) | `make synth` |
+| unit outputs below 200 ps | one: `o_alloc` of acg_ore (22 levels of allocation logic in acg_ore), +94.9 ps | `make synth` |
+| worst path inside each unit | acg_rob +58.5, acg_ore +238.4, acg_ibc +435.9, acg_txp +664.4, acg_dll +846.9, acg_rxu +1,178.3, acg_lpm +1,446.9, acg_csr +1,483.8 ps | `make synth` |
 | paths from input ports, to output ports | every path from an input port has at least +360.2 ps, every path to an output port at least +1,086.0 ps | `make synth` |
 | completer-only build, linked from the same unit netlists | 694,665 cells, 151,657 µm²; worst slack +360.2 ps (`i_tx_ready` into the replay RAM's write data), no unit output below 200 ps | `make synth` |
 
 Cells per unit and per sub-module are taken from the same run (`make synth`), and the previous
-figures from the run of the revision before. The tag table lost its per-tag data flags, because
-a response's data credit now returns with its header, and the completer's scheduler grew by the
-count of older requests per source that it drops at a link reset.
+figures from the run of the revision before. Only acg_ore differs. Each of its request fronts
+takes its window decision in the cycle after the AXI handshake and queues it with the request,
+which adds 3,551 cells, 2,879 of them in the two fronts.
 
 | Unit | Previous | Now | Sub-modules (cells) |
 | --- | --- | --- | --- |
-| acg_ibc | 342,225 | 343,364 | sched 67,482, rsp 56,682, atomic 54,066, intake 53,146, wbuf 49,773, feeder 34,034, hold 21,340, AW stage 776, skids 729 |
-| acg_rob | 266,109 | 260,424 | tags 64,461, intake 43,555, lists 36,235 and 36,273, banks 27,305 and 25,618, rdrain 19,122, bdrain 5,334, free lists 493 and 397, return FIFOs 447 |
+| acg_ibc | 343,364 | 343,364 | sched 67,482, rsp 56,682, atomic 54,066, intake 53,146, wbuf 49,773, feeder 34,034, hold 21,340, AW stage 776, skids 729 |
+| acg_rob | 260,424 | 260,424 | tags 64,461, intake 43,555, lists 36,235 and 36,273, banks 27,305 and 25,618, rdrain 19,122, bdrain 5,334, free lists 493 and 397, return FIFOs 447 |
 | acg_txp | 164,871 | 164,871 | store 110,407, credit 1,427 |
-| acg_csr | 84,927 | 85,059 | stall counters 11,261, event counters 3,303, eleven logs 1,090 to 1,093 each |
-| acg_dll | 87,974 | 88,227 | tx 43,325, rx 29,833, replay 12,598, init 501 |
-| acg_ore | 63,255 | 62,739 | wbuf 23,620, limit 13,614, AW front 8,258, AR front 7,968, arbiter 17 |
+| acg_csr | 85,059 | 85,059 | stall counters 11,261, event counters 3,303, eleven logs 1,090 to 1,093 each |
+| acg_dll | 88,227 | 88,227 | tx 43,325, rx 29,833, replay 12,598, init 501 |
+| acg_ore | 62,739 | 66,290 | wbuf 23,653, limit 14,253, AR front 9,735, AW front 9,370, arbiter 17 |
 | acg_rxu | 10,465 | 10,465 | |
 
 The synthesis flow, the rule for signals between units, the run's time and memory, the
@@ -275,7 +269,7 @@ delays, the analyses of the failing runs and the gate-level runs are described i
 
 ## Known issues
 
-- One signal between units, `o_alloc` from acg_ore to acg_rob, has +90.7 ps in `make synth`,
+- One signal between units, `o_alloc` from acg_ore to acg_rob, has +94.9 ps in `make synth`,
   below the 200 ps that unit-by-unit layout needs. Registering it would delay the reorder unit's
   record of a tag allocation by a cycle.
 - The power figure is dominated by the RAM macro models, which charge a fixed energy on every
@@ -284,7 +278,7 @@ delays, the analyses of the failing runs and the gate-level runs are described i
 - The tag table's state update is the design's worst path in `make synth`, at +58.5 ps (53
   levels from the R drain's beat), since its claim and release writes were decoded per tag to
   take the state decode off its port-to-port paths for unit layout.
-- The endpoint has 1,017,100 cells in `make synth`, and acg_ibc, acg_rob and acg_txp are each
+- The endpoint has 1,020,651 cells in `make synth`, and acg_ibc, acg_rob and acg_txp are each
   over 100,000. The flow maps no clock-gating cells, so every flop's enable costs a multiplexer.
 - The packer's two body stores (9,216 bits each) and the completer's atomic slot payload (8
   entries of 864 bits) stay in flops although each is over 4,096 bits, because they are written
