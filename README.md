@@ -214,6 +214,7 @@ second table.
 | acg_ore_limit | 14,156 | every net | 0 | +52.2 / +726.2 ps | +70.5 / +19.4 ps | pass with hold repaired to a 40 ps margin, 50 minutes, 5.1 GB, 2,719 hold buffers (second attempt; the first, at 20 ps, failed hold at BC by 0.8 ps on 2 endpoints) | `make pnr UNITS=acg_ore_limit` |
 | acg_ore_front:IS_WRITE=0 | 9,290 | every net | 0 | +275.0 / +862.7 ps | +74.3 / +2.9 ps | pass at 7% core utilization, 44 minutes, 10.1 GB, 1,899 hold buffers (first run of the front with its window stage; both runs of the earlier front failed hold in clock tree synthesis, best -6.5 ps) | `make pnr UNITS=acg_ore_front:IS_WRITE=0` |
 | acg_ore_front:IS_WRITE=1 | 9,308 | every net | 0 | +200.3 / +842.3 ps | +98.9 / +8.1 ps | pass at 7% core utilization with hold repaired to a 40 ps margin, 20 minutes with seven threads, 12.2 GB, 3,790 hold buffers (second run of the front with its window stage; the first, at 20 ps, failed hold at BC by 0.7 ps on one output) | `make pnr UNITS=acg_ore_front:IS_WRITE=1` |
+| acg_dll_replay | 12,589 and 16 RAM macros | every net | 0 | +21.9 / +473.7 ps | +89.3 / +0.6 ps | pass with its own floorplan at 55% core utilization, 164 minutes, 12.0 GB, 3,151 hold buffers (third attempt; the two attempts with the stock floorplan, on an earlier revision, failed hold in clock tree synthesis, best -301.9 ps after 3,823 hold buffers) | `make pnr UNITS=acg_dll_replay` |
 
 The small units' outputs are padded with hold buffers up to the neighbour's 150 ps tree, which
 took three runs past the earlier limit of 40% of the instance count; `syn/pnr.sh` now allows as
@@ -226,7 +227,6 @@ acg_rob_intake and acg_rob_tags are also of RTL that has changed since.
 
 | Run | Cells | Routed | Router DRC | Setup WC / BC | Hold WC / BC | Result | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| acg_dll_replay | 12,589 and 16 RAM macros | not reached | not reached | not reached | -301.9 ps after 3,823 hold buffers | fails in clock tree synthesis (two attempts, on an earlier revision) | `make pnr UNITS=acg_dll_replay` |
 | acg_txp_store:NUM_VC=1,DEPTH=2 | 27,571 | not reached | not reached | not reached | stopped at the 40% buffer limit after 13,410 hold buffers (4,869 endpoints) | fails in clock tree synthesis at 15% core utilization (first attempt) | `make pnr UNITS=acg_txp_store:NUM_VC=1,DEPTH=2` |
 | acg_ibc_wbuf:BANKS=1 | 21,002 and 9 RAM macros | not reached | not reached | not reached | not reached | fails in detailed placement at 40% core utilization, output buffers not placed (first attempt) | `CORE_UTILIZATION=40 make pnr UNITS=acg_ibc_wbuf:BANKS=1` |
 | acg_rob_intake | 28,707 and 4 register-file macros | every net | 0 | +223.4 / +656.0 ps | +46.9 / +16.7 ps | pass at 25% core utilization, 96 minutes, 14.1 GB, 6,787 hold buffers (second attempt; the first failed in pin placement at 40%) | `make pnr UNITS=acg_rob_intake` |
@@ -283,21 +283,16 @@ delays, the analyses of the failing runs and the gate-level runs are described i
 - The packer's two body stores (9,216 bits each) and the completer's atomic slot payload (8
   entries of 864 bits) stay in flops although each is over 4,096 bits, because they are written
   and read by several ports in one cycle.
-- Layout is incomplete (`make pnr`, see Layout). Under this revision's port budgets and RTL 20
-  runs pass, one fails, and 16 are still to be made; the earlier results of four of these rest
+- Layout is incomplete (`make pnr`, see Layout). Under this revision's port budgets and RTL 21
+  runs pass, one fails, and 15 are still to be made; the earlier results of three of these rest
   on budgets whose hold figures do not compose. acg_rob_tags:TAGS=256 fails setup at WC
   after three attempts, best -42.6 ps on 14 endpoints (third attempt, this revision), on paths
   from a drain's tag port through the one-bit 256-way select of the tag state to
-  `o_r_release_free` and into the per-tag state update. acg_dll_replay failed hold in clock tree
-  synthesis twice (best -301.9 ps after 3,823 hold buffers), because its register tree was
-  skewed against its RAM macros. A third attempt with a set floorplan and delay cells for the
-  hold repair met hold after clock tree synthesis (2,897 buffers) and setup after global routing
-  (+2.5 ps at WC), and was stopped in detailed routing with 2,446 violations open, when the
-  machine ran out of memory. acg_txp_store:NUM_VC=1,DEPTH=2 stopped at the hold
+  `o_r_release_free` and into the per-tag state update. acg_txp_store:NUM_VC=1,DEPTH=2 stopped at the hold
   buffer limit of 40% in clock tree synthesis (first attempt), and acg_ibc_wbuf:BANKS=1 failed
-  detailed placement at 40% core utilization (first attempt). Four passing runs end with less
-  than 2.5 ps of hold slack at BC (acg_rxu +1.4 ps, acg_dll_tx_crc and acg_ibc_hold +1.6 ps,
-  acg_rob_bdrain +2.1 ps).
+  detailed placement at 40% core utilization (first attempt). Five passing runs end with less
+  than 2.5 ps of hold slack at BC (acg_dll_replay +0.6 ps, acg_rxu +1.4 ps, acg_dll_tx_crc and
+  acg_ibc_hold +1.6 ps, acg_rob_bdrain +2.1 ps).
 - A grant register can be rewritten while the link is up or initializing, by clearing
   `CTRL.LINK_EN`, writing the grant and setting it again. Later init flits then advertise the
   new grant, which a peer that is already up does not take, so a smaller grant is checked
