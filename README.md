@@ -336,6 +336,12 @@ delays, the analyses of the failing runs and the gate-level runs are described i
   timers stop then. Requests to the peer then wait for `TAG_TIMEOUT`, and for ever when it is 0.
   `top/stress_recovery` met the first case on a link whose only request-header credit was held
   at the peer by an admission limit of 0; the second was found by reading the link-layer rules.
+- The specification does not say from which cycle before a link down a response that has
+  arrived is failed with SLVERR instead of returning its data. `top/epoch_response_edge` and
+  `top/epoch_replay_edge` accept either answer near the edge (a response two cycles ahead of a
+  peer's init flit was failed, three cycles ahead returned) and require exactly one.
+- The register chapter gives no outcome for `PM_THRESHOLD.LOWER` above `UPPER`, for `PM_IDLE`
+  0, or for a `REPLAY_TIMEOUT` at or below the acknowledge round trip, and no test sets them.
 - The specification gives no bound on the time from a link down or peer reset to link up.
   `top/stress_recovery` checks a bound that it computes from the link-layer rules.
 - The assertion `a_stale_matches_epoch` in `acg_ibc_rsp_select` compares 8-bit epochs, so it
