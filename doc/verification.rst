@@ -1557,8 +1557,8 @@ Measured figures
 ~~~~~~~~~~~~~~~~
 
 The figures below come from one run of ``.ci/run`` on a fresh clone of this revision with an
-empty home folder, on an 8-core machine that also ran layouts. Every one of the 336 tests
-(209 in the seven unit testbenches, 91 in ``dv/top`` and 36 in ``dv/top_completer``) passed.
+empty home folder, on an 8-core machine that also ran layouts. Every one of the 348 tests
+(209 in the seven unit testbenches, 103 in ``dv/top`` and 36 in ``dv/top_completer``) passed.
 
 .. list-table::
    :header-rows: 1
@@ -1583,7 +1583,7 @@ empty home folder, on an 8-core machine that also ran layouts. Every one of the 
      - 1,130 of 1,188 (95.1%)
    * - ``ore``
      - 340 of 340 (100%)
-     - 1,726 of 1,779 (97.0%)
+     - 1,727 of 1,779 (97.1%)
    * - ``pkg``
      - 15 of 15 (100%)
      - 0 of 0
@@ -1601,7 +1601,7 @@ empty home folder, on an 8-core machine that also ran layouts. Every one of the 
      - 845 of 849 (99.5%)
    * - total
      - 3,410 of 3,410 (100%)
-     - 15,322 of 15,592 (98.3%)
+     - 15,323 of 15,592 (98.3%)
 
 Every cover point was reached in that run. ``race_local_write_after_atomic`` is reached
 because every fourth atomic race round of ``top/atomics`` and ``top/atomics_noexcl`` writes locally 200
@@ -1613,8 +1613,9 @@ instance of ``acg_ore_front``, whose atomic branches cannot be taken because its
 carry no atomic opcode, or FIFO instances whose flush input is tied low. They are left in the
 count because the exclusion file works on whole lines.
 
-In that run the two-endpoint testbench took 515 s with its build and its 91 tests, eight at a
-time, and the completer-only testbench 174 s with its build.
+In that run the two-endpoint testbench took 1,175 s with its build and its 103 tests, eight at
+a time, and the completer-only testbench 373 s with its build, on a machine that was swapping
+beside three layout runs.
 
 Planted faults
 --------------

@@ -95,10 +95,10 @@ each such line is also a known issue below. It is empty in this revision. Each t
 test is its own process in the testbench, so Verilator compiles the tests apart, and the generated
 C++ is split into small files. `.ci/run` installs zlib's development package and ccache, which
 `make mutants` uses to share compiled files between its copies of the tree. On this revision
-`.ci/run` passed on a fresh clone with an empty home folder in 35 minutes (2,082 s), with all
-eight cores of a machine that also ran layouts: coverage took 1,130 s (the two-endpoint
-testbench 515 s of it), formal 84 s and mutants 755 s. That is over the 30-minute aim, and the
-run has not been timed on two idle cores. `scripts/power_probe.sh` regenerates the register list of
+`.ci/run` passed on a fresh clone with an empty home folder in 50 minutes (3,029 s), with all
+eight cores of a machine that also ran three layouts and was swapping: coverage took 1,945 s
+(the two-endpoint testbench 1,175 s of it), formal 106 s and mutants 854 s. That is over the
+30-minute aim, and the run has not been timed on two idle cores. `scripts/power_probe.sh` regenerates the register list of
 `dv/top/acg_tb_power_probe.sv` from the Yosys netlist after a design change.
 
 ## Documents
@@ -125,7 +125,7 @@ run has not been timed on two idle cores. `scripts/power_probe.sh` regenerates t
 | largest wide-register enable share at 5% load | at most 10% of cycles | 8.8%, packer `slots_r` | `make test` (`top/power`) |
 | OpenSTA power from simulation activity | reported beside the power proxy | 336.0 mW for node A's endpoint over cycles 50,000 to 70,000 of `top/power` at the slow corner, before placement: internal 314.3, switching 2.7, leakage 19.0 mW. The RAM macros take 271.0 mW, because their models charge a fixed energy on every clock edge whatever the activity; flops take 58.1 and other logic 7.3 mW. 134,526 of 134,562 flop outputs and 15.3% of all nets were annotated from the SAIF | `make power` |
 | completer-only variant: latency and bandwidth served to an endpoint | as for the endpoint | 10 and 10 cycles, 105.5 bytes per cycle | `make test` (`top_completer/latency`, `top_completer/bandwidth`) |
-| line and branch coverage of `rtl/` | at least 90% each | 100% of lines (3,410) and 98.3% of branches (15,322 of 15,592), every unit at least 92.4% of branches; all cover points reached | `make coverage` |
+| line and branch coverage of `rtl/` | at least 90% each | 100% of lines (3,410) and 98.3% of branches (15,323 of 15,592), every unit at least 92.4% of branches; all cover points reached | `make coverage` |
 | planted faults | 30 rows, each killed or proved equivalent, at most two waived | 30 rows: 27 killed, 1 proved equivalent by eqy, 2 waived with their reasons | `make mutants` |
 
 The bandwidth figure is the ceiling of the flit format. A 256-byte read response takes 17 slots
