@@ -288,9 +288,10 @@ delays, the analyses of the failing runs and the gate-level runs are described i
   on budgets whose hold figures do not compose. acg_rob_tags:TAGS=256 fails setup at WC
   after three attempts, best -42.6 ps on 14 endpoints (third attempt, this revision), on paths
   from a drain's tag port through the one-bit 256-way select of the tag state to
-  `o_r_release_free` and into the per-tag state update. acg_txp_store:NUM_VC=1,DEPTH=2 stopped at the hold
-  buffer limit of 40% in clock tree synthesis (first attempt), and acg_ibc_wbuf:BANKS=1 failed
-  detailed placement at 40% core utilization (first attempt). Five passing runs end with less
+  `o_r_release_free` and into the per-tag state update. Under the earlier budgets
+  acg_txp_store:NUM_VC=1,DEPTH=2 stopped at the hold buffer limit of 40% in clock tree synthesis
+  (first attempt), and acg_ibc_wbuf:BANKS=1 failed detailed placement at 40% core utilization
+  (first attempt). Five passing runs end with less
   than 2.5 ps of hold slack at BC (acg_dll_replay +0.6 ps, acg_rxu +1.4 ps, acg_dll_tx_crc and
   acg_ibc_hold +1.6 ps, acg_rob_bdrain +2.1 ps).
 - A grant register can be rewritten while the link is up or initializing, by clearing
