@@ -91,12 +91,11 @@
                        other_original, other_final));
 
     // one AtomicCompare request on the link with the chunks of its window
-    requests = 0;
+    requests = requests_sent(NODE_A);
     foreach (hdr_events[k]) begin
       logic [SLOT_W-1:0] header;
       if (hdr_events[k].monitor != 0 || hdr_events[k].opcode >= OP_READ_RESP) continue;
       header = hdr_events[k].header;
-      requests++;
       tb_check(hdr_events[k].opcode == OP_ATOMIC_COMPARE && hdr_events[k].addr == ADDR_W'(addr),
                $sformatf("compare_upper: request opcode %h address %h, expected %h at %h",
                          hdr_events[k].opcode, hdr_events[k].addr, OP_ATOMIC_COMPARE, addr));
@@ -158,9 +157,7 @@
                          txn.describe(), txn.bresp));
     end
     quiet(50);
-    requests = 0;
-    foreach (hdr_events[k])
-      if (hdr_events[k].monitor == 0 && hdr_events[k].opcode < OP_READ_RESP) requests++;
+    requests = requests_sent(NODE_A);
     tb_check(requests == 0,
              $sformatf("compare_upper: %0d requests sent for WRAP compares at the lower half",
                        requests));

@@ -320,9 +320,7 @@
     issue(0, miss);
     repeat (plusarg_int("hold", 3000)) @(posedge clk);
     record_headers = 0;
-    sent = 0;
-    foreach (hdr_events[k])
-      if (hdr_events[k].monitor == 0 && hdr_events[k].opcode < OP_READ_RESP) sent++;
+    sent = requests_sent(NODE_A);
     tb_check(sent == 0, $sformatf("dst_limit_zero: %0d requests sent at a limit of zero", sent));
     tb_check(read.rresp.size() == 0, "dst_limit_zero: read answered at a limit of zero");
     tb_check(miss.got_b && miss.bresp == RESP_DECERR,

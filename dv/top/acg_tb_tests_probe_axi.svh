@@ -24,16 +24,13 @@
     endcase
   endfunction
 
-  // request headers that node A sent since hdr_events was emptied
-  function automatic int unsigned probe_requests(output hdr_event_t request);
-    int unsigned count;
-    count = 0;
-    foreach (hdr_events[k]) begin
-      if (hdr_events[k].monitor != 0 || hdr_events[k].opcode >= OP_READ_RESP) continue;
-      if (count == 0) request = hdr_events[k];
-      count++;
-    end
-    return count;
+  // first request header that node A sent since hdr_events was emptied
+  function automatic void probe_first_request(output hdr_event_t request);
+    foreach (hdr_events[k])
+      if (hdr_events[k].monitor == NODE_A && hdr_events[k].opcode < OP_READ_RESP) begin
+        request = hdr_events[k];
+        return;
+      end
   endfunction
 
   // the R beat of an atomic holds the old value on the lanes of its address and zero in every
@@ -68,7 +65,6 @@
   task automatic probe_illegal(acg_tb_txn txn, string what);
     longint unsigned span;
     logic [511:0] span_bytes;
-    hdr_event_t request;
     int unsigned sent;
     span = txn.addr & ~64'h3F;
     span_bytes = probe_peek(span, 64);
@@ -85,7 +81,7 @@
       tb_check(txn.rresp.size() == 1 && txn.rresp[0] == RESP_SLVERR && txn.rdata[0] == '0,
                $sformatf("%s: %s gave %0d R beats, expected one SLVERR beat of zeros", what,
                          txn.describe(), txn.rresp.size()));
-    sent = probe_requests(request);
+    sent = requests_sent(NODE_A);
     tb_check(sent == 0, $sformatf("%s: %s sent %0d requests, expected none", what,
                                   txn.describe(), sent));
     tb_check(probe_peek(span, 64) == span_bytes,
@@ -151,7 +147,8 @@
 
     // one request with the chunks of the window; the response of a 32-byte compare carries
     // only the chunk of the addressed half
-    sent = probe_requests(request);
+    sent = requests_sent(NODE_A);
+    probe_first_request(request);
     tb_check(sent == 1, $sformatf("%s: %0d requests sent, expected one", what, sent));
     if (sent == 0) return;
     tb_check(request.opcode == OP_ATOMIC_COMPARE && request.addr == ADDR_W'(addr) &&
@@ -271,7 +268,8 @@
                        final_value, original, operand, expected));
     opcode = atop[5:4] == ATOP_STORE ? OP_ATOMIC_STORE :
         atop[5:4] == ATOP_LOAD ? OP_ATOMIC_LOAD : OP_ATOMIC_SWAP;
-    sent = probe_requests(request);
+    sent = requests_sent(NODE_A);
+    probe_first_request(request);
     tb_check(sent == 1 && request.opcode == opcode && request.addr == ADDR_W'(addr) &&
              header_field(request.header, 95, 3) == size &&
              header_field(request.header, 98, 6) == atop,
@@ -522,7 +520,6 @@
                              int unsigned size, int unsigned burst, int unsigned cause);
     int unsigned sent;
     string what;
-    hdr_event_t request;
     acg_tb_txn txn;
     txn = write ? g_node[0].u_mgr.make_write(PROBE_ID, addr, len, size, burst, 1) :
         g_node[0].u_mgr.make_read(PROBE_ID, addr, len, size, burst);
@@ -533,7 +530,7 @@
     issue(0, txn);
     wait_idle(0, 20000);
     quiet(50);
-    sent = probe_requests(request);
+    sent = requests_sent(NODE_A);
     $display("[%0d] %s: %0d requests sent, status %0d", cycle, what, sent,
              write ? txn.bresp : txn.rresp.size() != 0 ? txn.rresp[0] : 2'bxx);
     if (write)
@@ -559,7 +556,6 @@
     logic [SLOT_W-1:0] decerr_data;
     logic [SLOT_W-1:0] protocol_data;
     int unsigned sent;
-    hdr_event_t request;
     hdr_events = {};
     issue(0, txn);
     wait_idle(0, 20000);
@@ -570,7 +566,7 @@
     foreach (txn.rresp[beat])
       tb_check(txn.rresp[beat] == RESP_DECERR && txn.rdata[beat] == '0,
                $sformatf("%s: beat %0d RRESP %0d", what, beat, txn.rresp[beat]));
-    sent = probe_requests(request);
+    sent = requests_sent(NODE_A);
     tb_check(sent == 0, $sformatf("%s: %0d requests sent, expected none", what, sent));
     read_log(0, ERR_DECERR, decerr_info, decerr_data);
     read_log(0, ERR_AXI_PROTOCOL, protocol_info, protocol_data);

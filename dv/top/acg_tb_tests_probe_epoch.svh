@@ -213,16 +213,6 @@
     if (due == NEVER) tb_error($sformatf("%s: no init flit on its way to node %0d", what, node));
   endtask
 
-  function automatic int unsigned epoch_requests_sent(longint unsigned after, bit with_data);
-    int unsigned count;
-    count = 0;
-    foreach (hdr_events[k])
-      if (hdr_events[k].monitor == 0 && hdr_events[k].opcode < OP_READ_RESP &&
-          hdr_events[k].cycle > after && (!with_data || hdr_events[k].opcode != OP_READ))
-        count++;
-    return count;
-  endfunction
-
   task automatic epoch_admit(int unsigned limit);
     apb_write(1, REG_ADMIT_LIMIT + 12'(4 * node_ids[0]), limit);
     repeat (4) @(posedge clk);
@@ -246,8 +236,8 @@
       if (i == 0) repeat (50) @(posedge clk);
     end
     repeat (200) @(posedge clk);
-    sent = epoch_requests_sent(start, 0);
-    sent_data = epoch_requests_sent(start, 1);
+    sent = requests_sent(NODE_A, 0, start + 1);
+    sent_data = requests_sent(NODE_A, 0, start + 1, 1);
     tb_check(sent == 1 + EPOCH_GRANT_DATA && sent_data == EPOCH_GRANT_DATA,
              $sformatf("%s: %0d requests (%0d with data) sent under grants of %0d and %0d", what,
                        sent, sent_data, EPOCH_GRANT_HDR, EPOCH_GRANT_DATA));
@@ -263,7 +253,7 @@
       issue(0, txn);
     end
     repeat (200) @(posedge clk);
-    sent = epoch_requests_sent(start, 0);
+    sent = requests_sent(NODE_A, 0, start + 1);
     tb_check(sent == EPOCH_GRANT_HDR,
              $sformatf("%s: %0d reads sent under a header grant of %0d", what, sent,
                        EPOCH_GRANT_HDR));

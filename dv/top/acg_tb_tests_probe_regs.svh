@@ -35,16 +35,6 @@
     end
   endfunction
 
-  function automatic int unsigned regs_writes_sent(int unsigned first);
-    int unsigned count;
-    count = 0;
-    for (int unsigned k = first; k < hdr_events.size(); k++)
-      if (hdr_events[k].monitor == 0 && hdr_events[k].opcode < OP_READ_RESP &&
-          hdr_events[k].opcode != OP_READ)
-        count++;
-    return count;
-  endfunction
-
   task automatic regs_write_check(int node, logic [11:0] addr, logic [31:0] value);
     logic [31:0] readback;
     logic [31:0] unused;
@@ -213,9 +203,9 @@
     end
     tb_check(reads_done, "limits_low: reads not answered while DST_LIMIT.WRITE is 0");
     quiet(1000);
-    tb_check(regs_writes_sent(first) == 0,
+    tb_check(requests_sent(NODE_A, first, 0, 1) == 0,
              $sformatf("limits_low: %0d write pieces sent at DST_LIMIT.WRITE 0",
-                       regs_writes_sent(first)));
+                       requests_sent(NODE_A, first, 0, 1)));
     foreach (writes[i])
       tb_check(!writes[i].got_b,
                $sformatf("limits_low: %s answered at DST_LIMIT.WRITE 0", writes[i].describe()));

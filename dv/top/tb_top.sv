@@ -624,6 +624,19 @@ module tb_top;
     return (node == 0) ? g_node[0].u_mgr.outstanding : g_node[1].u_mgr.outstanding;
   endfunction
 
+  // request headers that a node sent, from an event index and a cycle on
+  function automatic int unsigned requests_sent(int node, int unsigned first_event = 0,
+                                                longint unsigned from_cycle = 0,
+                                                bit writes_only = 0);
+    int unsigned count;
+    count = 0;
+    for (int unsigned k = first_event; k < hdr_events.size(); k++)
+      if (hdr_events[k].monitor == node && hdr_events[k].opcode < OP_READ_RESP &&
+          hdr_events[k].cycle >= from_cycle && (!writes_only || hdr_events[k].opcode != OP_READ))
+        count++;
+    return count;
+  endfunction
+
   function automatic void dump_open(int node);
     int shown;
     shown = 0;
