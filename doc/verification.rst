@@ -257,9 +257,13 @@ Checks
    * - the transmitter never skips a sequence number
      - flit monitor
    * - credits in use stay between zero and the peer's grant in all four pools
-     - ``tb_top``, from transmitted headers and the cumulative returns received, counted per
-       link session (the pair of epochs in the flits) and compared only when both counts
-       belong to the same session
+     - ``tb_top``, at every cycle, from transmitted headers and the cumulative returns
+       received, counted per link session (the pair of epochs in the flits) and compared only
+       when both counts belong to the same session. A node's used counts restart at its own
+       reset and at its first init flit after its link down, as its credit counters do, and
+       the returns at each init flit of the peer, so a peer's reset leaves the old session's
+       counts in place for its flits still in the channel. The grant is the one recorded when
+       the session is first compared
    * - manager port shape: size 7, INCR, one or two beats inside one 256-byte block,
        ARID 0x00 to 0x7F for reads, AWID 0x40 plus the source node for writes, ID 0x80 to
        0x87 for atomics (with the lock bit, except the normal write that follows an exclusive

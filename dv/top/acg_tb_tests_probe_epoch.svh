@@ -261,27 +261,9 @@
     wait_idle(0, 20000);
   endtask
 
-  // The testbench's credit check clears a node's used counts at its peer's reset, but an old
-  // session flit delivered after the reset is still compared with them, so they are restored.
-  int unsigned epoch_used[NUM_CREDITS];
-
-  function automatic void epoch_keep_used(int node);
-    for (int c = 0; c < NUM_CREDITS; c++)
-      epoch_used[c] = node == 0 ? g_node[0].u_mon_tx.used[c] : g_node[1].u_mon_tx.used[c];
-  endfunction
-
-  task automatic epoch_restore_used(int node);
-    @(posedge clk);
-    @(negedge clk);
-    for (int c = 0; c < NUM_CREDITS; c++)
-      if (node == 0) g_node[0].u_mon_tx.used[c] = epoch_used[c];
-      else g_node[1].u_mon_tx.used[c] = epoch_used[c];
-  endtask
-
   // reset of node B alone
   task automatic epoch_reset_b();
     pause_poll(1);
-    epoch_keep_used(0);
     fork
       hold_reset(0, 1, 16);
       begin
@@ -289,7 +271,6 @@
         g_node[1].u_mgr.reset_state();
       end
     join
-    epoch_restore_used(0);
     apb_write(1, REG_GRANT_REQ_HDR, EPOCH_GRANT_HDR);
     apb_write(1, REG_GRANT_REQ_DATA, EPOCH_GRANT_DATA);
     program_node(1);
@@ -658,9 +639,7 @@
 
     rises[0] = link_rises[0];
     rises[1] = link_rises[1];
-    epoch_keep_used(1);
     recovery_peer_reset(reset_cycle);
-    epoch_restore_used(1);
     epoch_wait_init(1, what, due);
     if (epoch_parked[1].size() != 0) epoch_put(1, epoch_parked[1][0], due + longint'(offset));
     recovery_relink(reset_cycle, rises[0], rises[1], what, in_time);

@@ -494,30 +494,43 @@ module tb_top;
     // credits in use never exceed the peer's grant
     int unsigned credit_max[NUM_CREDITS];
     bit credit_error;
+    logic [CREDIT_W-1:0] session_grant[NUM_CREDITS];
+    logic [2*EPOCH_W:0] grant_session;
+    bit grant_taken;
 
     initial begin
       foreach (credit_max[c]) credit_max[c] = 0;
       credit_error = 0;
+      grant_taken = 0;
     end
 
     always @(posedge clk) begin
-      // either reset starts the pools again at the next init flits
-      if (!rst_n[n] || !rst_n[1-n]) begin
+      // Only the node's own reset clears its counts here. Its link down shows as its next init
+      // flit, where the transmit monitor starts the used counts again, so old-session flits
+      // that arrive after the peer's reset are still checked against their own session.
+      if (!rst_n[n]) begin
         foreach (u_mon_tx.used[c]) u_mon_tx.used[c] = 0;
         foreach (u_mon_rx.returned[c]) u_mon_rx.returned[c] = '0;
         u_mon_rx.grant_known = 0;
+        grant_taken = 0;
       end
       // only while what was sent and what came back belong to one link session
-      if (u_mon_rx.grant_known && rst_n[n] && rst_n[1-n] && u_mon_tx.session == u_mon_rx.session)
-      begin
+      if (u_mon_rx.grant_known && rst_n[n] && u_mon_tx.session == u_mon_rx.session) begin
+        // Take the grant at the first check of a session, because a flit held back by a test
+        // can arrive after the peer's next init flit has brought a new grant.
+        if (!grant_taken || grant_session != u_mon_tx.session) begin
+          foreach (session_grant[c]) session_grant[c] = u_mon_rx.grant[c];
+          grant_session = u_mon_tx.session;
+          grant_taken = 1;
+        end
         for (int c = 0; c < NUM_CREDITS; c++) begin
           logic [CREDIT_W-1:0] in_use;
           in_use = CREDIT_W'(u_mon_tx.used[c]) - u_mon_rx.returned[c];
           if (in_use > credit_max[c]) credit_max[c] = in_use;
-          if (in_use > u_mon_rx.grant[c] && !credit_error) begin
+          if (in_use > session_grant[c] && !credit_error) begin
             credit_error = 1;
             tb_error($sformatf("node %0d: credit pool %0d has %0d in use, grant %0d", n, c, in_use,
-                               u_mon_rx.grant[c]));
+                               session_grant[c]));
           end
         end
       end
