@@ -213,16 +213,6 @@
     if (due == NEVER) tb_error($sformatf("%s: no init flit on its way to node %0d", what, node));
   endtask
 
-  function automatic int unsigned epoch_requests_sent(longint unsigned after, bit with_data);
-    int unsigned count;
-    count = 0;
-    foreach (hdr_events[k])
-      if (hdr_events[k].monitor == 0 && hdr_events[k].opcode < OP_READ_RESP &&
-          hdr_events[k].cycle > after && (!with_data || hdr_events[k].opcode != OP_READ))
-        count++;
-    return count;
-  endfunction
-
   task automatic epoch_admit(int unsigned limit);
     apb_write(1, REG_ADMIT_LIMIT + 12'(4 * node_ids[0]), limit);
     repeat (4) @(posedge clk);
@@ -246,8 +236,8 @@
       if (i == 0) repeat (50) @(posedge clk);
     end
     repeat (200) @(posedge clk);
-    sent = epoch_requests_sent(start, 0);
-    sent_data = epoch_requests_sent(start, 1);
+    sent = requests_sent(NODE_A, 0, start + 1);
+    sent_data = requests_sent(NODE_A, 0, start + 1, 1);
     tb_check(sent == 1 + EPOCH_GRANT_DATA && sent_data == EPOCH_GRANT_DATA,
              $sformatf("%s: %0d requests (%0d with data) sent under grants of %0d and %0d", what,
                        sent, sent_data, EPOCH_GRANT_HDR, EPOCH_GRANT_DATA));
@@ -263,7 +253,7 @@
       issue(0, txn);
     end
     repeat (200) @(posedge clk);
-    sent = epoch_requests_sent(start, 0);
+    sent = requests_sent(NODE_A, 0, start + 1);
     tb_check(sent == EPOCH_GRANT_HDR,
              $sformatf("%s: %0d reads sent under a header grant of %0d", what, sent,
                        EPOCH_GRANT_HDR));
@@ -271,27 +261,9 @@
     wait_idle(0, 20000);
   endtask
 
-  // The testbench's credit check clears a node's used counts at its peer's reset, but an old
-  // session flit delivered after the reset is still compared with them, so they are restored.
-  int unsigned epoch_used[NUM_CREDITS];
-
-  function automatic void epoch_keep_used(int node);
-    for (int c = 0; c < NUM_CREDITS; c++)
-      epoch_used[c] = node == 0 ? g_node[0].u_mon_tx.used[c] : g_node[1].u_mon_tx.used[c];
-  endfunction
-
-  task automatic epoch_restore_used(int node);
-    @(posedge clk);
-    @(negedge clk);
-    for (int c = 0; c < NUM_CREDITS; c++)
-      if (node == 0) g_node[0].u_mon_tx.used[c] = epoch_used[c];
-      else g_node[1].u_mon_tx.used[c] = epoch_used[c];
-  endtask
-
   // reset of node B alone
   task automatic epoch_reset_b();
     pause_poll(1);
-    epoch_keep_used(0);
     fork
       hold_reset(0, 1, 16);
       begin
@@ -299,7 +271,6 @@
         g_node[1].u_mgr.reset_state();
       end
     join
-    epoch_restore_used(0);
     apb_write(1, REG_GRANT_REQ_HDR, EPOCH_GRANT_HDR);
     apb_write(1, REG_GRANT_REQ_DATA, EPOCH_GRANT_DATA);
     program_node(1);
@@ -668,9 +639,7 @@
 
     rises[0] = link_rises[0];
     rises[1] = link_rises[1];
-    epoch_keep_used(1);
     recovery_peer_reset(reset_cycle);
-    epoch_restore_used(1);
     epoch_wait_init(1, what, due);
     if (epoch_parked[1].size() != 0) epoch_put(1, epoch_parked[1][0], due + longint'(offset));
     recovery_relink(reset_cycle, rises[0], rises[1], what, in_time);
