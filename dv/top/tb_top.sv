@@ -1003,9 +1003,7 @@ module tb_top;
     record_headers = 0;
 
     // node A's misses and illegal atomics are answered locally, so it sends no request
-    sent = 0;
-    foreach (hdr_events[k])
-      if (hdr_events[k].monitor == 0 && hdr_events[k].opcode < OP_READ_RESP) sent++;
+    sent = requests_sent(0);
     tb_check(sent == 0, $sformatf("decerr: node A sent %0d request headers", sent));
   endtask
 
