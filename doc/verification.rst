@@ -1097,6 +1097,61 @@ the expected old value and memory image taken from node B's memory just before i
        violations on a miss answered DECERR with zero data, nothing sent, and one report in
        each of the ``DECERR`` log (cause 1) and the ``AXI_PROTOCOL`` log (its own cause)
 
+Reorder unit and request engine probes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests take node A's tags, response granules and timeouts to their limits. Node B's
+memory holds chosen reads or write responses for longer than the timeout, RREADY of node A is
+held low where a test needs granules to stay in use, and the channel into node A can keep
+flits back and give them new arrival times in their original order. The specification gives
+no cycle in which a response and a timeout meet, so the timeout sweep accepts either answer at
+every offset and requires exactly one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Measures or requires
+   * - ``rob_timeout_edge``
+     - ``TAG_TIMEOUT`` of 1 tick on node A. In each round 28 64-byte reads held at node B's
+       memory are followed on the next tags by 52 reads whose responses the channel keeps
+       back. The first SLVERR of the held reads gives the SLVERR cycle of every later tag,
+       since the scanner visits one tag per cycle, and the kept flits are put back so that
+       the response headers of successive flits arrive from 22 cycles before to at most 4
+       cycles after the predicted SLVERR of their own tag. A round is repeated, at most four times, until
+       every placed read answered SLVERR meets its prediction (2 cycles early to 16 late, as
+       the R beats of the answered reads share the port) and the placed reads include both
+       answers
+     - every read answered exactly once, with its data or with SLVERR and zero data, and no
+       SLVERR within ``256 * TAG_TIMEOUT`` cycles of the AR; ``TIMEOUTS``, ``LATE_RESPONSES``
+       and the counts of both logs equal to the reads answered SLVERR, both interrupt bits set,
+       and every response credit of node B returned once the link is quiet
+   * - ``rob_tags_full``
+     - ``TAG_TIMEOUT`` of 4 ticks and ``DST_LIMIT.REQ`` of 1,023. A 128-byte read held at node
+       B's memory, 255 answered 64-byte reads behind it on its AXI ID and RREADY low, so that
+       all 256 response granules are in use, and a read on another ID that waits. RREADY takes
+       only the SLVERR of the held read, and the late response arrives while the waiting
+       read's data sits in the freed granule, on chunks that both carry. Then a held read and
+       a second read at ``DST_LIMIT.REQ`` 1. Last, 512 reads held at node B's memory with a
+       timeout of 1 tick and a read that waits, then one held read let go
+     - the waiting read sent only after the SLVERR and answered with its own bytes and zero in
+       the chunks outside its window; at a limit of 1 the second read sent only after the late
+       response has arrived. All 512 tags on the wire, no read sent while they are quarantined,
+       and the one late response frees its tag for the waiting read with the generation one
+       higher. That read waits at node B behind the held reads of its source and times out in
+       turn. Counters, logs, interrupt bits and credits as in ``rob_timeout_edge``
+   * - ``rob_split_timeout``
+     - ``TAG_TIMEOUT`` of 2 ticks and window 1 of node A to node 33. Three 1 KB reads whose
+       first, second or last 256-byte piece is a block that node B's memory holds, each
+       followed on its AXI ID by a read to node 33 and a read to node B. Then a 1 KB write
+       with its last piece held, and one with its first piece held, whose B holds the B of its
+       later pieces at node B's memory, each followed on its ID by a write to node 33
+     - SLVERR on exactly the two R beats of the held piece and OKAY with data on the other
+       six, RLAST on the last beat, one B of SLVERR per write burst, every follower answered
+       after the burst ahead of it, DECERR for node 33; eight timeouts and eight late
+       responses as in ``rob_timeout_edge``
+
 Completer-only testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
