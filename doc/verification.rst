@@ -1097,6 +1097,53 @@ the expected old value and memory image taken from node B's memory just before i
        violations on a miss answered DECERR with zero data, nothing sent, and one report in
        each of the ``DECERR`` log (cause 1) and the ``AXI_PROTOCOL`` log (its own cause)
 
+Link-layer probes
+~~~~~~~~~~~~~~~~~
+
+These tests aim at link-layer states where two conditions meet on one flit: the FEC flag on
+one beat of a flit whose CRC is good, an acknowledge lost as often as the replay limit allows
+and once more, and losses at the flit that fills the replay buffer. A watcher at both transmit
+ports splits payload flits into fresh ones and replay runs, and takes the acknowledge of every
+beat 0 at the receive ports. The expected counts come from the link-layer chapter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Measures or requires
+   * - ``link_fec_beat``
+     - on a quiet link, node A sends eight 256-byte reads, and the FEC flag is set on beat 0,
+       on beat 1 or on both beats of the first flit while the channel holds it, so its CRC
+       stays good; then the same with a single read, so that no later flit follows the flagged
+       one
+     - each time ``CRC_ERRORS`` of node B grows by exactly 1, its CRC log holds cause 2 with
+       the link header as received, and node A makes one replay run that starts at the flagged
+       flit and resends every flit up to its newest. With later flits node B sends one nak,
+       logged with cause 1 and the next sequence number. With none, node B sends no nak and the
+       replay comes no earlier than ``REPLAY_TIMEOUT`` (less eight cycles of pipeline)
+   * - ``link_ack_lost``
+     - ``REPLAY_TIMEOUT`` 512 on node A. Node A reads 64 bytes from node B, and every flit that
+       node B sends next is lost until 1, 2 or 3 have been lost with ``REPLAY_LIMIT`` 2 on node
+       A, then 1 or 2 with ``REPLAY_LIMIT`` 1. Node B then owes only the acknowledges of node
+       A's last payload flit, which carries node A's credit return
+     - node B sends only control flits, one for the fresh flit and one for each replay, and no
+       nak. With at most as many losses as the limit, node A replays that one flit once per
+       loss and the link stays up. With one loss more, node A replays it as often as the limit
+       and then takes the link down with ``REPLAY_LIMIT`` and ``LINK_DOWN``, both logs of cause
+       1 holding the next sequence number, the last ack received, its own ack, nak counts of
+       0 and lanes 1111, and node B shows ``PEER_RESET``
+   * - ``link_replay_full``
+     - 256-byte reads from node A at full rate with no backpressure, local memory of 20
+       cycles, and a channel of 150 cycles each way (140 in the last round), which is longer
+       than the buffer covers. In each round the fresh flit that node B sends with 143 or 144
+       of its flits unacknowledged at its receive port is picked, and from it the flits at
+       offsets 0 and 1 (143 unacknowledged), 0, 0 and 1, 1, or 0 and 2 (144) are dropped
+     - no fresh flit of node B sent with more than 144 flits unacknowledged, every drop met,
+       one nak change of node A and one replay run of node B that starts at the first lost
+       flit and resends every flit up to the newest, ``REPLAYS`` and ``NAKS_SENT`` equal to the
+       channel's counts, and every read answered as the reference model predicts
+
 Completer-only testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1255,6 +1302,10 @@ Every test prints its figures as ``FIGURE`` lines and its cover points as ``COVE
    * - ``regs_pm_thresholds``
      - the cycles of node A's first flit with target x1, of the lanes at x1, of the end of the
        drain time, of the ``PM_BACKLOG`` write and of the flit with target x4, and the bound
+   * - ``link_probe``
+     - the link-layer probes, per round: each replay run with its first flit, length and newest
+       flit, the cycles from a flit to its replay by timeout, and the most flits of node B
+       unacknowledged
 
 Tag, granule and issued-request table occupancy are not visible at the ports. The figures
 above bound them from outside.
