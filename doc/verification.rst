@@ -1132,13 +1132,14 @@ beat 0 at the receive ports. The expected counts come from the link-layer chapte
        loss and the link stays up. With one loss more, node A replays it as often as the limit
        and then takes the link down with ``REPLAY_LIMIT`` and ``LINK_DOWN``, both logs of cause
        1 holding the next sequence number, the last ack received, its own ack, nak counts of
-       0 and lanes 1111, and node B shows ``PEER_RESET``
+       0 and lanes 1111, and node B shows ``PEER_RESET`` with a link-down log of cause 4
    * - ``link_replay_full``
      - 256-byte reads from node A at full rate with no backpressure, local memory of 20
        cycles, and a channel of 150 cycles each way (140 in the last round), which is longer
-       than the buffer covers. In each round the fresh flit that node B sends with 143 or 144
-       of its flits unacknowledged at its receive port is picked, and from it the flits at
-       offsets 0 and 1 (143 unacknowledged), 0, 0 and 1, 1, or 0 and 2 (144) are dropped
+       than the buffer covers. In each round the first fresh flit that node B sends with 143
+       (first round) or 144 of its flits unacknowledged at its receive port is picked, and the
+       flits at offsets 0 and 1 from it are dropped, in the middle rounds those at 0, at 0 and
+       1, at 1, and at 0 and 2
      - no fresh flit of node B sent with more than 144 flits unacknowledged, every drop met,
        one nak change of node A and one replay run of node B that starts at the first lost
        flit and resends every flit up to the newest, ``REPLAYS`` and ``NAKS_SENT`` equal to the
