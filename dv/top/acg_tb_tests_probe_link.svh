@@ -247,7 +247,7 @@
   endtask
 
   // node B's acks of node A's last flit are lost a number of times on a link where node B has
-  // nothing else to send, with node A's replay limit just above or at that number
+  // nothing else to send, with node A's replay limit at that number, above it or one below
   task automatic link_probe_ack_round(int unsigned limit, int unsigned losses);
     string what;
     bit down;
