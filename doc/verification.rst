@@ -1378,7 +1378,7 @@ test and ``ctrl_interval``. Some log causes are not
 reached at the top level (CRC cause 3, NAK cause 2, LATE_RSP cause 2, SLVERR cause 2 and
 CREDIT_OVERFLOW causes 2 to 4), and counter wrap, log count saturation and same-cycle set and
 clear races are left to the register block's own testbench. The link-down record's data bytes
-are not compared. Injected responses in ``rsp_dropped`` always fit inside one flit and are not
+are compared only in ``link_ack_lost`` (bytes 0 to 7 of a replay-limit link down). Injected responses in ``rsp_dropped`` always fit inside one flit and are not
 combined with link errors. The subordinate is not sent reserved AtomicSwap and
 AtomicCompare encodings (``awatop`` 11 with bits 3 to 0 other than 0000 and 0001), nor an
 AtomicLoad, AtomicSwap or AtomicCompare with ``awlen`` above 0, because the specification does

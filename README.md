@@ -353,7 +353,9 @@ delays, the analyses of the failing runs and the gate-level runs are described i
   were written from the documents only, and some log causes are reached only in unit tests
   (see the test plan). The counter wrap test presets counters through internal names.
 - `top/width_last_ack` does not reach the path in which a duplicate is dropped and acked,
-  because later payload flits carry the cumulative ack. The path is covered by `dll/dup_ack`.
+  because later payload flits carry the cumulative ack. At the top level only
+  `top/link_ack_lost` reaches it, on a quiet link, and `dll/dup_ack` covers it in the link
+  layer's own testbench.
 - The reorder unit's per-ID lists are proved for order only (4 tags, 3-bit IDs). The tag
   table's proof covers safety at 4 tags (one winner when a response races its timeout, at most
   one completion per allocation, and return to the free list only when released with no late
