@@ -246,7 +246,7 @@ module alone.
      - Cells
    * - ``acg_dll_tx_frame``
      - packer queue, flit choice, link header, ack and credit scheduling, stage a
-     - 14,881
+     - 14,909
    * - ``acg_dll_tx_crc``
      - stage 1 of the CRC, stage b
      - 18,956
