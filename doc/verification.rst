@@ -1097,6 +1097,61 @@ the expected old value and memory image taken from node B's memory just before i
        violations on a miss answered DECERR with zero data, nothing sent, and one report in
        each of the ``DECERR`` log (cause 1) and the ``AXI_PROTOCOL`` log (its own cause)
 
+Completer probes
+~~~~~~~~~~~~~~~~
+
+These tests hold requests of node A at node B's local memory and let them go one at a time,
+so that a register write, a hazard release or a retry meets a request of the same source at a
+known point. Node B's memory presents every R beat and B as soon as it is let go. A request
+counts as issued when its AR or AW is taken at node B's manager port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Measures or requires
+   * - ``probe_ibc_admit``
+     - four 256-byte writes and four 256-byte reads of node A wait at node B behind
+       ``ADMIT_LIMIT`` 0, and every request that reaches node B's memory is held there. The
+       limit is raised to 3, lowered to 1 with three in flight while they are answered one by
+       one, raised to 4, set to 0 with four in flight, and raised to 2. At a limit of 1, an
+       AtomicLoad whose exclusive writes fail five times is followed by two reads. Then eleven
+       rounds with a limit of 2, two reads held and one waiting, in which one read is let go and
+       the limit set to 0 from 6 cycles before to 300 cycles after the release
+     - nothing issued at 0, exactly 3, then no further request until all three are answered
+       and exactly one after that, exactly 7 at a limit of 4, none after the write of 0, the
+       last one at 2. The reads, which arrive while the atomic retries, are not issued before
+       the B of its sixth exclusive write, and then one at a time. In the rounds, at most one
+       request issued, none when the write of 0 precedes the read's last R beat by three cycles
+       or more, and one when it follows by 300 cycles or more. The specification gives no
+       issue latency, so a request free to go must reach node B's memory within 300 cycles
+   * - ``probe_ibc_hazard``
+     - 32 rounds on blocks of their own: a write, an AtomicLoad, an AtomicLoad whose first
+       exclusive write fails, or two writes of node A held at their B at node B's memory, then
+       a read, an AtomicLoad or a write of node A to the same block. Before the later request,
+       a request on another AXI ID to another block completes, so the B responses of different
+       IDs come back out of order. The held B is given 0 to 7 cycles after the later request
+       header reaches node B, with two writes the second B 200 cycles after the first, and the
+       retry of a failed exclusive write is answered at once
+     - the later request's AR (for an atomic its exclusive AR) or AW taken after the B of the
+       last earlier write or of the atomic's last exclusive write, the read returning the
+       earlier write's data or the atomic's result, the atomic seeing the earlier write or
+       atomic, and the block holding the later write after an atomic
+   * - ``probe_ibc_retry``
+     - one 8-byte AtomicLoad of node A per case at ``ATOMIC_RETRY_LIMIT`` 0, 1 and 15. Node B's
+       memory fails none, all, or all but the last allowed exclusive write, or after three
+       failures answers the next exclusive read with SLVERR, or after two the next exclusive
+       write with DECERR. Then 16-byte AtomicCompares: one that does not match, one that
+       matches after two failed writes, and one that matches at a limit of 0 with every write
+       failed
+     - exactly limit + 1 exclusive reads and writes when the writes keep failing, answered
+       SLVERR with zero data and memory unchanged, and one report of ``SLVERR`` cause 3 each;
+       OKAY with the old value and the result in memory when the last allowed attempt succeeds;
+       the error of local memory passed on at once with no further retry (4 reads and 3 writes,
+       3 reads and 3 writes), memory unchanged and no log report; no write at all for the
+       compare that does not match; no ``DECERR`` interrupt or log at node B
+
 Completer-only testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
