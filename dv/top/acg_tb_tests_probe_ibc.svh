@@ -301,10 +301,44 @@
       probe_ibc_release_all(what);
       wait_idle(0, 20000);
     end
+
+    // eight held reads let go together, so their R beats interleave across IDs; their responses
+    // leave node B in the order of their last R beats
+    begin
+      longint unsigned blocks[$];
+      longint unsigned completion[$];
+      longint unsigned responses[$];
+      bit in_order;
+      probe_ibc_admit_write(ADMIT_LIMIT_RESET);
+      sent = cycle;
+      issued = probe_ibc_issued();
+      for (int unsigned i = 0; i < 8; i++) begin
+        single_read(0, 16 + i, base + 64'hC000 + 64'h100 * i, 0, txn);
+        blocks.push_back((base + 64'hC000 + 64'h100 * i) >> BLOCK_OFS_W);
+      end
+      probe_ibc_expect_issued(issued + 8, "reads let go together");
+      for (int id = 0; id <= LOCAL_READ_LAST; id++)
+        foreach (g_node[1].u_mem.read_jobs[id][k]) g_node[1].u_mem.read_jobs[id][k].in_hold = 0;
+      wait_idle(0, 20000);
+      foreach (local_events[i])
+        if (local_events[i].kind == LOCAL_R_LAST && local_events[i].cycle > sent &&
+            local_events[i].block >= blocks[0] && local_events[i].block <= blocks[7])
+          completion.push_back(local_events[i].block);
+      foreach (hdr_events[k])
+        if (hdr_events[k].monitor == 1 && hdr_events[k].opcode == SPEC_OP_READ_RESP &&
+            hdr_events[k].cycle > sent && (64'(hdr_events[k].addr) >> BLOCK_OFS_W) >= blocks[0] &&
+            (64'(hdr_events[k].addr) >> BLOCK_OFS_W) <= blocks[7])
+          responses.push_back(64'(hdr_events[k].addr) >> BLOCK_OFS_W);
+      in_order = completion.size() == 8 && responses.size() == 8;
+      foreach (completion[i]) if (in_order && responses[i] != completion[i]) in_order = 0;
+      $display("[%0d] reads let go together: last R beats in block order %p, responses %p", cycle,
+               completion, responses);
+      tb_check(in_order,
+               "reads let go together: responses not in the order of their last R beats");
+    end
     record_headers = 0;
     g_node[1].u_mem.hold_range = 0;
     local_watch = 0;
-    probe_ibc_admit_write(ADMIT_LIMIT_RESET);
   endtask
 
   // first handshake of a kind on a block, by an ID range, counted from a cycle
