@@ -1116,14 +1116,14 @@ counts as issued when its AR or AW is taken at node B's manager port.
        ``ADMIT_LIMIT`` 0, and every request that reaches node B's memory is held there. The
        limit is raised to 3, lowered to 1 with three in flight while they are answered one by
        one, raised to 4, set to 0 with four in flight, and raised to 2. At a limit of 1, an
-       AtomicLoad whose exclusive writes fail five times is followed by two reads. Then eleven
+       AtomicLoad whose exclusive writes fail three times is followed by two reads. Then eleven
        rounds with a limit of 2, two reads held and one waiting, in which one read is let go and
        the limit set to 0 from 6 cycles before to 300 cycles after the release. Last, eight
        held 256-byte reads are let go together, so their R beats interleave across IDs
      - nothing issued at 0, exactly 3, then no further request until all three are answered
        and exactly one after that, exactly 7 at a limit of 4, none after the write of 0, the
        last one at 2. The reads, which arrive while the atomic retries, are not issued before
-       the B of its sixth exclusive write, and then one at a time. In the rounds, at most one
+       the B of its fourth exclusive write, and then one at a time. In the rounds, at most one
        request issued, none when the write of 0 precedes the read's last R beat by three cycles
        or more, and one when it follows by 300 cycles or more. The specification gives no
        issue latency, so a request free to go must reach node B's memory within 300 cycles.

@@ -190,8 +190,9 @@
     probe_ibc_release_all("admit 0 to 2");
     wait_idle(0, 20000);
 
-    // an atomic at a limit of 1 whose exclusive writes fail five times holds the source until
-    // its response, so two reads that arrive meanwhile wait for it
+    // an atomic at a limit of 1 whose exclusive writes fail three times (within the reset
+    // ATOMIC_RETRY_LIMIT of 4) holds the source until its response, so two reads that arrive
+    // meanwhile wait for it
     probe_ibc_admit_write(1);
     atomic_at = REMOTE_BASE[1] + PROBE_IBC_OFFSET + 64'h2_0000 + 8 * ($urandom % 32);
     fails_before = g_node[1].u_mem.exclusive_fails;
@@ -206,7 +207,7 @@
       single_read(0, 12 + i, base + 64'hF000 + 64'h100 * i, 0, txn);
     for (int i = 0; i < 20000 && !(atomic.got_b && atomic.rdata.size() != 0); i++) begin
       @(negedge clk);
-      if (g_node[1].u_mem.exclusive_fails - fails_before >= 5)
+      if (g_node[1].u_mem.exclusive_fails - fails_before >= 3)
         g_node[1].u_mem.exclusive_fail_pct = 0;
     end
     g_node[1].u_mem.exclusive_fail_pct = 0;
@@ -236,8 +237,8 @@
           arrived = hdr_events[k].cycle;
       $display("[%0d] admit 1 with an atomic: %0d attempts, reads at node B by %0d, last B %0d, first read issued %0d",
                cycle, attempts, arrived, last_b, first_ar);
-      tb_check(atomic.got_b && atomic.bresp == RESP_OKAY && attempts == 6,
-               $sformatf("admit 1 with an atomic: BRESP %0d after %0d attempts, expected OKAY after 6",
+      tb_check(atomic.got_b && atomic.bresp == RESP_OKAY && attempts == 4,
+               $sformatf("admit 1 with an atomic: BRESP %0d after %0d attempts, expected OKAY after 4",
                          atomic.bresp, attempts));
       tb_check(arrived != 0 && arrived < last_b,
                "admit 1 with an atomic: the reads did not arrive while the atomic was open");
