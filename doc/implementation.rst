@@ -361,7 +361,7 @@ write-data register (``i_write_data`` into ``ram_wdata_r``) failed hold by up to
 before the repair, and the two earlier attempts stopped at their buffer limit (-301.9 ps after
 3,823 hold buffers at best).
 
-The unit's floorplan is therefore set in ``syn/config.mk``. ``syn/replay_macros.tcl`` places the
+The unit's floorplan is therefore set in ``syn/config.mk``. ``syn/ram_macros.tcl`` places the
 macros in two rows of eight at the bottom and top of the core, with their pin edges next to a
 channel of logic in the middle, and mirrors the top row so that both rows have their clock and
 write-data pins on the channel. ``syn/clock_pin.tcl`` puts ``i_clk`` at the middle of the right

@@ -43,9 +43,9 @@ export PRE_CTS_TCL = $(ACG_ROOT)/syn/io_latency.tcl
 # The macro placer spreads the replay buffer's 16 macros over the die with their clock pins at
 # its edges, and the clock pin lands in a gap between two of them. Both trees were then 450 to
 # 680 ps deep, three times a neighbour's 150 ps, and the inputs into the write-data register
-# could not be held.
-ifeq ($(ACG_TOP),acg_dll_replay)
-export MACRO_PLACEMENT_TCL = $(ACG_ROOT)/syn/replay_macros.tcl
+# could not be held. The reorder unit's data bank failed hold on its inputs the same way.
+ifneq ($(filter $(ACG_TOP),acg_dll_replay acg_rob_bank),)
+export MACRO_PLACEMENT_TCL = $(ACG_ROOT)/syn/ram_macros.tcl
 export IO_CONSTRAINTS = $(ACG_ROOT)/syn/clock_pin.tcl
 export CTS_CLUSTER_SIZE = 40
 export CTS_CLUSTER_DIAMETER = 60
