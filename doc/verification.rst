@@ -712,6 +712,47 @@ the test, and so does a channel impairment with a nonzero rate that met no flit.
        and before the release when no old write was issued. No more old writes reach node B's
        memory than the limit of their round, each of them completes there, the link comes up
        once on each node, and every new write is answered OKAY
+   * - ``pm_nak_in_hold``
+     - 256-byte reads and writes in both directions with up to 256 open per node, node B
+       following. Node A is forced through x4, x2, x1, x4, x1, x2 and x4, and in each change one
+       payload flit is taken out at a receive tap a swept time after node A advertised (120 to
+       270 cycles), node A's flit into node B and node B's flit into node A in turn, so that its
+       nak meets the sender's payload hold
+     - every change complete, the lost flit resent, exactly one replay run on the sender's
+       stream and none on the other, ``REPLAYS`` and ``NAKS_RECEIVED`` of the sender and
+       ``NAKS_SENT`` of the receiver each one more. When the nak reached the sender 16 cycles or
+       more before its acknowledge and the flit was not resent earlier, the first payload flit
+       after the acknowledge is a replay and carries the lost flit within 64 cycles of it.
+       Otherwise the lost flit is resent within 80 cycles of the later of the nak and the
+       acknowledge. At least one round in each direction takes the nak in the hold
+   * - ``pm_force_in_change``
+     - 256-byte requests at 30% of the x4 payload capacity each way. Eight changes forced on
+       node A or node B, each with a second write of the initiator's ``PM_CTRL`` (another
+       width, the width it left, or the force cleared) 0 to 2 cycles after one phase of the
+       change: the initiator's first advertisement, the responder's agreement or its lane
+       request, the initiator's lane request, its acknowledge, or the fall of that acknowledge
+     - the link ends at the second width (or, for a cleared force, at the first, or where it
+       was if neither side had requested), no third lane count requested, the first width
+       trained whenever either side had requested it before the write ended, and the second
+       advertised within ``CTRL_INTERVAL`` + 1 + 48 cycles of the later of the write and the
+       first acknowledge. The responder's ``STATUS.LANES_UP`` is clear and ``STATUS.WIDTH`` at the
+       old lanes during training, both nodes' ``STATUS`` shows the new width afterwards, and
+       ``WIDTH_CHANGES`` equals the lane-count changes the PCS models trained
+   * - ``pm_force_idle``
+     - idle enabled, ``PM_WINDOW`` 256 and ``PM_IDLE`` 1 on both nodes, node A forced to x1,
+       no traffic and a lane training of 300 cycles. In nine rounds node A is forced to x4 or x2
+       0 to 2, 198 to 202 or 260 cycles after its request for 0000 (wake delay 200), with a
+       forced x1 and a force of width 0 between them; then four rounds at 0 to 3 cycles with
+       wake and lane delays of 0
+     - for a wider width, the request for 0000 acknowledged, 0001 requested within 12 cycles of
+       the later of the write and the fall of that acknowledge, no further request for 0000, and
+       both nodes at the forced width. For a forced x1 or width 0, node A idle with no lane
+       request for 1,500 cycles and ``STATUS.WIDTH`` 0. ``WIDTH_CHANGES`` equal to the
+       lane-count changes the PCS models trained, so idle entry and exit are not counted
+
+The three ``pm_`` tests also check every flit that a side sends while its request for a new
+lane count waits for the acknowledge. It must be a control flit whose ``pm.target`` and
+``pm.mask`` are those of the request, with ``pm.quiesced`` set.
 
 The power test measures the width share from the PCS lanes of each node, counting the cycles
 at mask 0001 or with the transmit half idle, and a lane-count change as the old width until its

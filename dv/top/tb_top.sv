@@ -1192,6 +1192,7 @@ module tb_top;
   `include "dv/top/acg_tb_tests_probe_axi.svh"
   `include "dv/top/acg_tb_tests_probe_regs.svh"
   `include "dv/top/acg_tb_tests_probe_epoch.svh"
+  `include "dv/top/acg_tb_tests_probe_pm.svh"
 
 `ifdef ACG_TB_COMPLETER_B
   `include "dv/top_completer/acg_tb_tests_completer.svh"
