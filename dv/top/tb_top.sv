@@ -1219,6 +1219,7 @@ module tb_top;
   `include "dv/top/acg_tb_tests_probe_rob.svh"
   `include "dv/top/acg_tb_tests_probe_link.svh"
   `include "dv/top/acg_tb_tests_probe_ibc.svh"
+  `include "dv/top/acg_tb_tests_probe_pm.svh"
 
 `ifdef ACG_TB_COMPLETER_B
   `include "dv/top_completer/acg_tb_tests_completer.svh"
