@@ -21,7 +21,8 @@ foreach inst [$block getInsts] {
     continue
   }
   set name [$inst getName]
-  if {![regexp {g_row\[([0-9]+)\]\.g_col\[([0-9]+)\]} $name -> row col]} {
+  # the database keeps the brackets of generate names escaped
+  if {![regexp {g_row\\?\[([0-9]+)\\?\]\.g_col\\?\[([0-9]+)\\?\]} $name -> row col]} {
     error "ram_macros.tcl: no row and column in $name"
   }
   set x [expr {$left + ($col + 1) * $pitch - $width - $halo}]
