@@ -1,6 +1,8 @@
 # The RAM macros of acg_dll_replay and acg_rob_bank go in rows of eight, row 0 along the bottom
 # of the core and row 1 along the top, with their pin edges towards the logic between them.
 # Row 1 is mirrored so that both rows have their clock and write-data pins next to that logic.
+# acg_rob_bank has row 0 only, and its core stays at 40% utilization, because at 55% the gaps
+# between its macros are too narrow for the power grid to reach the rows above them.
 # Column COL of both rows holds the same data bits, so they are placed one above the other.
 set block [ord::get_db_block]
 set core [$block getCoreArea]
