@@ -225,7 +225,7 @@ layout flow's own flat synthesis of the sub-module alone.
      - 8
      - 4
      - 54,036
-     - 30,556
+     - 30,800
 
 Logic in a unit's own top module, outside its sub-modules, is laid out only when the unit runs
 whole. The full-size design is synthesized and timed by ``make synth``. Runs whose ports need a
