@@ -270,7 +270,7 @@ sub-module would have about 4,750 port bits on a die of about 20,000 cells.
    * - ``acg_ibc_rsp_select``
      - issued-request free list and table, B and error queues, read-return control, completion
        select, stale flags, atomic failure report
-     - 17,316 and 2 register-file macros
+     - 17,240 and 2 register-file macros
      - 796
    * - ``acg_ibc_rsp_wlist``
      - write list of each source

@@ -217,6 +217,7 @@ second table.
 | acg_dll_replay | 12,589 and 16 RAM macros | every net | 0 | +21.9 / +473.7 ps | +89.3 / +0.6 ps | pass with its own floorplan at 55% core utilization, 164 minutes, 12.0 GB, 3,151 hold buffers (third attempt; the two attempts with the stock floorplan, on an earlier revision, failed hold in clock tree synthesis, best -301.9 ps after 3,823 hold buffers) | `make pnr UNITS=acg_dll_replay` |
 | acg_ibc_route | 18,577 | every net | 0 | +345.6 / +957.9 ps | +75.4 / +18.9 ps | pass at 25% core utilization, 178 minutes, 7.2 GB, 4,313 hold buffers | `make pnr UNITS=acg_ibc_route` |
 | acg_ibc_rsp_wlist | 15,399 | every net | 0 | +132.6 / +496.3 ps | +58.2 / +17.6 ps | pass, 64 minutes (detailed routing with three threads), 5.0 GB, 2,421 hold buffers (continued from global route after the machine ran out of memory in its first detailed routing) | `make pnr UNITS=acg_ibc_rsp_wlist` |
+| acg_ibc_rsp_select | 17,240 and 2 register-file macros | every net | 0 | +245.0 / +563.8 ps | +58.8 / +6.6 ps | pass, 72 minutes (detailed routing with three threads), 6.3 GB, 6,255 hold buffers | `make pnr UNITS=acg_ibc_rsp_select` |
 | acg_dll_tx_frame | 14,909 | every net | 0 | +31.6 / +401.3 ps | +72.8 / +10.3 ps | pass at 25% core utilization, 121 minutes (detailed routing with three threads), 8.5 GB, 13,325 hold buffers (continued from global route after the machine ran out of memory in its first detailed routing) | `make pnr UNITS=acg_dll_tx_frame` |
 | acg_ibc_atomic:POOL=4 | 30,800 | every net | 0 | +275.6 / +560.3 ps | +86.2 / +16.1 ps | pass, 184 minutes (detailed routing with three threads), 10.6 GB, 13,026 hold buffers (continued from global route after the machine ran out of memory in its first detailed routing) | `make pnr UNITS=acg_ibc_atomic:POOL=4` |
 
@@ -240,8 +241,7 @@ Cells are counted after the flow's synthesis, before buffering and hold repair. 
 wall-clock times with two threads (three in detailed routing where the table says so) on a
 machine shared with other jobs, and they grow when the machine runs more jobs than it has
 cores. The runs in neither table have not been made to the end: the intake's acg_ibc_accept
-and two of the three parts of the completer's response generator (acg_ibc_rsp_select,
-acg_ibc_rsp_data), each at most 25,118 cells, acg_ore_wbuf, acg_ibc_feeder:W_DEPTH=3,
+and the response generator's data part acg_ibc_rsp_data, each at most 25,118 cells, acg_ore_wbuf, acg_ibc_feeder:W_DEPTH=3,
 acg_ibc_sched:SOURCES=32,ISSUED=64, acg_rob_list:ID_W=7 and
 acg_rob_bank. Earlier runs of acg_rob_list and acg_ore_wbuf were stopped in
 detailed routing or earlier, because the machine ran out of memory beside larger runs. Two
@@ -287,8 +287,8 @@ delays, the analyses of the failing runs and the gate-level runs are described i
 - The packer's two body stores (9,216 bits each) and the completer's atomic slot payload (8
   entries of 864 bits) stay in flops although each is over 4,096 bits, because they are written
   and read by several ports in one cycle.
-- Layout is incomplete (`make pnr`, see Layout). Under this revision's port budgets and RTL 25
-  runs pass, one fails, and 11 are still to be made; the earlier results of three of these rest
+- Layout is incomplete (`make pnr`, see Layout). Under this revision's port budgets and RTL 26
+  runs pass, one fails, and 10 are still to be made; the earlier results of three of these rest
   on budgets whose hold figures do not compose. acg_rob_tags:TAGS=256 fails setup at WC
   after three attempts, best -42.6 ps on 14 endpoints (third attempt, this revision), on paths
   from a drain's tag port through the one-bit 256-way select of the tag state to
