@@ -1444,13 +1444,16 @@ module tb_top;
   initial begin
     string activity_file;
     longint unsigned activity_start;
+    int unsigned activity_cycles;
     if ($value$plusargs("activity_file=%s", activity_file)) begin
-      activity_start = plusarg_int("activity_start", 50000);
+      // both read before the test's knob check runs
+      activity_start  = plusarg_int("activity_start", 50000);
+      activity_cycles = plusarg_int("activity_cycles", 20000);
       wait (cycle >= activity_start);
       @(posedge clk);
       $dumpfile(activity_file);
       $dumpvars(0, g_node[0].u_dut);
-      repeat (plusarg_int("activity_cycles", 20000)) @(posedge clk);
+      repeat (activity_cycles) @(posedge clk);
       $display("activity of node A written from cycle %0d to %0d", activity_start, cycle);
       $finish;
     end
