@@ -429,8 +429,10 @@ Reset check
 
 The gate-level reset check (``make gls-reset``) passed in Icarus on the synthesized and on the
 routed netlists of acg_lpm and acg_rxu, and on the synthesized netlist of the whole endpoint from
-``make synth`` (the glue and the eight unit netlists, 5.4 minutes and 10.6 GB). No bit was
-unknown over 200 cycles after reset.
+``make synth`` (the glue and the eight unit netlists). No bit was unknown over 200 cycles after
+reset. The last run on the whole endpoint, on 23 December 2026 with this revision's netlist, took
+4.3 minutes and at most 10.7 GB resident, as measured by ``/usr/bin/time -v``. It was run
+under a 15 GB address-space limit (``prlimit --as``) beside three layout runs.
 
 .. list-table::
    :header-rows: 1

@@ -262,8 +262,8 @@ delays, the analyses of the failing runs and the gate-level runs are described i
 
 | Check | Last run | Result | Make target |
 | --- | --- | --- | --- |
-| whole endpoint netlist from X in Icarus, every control output known after reset | 22 December 2026, netlist of this revision: the glue and seven units from `make synth` on the revision before, and acg_ore, the only unit that changed, from `make synth-units UNITS=acg_ore` | pass, 3,600 control bits known over 200 cycles, 3.5 minutes, 10.8 GB | `make gls-reset` with `GLS_NETLIST` |
-| the same, on the netlist of the revision before this one | 22 December 2026 | pass, 3,600 control bits known over 200 cycles, 4.3 minutes, 10.7 GB | `make gls-reset` |
+| whole endpoint netlist from X in Icarus, every control output known after reset | 23 December 2026, netlist of this revision from `make synth` (the glue and the eight unit netlists) | pass, 3,600 control bits known over 200 cycles, 4.3 minutes, 10.7 GB peak resident | `make gls-reset` |
+| the same, on this revision's RTL with the glue and seven units from `make synth` on the revision before and acg_ore from `make synth-units UNITS=acg_ore` | 22 December 2026 | pass, 3,600 control bits known over 200 cycles, 3.5 minutes, 10.8 GB | `make gls-reset` with `GLS_NETLIST` |
 | `top/smoke` with the whole endpoint as netlist in both nodes | 22 December 2026, netlist of the revision before this one | no result: stopped after 8 minutes in the build of the acg_rob library (two Verilator processes of 6.1 and 2.5 GB), when the available memory of the machine fell below 3 GB beside layout runs | `make gls` |
 | `top/smoke` with acg_txp as netlist and the rest as RTL | 21 December 2026 | pass | `make gls` with `GLS_NETLIST` and `GLS_RTL` |
 
