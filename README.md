@@ -123,7 +123,7 @@ eight cores of a machine that also ran three layouts and was swapping: coverage 
 | width change x1 to x4 under full traffic | at most 2,000 cycles | 1,267 cycles, no loss | `make test` (`top/width_change`) |
 | link at x1 or idle at 5% load, predictor on | at least 80% of the time | 96.8% | `make test` (`top/power`) |
 | largest wide-register enable share at 5% load | at most 10% of cycles | 8.8%, packer `slots_r` | `make test` (`top/power`) |
-| OpenSTA power from simulation activity | reported beside the power proxy | 336.0 mW for node A's endpoint over cycles 50,000 to 70,000 of `top/power` at the slow corner, before placement: internal 314.3, switching 2.7, leakage 19.0 mW. The RAM macros take 271.0 mW, because their models charge a fixed energy on every clock edge whatever the activity; flops take 58.1 and other logic 7.3 mW. 134,526 of 134,562 flop outputs and 15.3% of all nets were annotated from the SAIF | `make power` |
+| OpenSTA power from simulation activity | reported beside the power proxy | 336.0 mW on an earlier revision (this revision fails in `make power`, see below), for node A's endpoint over cycles 50,000 to 70,000 of `top/power` at the slow corner, before placement: internal 314.3, switching 2.7, leakage 19.0 mW. The RAM macros take 271.0 mW, because their models charge a fixed energy on every clock edge whatever the activity; flops take 58.1 and other logic 7.3 mW. 134,526 of 134,562 flop outputs and 15.3% of all nets were annotated from the SAIF | `make power` |
 | completer-only variant: latency and bandwidth served to an endpoint | as for the endpoint | 10 and 10 cycles, 105.5 bytes per cycle | `make test` (`top_completer/latency`, `top_completer/bandwidth`) |
 | line and branch coverage of `rtl/` | at least 90% each | 100% of lines (3,410) and 98.3% of branches (15,323 of 15,592), every unit at least 92.4% of branches; all cover points reached | `make coverage` |
 | planted faults | 30 rows, each killed or proved equivalent, at most two waived | 30 rows: 27 killed, 1 proved equivalent by eqy, 2 waived with their reasons | `make mutants` |
@@ -135,7 +135,12 @@ already holds when the count starts is counted (see the test plan). The figures 
 the run of `.ci/run` on this revision. The figure of `make power` was taken on an
 earlier revision. Since then the AW stage of acg_ibc moved into a module of its own, the proofs'
 shadow state changed, which synthesis does not read, and each request front of acg_ore gained
-its window stage and a three-entry request queue, which `make power` has not measured.
+its window stage and a three-entry request queue, which `make power` has not measured. On this
+revision `make power` fails (run on 23 December 2026). Its power test passes in the build with
+SAIF tracing, but the second run, which writes node A's activity, is stopped at cycle 3,363 by the
+testbench's plusarg check, which refuses `+activity_cycles`. The testbench reads that plusarg
+only when the activity window opens, after the check, so no SAIF file is written and OpenSTA is
+not reached.
 
 ## Synthesis and timing
 
@@ -272,6 +277,9 @@ delays, the analyses of the failing runs and the gate-level runs are described i
 - One signal between units, `o_alloc` from acg_ore to acg_rob, has +94.9 ps in `make synth`,
   below the 200 ps that unit-by-unit layout needs. Registering it would delay the reorder unit's
   record of a tag allocation by a cycle.
+- `make power` fails on this revision in its activity run, because the testbench reads
+  `+activity_cycles` only when the activity window opens, after its plusarg check has refused
+  it. The power figure is therefore of an earlier revision.
 - The power figure is dominated by the RAM macro models, which charge a fixed energy on every
   clock edge, so it says little about the design's activity. It is taken before placement,
   with no clock tree and no wire load.
