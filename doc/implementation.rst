@@ -536,7 +536,7 @@ The same build route passed ``top/smoke`` with acg_lpm as netlist in both nodes 
 units as RTL, and so did an earlier form of it (the whole testbench built hierarchically) with
 acg_lpm and acg_rxu as netlists.
 
-The whole endpoint has not been run again since the failure was traced to the build. As single
-blocks, acg_ibc (47 MB of netlist) and acg_rob (34 MB) are likely to need more memory in one
-Verilator process than the packer's 25 MB did, and they have not been tried. Whether the largest
-units build as one block within memory is therefore not known.
+The whole endpoint has not passed ``make gls``. The acg_rob library (34 MB of netlist) builds as
+one block. On this revision's netlist, on 23 December 2026, it took 19 minutes, with the
+hierarchical pass (2.5 GB) and the block's pass (6.0 GB) held in memory at once. Whether the
+acg_ibc library (48 MB) builds within the memory left beside layout runs is not yet known.
