@@ -1766,8 +1766,8 @@ Measured figures
 ~~~~~~~~~~~~~~~~
 
 The figures below come from one run of ``.ci/run`` on a fresh clone of this revision with an
-empty home folder, on an 8-core machine that also ran layouts. Every one of the 348 tests
-(209 in the seven unit testbenches, 103 in ``dv/top`` and 36 in ``dv/top_completer``) passed.
+empty home folder, on an 8-core machine that also ran layouts. Every one of the 360 tests
+(209 in the seven unit testbenches, 115 in ``dv/top`` and 36 in ``dv/top_completer``) passed.
 
 .. list-table::
    :header-rows: 1
@@ -1810,7 +1810,7 @@ empty home folder, on an 8-core machine that also ran layouts. Every one of the 
      - 845 of 849 (99.5%)
    * - total
      - 3,410 of 3,410 (100%)
-     - 15,323 of 15,592 (98.3%)
+     - 15,326 of 15,592 (98.3%)
 
 Every cover point was reached in that run. ``race_local_write_after_atomic`` is reached
 because every fourth atomic race round of ``top/atomics`` and ``top/atomics_noexcl`` writes locally 200
@@ -1822,7 +1822,7 @@ instance of ``acg_ore_front``, whose atomic branches cannot be taken because its
 carry no atomic opcode, or FIFO instances whose flush input is tied low. They are left in the
 count because the exclusion file works on whole lines.
 
-In that run the two-endpoint testbench took 1,175 s with its build and its 103 tests, eight at
+In that run the two-endpoint testbench took 1,222 s with its build and its 115 tests, eight at
 a time, and the completer-only testbench 373 s with its build, on a machine that was swapping
 beside three layout runs.
 

@@ -95,9 +95,9 @@ each such line is also a known issue below. It is empty in this revision. Each t
 test is its own process in the testbench, so Verilator compiles the tests apart, and the generated
 C++ is split into small files. `.ci/run` installs zlib's development package and ccache, which
 `make mutants` uses to share compiled files between its copies of the tree. On this revision
-`.ci/run` passed on a fresh clone with an empty home folder in 50 minutes (3,029 s), with all
-eight cores of a machine that also ran three layouts and was swapping: coverage took 1,945 s
-(the two-endpoint testbench 1,175 s of it), formal 106 s and mutants 854 s. That is over the
+`.ci/run` passed on a fresh clone with an empty home folder in 50 minutes (2,983 s), with all
+eight cores of a machine that also ran layouts and a gate-level build: coverage took 2,027 s
+(the two-endpoint testbench 1,222 s of it), formal 156 s and mutants 687 s. That is over the
 30-minute aim, and the run has not been timed on two idle cores. `scripts/power_probe.sh` regenerates the register list of
 `dv/top/acg_tb_power_probe.sv` from the Yosys netlist after a design change.
 
@@ -123,24 +123,17 @@ eight cores of a machine that also ran three layouts and was swapping: coverage 
 | width change x1 to x4 under full traffic | at most 2,000 cycles | 1,267 cycles, no loss | `make test` (`top/width_change`) |
 | link at x1 or idle at 5% load, predictor on | at least 80% of the time | 96.8% | `make test` (`top/power`) |
 | largest wide-register enable share at 5% load | at most 10% of cycles | 8.8%, packer `slots_r` | `make test` (`top/power`) |
-| OpenSTA power from simulation activity | reported beside the power proxy | 336.0 mW on an earlier revision (this revision fails in `make power`, see below), for node A's endpoint over cycles 50,000 to 70,000 of `top/power` at the slow corner, before placement: internal 314.3, switching 2.7, leakage 19.0 mW. The RAM macros take 271.0 mW, because their models charge a fixed energy on every clock edge whatever the activity; flops take 58.1 and other logic 7.3 mW. 134,526 of 134,562 flop outputs and 15.3% of all nets were annotated from the SAIF | `make power` |
+| OpenSTA power from simulation activity | reported beside the power proxy | 336.2 mW for node A's endpoint over cycles 50,000 to 70,000 of `top/power` at the slow corner, before placement: internal 314.4, switching 2.8, leakage 19.0 mW. The RAM macros take 271.0 mW, because their models charge a fixed energy on every clock edge whatever the activity; flops take 58.5 and other logic 7.0 mW. 134,887 of 134,924 flop outputs and 15.2% of all nets were annotated from the SAIF | `make power` |
 | completer-only variant: latency and bandwidth served to an endpoint | as for the endpoint | 10 and 10 cycles, 105.5 bytes per cycle | `make test` (`top_completer/latency`, `top_completer/bandwidth`) |
-| line and branch coverage of `rtl/` | at least 90% each | 100% of lines (3,410) and 98.3% of branches (15,323 of 15,592), every unit at least 92.4% of branches; all cover points reached | `make coverage` |
+| line and branch coverage of `rtl/` | at least 90% each | 100% of lines (3,410) and 98.3% of branches (15,326 of 15,592), every unit at least 92.4% of branches; all cover points reached | `make coverage` |
 | planted faults | 30 rows, each killed or proved equivalent, at most two waived | 30 rows: 27 killed, 1 proved equivalent by eqy, 2 waived with their reasons | `make mutants` |
 
 The bandwidth figure is the ceiling of the flit format. A 256-byte read response takes 17 slots
 (its header and 16 data chunks), so 256-byte reads can fill at most 16/17 (94.1%) of the payload
 capacity. The measured figure can come out slightly above it, because data that the reorder unit
 already holds when the count starts is counted (see the test plan). The figures of `make test`, `make coverage` and `make mutants` above were taken in
-the run of `.ci/run` on this revision. The figure of `make power` was taken on an
-earlier revision. Since then the AW stage of acg_ibc moved into a module of its own, the proofs'
-shadow state changed, which synthesis does not read, and each request front of acg_ore gained
-its window stage and a three-entry request queue, which `make power` has not measured. On this
-revision `make power` fails (run on 23 December 2026). Its power test passes in the build with
-SAIF tracing, but the second run, which writes node A's activity, is stopped at cycle 3,363 by the
-testbench's plusarg check, which refuses `+activity_cycles`. The testbench reads that plusarg
-only when the activity window opens, after the check, so no SAIF file is written and OpenSTA is
-not reached.
+the run of `.ci/run` on this revision. `make power` was run on this revision's netlist from `make synth`, with the
+activity of `top/power` (23 December 2026).
 
 ## Synthesis and timing
 
@@ -223,6 +216,7 @@ second table.
 | acg_ibc_route | 18,577 | every net | 0 | +345.6 / +957.9 ps | +75.4 / +18.9 ps | pass at 25% core utilization, 178 minutes, 7.2 GB, 4,313 hold buffers | `make pnr UNITS=acg_ibc_route` |
 | acg_ibc_rsp_wlist | 15,399 | every net | 0 | +132.6 / +496.3 ps | +58.2 / +17.6 ps | pass, 64 minutes (detailed routing with three threads), 5.0 GB, 2,421 hold buffers (continued from global route after the machine ran out of memory in its first detailed routing) | `make pnr UNITS=acg_ibc_rsp_wlist` |
 | acg_ibc_rsp_select | 17,240 and 2 register-file macros | every net | 0 | +245.0 / +563.8 ps | +58.8 / +6.6 ps | pass, 72 minutes (detailed routing with three threads), 6.3 GB, 6,255 hold buffers | `make pnr UNITS=acg_ibc_rsp_select` |
+| acg_rob_bank | 25,877 and 8 RAM macros | every net | 0 | +2.5 / +547.4 ps | +49.7 / -0.5 ps (3 endpoints at BC) | fails hold at BC, 83 minutes (detailed routing with three threads), 14.4 GB, 10,612 hold buffers in clock tree synthesis (second attempt, with the RAM floorplan of acg_dll_replay at 40% core utilization; the first, with the stock floorplan, stopped at the buffer limit in clock tree synthesis at -107.7 ps after 31,171 hold buffers) | `make pnr UNITS=acg_rob_bank` |
 | acg_dll_tx_frame | 14,909 | every net | 0 | +31.6 / +401.3 ps | +72.8 / +10.3 ps | pass at 25% core utilization, 121 minutes (detailed routing with three threads), 8.5 GB, 13,325 hold buffers (continued from global route after the machine ran out of memory in its first detailed routing) | `make pnr UNITS=acg_dll_tx_frame` |
 | acg_ibc_atomic:POOL=4 | 30,800 | every net | 0 | +275.6 / +560.3 ps | +86.2 / +16.1 ps | pass, 184 minutes (detailed routing with three threads), 10.6 GB, 13,026 hold buffers (continued from global route after the machine ran out of memory in its first detailed routing) | `make pnr UNITS=acg_ibc_atomic:POOL=4` |
 
@@ -247,9 +241,10 @@ wall-clock times with two threads (three in detailed routing where the table say
 machine shared with other jobs, and they grow when the machine runs more jobs than it has
 cores. The runs in neither table have not been made to the end: the intake's acg_ibc_accept
 and the response generator's data part acg_ibc_rsp_data, each at most 25,118 cells, acg_ore_wbuf, acg_ibc_feeder:W_DEPTH=3,
-acg_ibc_sched:SOURCES=32,ISSUED=64, acg_rob_list:ID_W=7 and
-acg_rob_bank. Earlier runs of acg_rob_list and acg_ore_wbuf were stopped in
-detailed routing or earlier, because the machine ran out of memory beside larger runs. Two
+acg_ibc_sched:SOURCES=32,ISSUED=64 and acg_rob_list:ID_W=7. Earlier runs of acg_rob_list and
+acg_ore_wbuf were stopped in detailed routing or earlier, because the machine ran out of memory
+beside larger runs, and their last runs were stopped in routing when the time set for the runs
+ended. Two
 runs of acg_rob_intake under the present budgets were stopped in detailed routing for the same
 reason.
 
@@ -281,9 +276,6 @@ delays, the analyses of the failing runs and the gate-level runs are described i
 - One signal between units, `o_alloc` from acg_ore to acg_rob, has +94.9 ps in `make synth`,
   below the 200 ps that unit-by-unit layout needs. Registering it would delay the reorder unit's
   record of a tag allocation by a cycle.
-- `make power` fails on this revision in its activity run, because the testbench reads
-  `+activity_cycles` only when the activity window opens, after its plusarg check has refused
-  it. The power figure is therefore of an earlier revision.
 - The power figure is dominated by the RAM macro models, which charge a fixed energy on every
   clock edge, so it says little about the design's activity. It is taken before placement,
   with no clock tree and no wire load.
@@ -296,11 +288,13 @@ delays, the analyses of the failing runs and the gate-level runs are described i
   entries of 864 bits) stay in flops although each is over 4,096 bits, because they are written
   and read by several ports in one cycle.
 - Layout is incomplete (`make pnr`, see Layout). Under this revision's port budgets and RTL 26
-  runs pass, one fails, and 10 are still to be made; the earlier results of three of these rest
+  runs pass, two fail, and 9 are still to be made; the earlier results of three of these rest
   on budgets whose hold figures do not compose. acg_rob_tags:TAGS=256 fails setup at WC
   after three attempts, best -42.6 ps on 14 endpoints (third attempt, this revision), on paths
   from a drain's tag port through the one-bit 256-way select of the tag state to
-  `o_r_release_free` and into the per-tag state update. Under the earlier budgets
+  `o_r_release_free` and into the per-tag state update. acg_rob_bank fails hold at BC after two attempts, best
+  -0.5 ps on 3 endpoints (second attempt, with the RAM floorplan of the replay buffer), and
+  has +2.5 ps of setup at WC. Under the earlier budgets
   acg_txp_store:NUM_VC=1,DEPTH=2 stopped at the hold buffer limit of 40% in clock tree synthesis
   (first attempt), and acg_ibc_wbuf:BANKS=1 failed detailed placement at 40% core utilization
   (first attempt). Five passing runs end with less
